@@ -1,0 +1,54 @@
+# Elkford-TPC build targets
+
+SEED ?= 1
+TEST ?=
+NENG ?=
+MPAR ?=
+LLR_WIDTH ?=
+EBN0 ?= 3.0
+FRAMES ?= 20000
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+RUN_ARGS := --seed $(SEED) --jobs $(JOBS)
+RUN_ARGS += $(if $(TEST),--test $(TEST))
+RUN_ARGS += $(if $(NENG),-p NENG=$(NENG))
+RUN_ARGS += $(if $(MPAR),-p MPAR=$(MPAR))
+RUN_ARGS += $(if $(LLR_WIDTH),-p LLR_WIDTH=$(LLR_WIDTH))
+
+.PHONY: all test lint elab formal mutants mutants-draw galois ber model-cli clean
+
+all: lint elab test
+
+test:
+	$(PYTHON) dv/run_tests.py $(RUN_ARGS)
+
+lint:
+	bash scripts/lint.sh
+
+elab:
+	bash scripts/elab.sh
+
+formal:
+	cd dv/formal && for proof in *.sby; do \
+	  TMPDIR=/tmp sby -f -d ../../build/formal/$${proof%.sby} $$proof > /dev/null || { echo "formal $$proof: FAILED"; exit 1; }; \
+	  grep -h "DONE" ../../build/formal/$${proof%.sby}/logfile.txt; \
+	done
+
+galois:
+	$(PYTHON) dv/py/check_galois.py
+
+mutants:
+	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
+
+mutants-draw:
+	$(PYTHON) scripts/mutants.py draw
+
+model-cli:
+	$(MAKE) -C dv/model
+
+ber:
+	$(PYTHON) dv/py/ber.py --ebn0 $(EBN0) --frames $(FRAMES)
+
+clean:
+	rm -rf build

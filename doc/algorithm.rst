@@ -1,0 +1,293 @@
+Decoding algorithm
+==================
+
+This chapter fixes every number rule of the decoder, so that the C reference
+model and the RTL produce the same bits. The method is the Chase-Pyndiah
+turbo decoding of product codes, as described in "Turbo décodage de code
+produit haut débit utilisant un code BCH étendu (128,106,8) t=3" (Cuevas,
+Adde, Kerouédan, Arzel, Le Masson), sections II.2 and II.3. Where this
+chapter and that paper differ, this chapter is right.
+
+Symbols
+-------
+
+Q is the sample width (the ``LLR_WIDTH`` parameter, 4 to 6). We write
+
+=========  =====================  ===========================
+name       value                  at Q = 5
+=========  =====================  ===========================
+RMAX       2^(Q-1) - 1            15
+VMAX       2^Q - 1                31
+=========  =====================  ===========================
+
+``sign(x)`` is 1 when x < 0 and 0 otherwise, so a zero value decides bit 0.
+For a bit b we write ``pm(b)`` for +1 when b = 0 and -1 when b = 1.
+
+Code and positions
+------------------
+
+The field is GF(2^7) with the primitive polynomial x^7 + x + 1, and alpha is
+the class of x. Elements are written as 7-bit integers whose bit i is the
+coefficient of alpha^i. ``log(X)`` is the exponent e in 0 to 126 with
+alpha^e = X, for X nonzero.
+
+A word has 128 positions. Position j, for j from 0 to 126, holds the
+coefficient of x^(126-j) of the BCH code polynomial, so position 0 is sent
+first and carries the highest degree. Position 127 is the overall even
+parity of positions 0 to 126. The error locator of position j < 127 is
+``alpha^(126-j)``, and the position of a locator X is ``126 - log(X)``.
+
+For a word y the syndromes are
+
+  S_i = sum over j in 0..126 of y_j * alpha^(i * (126 - j)),  i = 1, 3, 5
+
+and the parity is the XOR of y over all 128 positions.
+
+The component code is chosen per frame:
+
+=========  ===============  ===  ====================
+code       (n, k, d)        t    syndromes used
+=========  ===============  ===  ====================
+0          (128, 106, 8)    3    S1, S3, S5
+1          (128, 113, 6)    2    S1, S3
+2          (128, 120, 4)    1    S1
+=========  ===============  ===  ====================
+
+Code value 3 does not exist. The generator polynomial is the product of the
+minimal polynomials of alpha, alpha^3 and alpha^5, taking the first t of
+them. A word is a *codeword* of the frame's code when the syndromes used by
+its code are zero and its parity is even.
+
+Shortening
+----------
+
+A frame is shortened by s_r rows and s_c columns, each 0 to 48. Matrix
+position (i, j) is *shortened* when i < s_r or j < s_c. Shortened positions
+carry known zeros. In a row pass the word is row i and its shortened
+positions are j < s_c, so its shortening is s = s_c. In a column pass the
+word is column j and s = s_r. A row with i < s_r (in a row pass) or a
+column with j < s_c (in a column pass) is *wholly shortened*.
+
+Stored values
+-------------
+
+Each matrix position holds three values.
+
+=====  =========================================  ==================
+name   format                                     range
+=====  =========================================  ==================
+R      Q-bit two's complement                     -RMAX to +RMAX
+V      (Q+1)-bit two's complement                 -VMAX to +VMAX
+D      1 bit                                      0 or 1
+=====  =========================================  ==================
+
+An input sample is Q bits, sign-magnitude: bit Q-1 is the sign (1 means
+bit 1) and bits Q-2 to 0 are the magnitude. It converts to R = +magnitude
+when the sign is 0 and R = -magnitude when it is 1, so a negative zero
+becomes R = 0. A loaded frame starts with V = 0 and D = sign(R) at every
+position. A shortened position starts with R = +RMAX, V = 0 and D = 0. An
+erasure (a position missing after an early TLAST) is R = 0, V = 0, D = 0.
+
+Saturation to a range of -X to +X is written ``sat_X``. Every saturation in
+the decoder is symmetric, so the most negative two's complement value is
+never produced.
+
+Half-iterations
+---------------
+
+A frame is decoded in half-iterations h = 1, 2, 3 and so on, at most 2L,
+where L (1 to 8) is the profile's iteration limit. Odd half-iterations decode
+the 128 rows and even ones the 128 columns. Every word of half-iteration h
+reads the values written by half-iteration h-1 (the loaded values for
+h = 1), so the order of words within a half-iteration does not matter.
+
+The profile gives for every h from 1 to 16 a feedback coefficient
+``alpha[h]`` (unsigned, 1/16 units, 0 to 16) and a reliability ``beta[h]``
+(unsigned, R' units, 0 to 2^(Q+1) - 1). ``alpha[1]`` is never used, because
+V is zero in half-iteration 1. Half-iteration h writes V scaled by
+``alpha[a]`` with a = h + 1, except a = 16 at h = 16. The V written by the
+frame's last half-iteration is never read.
+
+Decoding one word
+-----------------
+
+Step 1: soft input. For each position j of the word,
+
+  R'_j = +VMAX                 if j < s (shortened)
+  R'_j = sat_VMAX(R_j + V_j)   otherwise
+
+and the hard decision is y_j = sign(R'_j). The magnitude |R'_j| is 0 to
+VMAX.
+
+Step 2: word check. S1, S3, S5 and the parity of y, and
+``minmag = min over all 128 positions of |R'_j|``.
+
+Step 3: skip rule. The word is *skipped* when it is wholly shortened, or when
+y is a codeword of the frame's code and ``minmag > thr``, where thr is the
+profile's skip threshold (0 to VMAX; thr = VMAX never skips a word that is
+not wholly shortened). A skipped word is written as described under
+`Write-back`_ with D = y and W_j = beta[h] * pm(y_j), and counts as a
+codeword with its changed flag computed as usual.
+
+Step 4: least reliable positions. The five least reliable positions
+p0 to p4 are the five unshortened positions (s to 127) with the smallest
+|R'_j|, ordered by |R'_j| and then by position, lower first. Position 127
+takes part. So p0 is the least reliable, and of two positions with equal
+magnitude the lower one comes first.
+
+Step 5: test patterns. Pattern index n from 0 to 15 flips this set F_n of
+positions:
+
+===========  ===============================================
+n            F_n
+===========  ===============================================
+0            none
+1 to 5       {p0}, {p1}, {p2}, {p3}, {p4}
+6 to 9       {p0,p1}, {p0,p2}, {p0,p3}, {p0,p4}
+10 to 12     {p1,p2}, {p1,p3}, {p1,p4}
+13, 14       {p2,p3}, {p2,p4}
+15           {p3,p4}
+===========  ===============================================
+
+The test vector is z = y with the positions of F_n inverted. Its syndromes
+are those of y plus ``alpha^(i*(126-p))`` for each p in F_n with p < 127. A
+flip of position 127 changes no syndrome, and because the candidate's
+parity bit is recomputed below, it has no effect on the candidate at all.
+
+Step 6: algebraic decoding. From the syndromes of z (only those the code
+uses), find the error set E, a set of positions in 0 to 126, or fail.
+
+t = 1:
+
+* S1 = 0: E is empty.
+* otherwise: E = {position of S1}.
+
+t = 2:
+
+* S1 = 0 and S3 = 0: E is empty.
+* S1 = 0 and S3 != 0: fail.
+* S1 != 0 and S1^3 = S3: E = {position of S1}.
+* otherwise: the locator is z^2 + s1 z + s2 with s1 = S1 and
+  s2 = (S1^3 + S3) / S1. E is the positions of its two roots when it has
+  two distinct roots in GF(2^7). Otherwise fail.
+
+t = 3, with Delta = S1^3 + S3:
+
+* S1 = S3 = S5 = 0: E is empty.
+* Delta = 0, S1 != 0 and S5 = S1^5: E = {position of S1}.
+* Delta = 0 in any other case: fail. This covers S1 = S3 = 0 with S5 != 0,
+  and S1^3 = S3 with S5 != S1^5.
+* Delta != 0: s1 = S1, s2 = (S1^2 S3 + S5) / Delta,
+  s3 = Delta + S1 s2.
+
+  * s3 != 0: the locator is z^3 + s1 z^2 + s2 z + s3. E is the positions of
+    its three roots when it has three distinct roots in GF(2^7). Otherwise
+    fail.
+  * s3 = 0 and s2 != 0: the locator is z^2 + s1 z + s2. E is the positions
+    of its two roots when it has two distinct roots. Otherwise fail.
+  * s3 = 0 and s2 = 0: fail.
+
+A root of these locators is an error locator X itself (the locator is monic
+in z, not in 1/z). A root is never zero, because the constant term is
+nonzero, so every root maps to a position in 0 to 126. The pattern also
+fails when any position of E is shortened (below s). A pattern that does not
+fail gives a *candidate*.
+
+These rules are what a correct root finder gives: the RTL finds the roots
+with tables instead of a search, and any method that finds the same roots
+gives the same candidates. Every accepted locator is consistent with all
+the syndromes of the code, so a candidate is always a codeword.
+
+Step 7: candidate. The candidate c of pattern n is z with the positions of
+E inverted (a position both flipped and located returns to its y value), and
+c_127 set to the XOR of c_0 to c_126. Its *metric* is
+
+  M = sum of |R'_j| over the positions j in 0..127 where c_j != y_j.
+
+The metric is at most 6 * VMAX and is held in Q+3 bits.
+
+Step 8: decision and competitors. Two candidates are the same codeword when
+their bits are equal. Among the distinct codewords, each taken with its
+lowest pattern index, the *decision* d is the one with the smallest metric,
+ties going to the lower pattern index. The *competitors* c1, c2, c3 are the
+next distinct codewords in the same order (metric, then pattern index). There
+may be fewer than three. Only the first three count, so a codeword ranked
+fifth or later is never used. The *decision pattern* is the lowest pattern
+index giving d.
+
+Step 9: soft output. With a decision, for each position j:
+
+* if some competitor differs from d at position j, take the first such
+  competitor in the order c1, c2, c3, with metric M_c, and
+  W_j = (M_c - M_d) * pm(d_j) - R'_j;
+* otherwise W_j = beta[h] * pm(d_j).
+
+M_c - M_d is never negative. W needs Q+5 bits and is never saturated.
+
+Step 10: no candidate. When all 16 patterns fail, D = y, W_j = 0 at every
+position, and the word is not a codeword.
+
+Write-back
+----------
+
+For every position j of a decoded, skipped or failed word:
+
+* D_j = d_j (decoded word), y_j (skipped or failed word);
+* V_j = pm_sign(W_j) * min(VMAX, (alpha[a] * |W_j| + 8) >> 4), that is the
+  magnitude alpha[a] * |W_j| / 16 rounded half up, saturated to VMAX, with
+  the sign of W_j (V_j = 0 when W_j = 0);
+* at a shortened position (j < s, and every position of a wholly shortened
+  word), V_j = 0 and D_j = 0 whatever the rule above gives;
+* R_j is never changed.
+
+The word's *changed* flag is set when any D_j differs from the D it read.
+The word is a *codeword* when it was skipped or decoded (it had at least one
+candidate), and not a codeword when it had no candidate.
+
+Stopping, limits and status
+---------------------------
+
+For a half-iteration h of a frame, ``cw(h)`` is true when every one of its
+128 words was a codeword, and ``chg(h)`` is true when any word's changed flag
+was set. After half-iteration h, for h of 2 or more, the frame has
+*converged* when
+
+  cw(h-1) and cw(h) and not chg(h-1) and not chg(h).
+
+With early termination on, the frame stops after the first half-iteration at
+which it has converged. Otherwise, or when it never converges, it stops
+after half-iteration 2L. The status of the stopped frame, where h is its
+last half-iteration, is:
+
+==================  ========================================================
+field               value
+==================  ========================================================
+half-iterations     h, 2 to 16
+failure             not (cw(h-1) and cw(h) and not chg(h))
+corrected bits      the number of matrix positions where the final D differs
+                    from sign(R), 0 to 16,384
+length error        set when the input frame was not exactly its expected
+                    number of beats
+==================  ========================================================
+
+Failure is clear exactly when the final D is a product codeword proven by
+the last two passes: the pass before the last made its words codewords, and
+the last pass confirmed its own words without changing a bit. This is
+weaker than the stopping rule, so a frame run to its limit whose last pass
+changed nothing is not reported as failed. A converged frame always has
+failure clear.
+
+Output
+------
+
+The decoded information is D over rows s_r to k-1 and columns s_c to k-1,
+taken row by row, which is (k - s_r)(k - s_c) bits.
+
+Floating-point model
+--------------------
+
+The floating-point model runs the same steps without the fixed formats. R is
+the channel value scaled as described with the stimulus, V, W, alpha and beta
+are real numbers (alpha[h] / 16, beta[h] scaled alike), R' is R + V without
+saturation, and shortened positions take a very large R'. The metrics,
+decision, competitors and stopping rule are as above.

@@ -1,0 +1,67 @@
+// Widths derived from MPAR and LLR_WIDTH; included inside a module body
+/* verilator lint_off UNUSEDPARAM */
+// Each module takes only the widths it needs from this common set.
+localparam integer Q = LLR_WIDTH;
+localparam integer RMAX = (1 << (Q - 1)) - 1;
+localparam integer VMAX = (1 << Q) - 1;
+localparam integer R_W = Q;
+localparam integer V_W = Q + 1;
+localparam integer RP_W = Q + 1;
+localparam integer MAG_W = Q;
+localparam integer MET_W = Q + 3;
+localparam integer W_W = Q + 5;
+localparam integer BETA_W = Q + 1;
+localparam integer THR_W = Q;
+localparam integer SAMPLE_W = 2 * Q + 2;
+localparam integer SMP_R_LSB = 0;
+localparam integer SMP_V_LSB = Q;
+localparam integer SMP_D_BIT = 2 * Q + 1;
+localparam integer TILES = 128 / MPAR;
+localparam integer NWORDS = TILES * TILES;
+localparam integer ADDR_W = $clog2(NWORDS);
+localparam integer TILE_W = $clog2(TILES);
+localparam integer WORD_W = MPAR * MPAR * SAMPLE_W;
+localparam integer BAND_CYCLES = (TILES > 16) ? TILES : 16;
+localparam integer IN_DATA_W = `EKT_IN_SAMPLES * Q;
+
+// Profile vector
+localparam integer PF_CODE_LSB = 0;
+localparam integer PF_SROW_LSB = 2;
+localparam integer PF_SCOL_LSB = 8;
+localparam integer PF_LIMIT_LSB = 14;
+localparam integer PF_ET_BIT = 17;
+localparam integer PF_THR_LSB = 18;
+localparam integer PF_ALPHA_LSB = PF_THR_LSB + THR_W;
+localparam integer PF_BETA_LSB = PF_ALPHA_LSB + `EKT_NHALF * `EKT_ALPHA_W;
+localparam integer PROFILE_W = PF_BETA_LSB + `EKT_NHALF * BETA_W;
+
+// Slot descriptor
+localparam integer DS_PROFILE_LSB = 0;
+localparam integer DS_PIDX_LSB = PROFILE_W;
+localparam integer DS_SEQ_LSB = DS_PIDX_LSB + `EKT_PROF_W;
+localparam integer DS_LENERR_BIT = DS_SEQ_LSB + `EKT_SEQ_W;
+localparam integer DS_HALF_LSB = DS_LENERR_BIT + 1;
+localparam integer DS_FAIL_BIT = DS_HALF_LSB + `EKT_HALF_W;
+localparam integer DESC_W = DS_FAIL_BIT + 1;
+
+// Band information handed to a lane with its first receive word
+localparam integer BI_S1_LSB = 0;
+localparam integer BI_S3_LSB = 7;
+localparam integer BI_S5_LSB = 14;
+localparam integer BI_PAR_BIT = 21;
+localparam integer BI_CODE_LSB = 22;
+localparam integer BI_SHORT_LSB = 24;
+localparam integer BI_ALPHA_LSB = 30;
+localparam integer BI_BETA_LSB = 35;
+localparam integer BAND_INFO_W = BI_BETA_LSB + BETA_W;
+
+// Word check, last input word to result, owned by ekt_word_check
+localparam integer WCHK_LAT = 3;
+
+// Algebraic pipeline, start to first result, owned by ekt_algebraic
+localparam integer ALG_LAT = 13;
+
+// Lane schedule, owned by the lane units
+localparam integer LANE_EMIT_OFS = TILES + ALG_LAT + 23;
+localparam integer LANE_EMIT_LAT = 5;
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,247 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants/mutants.tsv, or run the table's rows that have joined CI."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+HEADER = [
+    "# Deliberate test bugs. Each row is a one-line fault applied to a copy of the RTL, never to the",
+    "# product, and run against the named test, which must fail (a mismatch, an assertion or its cycle",
+    "# watchdog). A build error or a wall-clock time-out is not a kill. Rows are drawn by",
+    "# 'scripts/mutants.py draw' and only added; a row leaves only if it does not build or its line is gone.",
+    "# ci = yes once the unit's own tests pass in CI.",
+]
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci"]
+
+# Fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("lt-to-ge", r"(?<![<=])<(?![<=])", ">="),
+    ("gt-to-le", r"(?<![->=])>(?![>=])", "<="),
+    ("ge-to-lt", r">=", "<"),
+    ("le-to-gt", r"(?<!<)<=(?=\s*[^=])", ">"),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("bitand-to-bitor", r"(?<![&])&(?![&])", "|"),
+    ("bitor-to-bitand", r"(?<![|])\|(?![|])", "&"),
+    ("xor-to-xnor", r"\^(?!~)", "~^"),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-])-(?![-:>])", "+"),
+    ("drop-not", r"!(?!=)\s*", ""),
+    ("drop-invert", r"~(?![^&|])\s*", ""),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+]
+
+# Unit of each RTL file and the test its faults run against
+UNITS = {
+    "ekt_gf_mul": ("algebraic", "alg_rand"),
+    "ekt_gf_inv": ("algebraic", "alg_rand"),
+    "ekt_algebraic": ("algebraic", "alg_rand"),
+    "ekt_peterson": ("algebraic", "alg_rand"),
+    "ekt_root_finder": ("algebraic", "alg_rand"),
+    "ekt_word_check": ("iteration_control", "eng_two_contexts_m8"),
+    "ekt_receive": ("receive", "lane_rand_m8"),
+    "ekt_select": ("select", "lane_rand_m8"),
+    "ekt_emit": ("emit", "lane_rand_m8"),
+    "ekt_lane": ("receive", "lane_rand_m8"),
+    "ekt_frame_store": ("frame_store", "eng_two_contexts_m8"),
+    "ekt_ram_1r1w": ("frame_store", "eng_two_contexts_m8"),
+    "ekt_engine": ("engine", "eng_two_contexts_m8"),
+    "ekt_sequencer": ("engine", "eng_two_contexts_m8"),
+    "ekt_skip_path": ("engine", "eng_two_contexts_m8"),
+    "ekt_band_delay": ("engine", "eng_two_contexts_m8"),
+    "ekt_iteration_control": ("iteration_control", "eng_two_contexts_m8"),
+    "ekt_ingress": ("ingress", "top_rand_profiles"),
+    "ekt_gearbox": ("ingress", "top_rand_profiles"),
+    "ekt_band_buffer": ("ingress", "top_rand_profiles"),
+    "ekt_egress": ("egress", "top_rand_profiles"),
+    "ekt_csr": ("csr", "top_regs"),
+    "ekt_fifo": ("egress", "top_rand_profiles"),
+    "ekt_top": ("egress", "top_rand_profiles"),
+}
+CONTROL_WORDS = re.compile(
+    r"state|valid|ready|_en\b|enable|count|last|first|owner|slot|take|done|busy|start|"
+    r"context|half|limit|seq|head|tail|ptr|full|empty|skip|stop|commit|bank")
+SKIP_LINE = re.compile(r"^\s*(//|/\*|\*|input|output|inout|wire|reg|integer|genvar|localparam|"
+                       r"parameter|module|endmodule|`|function|endfunction|assert|cover|initial)")
+
+
+def read_table():
+    rows = []
+    if not os.path.exists(TABLE):
+        return rows
+    with open(TABLE) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if fields[0] == "id":
+                continue
+            rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write("\n".join(HEADER) + "\n")
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
+
+
+def candidates():
+    found = []
+    for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
+        module = name[:-2]
+        if not name.endswith(".v") or module not in UNITS:
+            continue
+        path = os.path.join("rtl", name)
+        with open(os.path.join(ROOT, path)) as handle:
+            lines = handle.read().split("\n")
+        for number, text in enumerate(lines, 1):
+            code = text.split("//", 1)[0]
+            if SKIP_LINE.match(text) or not code.strip():
+                continue
+            if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                found.append((path, number, kind, text))
+    return found
+
+
+def shuffled(items, tag):
+    source = os.path.join(tempfile.gettempdir(), "ekt-mutant-random")
+    with open(source, "wb") as handle:
+        block = hashlib.sha256(tag.encode()).digest()
+        for _ in range(4096):
+            handle.write(block)
+            block = hashlib.sha256(block).digest()
+    text = "\n".join(str(i) for i in range(len(items)))
+    result = subprocess.run(["shuf", f"--random-source={source}"], input=text.encode(),
+                            stdout=subprocess.PIPE, check=True)
+    return [items[int(i)] for i in result.stdout.decode().split()]
+
+
+def mutate(text, tag):
+    for name, pattern, replacement in shuffled(OPERATORS, tag):
+        code, sep, comment = text.partition("//")
+        match = re.search(pattern, code)
+        if match:
+            new_code = code[:match.start()] + replacement + code[match.end():]
+            return name, new_code + sep + comment
+    return None, None
+
+
+def draw(count):
+    rows = read_table()
+    taken = {(r["file"], r["old"]) for r in rows}
+    pool = [c for c in candidates() if (c[0], c[3]) not in taken]
+    per_kind = {"control": count // 2, "data": count - count // 2}
+    next_id = max([int(r["id"]) for r in rows] + [0]) + 1
+    added = 0
+    for kind, wanted in per_kind.items():
+        chosen = 0
+        for path, number, _, text in shuffled([c for c in pool if c[2] == kind], f"{kind}{next_id}"):
+            if chosen == wanted:
+                break
+            operator, new = mutate(text, f"{path}:{number}")
+            if new is None or new == text:
+                continue
+            unit, test = UNITS[os.path.basename(path)[:-2]]
+            rows.append({"id": next_id, "unit": unit, "file": path, "line": number, "kind": kind,
+                         "old": text.strip(), "new": new.strip(), "test": test, "ci": "no"})
+            next_id += 1
+            chosen += 1
+            added += 1
+    write_table(rows)
+    print(f"drew {added} rows into {os.path.relpath(TABLE, ROOT)}")
+
+
+def apply(row, copy_root):
+    path = os.path.join(copy_root, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    hits = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if not hits:
+        return False
+    index = min(hits, key=lambda i: abs(i + 1 - int(row["line"])))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def run_row(row, jobs, seed):
+    work = tempfile.mkdtemp(prefix=f"ekt-mutant-{row['id']}-")
+    try:
+        for folder in ("rtl", "dv"):
+            shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
+                            ignore=shutil.ignore_patterns("build", "__pycache__"))
+        if not apply(row, work):
+            return row, "line gone"
+        cmd = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--test", row["test"],
+               "--seed", str(seed), "--jobs", str(jobs), "--build-root", os.path.join(work, "build")]
+        result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+        output = result.stdout.decode(errors="replace")
+        if "build failed" in output:
+            return row, "does not build"
+        if result.returncode == 0:
+            return row, "survived"
+        log = re.search(r"see (\S+\.log)", output)
+        text = open(log.group(1)).read() if log and os.path.exists(log.group(1)) else ""
+        if "wall-clock time-out" in text:
+            return row, "time-out (not a kill)"
+        return row, "killed"
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def run(jobs, seed, only_ci):
+    rows = [r for r in read_table() if r["ci"] == "yes" or not only_ci]
+    if not rows:
+        print("0 passed, 1 failed")
+        print("no mutant rows to run")
+        return 1
+    killed = failed = 0
+    workers = max(1, min(len(rows), jobs // 2 or 1))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        for row, outcome in pool.map(lambda r: run_row(r, 2, seed), rows):
+            print(f"mutant {row['id']:>3} {row['unit']:<18} {row['test']:<22} {outcome}", flush=True)
+            if outcome == "killed":
+                killed += 1
+            else:
+                failed += 1
+    print(f"{killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    run_parser.add_argument("--seed", type=int, default=1)
+    run_parser.add_argument("--all", action="store_true", help="also rows not yet in CI")
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args.count)
+        return 0
+    return run(args.jobs, args.seed, not args.all)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
