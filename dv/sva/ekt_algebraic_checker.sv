@@ -1,0 +1,147 @@
+// Assertions on the algebraic unit's start spacing, result timing and located errors
+`include "ekt_defs.vh"
+
+module ekt_algebraic_checker #(
+    parameter integer MPAR = 8,
+    parameter integer LLR_WIDTH = 5
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire start,
+    input wire [`EKT_CODE_W-1:0] code,
+    input wire [`EKT_SHORT_W-1:0] shortening,
+    input wire cand_valid,
+    input wire [`EKT_PAT_W-1:0] cand_pattern,
+    input wire cand_ok,
+    input wire [1:0] cand_nerr,
+    input wire [`EKT_NCOMP*`EKT_POS_W-1:0] cand_err
+);
+
+  `include "ekt_params.vh"
+
+  localparam integer POS_W = `EKT_POS_W;
+  localparam integer REQ_W = `EKT_CODE_W + `EKT_SHORT_W;
+
+  // Cycles since the last start, saturating
+  reg [4:0] since_start_reg;
+  reg       seen_start_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_start_reg <= 5'd0;
+      seen_start_reg  <= 1'b0;
+    end else if (start) begin
+      since_start_reg <= 5'd1;
+      seen_start_reg  <= 1'b1;
+    end else if (since_start_reg != 5'd31) begin
+      since_start_reg <= since_start_reg + 5'd1;
+    end
+  end
+
+  wire start_too_soon = start && seen_start_reg && (since_start_reg < `EKT_NPAT);
+
+  // Start and request fields delayed to the first result
+  reg [ALG_LAT:1] start_pipe_reg;
+  reg [REQ_W-1:0] request_pipe_reg[1:ALG_LAT];
+  integer stage;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_pipe_reg <= {ALG_LAT{1'b0}};
+    end else begin
+      start_pipe_reg <= {start_pipe_reg[ALG_LAT-1:1], start};
+    end
+  end
+
+  always @(posedge clk) begin
+    request_pipe_reg[1] <= {code, shortening};
+    for (stage = 2; stage <= ALG_LAT; stage = stage + 1) begin
+      request_pipe_reg[stage] <= request_pipe_reg[stage-1];
+    end
+  end
+
+  // Request of the pattern group on the outputs
+  reg [ `EKT_CODE_W-1:0] group_code_reg;
+  reg [`EKT_SHORT_W-1:0] group_short_reg;
+
+  always @(posedge clk) begin
+    if (start_pipe_reg[ALG_LAT]) begin
+      {group_code_reg, group_short_reg} <= request_pipe_reg[ALG_LAT];
+    end
+  end
+
+  wire [`EKT_CODE_W-1:0] result_code = start_pipe_reg[ALG_LAT] ? request_pipe_reg[ALG_LAT][`EKT_SHORT_W+:`EKT_CODE_W] : group_code_reg;
+  wire [`EKT_SHORT_W-1:0] result_short = start_pipe_reg[ALG_LAT] ? request_pipe_reg[ALG_LAT][0+:`EKT_SHORT_W] : group_short_reg;
+  wire [1:0] code_t = (result_code == `EKT_CODE_T1) ? 2'd1 : (result_code == `EKT_CODE_T2) ? 2'd2 : 2'd3;
+
+  // Located errors in range and distinct
+  wire [POS_W-1:0] err0 = cand_err[0+:POS_W];
+  wire [POS_W-1:0] err1 = cand_err[POS_W+:POS_W];
+  wire [POS_W-1:0] err2 = cand_err[2*POS_W+:POS_W];
+
+  wire err0_bad = (cand_nerr >= 2'd1) && ((err0 < {1'b0, result_short}) || (err0 == 7'd127));
+  wire err1_bad = (cand_nerr >= 2'd2) && ((err1 < {1'b0, result_short}) || (err1 == 7'd127) || (err1 == err0));
+  wire err2_bad = (cand_nerr == 2'd3) && ((err2 < {1'b0, result_short}) || (err2 == 7'd127) || (err2 == err0) || (err2 == err1));
+  wire result_bad = cand_valid && (cand_ok ? (cand_nerr > code_t) || err0_bad || err1_bad || err2_bad : (cand_nerr != 2'd0));
+
+  // Concurrent forms for simulation
+  a_start_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !start_too_soon)
+  else $error("start less than %0d cycles after the previous one", `EKT_NPAT);
+
+  a_first_result_timing :
+  assert property (@(posedge clk) disable iff (!rst_n) start_pipe_reg[ALG_LAT] |-> cand_valid && (cand_pattern == 4'd0))
+  else $error("pattern 0 not on the outputs %0d cycles after start", ALG_LAT);
+
+  a_no_stray_group :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid && (cand_pattern == 4'd0) |-> start_pipe_reg[ALG_LAT])
+  else $error("pattern 0 without a start %0d cycles earlier", ALG_LAT);
+
+  a_pattern_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid && (cand_pattern != 4'd15) |=> cand_valid && (cand_pattern == $past(
+      cand_pattern
+  ) + 4'd1))
+  else $error("results not on consecutive cycles in pattern order");
+
+  a_group_end :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid && (cand_pattern == 4'd15) |=> !cand_valid || (cand_pattern == 4'd0))
+  else $error("result after pattern 15 without a new start");
+
+  a_located_errors :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> !result_bad)
+  else
+    $error(
+        "pattern %0d: bad error count or position (ok %0d nerr %0d err %0d %0d %0d)",
+        cand_pattern,
+        cand_ok,
+        cand_nerr,
+        err0,
+        err1,
+        err2
+    );
+
+  // Single-expression forms for the formal flow
+  a_start_spacing_f :
+  assert property (@(posedge clk) !(rst_n && start_too_soon));
+
+  a_located_errors_f :
+  assert property (@(posedge clk) !(rst_n && result_bad));
+
+endmodule
+
+bind ekt_algebraic ekt_algebraic_checker #(
+    .MPAR(MPAR),
+    .LLR_WIDTH(LLR_WIDTH)
+) u_ekt_algebraic_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(start),
+    .code(code),
+    .shortening(shortening),
+    .cand_valid(cand_valid),
+    .cand_pattern(cand_pattern),
+    .cand_ok(cand_ok),
+    .cand_nerr(cand_nerr),
+    .cand_err(cand_err)
+);

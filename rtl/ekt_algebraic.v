@@ -1,0 +1,597 @@
+// We decode the 16 test patterns of a word, one a cycle, from its syndromes
+// and its five least reliable positions. Each pattern flips its positions in
+// the syndromes, Peterson's method gives the locator with one pipelined GF
+// inversion, and the roots of a quadratic or cubic locator come from solution
+// tables indexed by log c instead of a Chien search.
+`include "ekt_defs.vh"
+
+module ekt_algebraic (
+    clk,
+    rst_n,
+    start,
+    code,
+    shortening,
+    syn_s1,
+    syn_s3,
+    syn_s5,
+    least_pos,
+    cand_valid,
+    cand_pattern,
+    cand_ok,
+    cand_nerr,
+    cand_err
+);
+
+  parameter integer MPAR = 8;
+  parameter integer LLR_WIDTH = 5;
+
+  `include "ekt_params.vh"
+
+  localparam integer GF_W = `EKT_GF_W;
+  localparam integer POS_W = `EKT_POS_W;
+  localparam integer SYN_W = 3 * GF_W;
+  localparam integer STAGES = 12;
+  localparam integer FIELD_W = `EKT_PAT_W + `EKT_CODE_W + `EKT_SHORT_W;
+  localparam integer FD_SHORT_LSB = 0;
+  localparam integer FD_CODE_LSB = `EKT_SHORT_W;
+  localparam integer FD_PAT_LSB = `EKT_SHORT_W + `EKT_CODE_W;
+
+  // Syndrome flags
+  localparam integer FLAGS_W = 5;
+  localparam integer FL_S1_ZERO = 0;
+  localparam integer FL_S3_ZERO = 1;
+  localparam integer FL_S5_ZERO = 2;
+  localparam integer FL_S5_MATCH = 3;
+  localparam integer FL_DELTA_ZERO = 4;
+
+  // Locator kinds
+  localparam integer MODE_W = 3;
+  localparam [MODE_W-1:0] MODE_FAIL = 3'd0;
+  localparam [MODE_W-1:0] MODE_NONE = 3'd1;
+  localparam [MODE_W-1:0] MODE_SINGLE = 3'd2;
+  localparam [MODE_W-1:0] MODE_QUAD = 3'd3;
+  localparam [MODE_W-1:0] MODE_CUBIC = 3'd4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire start;
+  input wire [`EKT_CODE_W-1:0] code;
+  input wire [`EKT_SHORT_W-1:0] shortening;
+  input wire [GF_W-1:0] syn_s1;
+  input wire [GF_W-1:0] syn_s3;
+  input wire [GF_W-1:0] syn_s5;
+  input wire [`EKT_NLEAST*POS_W-1:0] least_pos;
+  output wire cand_valid;
+  output wire [`EKT_PAT_W-1:0] cand_pattern;
+  output wire cand_ok;
+  output wire [1:0] cand_nerr;
+  output wire [`EKT_NCOMP*POS_W-1:0] cand_err;
+
+  function [GF_W-1:0] gf_square;
+    input [GF_W-1:0] value;
+    begin
+      gf_square = {
+        value[3] ^ value[6],
+        value[6],
+        value[2] ^ value[5],
+        value[5],
+        value[1] ^ value[4],
+        value[4],
+        value[0]
+      };
+    end
+  endfunction
+
+  function [GF_W-1:0] gf_sqrt;
+    input [GF_W-1:0] value;
+    begin
+      gf_sqrt = {
+        value[5],
+        value[3],
+        value[1],
+        value[5] ^ value[6],
+        value[3] ^ value[4],
+        value[1] ^ value[2],
+        value[0]
+      };
+    end
+  endfunction
+
+  // Pattern sequencer
+  reg                         active_reg;
+  reg [       `EKT_PAT_W-1:0] count_reg;
+  reg [      `EKT_CODE_W-1:0] cap_code_reg;
+  reg [     `EKT_SHORT_W-1:0] cap_short_reg;
+  reg [            SYN_W-1:0] cap_syn_reg;
+  reg [`EKT_NLEAST*POS_W-1:0] cap_pos_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg <= 1'b0;
+      count_reg  <= {`EKT_PAT_W{1'b0}};
+    end else if (start) begin
+      active_reg <= 1'b1;
+      count_reg  <= {`EKT_PAT_W{1'b0}};
+    end else if (active_reg) begin
+      count_reg <= count_reg + 1'b1;
+      if (count_reg == {`EKT_PAT_W{1'b1}}) begin
+        active_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start) begin
+      cap_code_reg  <= code;
+      cap_short_reg <= shortening;
+      cap_syn_reg   <= {syn_s5, syn_s3, syn_s1};
+      cap_pos_reg   <= least_pos;
+    end
+  end
+
+  // Pattern fields down the pipeline
+  reg     [   STAGES:1] stage_valid_reg;
+  reg     [FIELD_W-1:0] field_reg       [1:STAGES];
+  integer               stage;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= {STAGES{1'b0}};
+    end else begin
+      stage_valid_reg <= {stage_valid_reg[STAGES-1:1], active_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    field_reg[1] <= {count_reg, cap_code_reg, cap_short_reg};
+    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+      field_reg[stage] <= field_reg[stage-1];
+    end
+  end
+
+  // Stage 1: flipped positions into the syndromes
+  reg [`EKT_NLEAST-1:0] flip_first;
+  reg [`EKT_NLEAST-1:0] flip_second;
+
+  always @(*) begin
+    case (count_reg)
+      4'd1: {flip_second, flip_first} = {5'b00000, 5'b00001};
+      4'd2: {flip_second, flip_first} = {5'b00000, 5'b00010};
+      4'd3: {flip_second, flip_first} = {5'b00000, 5'b00100};
+      4'd4: {flip_second, flip_first} = {5'b00000, 5'b01000};
+      4'd5: {flip_second, flip_first} = {5'b00000, 5'b10000};
+      4'd6: {flip_second, flip_first} = {5'b00010, 5'b00001};
+      4'd7: {flip_second, flip_first} = {5'b00100, 5'b00001};
+      4'd8: {flip_second, flip_first} = {5'b01000, 5'b00001};
+      4'd9: {flip_second, flip_first} = {5'b10000, 5'b00001};
+      4'd10: {flip_second, flip_first} = {5'b00100, 5'b00010};
+      4'd11: {flip_second, flip_first} = {5'b01000, 5'b00010};
+      4'd12: {flip_second, flip_first} = {5'b10000, 5'b00010};
+      4'd13: {flip_second, flip_first} = {5'b01000, 5'b00100};
+      4'd14: {flip_second, flip_first} = {5'b10000, 5'b00100};
+      4'd15: {flip_second, flip_first} = {5'b10000, 5'b01000};
+      default: {flip_second, flip_first} = {5'b00000, 5'b00000};
+    endcase
+  end
+
+  reg     [POS_W-1:0] first_pos;
+  reg     [POS_W-1:0] second_pos;
+  integer             n;
+
+  always @(*) begin
+    first_pos  = {POS_W{1'b0}};
+    second_pos = {POS_W{1'b0}};
+    for (n = 0; n < `EKT_NLEAST; n = n + 1) begin
+      if (flip_first[n]) begin
+        first_pos = first_pos | cap_pos_reg[n*POS_W+:POS_W];
+      end
+      if (flip_second[n]) begin
+        second_pos = second_pos | cap_pos_reg[n*POS_W+:POS_W];
+      end
+    end
+  end
+
+  wire [SYN_W-1:0] first_term;
+  wire [SYN_W-1:0] second_term;
+  reg  [SYN_W-1:0] syn1_reg;
+
+  ekt_gf_position_rom u_first_rom (
+      .position(first_pos),
+      .pow_bits(first_term)
+  );
+
+  ekt_gf_position_rom u_second_rom (
+      .position(second_pos),
+      .pow_bits(second_term)
+  );
+
+  always @(posedge clk) begin
+    syn1_reg <= cap_syn_reg ^ ({SYN_W{|flip_first}} & first_term) ^ ({SYN_W{|flip_second}} & second_term);
+  end
+
+  // Stage 2: S1^3 + S3, S1^2 S3 + S5 and S1^5
+  wire [GF_W-1:0] z_s1;
+  wire [GF_W-1:0] z_s3;
+  wire [GF_W-1:0] z_s5;
+  wire [GF_W-1:0] s1_pow2;
+  wire [GF_W-1:0] s1_pow3;
+  wire [GF_W-1:0] s1_pow5;
+  wire [GF_W-1:0] s1sq_s3;
+
+  assign z_s1    = syn1_reg[0+:GF_W];
+  assign z_s3    = syn1_reg[GF_W+:GF_W];
+  assign z_s5    = syn1_reg[2*GF_W+:GF_W];
+  assign s1_pow2 = gf_square(z_s1);
+
+  ekt_gf_mul u_mul_cube (
+      .a      (s1_pow2),
+      .b      (z_s1),
+      .product(s1_pow3)
+  );
+
+  ekt_gf_mul u_mul_s1sq_s3 (
+      .a      (s1_pow2),
+      .b      (z_s3),
+      .product(s1sq_s3)
+  );
+
+  ekt_gf_mul u_mul_pow5 (
+      .a      (gf_square(s1_pow2)),
+      .b      (z_s1),
+      .product(s1_pow5)
+  );
+
+  reg [   GF_W-1:0] sigma1_2_reg;
+  reg [   GF_W-1:0] delta2_reg;
+  reg [   GF_W-1:0] numer2_reg;
+  reg [FLAGS_W-1:0] flags2_reg;
+
+  always @(posedge clk) begin
+    sigma1_2_reg <= z_s1;
+    delta2_reg <= s1_pow3 ^ z_s3;
+    numer2_reg <= s1sq_s3 ^ z_s5;
+    flags2_reg[FL_S1_ZERO] <= z_s1 == {GF_W{1'b0}};
+    flags2_reg[FL_S3_ZERO] <= z_s3 == {GF_W{1'b0}};
+    flags2_reg[FL_S5_ZERO] <= z_s5 == {GF_W{1'b0}};
+    flags2_reg[FL_S5_MATCH] <= s1_pow5 == z_s5;
+    flags2_reg[FL_DELTA_ZERO] <= s1_pow3 == z_s3;
+  end
+
+  // Stages 3 and 4: one inversion, of S1 for t = 2 and of Delta for t = 3
+  wire [`EKT_CODE_W-1:0] code2;
+  wire [       GF_W-1:0] inverse;
+  reg  [       GF_W-1:0] sigma1_3_reg;
+  reg  [       GF_W-1:0] delta3_reg;
+  reg  [       GF_W-1:0] numer3_reg;
+  reg  [    FLAGS_W-1:0] flags3_reg;
+  reg  [       GF_W-1:0] inverse4_reg;
+  reg  [       GF_W-1:0] sigma1_4_reg;
+  reg  [       GF_W-1:0] delta4_reg;
+  reg  [       GF_W-1:0] numer4_reg;
+  reg  [    FLAGS_W-1:0] flags4_reg;
+
+  assign code2 = field_reg[2][FD_CODE_LSB+:`EKT_CODE_W];
+
+  ekt_gf_inv u_inv (
+      .clk        (clk),
+      .in_value   ((code2 == `EKT_CODE_T2) ? sigma1_2_reg : delta2_reg),
+      .out_inverse(inverse)
+  );
+
+  always @(posedge clk) begin
+    sigma1_3_reg <= sigma1_2_reg;
+    delta3_reg   <= delta2_reg;
+    numer3_reg   <= numer2_reg;
+    flags3_reg   <= flags2_reg;
+    inverse4_reg <= inverse;
+    sigma1_4_reg <= sigma1_3_reg;
+    delta4_reg   <= delta3_reg;
+    numer4_reg   <= numer3_reg;
+    flags4_reg   <= flags3_reg;
+  end
+
+  // Stage 5: sigma2 and sigma3
+  wire [`EKT_CODE_W-1:0] code4;
+  wire [       GF_W-1:0] sigma2;
+  wire [       GF_W-1:0] s1_sigma2;
+  reg  [       GF_W-1:0] sigma1_5_reg;
+  reg  [       GF_W-1:0] sigma2_5_reg;
+  reg  [       GF_W-1:0] sigma3_5_reg;
+  reg  [    FLAGS_W-1:0] flags5_reg;
+
+  assign code4 = field_reg[4][FD_CODE_LSB+:`EKT_CODE_W];
+
+  ekt_gf_mul u_mul_sigma2 (
+      .a      ((code4 == `EKT_CODE_T2) ? delta4_reg : numer4_reg),
+      .b      (inverse4_reg),
+      .product(sigma2)
+  );
+
+  ekt_gf_mul u_mul_sigma3 (
+      .a      (sigma1_4_reg),
+      .b      (sigma2),
+      .product(s1_sigma2)
+  );
+
+  always @(posedge clk) begin
+    sigma1_5_reg <= sigma1_4_reg;
+    sigma2_5_reg <= sigma2;
+    sigma3_5_reg <= delta4_reg ^ s1_sigma2;
+    flags5_reg   <= flags4_reg;
+  end
+
+  // Stage 6: locator kind and normalization
+  wire [`EKT_CODE_W-1:0] code5;
+  reg  [     MODE_W-1:0] mode_next;
+  wire                   s1_zero;
+  wire                   s3_zero;
+  wire                   s5_zero;
+  wire                   s5_match;
+  wire                   delta_zero;
+
+  assign code5      = field_reg[5][FD_CODE_LSB+:`EKT_CODE_W];
+  assign s1_zero    = flags5_reg[FL_S1_ZERO];
+  assign s3_zero    = flags5_reg[FL_S3_ZERO];
+  assign s5_zero    = flags5_reg[FL_S5_ZERO];
+  assign s5_match   = flags5_reg[FL_S5_MATCH];
+  assign delta_zero = flags5_reg[FL_DELTA_ZERO];
+
+  always @(*) begin
+    mode_next = MODE_FAIL;
+    case (code5)
+      `EKT_CODE_T1: begin
+        mode_next = s1_zero ? MODE_NONE : MODE_SINGLE;
+      end
+      `EKT_CODE_T2: begin
+        if (s1_zero) begin
+          mode_next = s3_zero ? MODE_NONE : MODE_FAIL;
+        end else begin
+          mode_next = delta_zero ? MODE_SINGLE : MODE_QUAD;
+        end
+      end
+      `EKT_CODE_T3: begin
+        if (delta_zero) begin
+          if (s1_zero && s3_zero && s5_zero) begin
+            mode_next = MODE_NONE;
+          end else if (!s1_zero && s5_match) begin
+            mode_next = MODE_SINGLE;
+          end
+        end else if (sigma3_5_reg != {GF_W{1'b0}}) begin
+          mode_next = MODE_CUBIC;
+        end else if (sigma2_5_reg != {GF_W{1'b0}}) begin
+          mode_next = MODE_QUAD;
+        end
+      end
+      default: begin
+        mode_next = MODE_FAIL;
+      end
+    endcase
+  end
+
+  // Cubic: z = sqrt(p) v + sigma1 gives v^3 + v + q / p^(3/2) with
+  // p = sigma1^2 + sigma2 and q = sigma1 sigma2 + sigma3.
+  // Quadratic: z = sigma1 u gives u^2 + u + sigma2 / sigma1^2.
+  wire [GF_W-1:0] s1sq_5;
+  wire [GF_W-1:0] cubic_p;
+  wire [GF_W-1:0] cubic_root_p;
+  wire [GF_W-1:0] cubic_p32;
+  wire [GF_W-1:0] s1_s2;
+  wire            is_cubic;
+
+  assign s1sq_5       = gf_square(sigma1_5_reg);
+  assign cubic_p      = s1sq_5 ^ sigma2_5_reg;
+  assign cubic_root_p = gf_sqrt(cubic_p);
+  assign is_cubic     = mode_next == MODE_CUBIC;
+
+  ekt_gf_mul u_mul_p32 (
+      .a      (cubic_p),
+      .b      (cubic_root_p),
+      .product(cubic_p32)
+  );
+
+  ekt_gf_mul u_mul_q (
+      .a      (sigma1_5_reg),
+      .b      (sigma2_5_reg),
+      .product(s1_s2)
+  );
+
+  reg [MODE_W-1:0] mode6_reg;
+  reg [  GF_W-1:0] divisor6_reg;
+  reg [  GF_W-1:0] dividend6_reg;
+  reg [  GF_W-1:0] scale6_reg;
+  reg [  GF_W-1:0] shift6_reg;
+
+  always @(posedge clk) begin
+    mode6_reg     <= mode_next;
+    divisor6_reg  <= is_cubic ? cubic_p32 : s1sq_5;
+    dividend6_reg <= is_cubic ? s1_s2 ^ sigma3_5_reg : sigma2_5_reg;
+    scale6_reg    <= is_cubic ? cubic_root_p : sigma1_5_reg;
+    shift6_reg    <= is_cubic ? sigma1_5_reg : {GF_W{1'b0}};
+  end
+
+  // Stage 7: logs of divisor and dividend
+  wire [  GF_W-1:0] log_divisor;
+  wire [  GF_W-1:0] log_dividend;
+  reg  [MODE_W-1:0] mode7_reg;
+  reg  [  GF_W-1:0] log_divisor7_reg;
+  reg  [  GF_W-1:0] log_dividend7_reg;
+  reg               degenerate7_reg;
+  reg  [  GF_W-1:0] scale7_reg;
+  reg  [  GF_W-1:0] shift7_reg;
+
+  ekt_gf_log_rom u_log_divisor (
+      .element  (divisor6_reg),
+      .log_value(log_divisor)
+  );
+
+  ekt_gf_log_rom u_log_dividend (
+      .element  (dividend6_reg),
+      .log_value(log_dividend)
+  );
+
+  always @(posedge clk) begin
+    mode7_reg         <= mode6_reg;
+    log_divisor7_reg  <= log_divisor;
+    log_dividend7_reg <= log_dividend;
+    // A cubic with p = 0 has one root and with q = 0 a double root, so both fail here
+    degenerate7_reg   <= (divisor6_reg == {GF_W{1'b0}}) || (dividend6_reg == {GF_W{1'b0}});
+    scale7_reg        <= scale6_reg;
+    shift7_reg        <= shift6_reg;
+  end
+
+  // Stage 8: log c modulo 127
+  wire [GF_W:0] log_diff;
+  reg [MODE_W-1:0] mode8_reg;
+  reg [GF_W-1:0] log_c8_reg;
+  reg degenerate8_reg;
+  reg [GF_W-1:0] scale8_reg;
+  reg [GF_W-1:0] shift8_reg;
+
+  assign log_diff = {1'b0, log_dividend7_reg} - {1'b0, log_divisor7_reg};
+
+  always @(posedge clk) begin
+    mode8_reg       <= mode7_reg;
+    log_c8_reg      <= log_diff[GF_W] ? log_diff[GF_W-1:0] - 1'b1 : log_diff[GF_W-1:0];
+    degenerate8_reg <= degenerate7_reg;
+    scale8_reg      <= scale7_reg;
+    shift8_reg      <= shift7_reg;
+  end
+
+  // Stage 9: normalized roots from the solution tables
+  wire [3*GF_W:0] cubic_entry;
+  wire [GF_W:0] quad_entry;
+  reg [3*GF_W-1:0] roots_next;
+  reg found_next;
+  reg [1:0] nerr_next;
+
+  ekt_gf_cubic_rom u_cubic_rom (
+      .log_c(log_c8_reg),
+      .entry(cubic_entry)
+  );
+
+  ekt_gf_quadratic_rom u_quad_rom (
+      .log_c(log_c8_reg),
+      .entry(quad_entry)
+  );
+
+  always @(*) begin
+    roots_next = {3 * GF_W{1'b0}};
+    found_next = 1'b0;
+    nerr_next  = 2'd0;
+    case (mode8_reg)
+      MODE_NONE: begin
+        found_next = 1'b1;
+      end
+      MODE_SINGLE: begin
+        roots_next[0+:GF_W] = {{(GF_W - 1) {1'b0}}, 1'b1};
+        found_next = 1'b1;
+        nerr_next = 2'd1;
+      end
+      MODE_QUAD: begin
+        roots_next[0+:GF_W] = quad_entry[GF_W-1:0];
+        roots_next[GF_W+:GF_W] = quad_entry[GF_W-1:0] ^ {{(GF_W - 1) {1'b0}}, 1'b1};
+        found_next = quad_entry[GF_W] && !degenerate8_reg;
+        nerr_next = 2'd2;
+      end
+      MODE_CUBIC: begin
+        roots_next = cubic_entry[3*GF_W-1:0];
+        found_next = cubic_entry[3*GF_W] && !degenerate8_reg;
+        nerr_next  = 2'd3;
+      end
+      default: begin
+        found_next = 1'b0;
+      end
+    endcase
+  end
+
+  reg [3*GF_W-1:0] roots9_reg;
+  reg              found9_reg;
+  reg [       1:0] nerr9_reg;
+  reg [  GF_W-1:0] scale9_reg;
+  reg [  GF_W-1:0] shift9_reg;
+
+  always @(posedge clk) begin
+    roots9_reg <= roots_next;
+    found9_reg <= found_next;
+    nerr9_reg  <= nerr_next;
+    scale9_reg <= scale8_reg;
+    shift9_reg <= shift8_reg;
+  end
+
+  // Stages 10 and 11: locators, then positions
+  wire [3*GF_W-1:0] locators;
+  wire [3*POS_W-1:0] positions;
+  reg [3*GF_W-1:0] locators10_reg;
+  reg found10_reg;
+  reg [1:0] nerr10_reg;
+  reg [3*POS_W-1:0] positions11_reg;
+  reg found11_reg;
+  reg [1:0] nerr11_reg;
+
+  genvar r;
+  generate
+    for (r = 0; r < `EKT_NCOMP; r = r + 1) begin : g_root
+      wire [GF_W-1:0] scaled;
+
+      ekt_gf_mul u_mul_scale (
+          .a      (scale9_reg),
+          .b      (roots9_reg[r*GF_W+:GF_W]),
+          .product(scaled)
+      );
+
+      assign locators[r*GF_W+:GF_W] = scaled ^ shift9_reg;
+
+      ekt_gf_locator_rom u_locator_rom (
+          .locator (locators10_reg[r*GF_W+:GF_W]),
+          .position(positions[r*POS_W+:POS_W])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    locators10_reg  <= locators;
+    found10_reg     <= found9_reg;
+    nerr10_reg      <= nerr9_reg;
+    positions11_reg <= positions;
+    found11_reg     <= found10_reg;
+    nerr11_reg      <= nerr10_reg;
+  end
+
+  // Stage 12: shortened roots and the result
+  wire [`EKT_SHORT_W-1:0] short11;
+  reg [`EKT_NCOMP-1:0] located;
+  reg [`EKT_NCOMP-1:0] in_shortened;
+  integer e;
+
+  assign short11 = field_reg[11][FD_SHORT_LSB+:`EKT_SHORT_W];
+
+  always @(*) begin
+    for (e = 0; e < `EKT_NCOMP; e = e + 1) begin
+      located[e] = e < nerr11_reg;
+      in_shortened[e] = located[e] && (positions11_reg[e*POS_W+:POS_W] < {1'b0, short11});
+    end
+  end
+
+  reg                   ok12_reg;
+  reg     [        1:0] nerr12_reg;
+  reg     [3*POS_W-1:0] err12_reg;
+  wire                  ok_next;
+  integer               f;
+
+  assign ok_next = found11_reg && (in_shortened == {`EKT_NCOMP{1'b0}});
+
+  always @(posedge clk) begin
+    ok12_reg   <= ok_next;
+    nerr12_reg <= ok_next ? nerr11_reg : 2'd0;
+    for (f = 0; f < `EKT_NCOMP; f = f + 1) begin
+      err12_reg[f*POS_W+:POS_W] <= (ok_next && located[f]) ? positions11_reg[f*POS_W+:POS_W] : {POS_W{1'b0}};
+    end
+  end
+
+  assign cand_valid   = stage_valid_reg[STAGES];
+  assign cand_pattern = field_reg[STAGES][FD_PAT_LSB+:`EKT_PAT_W];
+  assign cand_ok      = ok12_reg;
+  assign cand_nerr    = nerr12_reg;
+  assign cand_err     = err12_reg;
+
+endmodule
