@@ -5,6 +5,9 @@ cd "$(dirname "$0")/.."
 mkdir -p build
 export TMPDIR=/tmp TERM=${TERM:-xterm}
 
+latches='t:$dlatch t:$adlatch t:$dlatchsr t:$sr %u %u %u'
+gate_src='a:src=*ekt_clock_gate.v*'
+
 # NENG MPAR LLR_WIDTH
 builds=("4 8 5" "1 2 4")
 status=0
@@ -12,38 +15,22 @@ for build in "${builds[@]}"; do
   read -r neng mpar q <<<"$build"
   tag="NENG=$neng MPAR=$mpar LLR_WIDTH=$q"
   log=build/elab-$neng-$mpar-$q.log
-  yosys -q -l "$log" -p "
+  # read_slang flattens the design, so the clock gate's latches are told
+  # apart by their source attribute.
+  if yosys -q -l "$log" -p "
     read_slang -Irtl/include -F rtl/ekt_top.f --top ekt_top -GNENG=$neng -GMPAR=$mpar -GLLR_WIDTH=$q
     hierarchy -check -top ekt_top
     proc
     opt_clean
-    tee -o build/elab-latches.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+    select -assert-none $latches $gate_src %d
+    select -assert-min 1 $latches $gate_src %i
     check -assert
-    flatten
-    opt_clean
-    check -assert
-  " > /dev/null 2>&1
-  rc=$?
-  if [ $rc -ne 0 ]; then
-    echo "elab $tag: FAILED (yosys exit $rc)"
-    grep -iE "warning|error|found logic loop|multiple|undriven" "$log" | head -40
+  " > /dev/null 2>&1; then
+    echo "elab $tag: clean"
+  else
+    echo "elab $tag: FAILED, see $log"
+    grep -iE "error|warning|latch|loop|driver|undriven|assert" "$log" | head -40
     status=1
-    continue
   fi
-  if [ ! -s build/elab-latches.txt ] && ! grep -q "select -list" "$log"; then
-    echo "elab $tag: FAILED (latch report missing)"
-    status=1
-    continue
-  fi
-  # The clock gate's latch is the one intended latch.
-  stray=$(grep -v '^$' build/elab-latches.txt | grep -v '^ekt_clock_gate/' || true)
-  if [ -n "$stray" ]; then
-    echo "elab $tag: FAILED, unintended latches:"
-    echo "$stray"
-    status=1
-    continue
-  fi
-  gates=$(grep -c '^ekt_clock_gate/' build/elab-latches.txt || true)
-  echo "elab $tag: clean (clock-gate latch cells: $gates)"
 done
 exit $status

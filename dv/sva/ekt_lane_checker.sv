@@ -1,0 +1,185 @@
+// Lane band handshakes, schedule and magnitude bank rotation
+`include "ekt_defs.vh"
+
+module ekt_lane_checker #(
+    parameter integer MPAR = 8,
+    parameter integer LLR_WIDTH = 5,
+    parameter integer NBANK = 3,
+    parameter integer BANK_W = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire rcv_valid,
+    input wire rcv_first,
+    input wire rcv_last,
+    input wire emit_valid,
+    input wire out_valid,
+    input wire out_first,
+    input wire out_last,
+    input wire gate_rcv_en,
+    input wire gate_proc_en,
+    input wire gate_emit_en,
+    input wire band_start,
+    input wire cand_valid,
+    input wire [`EKT_PAT_W-1:0] cand_pattern,
+    input wire mag_wr_en,
+    input wire [BANK_W-1:0] mag_wr_bank,
+    input wire mag_wr_first,
+    input wire [BANK_W-1:0] mag_rd_bank
+);
+
+  `include "ekt_params.vh"
+
+  localparam [`EKT_PAT_W-1:0] LAST_PATTERN = {`EKT_PAT_W{1'b1}};
+  localparam integer IDLE_CLOSE = ALG_LAT + 26;
+
+  // Receive band shape
+  integer rcv_word;
+  integer since_first;
+  integer idle;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rcv_word <= 0;
+      since_first <= BAND_CYCLES;
+      idle <= 0;
+    end else begin
+      if (rcv_valid) begin
+        rcv_word <= rcv_last ? 0 : (rcv_first ? 1 : rcv_word + 1);
+      end
+      if (rcv_valid && rcv_first) begin
+        since_first <= 1;
+      end else if (since_first < BAND_CYCLES) begin
+        since_first <= since_first + 1;
+      end
+      idle <= (rcv_valid || emit_valid) ? 0 : ((idle < IDLE_CLOSE) ? idle + 1 : idle);
+    end
+  end
+
+  a_first_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) rcv_first |-> rcv_valid);
+
+  a_rcv_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_valid && !rcv_last |=> rcv_valid && !rcv_first);
+
+  a_rcv_last_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_valid |-> rcv_last == ((rcv_first ? 0 : rcv_word) == TILES - 1));
+
+  a_rcv_no_stray :
+  assert property (@(posedge clk) disable iff (!rst_n) rcv_valid && !rcv_first |-> rcv_word != 0);
+
+  a_band_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_valid && rcv_first |-> since_first >= BAND_CYCLES);
+
+  // Emit stream and outputs on the fixed schedule
+  reg [LANE_EMIT_OFS-1:0] rcv_line;
+  reg [LANE_EMIT_LAT-1:0] emit_line;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rcv_line  <= {LANE_EMIT_OFS{1'b0}};
+      emit_line <= {LANE_EMIT_LAT{1'b0}};
+    end else begin
+      rcv_line  <= {rcv_line[LANE_EMIT_OFS-2:0], rcv_valid};
+      emit_line <= {emit_line[LANE_EMIT_LAT-2:0], emit_valid};
+    end
+  end
+
+  a_emit_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_valid && rcv_first |-> ##LANE_EMIT_OFS emit_valid);
+
+  a_emit_window :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_valid == rcv_line[LANE_EMIT_OFS-1]);
+
+  a_out_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid == emit_line[LANE_EMIT_LAT-1]);
+
+  a_out_marks :
+  assert property (@(posedge clk) disable iff (!rst_n) (out_first || out_last) |-> out_valid);
+
+  // Algebraic results on time and in pattern order
+  a_alg_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_start |-> ##ALG_LAT cand_valid && cand_pattern == {`EKT_PAT_W{1'b0}});
+
+  a_alg_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid && cand_pattern != LAST_PATTERN |=>
+      cand_valid && cand_pattern == $past(
+      cand_pattern
+  ) + 1'b1);
+
+  // A bank is held from the first write of its band to the band's last
+  // lookup, and the next band that rotates onto it must wait for that.
+  reg [NBANK-1:0] bank_held;
+  wire bank_claim;
+  wire bank_release;
+  wire bank_clash;
+
+  assign bank_claim   = mag_wr_en && mag_wr_first;
+  assign bank_release = cand_valid && (cand_pattern == LAST_PATTERN);
+  assign bank_clash   = cand_valid && mag_wr_en && (mag_wr_bank == mag_rd_bank);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_held <= {NBANK{1'b0}};
+    end else begin
+      if (bank_release) begin
+        bank_held[mag_rd_bank] <= 1'b0;
+      end
+      if (bank_claim) begin
+        bank_held[mag_wr_bank] <= 1'b1;
+      end
+    end
+  end
+
+  a_bank_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_claim |-> !bank_held[mag_wr_bank]);
+
+  a_bank_no_clash :
+  assert property (@(posedge clk) disable iff (!rst_n) !bank_clash);
+
+  // Gates close once the lane holds no band
+  a_gates_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle >= IDLE_CLOSE && !rcv_valid && !emit_valid |->
+      !(gate_rcv_en || gate_proc_en || gate_emit_en));
+
+  a_gate_rcv_open :
+  assert property (@(posedge clk) disable iff (!rst_n) rcv_valid |-> gate_rcv_en);
+
+  a_gate_emit_open :
+  assert property (@(posedge clk) disable iff (!rst_n) emit_valid |-> gate_emit_en);
+
+endmodule
+
+bind ekt_lane ekt_lane_checker #(
+    .MPAR     (MPAR),
+    .LLR_WIDTH(LLR_WIDTH),
+    .NBANK    (NBANK),
+    .BANK_W   (BANK_W)
+) u_lane_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rcv_valid   (rcv_valid),
+    .rcv_first   (rcv_first),
+    .rcv_last    (rcv_last),
+    .emit_valid  (emit_valid),
+    .out_valid   (out_valid),
+    .out_first   (out_first),
+    .out_last    (out_last),
+    .gate_rcv_en (gate_rcv_en),
+    .gate_proc_en(gate_proc_en),
+    .gate_emit_en(gate_emit_en),
+    .band_start  (band_start),
+    .cand_valid  (cand_valid),
+    .cand_pattern(cand_pattern),
+    .mag_wr_en   (u_receive.mag_wr_en),
+    .mag_wr_bank (u_receive.mag_wr_bank),
+    .mag_wr_first(u_receive.mag_wr_word == 0),
+    .mag_rd_bank (mag_rd_bank)
+);
