@@ -1,0 +1,243 @@
+// Ownership, write-back and clock-gate checks for ekt_engine
+`include "ekt_defs.vh"
+
+module ekt_engine_checker #(
+    parameter int MPAR = 8,
+    parameter int LLR_WIDTH = 5,
+    parameter int RING_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [3*`EKT_SLOT_W-1:0] slot_state,
+    input logic eng_take,
+    input logic [1:0] eng_take_slot,
+    input logic eng_rd_en,
+    input logic [1:0] eng_rd_slot,
+    input logic [$clog2((128/MPAR)*(128/MPAR))-1:0] eng_rd_addr,
+    input logic eng_wr_en,
+    input logic [1:0] eng_wr_slot,
+    input logic [$clog2((128/MPAR)*(128/MPAR))-1:0] eng_wr_addr,
+    input logic eng_done,
+    input logic [1:0] eng_done_slot,
+    input logic busy,
+    input logic [3*MPAR-1:0] lane_gate_en,
+    input logic [1:0] ctx_active,
+    input logic [1:0] ctx_slot_a,
+    input logic [1:0] ctx_slot_b,
+    input logic dec_valid,
+    input logic dec_ctx,
+    input logic rcv_hit,
+    input logic [RING_W-1:0] rcv_ptr,
+    input logic [RING_W-1:0] check_ptr,
+    input logic [RING_W-1:0] ring_wr_ptr,
+    input logic [RING_W-1:0] merge_ptr,
+    input logic band_start,
+    input logic merge_active,
+    input logic merge_first,
+    input logic merge_final,
+    input logic [MPAR-1:0] merge_skip,
+    input logic [MPAR-1:0] lane_out_valid,
+    input logic [MPAR-1:0] lane_out_first,
+    input logic [MPAR-1:0] lane_out_last
+);
+
+  localparam int NWORDS = (128 / MPAR) * (128 / MPAR);
+  localparam int GATE_OFF_LIMIT = 16;
+
+  function automatic logic [`EKT_SLOT_W-1:0] state_of(logic [1:0] slot);
+    return (slot < 2'd3) ? slot_state[slot*`EKT_SLOT_W+:`EKT_SLOT_W] : 3'd7;
+  endfunction
+
+  // Engine requests reach only slots the engine owns
+  logic requests_owned;
+  assign requests_owned = (!eng_take || state_of(
+      eng_take_slot
+  ) == `EKT_SLOT_READY) && (!eng_rd_en || state_of(
+      eng_rd_slot
+  ) == `EKT_SLOT_DECODING) && (!eng_wr_en || state_of(
+      eng_wr_slot
+  ) == `EKT_SLOT_DECODING) && (!eng_done || state_of(
+      eng_done_slot
+  ) == `EKT_SLOT_DECODING);
+
+  // The two contexts never hold one slot
+  logic contexts_apart;
+  assign contexts_apart = (ctx_active != 2'b11) || (ctx_slot_a != ctx_slot_b);
+
+  // Words read and not yet written back, per slot
+  logic pending[3][NWORDS];
+  int pending_count[3];
+  int write_count[3];
+  logic read_clean;
+  logic write_matched;
+  logic [1:0] decided_slot;
+  logic half_complete;
+
+  assign read_clean = !eng_rd_en || (eng_rd_slot > 2'd2) || !pending[eng_rd_slot][eng_rd_addr];
+  assign write_matched = !eng_wr_en || ((eng_wr_slot <= 2'd2) && pending[eng_wr_slot][eng_wr_addr]);
+  assign decided_slot = dec_ctx ? ctx_slot_b : ctx_slot_a;
+  assign half_complete = !dec_valid || ((pending_count[decided_slot] == 0)
+      && (write_count[decided_slot] == NWORDS));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < 3; s++) begin
+        for (int w = 0; w < NWORDS; w++) pending[s][w] <= 1'b0;
+        pending_count[s] <= 0;
+        write_count[s]   <= 0;
+      end
+    end else begin
+      for (int s = 0; s < 3; s++) begin
+        int delta;
+        delta = 0;
+        if (eng_rd_en && eng_rd_slot == s) begin
+          pending[s][eng_rd_addr] <= 1'b1;
+          delta++;
+        end
+        if (eng_wr_en && eng_wr_slot == s) begin
+          pending[s][eng_wr_addr] <= 1'b0;
+          delta--;
+        end
+        pending_count[s] <= pending_count[s] + delta;
+        if (dec_valid && decided_slot == s) write_count[s] <= 0;
+        else if (eng_wr_en && eng_wr_slot == s) write_count[s] <= write_count[s] + 1;
+      end
+    end
+  end
+
+  // Gates close within 16 cycles of the engine holding no frame
+  int idle_cycles;
+  always_ff @(posedge clk) begin
+    if (!rst_n || busy) idle_cycles <= 0;
+    else if (idle_cycles < GATE_OFF_LIMIT) idle_cycles <= idle_cycles + 1;
+  end
+
+  logic gates_closed;
+  assign gates_closed = (idle_cycles < GATE_OFF_LIMIT) || (lane_gate_en == '0);
+
+  // A band's skip decision is ready before its receive stream starts
+  logic skip_decided;
+  assign skip_decided = !rcv_hit || (check_ptr != rcv_ptr);
+
+  // The band ring never laps its oldest entry
+  logic ring_room;
+  assign ring_room = !band_start || (RING_W'(ring_wr_ptr + 1'b1) != merge_ptr);
+
+  // Decoded lanes deliver exactly in the write-back slots
+  logic lanes_on_time;
+  assign lanes_on_time = merge_active ? ((lane_out_valid == ~merge_skip)
+      && (lane_out_first == (merge_first ? ~merge_skip : '0))
+      && (lane_out_last == (merge_final ? ~merge_skip : '0))) : (lane_out_valid == '0);
+
+  // Forms for the formal run
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (requests_owned);
+      assert (contexts_apart);
+      assert (read_clean);
+      assert (write_matched);
+      assert (half_complete);
+      assert (gates_closed);
+    end
+  end
+
+  // Concurrent forms for simulation
+  a_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) requests_owned)
+  else $error("engine: request to a slot it does not own");
+
+  a_contexts_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) contexts_apart);
+
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n) read_clean)
+  else $error("engine: slot %0d word %0d read before its write-back", eng_rd_slot, eng_rd_addr);
+
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n) write_matched)
+  else
+    $error("engine: slot %0d word %0d written without a matching read", eng_wr_slot, eng_wr_addr);
+
+  a_half_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) half_complete)
+  else
+    $error(
+        "engine: half-iteration of slot %0d decided with %0d writes, %0d pending",
+        decided_slot,
+        write_count[decided_slot],
+        pending_count[decided_slot]
+    );
+
+  a_gates_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) gates_closed)
+  else
+    $error(
+        "engine: lane gates %h open %0d cycles after the engine went idle",
+        lane_gate_en,
+        idle_cycles
+    );
+
+  a_skip_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_decided);
+
+  a_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_room);
+
+  a_lanes_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_on_time)
+  else
+    $error(
+        "engine: lane outputs %b first %b last %b off the write-back slots, skip %b",
+        lane_out_valid,
+        lane_out_first,
+        lane_out_last,
+        merge_skip
+    );
+
+  c_two_contexts :
+  cover property (@(posedge clk) disable iff (!rst_n) ctx_active == 2'b11);
+
+  c_skipped_lane :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_first && (merge_skip != '0));
+
+endmodule
+
+bind ekt_engine ekt_engine_checker #(
+    .MPAR     (MPAR),
+    .LLR_WIDTH(LLR_WIDTH),
+    .RING_W   (RING_W)
+) u_engine_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot_state    (slot_state),
+    .eng_take      (eng_take),
+    .eng_take_slot (eng_take_slot),
+    .eng_rd_en     (eng_rd_en),
+    .eng_rd_slot   (eng_rd_slot),
+    .eng_rd_addr   (eng_rd_addr),
+    .eng_wr_en     (eng_wr_en),
+    .eng_wr_slot   (eng_wr_slot),
+    .eng_wr_addr   (eng_wr_addr),
+    .eng_done      (eng_done),
+    .eng_done_slot (eng_done_slot),
+    .busy          (busy),
+    .lane_gate_en  (lane_gate_en),
+    .ctx_active    (u_sequencer.ctx_active_reg),
+    .ctx_slot_a    (u_sequencer.ctx_slot_reg[0]),
+    .ctx_slot_b    (u_sequencer.ctx_slot_reg[1]),
+    .dec_valid     (dec_valid),
+    .dec_ctx       (dec_ctx),
+    .rcv_hit       (rcv_hit),
+    .rcv_ptr       (rcv_ptr_reg),
+    .check_ptr     (check_ptr_reg),
+    .ring_wr_ptr   (ring_wr_ptr_reg),
+    .merge_ptr     (merge_ptr_reg),
+    .band_start    (band_start),
+    .merge_active  (merge_active_reg),
+    .merge_first   (merge_first),
+    .merge_final   (merge_final),
+    .merge_skip    (merge_skip_reg),
+    .lane_out_valid(lane_out_valid),
+    .lane_out_first(lane_out_first),
+    .lane_out_last (lane_out_last)
+);

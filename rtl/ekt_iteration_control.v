@@ -1,0 +1,278 @@
+// Skip decisions and stopping rule of one engine
+`include "ekt_defs.vh"
+
+// One ungated word check per lane sees every R' word, and at each band's
+// end we skip the lanes whose word is wholly shortened, or already a
+// codeword whose weakest |R'| is above the threshold. At each band's
+// write-back we fold the lanes' codeword and changed flags into the band's
+// context, and after the last band of a half-iteration we decide whether
+// the frame stops.
+module ekt_iteration_control (
+    clk,
+    rst_n,
+    check_valid,
+    check_first,
+    check_last,
+    check_rp,
+    check_code,
+    check_thr,
+    check_row,
+    check_index,
+    check_whole,
+    check_alpha,
+    check_beta,
+    skip_valid,
+    skip_mask,
+    skip_mag,
+    word_s1,
+    word_s3,
+    word_s5,
+    word_parity,
+    skip_row_inc,
+    skip_col_inc,
+    flag_valid,
+    flag_ctx,
+    flag_half,
+    flag_last,
+    flag_limit,
+    flag_et,
+    flag_skip,
+    flag_codeword,
+    flag_changed,
+    dec_valid,
+    dec_ctx,
+    dec_stop,
+    dec_half,
+    dec_fail
+);
+
+  parameter integer MPAR = 8;
+  parameter integer LLR_WIDTH = 5;
+
+  `include "ekt_params.vh"
+
+  localparam integer GF_W = `EKT_GF_W;
+  localparam integer HALF_W = `EKT_HALF_W;
+  localparam integer ALPHA_W = `EKT_ALPHA_W;
+  localparam integer LINE_W = `EKT_POS_W;
+  localparam integer PRODUCT_W = ALPHA_W + BETA_W;
+  localparam integer COUNT_W = 4;
+  localparam [PRODUCT_W-1:0] ROUND_HALF = 8;
+  localparam [PRODUCT_W-5:0] MAG_LIMIT = VMAX[PRODUCT_W-5:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire check_valid;
+  input wire check_first;
+  input wire check_last;
+  input wire [MPAR*MPAR*RP_W-1:0] check_rp;
+  input wire [`EKT_CODE_W-1:0] check_code;
+  input wire [THR_W-1:0] check_thr;
+  input wire check_row;
+  input wire [TILE_W-1:0] check_index;
+  input wire [`EKT_SHORT_W-1:0] check_whole;
+  input wire [ALPHA_W-1:0] check_alpha;
+  input wire [BETA_W-1:0] check_beta;
+
+  output wire skip_valid;
+  output wire [MPAR-1:0] skip_mask;
+  output wire [V_W-1:0] skip_mag;
+  output wire [MPAR*GF_W-1:0] word_s1;
+  output wire [MPAR*GF_W-1:0] word_s3;
+  output wire [MPAR*GF_W-1:0] word_s5;
+  output wire [MPAR-1:0] word_parity;
+  output wire [COUNT_W-1:0] skip_row_inc;
+  output wire [COUNT_W-1:0] skip_col_inc;
+
+  input wire flag_valid;
+  input wire flag_ctx;
+  input wire [HALF_W-1:0] flag_half;
+  input wire flag_last;
+  input wire [`EKT_LIMIT_W-1:0] flag_limit;
+  input wire flag_et;
+  input wire [MPAR-1:0] flag_skip;
+  input wire [MPAR-1:0] flag_codeword;
+  input wire [MPAR-1:0] flag_changed;
+
+  output wire dec_valid;
+  output wire dec_ctx;
+  output wire dec_stop;
+  output wire [HALF_W-1:0] dec_half;
+  output wire dec_fail;
+
+  // Word checks, one per lane
+  wire [MPAR-1:0] check_done;
+  wire [MPAR*GF_W-1:0] s1_bus;
+  wire [MPAR*GF_W-1:0] s3_bus;
+  wire [MPAR*GF_W-1:0] s5_bus;
+  wire [MPAR-1:0] parity_bus;
+  wire [MPAR*MAG_W-1:0] minmag_bus;
+  wire [MPAR-1:0] skip_lane;
+  wire check_any;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_lane
+      localparam integer LANE = lane;
+
+      ekt_word_check #(
+          .MPAR     (MPAR),
+          .LLR_WIDTH(LLR_WIDTH)
+      ) u_word_check (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .in_valid  (check_valid),
+          .in_first  (check_first),
+          .in_last   (check_last),
+          .in_rp     (check_rp[lane*MPAR*RP_W+:MPAR*RP_W]),
+          .out_valid (check_done[lane]),
+          .out_s1    (s1_bus[lane*GF_W+:GF_W]),
+          .out_s3    (s3_bus[lane*GF_W+:GF_W]),
+          .out_s5    (s5_bus[lane*GF_W+:GF_W]),
+          .out_parity(parity_bus[lane]),
+          .out_minmag(minmag_bus[lane*MAG_W+:MAG_W])
+      );
+
+      // Skip rule
+      wire [LINE_W-1:0] line;
+      wire              whole;
+      wire              syndromes_zero;
+      wire              codeword;
+
+      assign line = {check_index, LANE[LINE_W-TILE_W-1:0]};
+      assign whole = ({1'b0, line} < {2'b00, check_whole});
+      assign syndromes_zero = (s1_bus[lane*GF_W+:GF_W] == {GF_W{1'b0}})
+          && ((check_code == `EKT_CODE_T1) || (s3_bus[lane*GF_W+:GF_W] == {GF_W{1'b0}}))
+          && ((check_code != `EKT_CODE_T3) || (s5_bus[lane*GF_W+:GF_W] == {GF_W{1'b0}}));
+      assign codeword = syndromes_zero && !parity_bus[lane];
+      assign skip_lane[lane] = whole || (codeword && (minmag_bus[lane*MAG_W+:MAG_W] > check_thr));
+    end
+  endgenerate
+
+  // The word checks run in lockstep, so any of them marks the band end
+  assign check_any = |check_done;
+
+  // Results held for the lanes' receive
+  reg [MPAR*GF_W-1:0] s1_reg;
+  reg [MPAR*GF_W-1:0] s3_reg;
+  reg [MPAR*GF_W-1:0] s5_reg;
+  reg [     MPAR-1:0] parity_reg;
+
+  always @(posedge clk) begin
+    if (check_any) begin
+      s1_reg     <= s1_bus;
+      s3_reg     <= s3_bus;
+      s5_reg     <= s5_bus;
+      parity_reg <= parity_bus;
+    end
+  end
+
+  // Skip value magnitude, sat(alpha[a] x beta[h]) rounded half up
+  wire [PRODUCT_W-1:0] product;
+  // The low four bits lie below the 1/16 unit of alpha and are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W-1:0] product_rounded;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PRODUCT_W-5:0] rounded;
+
+  assign product         = check_alpha * check_beta;
+  assign product_rounded = product + ROUND_HALF;
+  assign rounded         = product_rounded[PRODUCT_W-1:4];
+  assign skip_mag        = (rounded > MAG_LIMIT) ? VMAX[V_W-1:0] : rounded[V_W-1:0];
+
+  // Skipped words counted per pass
+  reg     [COUNT_W-1:0] skip_count;
+  reg     [COUNT_W-1:0] skip_row_reg;
+  reg     [COUNT_W-1:0] skip_col_reg;
+  integer               i;
+
+  always @(*) begin
+    skip_count = {COUNT_W{1'b0}};
+    for (i = 0; i < MPAR; i = i + 1) begin
+      skip_count = skip_count + {{(COUNT_W - 1) {1'b0}}, skip_lane[i]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skip_row_reg <= {COUNT_W{1'b0}};
+      skip_col_reg <= {COUNT_W{1'b0}};
+    end else begin
+      skip_row_reg <= (check_any && check_row) ? skip_count : {COUNT_W{1'b0}};
+      skip_col_reg <= (check_any && !check_row) ? skip_count : {COUNT_W{1'b0}};
+    end
+  end
+
+  // Codeword and changed flags per context
+  wire       band_codeword;
+  wire       band_changed;
+  wire       codeword_now;
+  wire       changed_now;
+  wire       converged;
+  wire       at_limit;
+  reg  [1:0] codeword_acc_reg;
+  reg  [1:0] changed_acc_reg;
+  reg  [1:0] codeword_prev_reg;
+  reg  [1:0] changed_prev_reg;
+
+  assign band_codeword = &(flag_skip | flag_codeword);
+  assign band_changed = |flag_changed;
+  assign codeword_now = codeword_acc_reg[flag_ctx] && band_codeword;
+  assign changed_now = changed_acc_reg[flag_ctx] || band_changed;
+  assign converged     = (flag_half != {{(HALF_W - 1) {1'b0}}, 1'b1}) && codeword_prev_reg[flag_ctx]
+                         && codeword_now && !changed_prev_reg[flag_ctx] && !changed_now;
+  assign at_limit = (flag_half == {{1'b0, flag_limit} + 1'b1, 1'b0});
+
+  reg              dec_valid_reg;
+  reg              dec_ctx_reg;
+  reg              dec_stop_reg;
+  reg [HALF_W-1:0] dec_half_reg;
+  reg              dec_fail_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      codeword_acc_reg  <= 2'b11;
+      changed_acc_reg   <= 2'b00;
+      codeword_prev_reg <= 2'b00;
+      changed_prev_reg  <= 2'b11;
+      dec_valid_reg     <= 1'b0;
+      dec_ctx_reg       <= 1'b0;
+      dec_stop_reg      <= 1'b0;
+      dec_half_reg      <= {HALF_W{1'b0}};
+      dec_fail_reg      <= 1'b0;
+    end else begin
+      dec_valid_reg <= flag_valid && flag_last;
+      if (flag_valid) begin
+        if (flag_last) begin
+          codeword_acc_reg[flag_ctx] <= 1'b1;
+          changed_acc_reg[flag_ctx] <= 1'b0;
+          codeword_prev_reg[flag_ctx] <= codeword_now;
+          changed_prev_reg[flag_ctx] <= changed_now;
+          dec_ctx_reg <= flag_ctx;
+          dec_stop_reg <= (flag_et && converged) || at_limit;
+          dec_half_reg <= flag_half;
+          dec_fail_reg <= !(codeword_prev_reg[flag_ctx] && codeword_now && !changed_now);
+        end else begin
+          codeword_acc_reg[flag_ctx] <= codeword_now;
+          changed_acc_reg[flag_ctx]  <= changed_now;
+        end
+      end
+    end
+  end
+
+  assign skip_valid   = check_any;
+  assign skip_mask    = skip_lane;
+  assign word_s1      = s1_reg;
+  assign word_s3      = s3_reg;
+  assign word_s5      = s5_reg;
+  assign word_parity  = parity_reg;
+  assign skip_row_inc = skip_row_reg;
+  assign skip_col_inc = skip_col_reg;
+  assign dec_valid    = dec_valid_reg;
+  assign dec_ctx      = dec_ctx_reg;
+  assign dec_stop     = dec_stop_reg;
+  assign dec_half     = dec_half_reg;
+  assign dec_fail     = dec_fail_reg;
+
+endmodule
