@@ -1,0 +1,223 @@
+Reference model
+===============
+
+The reference model is a bit-exact C implementation of the decoding
+algorithm chapter, written from the specification alone. The testbenches call
+it over DPI-C, and ``make ber`` runs it beside a floating-point model of the
+same algorithm on shared AWGN frames. Everything lives in ``dv/model`` and
+``dv/py``.
+
+Organization
+------------
+
+=======================  ==========================================================
+file                     contents
+=======================  ==========================================================
+ekt_model.h, .c          GF(2^7), the algebraic decoder, one word, one frame,
+                         the input stream rules, the output packing and the encoder
+ekt_float.c              the floating-point model
+ekt_dpi.c                the functions imported by ``ekt_dpi.svh``
+ekt_cli_main.c           command-line program, also the engine of ``ber.py``
+awgn.py                  AWGN frames with NumPy, and the frame file writer
+ber.py                   BER, FER and iterations of both models, sweeps, skip rates
+check_galois.py          field, encoder and algebraic decoder against galois
+=======================  ==========================================================
+
+A word is decoded by ``ekt_word_check`` (R', y, syndromes, parity, smallest
+magnitude) followed by ``ekt_word_decode`` or ``ekt_word_skip``. The frame
+decoder loops over half-iterations and words, gathering each row or column
+from the matrix and writing D and V back in place. Because every word of a
+half-iteration reads only its own positions, the order of words does not
+matter. Roots of the locator come from two small tables (solutions of
+u^2 + u = c and v^3 + v = c), which gives exactly the roots a search would.
+
+The simulator builds every ``dv/model/*.c`` except ``*_main.c`` into each
+testbench. Verilator compiles these files as C++, so the header and the DPI
+file carry ``extern "C"`` guards and the code is kept valid in both
+languages.
+
+DPI functions
+-------------
+
+The stream and matrix calls share one frame, so the frame queries answer for
+whichever of them ran last. The word, algebraic and encoder calls each keep
+their own state, so they can be interleaved with a frame freely.
+
+============================  ================================================
+call                          behaviour
+============================  ================================================
+profile_reset(q)              all eight profiles take the reset values of the
+                              interface chapter for sample width q
+profile(idx, ...)             code, shortening, L (1 to 8), early termination
+                              and skip threshold of one profile
+profile_table(idx, h, a, b)   alpha[h] and beta[h], h from 1 to 16
+frame_begin(q, idx)           snapshot of profile idx for a stream frame
+frame_sample(code)            one Q-bit sample, 32 for every accepted beat
+frame_end()                   length rules of the input stream, then decode
+out_beats, out_data,          output words of the frame (bit n of beat b is
+out_user                      information bit 32b + n) and the TUSER status
+matrix_begin(q, idx)          empty matrix; shortened positions are filled
+matrix_r(row, col, R)         R of a transmitted position, two's complement
+matrix_decode()               decode the matrix
+matrix_d, matrix_v            final D and V, including the V of the last pass
+frame_half, _failure,         status fields of the last frame, from either
+_corrected, _skipped(h)       entry; skipped counts wholly shortened words
+word_rprime, word_dold        R' and old D of one word
+word_decode(q, code, s,       decode as a lane does, with beta[h] and the alpha
+beta, alpha)                  of the V it writes, and no skip decision
+alg(code, s, S1, S3, S5,      the 16 patterns from the syndromes of y
+p0..p4)
+gf_mul, gf_inv,               field helpers; gf_inv(0) is 0 and a position
+pos_syndrome                  outside 0 to 126 has syndrome 0
+enc_begin, enc_bit,           encoder; missing information bits are zeros and
+enc_end, enc_beats,           extra ones are dropped
+enc_data
+============================  ================================================
+
+The word queries use -1 where a value does not exist: ``word_least`` past
+the last position, ``word_decision`` with no candidate, ``word_comp`` past
+``word_ncomp``, and ``word_cand_err`` and ``alg_err`` past the number of
+errors. Error positions are in ascending order. A failed pattern reports
+``cand_ok`` 0, no errors and metric 0. In ``word_decode`` the R' of a
+shortened position is forced to +VMAX whatever was given, and W is reported
+before the forcing of V and D to zero there, so a shortened position shows
+W = beta[h].
+
+A frame from the stream counts beats as the samples received divided by 32,
+rounded up. Positions after the last sample of an early TLAST are erasures,
+and samples past the expected count are dropped. The length-error flag is set
+whenever the beat count differs from E.
+
+The encoder and the decoder agree on the matrix layout: the information bits
+in the order of the decoder's output, and the coded bits in the order of its
+input samples.
+
+Quantizer
+---------
+
+``awgn.py`` sends bit 0 as +1 and bit 1 as -1, adds white Gaussian noise of
+variance 1 / (2 R Eb/N0), where R is the code rate of the shortened product
+code, and quantizes each received value y as
+
+  R = clip(round(SCALE * y), -RMAX, +RMAX),  SCALE = 2^(Q-2)
+
+with rounding half away from zero. At Q = 5 a noiseless sample is R = 8, and
+the quantizer clips at 1.875 times the signal amplitude. The sample code is
+sign-magnitude with the sign of y, so a small negative y gives a negative
+zero. The floating-point model takes SCALE * y without rounding or clipping,
+so both models see the same units and use the same alpha and beta tables.
+
+Encoding in ``awgn.py`` uses its own NumPy generator matrix, built from the
+minimal polynomials without the C model, and the two encoders are compared by
+the checks below.
+
+Floating-point model
+--------------------
+
+The floating-point model runs every step of the algorithm in double
+precision. R' is R + V without saturation, V is alpha[a]/16 times W without
+rounding, and a shortened position takes an R' of 10^9. The least reliable
+positions, the patterns, the decision, the competitors, the skip rule and the
+stopping rule are as in the fixed-point model, and it shares the algebraic
+decoder with it.
+
+Running BER
+-----------
+
+A single run prints BER, FER, frames flagged as failed and the average
+iterations of both models, then the fixed-point model's skip rate for every
+half-iteration and the predicted lane duty::
+
+  python3 dv/py/ber.py --ebn0 3.4 --frames 20000
+
+The profile starts from the reset values, and the options ``--code``,
+``--srows``, ``--scols``, ``--iter``, ``--et``, ``--thr``, ``--alpha`` and
+``--beta`` change it (tables are comma lists from h = 1, the last entry
+repeating). ``--scale`` overrides the quantizer scale and ``--q`` the sample
+width. The frames are generated and decoded in chunks of 100 by ``--jobs``
+processes (4 by default). Each chunk is seeded from the seed, the Eb/N0 and
+the chunk number, so a result does not depend on the number of processes.
+
+``--sweep`` runs a range of Eb/N0 (``--start``, ``--stop``, ``--step``),
+interpolates log10(BER) of each model to find where it crosses 1e-5, and
+checks the distance against the 0.3 dB target. A point with no errors is
+taken as half an error, so a crossing next to it is an upper bound. With
+``--power`` the sweep then moves 0.5 dB above the floating-point crossing and
+prints the skip rates and the lane duty for several skip thresholds
+(``--thresholds``). ``--power-point`` does the same at a given Eb/N0.
+
+The predicted lane duty assumes that a decoded band holds a lane's process
+gate for one band slot and its emit gate for the next, and that the lane's
+bands are decoded independently with the half-iteration's decode fraction f.
+A lane is then clock-enabled for 1 - (1 - f)^2 of a half-iteration, and the
+duty is the sum over the half-iterations a frame runs, divided by the 2L
+half-iterations of a fixed run.
+
+The command-line program can also be used on its own. ``ekt_cli decode
+FILE`` prints each frame's status word and bit errors (``--words`` adds the
+output words), and ``ekt_cli ber FILE`` prints one line a frame: frame
+number, fixed-point bit errors, half-iterations and failure, the same three
+for the floating-point model, and the words skipped in half-iterations 1 to
+16 (-1 past the last one run). ``awgn.py --out FILE`` writes such a file.
+
+Measured results
+----------------
+
+These figures come from ``ber.py --sweep`` at Q = 5 with the reset profile,
+seed 1, Eb/N0 from 3.30 to 3.75 dB in steps of 0.05 dB and 3000 frames a
+point (2000 for the last row). Near 1e-5 a single failed frame moves the BER
+of a point by about 1e-5, so the crossings are good to about 0.05 dB.
+
+=======================  ===========  ===========  ==========
+quantizer scale, skip    float 1e-5   fixed 1e-5   distance
+=======================  ===========  ===========  ==========
+5, THR = VMAX            3.49 dB      3.58 dB      0.09 dB
+6, THR = VMAX            3.44 dB      3.55 dB      0.11 dB
+7, THR = VMAX            3.41 dB      3.50 dB      0.10 dB
+8, THR = VMAX            3.40 dB      3.43 dB      0.02 dB
+8, THR = 0               3.40 dB      3.43 dB      0.03 dB
+=======================  ===========  ===========  ==========
+
+We took the scale of 8 as the default because it gives the best fixed-point
+point. Larger scales were not tried.
+
+At 3.90 dB, 0.5 dB above the floating-point point, 256 frames with the reset
+tables give these skip rates and predicted lane duties. Every threshold
+decodes all frames without error, and the frames run 2.55 iterations on
+average. A threshold of 6 or more skips almost nothing before half-iteration
+5, because nearly every word holds some position whose R' is still small.
+
+=========  ======  ======  ======  ======  ======  ===========
+THR        h = 2   h = 3   h = 4   h = 5   h = 6   lane duty
+=========  ======  ======  ======  ======  ======  ===========
+31         0.000   0.000   0.000   0.000   0.000   0.639
+8          0.000   0.000   0.000   0.356   0.986   0.608
+6          0.000   0.000   0.046   0.767   0.998   0.551
+4          0.000   0.011   0.389   0.945   0.999   0.494
+2          0.010   0.192   0.789   0.990   1.000   0.420
+0          0.065   0.517   0.945   0.998   1.000   0.354
+=========  ======  ======  ======  ======  ======  ===========
+
+Only THR = 0 meets the 40% duty target with the reset tables. Skipping a word
+whose y is already a codeword never changes its decision, because pattern 0
+then gives y itself with metric 0, so the threshold only trades the
+competitors' soft output for beta. The sweep with THR = 0 in the first table
+shows no measurable loss. A steeper table (alpha 0, 6, 10, 12, 14, 16 and
+beta 8 to 50 in steps of 6) reached a duty of 0.39 at THR = 8 but moved the
+fixed-point 1e-5 point above 3.60 dB, so we do not recommend it.
+
+Checks
+------
+
+``python3 dv/py/check_galois.py`` builds the model as a shared library and
+compares it with the galois package over GF(2^7) on x^7 + x + 1, which must
+be given explicitly because galois takes x^7 + x^3 + 1 by default. It checks
+every product and inverse of the field and the position syndromes, the word
+encoder of each code against BCH(127, k) with an even parity bit, whole
+frames from the encoder calls (every row and column a codeword, information
+in place), and every pattern's algebraic result against galois decoding of
+the test vector. The words have 0 to 6 errors on random codewords with random
+shortening, plus words built to hit each singular syndrome case for t = 2 and
+t = 3. A pattern whose galois correction touches a shortened position must
+fail. It ends with a line ``N passed, N failed`` and exits nonzero on any
+failure.

@@ -1,0 +1,273 @@
+/* Command-line front end of the reference model, also the engine of make ber */
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "ekt_model.h"
+
+#define FILE_MAGIC "EKTFRM01"
+
+typedef struct {
+    int q;
+    int code;
+    int s_rows;
+    int s_cols;
+    int frames;
+    int info_bits;
+    int coded_count;
+    int reserved;
+} file_header_t;
+
+static void usage(void)
+{
+    fprintf(stderr,
+            "usage: ekt_cli decode|ber FILE [options]\n"
+            "  decode      print each frame's status and output words (fixed-point model)\n"
+            "  ber         print one line of errors and statistics a frame for both models\n"
+            "options:\n"
+            "  --iter L          iteration limit, 1 to 8 (default 4)\n"
+            "  --et 0|1          early termination (default 1)\n"
+            "  --thr N           skip threshold (default VMAX, no skipping)\n"
+            "  --alpha a1,..     alpha[1] onwards, 1/16 units\n"
+            "  --beta b1,..      beta[1] onwards, R' units\n"
+            "  --first N         first frame to decode (default 0)\n"
+            "  --count N         frames to decode (default all)\n"
+            "  --no-float        skip the floating-point model in ber mode\n"
+            "  --words           print the output words in decode mode\n");
+    exit(2);
+}
+
+static void parse_table(const char *text, int *table)
+{
+    int h = 1;
+    const char *cursor = text;
+    while (*cursor && h <= EKT_NHALF) {
+        char *end;
+        long value = strtol(cursor, &end, 0);
+        if (end == cursor) {
+            fprintf(stderr, "bad table '%s'\n", text);
+            exit(2);
+        }
+        table[h++] = (int)value;
+        cursor = *end == ',' ? end + 1 : end;
+    }
+
+    /* a short table repeats its last entry */
+    for (; h <= EKT_NHALF && h > 1; h++) {
+        table[h] = table[h - 1];
+    }
+}
+
+static int read_header(FILE *file, file_header_t *header)
+{
+    char magic[8];
+    int32_t fields[8];
+    if (fread(magic, 1, 8, file) != 8 || memcmp(magic, FILE_MAGIC, 8) != 0) {
+        return 0;
+    }
+    if (fread(fields, sizeof(int32_t), 8, file) != 8) {
+        return 0;
+    }
+    header->q = fields[0];
+    header->code = fields[1];
+    header->s_rows = fields[2];
+    header->s_cols = fields[3];
+    header->frames = fields[4];
+    header->info_bits = fields[5];
+    header->coded_count = fields[6];
+    header->reserved = fields[7];
+    return header->q >= 4 && header->q <= 6 && header->code >= 0 && header->code <= 2 &&
+           header->info_bits == ekt_info_count(header->code, header->s_rows, header->s_cols) &&
+           header->coded_count == ekt_coded_count(header->s_rows, header->s_cols);
+}
+
+int main(int argc, char **argv)
+{
+    ekt_profile_t prof;
+    file_header_t header;
+    int alpha_set = 0;
+    int beta_set = 0;
+    int alpha_table[EKT_NHALF + 1];
+    int beta_table[EKT_NHALF + 1];
+    int limit = 4;
+    int early_term = 1;
+    int threshold = -1;
+    long first = 0;
+    long count = -1;
+    int use_float = 1;
+    int print_words = 0;
+
+    if (argc < 3) {
+        usage();
+    }
+    const char *mode = argv[1];
+    const char *path = argv[2];
+    if (strcmp(mode, "decode") != 0 && strcmp(mode, "ber") != 0) {
+        usage();
+    }
+
+    for (int i = 3; i < argc; i++) {
+        const char *option = argv[i];
+        const char *value = i + 1 < argc ? argv[i + 1] : NULL;
+        if (strcmp(option, "--no-float") == 0) {
+            use_float = 0;
+        } else if (strcmp(option, "--words") == 0) {
+            print_words = 1;
+        } else if (value == NULL) {
+            usage();
+        } else if (strcmp(option, "--iter") == 0) {
+            limit = atoi(value);
+            i++;
+        } else if (strcmp(option, "--et") == 0) {
+            early_term = atoi(value);
+            i++;
+        } else if (strcmp(option, "--thr") == 0) {
+            threshold = atoi(value);
+            i++;
+        } else if (strcmp(option, "--alpha") == 0) {
+            parse_table(value, alpha_table);
+            alpha_set = 1;
+            i++;
+        } else if (strcmp(option, "--beta") == 0) {
+            parse_table(value, beta_table);
+            beta_set = 1;
+            i++;
+        } else if (strcmp(option, "--first") == 0) {
+            first = atol(value);
+            i++;
+        } else if (strcmp(option, "--count") == 0) {
+            count = atol(value);
+            i++;
+        } else {
+            usage();
+        }
+    }
+
+    FILE *file = fopen(path, "rb");
+    if (file == NULL) {
+        perror(path);
+        return 1;
+    }
+    if (!read_header(file, &header)) {
+        fprintf(stderr, "%s: not a frame file\n", path);
+        return 1;
+    }
+
+    /* profile from the file, the reset values and the options */
+    ekt_gf_init();
+    ekt_profile_reset(&prof, header.q);
+    prof.code = header.code;
+    prof.s_rows = header.s_rows;
+    prof.s_cols = header.s_cols;
+    prof.limit = limit;
+    prof.early_term = early_term != 0;
+    if (threshold >= 0) {
+        prof.threshold = threshold;
+    }
+    for (int h = 1; h <= EKT_NHALF; h++) {
+        if (alpha_set) {
+            prof.alpha[h] = alpha_table[h];
+        }
+        if (beta_set) {
+            prof.beta[h] = beta_table[h];
+        }
+    }
+    if (!ekt_profile_valid(&prof, header.q)) {
+        fprintf(stderr, "invalid profile for Q=%d\n", header.q);
+        return 2;
+    }
+
+    long info_bits = header.info_bits;
+    long coded = header.coded_count;
+    long record = info_bits + coded + coded * (long)sizeof(float);
+    uint8_t *info = (uint8_t *)malloc((size_t)info_bits);
+    uint8_t *codes = (uint8_t *)malloc((size_t)coded);
+    float *soft = (float *)malloc((size_t)coded * sizeof(float));
+    int *samples = (int *)malloc((size_t)coded * sizeof(int));
+    double *r_float = (double *)malloc(EKT_N * EKT_N * sizeof(double));
+    static ekt_frame_t frame;
+    static uint8_t d_float[EKT_N][EKT_N];
+    if (!info || !codes || !soft || !samples || !r_float) {
+        fprintf(stderr, "out of memory\n");
+        return 1;
+    }
+
+    long last = count < 0 ? header.frames : first + count;
+    if (last > header.frames) {
+        last = header.frames;
+    }
+    if (first > 0 && fseek(file, first * record, SEEK_CUR) != 0) {
+        perror(path);
+        return 1;
+    }
+
+    for (long n = first; n < last; n++) {
+        if (fread(info, 1, (size_t)info_bits, file) != (size_t)info_bits ||
+            fread(codes, 1, (size_t)coded, file) != (size_t)coded ||
+            fread(soft, sizeof(float), (size_t)coded, file) != (size_t)coded) {
+            fprintf(stderr, "%s: frame %ld is truncated\n", path, n);
+            return 1;
+        }
+
+        /* fixed point, through the input stream rules */
+        for (long i = 0; i < coded; i++) {
+            samples[i] = codes[i];
+        }
+        ekt_frame_init(&frame, header.q, &prof, 0);
+        ekt_frame_load_samples(&frame, samples, coded);
+        ekt_frame_decode(&frame);
+        long fixed_errors = 0;
+        for (long i = 0; i < info_bits; i++) {
+            fixed_errors += ekt_frame_info_bit(&frame, (int)i) != info[i];
+        }
+
+        if (strcmp(mode, "decode") == 0) {
+            printf("frame %ld: half %d fail %d corrected %d lenerr %d status 0x%08x bit errors %ld\n", n,
+                   frame.half, frame.failure, frame.corrected, frame.lenerr, (unsigned)ekt_frame_status(&frame),
+                   fixed_errors);
+            if (print_words) {
+                for (int beat = 0; beat < ekt_frame_out_beats(&frame); beat++) {
+                    printf("%08x%c", (unsigned)ekt_frame_out_word(&frame, beat), (beat % 8 == 7) ? '\n' : ' ');
+                }
+                printf("\n");
+            }
+            continue;
+        }
+
+        /* floating point on the unquantized values */
+        long float_errors = -1;
+        ekt_float_result_t float_result;
+        memset(&float_result, 0, sizeof(float_result));
+        if (use_float) {
+            long i = 0;
+            for (int row = 0; row < EKT_N; row++) {
+                for (int col = 0; col < EKT_N; col++) {
+                    int shortened = row < header.s_rows || col < header.s_cols;
+                    r_float[row * EKT_N + col] = shortened ? 0.0 : soft[i++];
+                }
+            }
+            ekt_float_decode(&prof, r_float, d_float, &float_result);
+            int width = ekt_code_k(header.code) - header.s_cols;
+            float_errors = 0;
+            for (long b = 0; b < info_bits; b++) {
+                float_errors += d_float[header.s_rows + b / width][header.s_cols + b % width] != info[b];
+            }
+        }
+
+        printf("%ld %ld %d %d %ld %d %d", n, fixed_errors, frame.half, frame.failure, float_errors, float_result.half,
+               float_result.failure);
+        for (int h = 1; h <= EKT_NHALF; h++) {
+            printf(" %d", h <= frame.half ? frame.skipped[h] : -1);
+        }
+        printf("\n");
+    }
+
+    fclose(file);
+    free(info);
+    free(codes);
+    free(soft);
+    free(samples);
+    free(r_float);
+    return 0;
+}

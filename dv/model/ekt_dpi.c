@@ -1,0 +1,353 @@
+/* DPI-C entry points of the reference model */
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "ekt_model.h"
+
+/* the simulator builds this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define MAX_SAMPLES (EKT_N * EKT_N)
+
+static ekt_profile_t profiles[EKT_NPROF];
+static int profiles_ready;
+
+static ekt_frame_t frame;
+static int frame_samples[MAX_SAMPLES];
+static long frame_count;
+
+static ekt_word_t word;
+
+static int alg_ok[EKT_NPAT];
+static int alg_nerr[EKT_NPAT];
+static int alg_err[EKT_NPAT][EKT_MAX_ERR];
+
+static int enc_code;
+static int enc_s_rows;
+static int enc_s_cols;
+static uint8_t enc_info[EKT_N * EKT_N];
+static long enc_count;
+static uint8_t enc_coded[EKT_N * EKT_N];
+
+static int clamp(int value, int low, int high)
+{
+    return value < low ? low : value > high ? high : value;
+}
+
+static void profiles_init(int q)
+{
+    for (int p = 0; p < EKT_NPROF; p++) {
+        ekt_profile_reset(&profiles[p], q);
+    }
+    profiles_ready = 1;
+}
+
+/* Profiles */
+
+void ekt_dpi_profile_reset(int q)
+{
+    ekt_gf_init();
+    profiles_init(q);
+}
+
+void ekt_dpi_profile(int idx, int code, int s_rows, int s_cols, int iter_limit, int early_term, int skip_threshold)
+{
+    if (!profiles_ready) {
+        profiles_init(5);
+    }
+    ekt_profile_t *prof = &profiles[idx & (EKT_NPROF - 1)];
+    prof->code = clamp(code, 0, 2);
+    prof->s_rows = clamp(s_rows, 0, EKT_SMAX);
+    prof->s_cols = clamp(s_cols, 0, EKT_SMAX);
+    prof->limit = clamp(iter_limit, 1, 8);
+    prof->early_term = early_term != 0;
+    prof->threshold = skip_threshold;
+}
+
+void ekt_dpi_profile_table(int idx, int h, int alpha, int beta)
+{
+    if (!profiles_ready) {
+        profiles_init(5);
+    }
+    if (h < 1 || h > EKT_NHALF) {
+        return;
+    }
+    profiles[idx & (EKT_NPROF - 1)].alpha[h] = alpha;
+    profiles[idx & (EKT_NPROF - 1)].beta[h] = beta;
+}
+
+/* Frame from the input stream */
+
+void ekt_dpi_frame_begin(int q, int profile_idx)
+{
+    if (!profiles_ready) {
+        profiles_init(q);
+    }
+    ekt_frame_init(&frame, q, &profiles[profile_idx & (EKT_NPROF - 1)], profile_idx & (EKT_NPROF - 1));
+    frame_count = 0;
+}
+
+void ekt_dpi_frame_sample(int sample_code)
+{
+    if (frame_count < MAX_SAMPLES) {
+        frame_samples[frame_count] = sample_code;
+    }
+    frame_count++;
+}
+
+void ekt_dpi_frame_end(void)
+{
+    ekt_frame_load_samples(&frame, frame_samples, frame_count);
+    ekt_frame_decode(&frame);
+}
+
+int ekt_dpi_out_beats(void)
+{
+    return ekt_frame_out_beats(&frame);
+}
+
+int ekt_dpi_out_data(int beat)
+{
+    return (int)ekt_frame_out_word(&frame, beat);
+}
+
+int ekt_dpi_out_user(void)
+{
+    return ekt_frame_status(&frame);
+}
+
+/* Frame from a loaded matrix */
+
+void ekt_dpi_matrix_begin(int q, int profile_idx)
+{
+    if (!profiles_ready) {
+        profiles_init(q);
+    }
+    ekt_frame_init(&frame, q, &profiles[profile_idx & (EKT_NPROF - 1)], profile_idx & (EKT_NPROF - 1));
+}
+
+void ekt_dpi_matrix_r(int row, int col, int r_value)
+{
+    ekt_frame_set_r(&frame, row, col, r_value);
+}
+
+void ekt_dpi_matrix_decode(void)
+{
+    ekt_frame_decode(&frame);
+}
+
+int ekt_dpi_matrix_d(int row, int col)
+{
+    return frame.d[row & (EKT_N - 1)][col & (EKT_N - 1)];
+}
+
+int ekt_dpi_matrix_v(int row, int col)
+{
+    return frame.v[row & (EKT_N - 1)][col & (EKT_N - 1)];
+}
+
+int ekt_dpi_frame_half(void)
+{
+    return frame.half;
+}
+
+int ekt_dpi_frame_failure(void)
+{
+    return frame.failure;
+}
+
+int ekt_dpi_frame_corrected(void)
+{
+    return frame.corrected;
+}
+
+int ekt_dpi_frame_skipped(int h)
+{
+    if (h < 1 || h > EKT_NHALF) {
+        return 0;
+    }
+    return frame.skipped[h];
+}
+
+/* One word */
+
+void ekt_dpi_word_rprime(int pos, int value)
+{
+    word.rprime[pos & (EKT_N - 1)] = value;
+}
+
+void ekt_dpi_word_dold(int pos, int bit_value)
+{
+    word.dold[pos & (EKT_N - 1)] = bit_value & 1;
+}
+
+void ekt_dpi_word_decode(int q, int code, int shortening, int beta, int alpha)
+{
+    word.q = q;
+    word.code = clamp(code, 0, 2);
+    word.shortening = clamp(shortening, 0, EKT_SMAX);
+    word.beta = beta;
+    word.alpha = alpha;
+    ekt_word_decode(&word);
+}
+
+int ekt_dpi_word_least(int i)
+{
+    return (i >= 0 && i < EKT_NLEAST) ? word.least[i] : -1;
+}
+
+int ekt_dpi_word_cand_ok(int pattern)
+{
+    return word.cand_ok[pattern & (EKT_NPAT - 1)];
+}
+
+int ekt_dpi_word_cand_nerr(int pattern)
+{
+    return word.cand_nerr[pattern & (EKT_NPAT - 1)];
+}
+
+int ekt_dpi_word_cand_err(int pattern, int i)
+{
+    int n = pattern & (EKT_NPAT - 1);
+    return (i >= 0 && i < word.cand_nerr[n]) ? word.cand_err[n][i] : -1;
+}
+
+int ekt_dpi_word_cand_metric(int pattern)
+{
+    return word.cand_metric[pattern & (EKT_NPAT - 1)];
+}
+
+int ekt_dpi_word_decision(void)
+{
+    return word.decision;
+}
+
+int ekt_dpi_word_ncomp(void)
+{
+    return word.ncomp;
+}
+
+int ekt_dpi_word_comp(int i)
+{
+    return (i >= 0 && i < word.ncomp) ? word.comp[i] : -1;
+}
+
+int ekt_dpi_word_w(int pos)
+{
+    return word.w[pos & (EKT_N - 1)];
+}
+
+int ekt_dpi_word_v(int pos)
+{
+    return word.v[pos & (EKT_N - 1)];
+}
+
+int ekt_dpi_word_d(int pos)
+{
+    return word.d[pos & (EKT_N - 1)];
+}
+
+int ekt_dpi_word_codeword(void)
+{
+    return word.codeword;
+}
+
+int ekt_dpi_word_changed(void)
+{
+    return word.changed;
+}
+
+/* Algebraic decoding */
+
+void ekt_dpi_alg(int code, int shortening, int s1, int s3, int s5, int p0, int p1, int p2, int p3, int p4)
+{
+    int least[EKT_NLEAST] = {p0, p1, p2, p3, p4};
+    ekt_alg_patterns(clamp(code, 0, 2), shortening, s1 & 0x7F, s3 & 0x7F, s5 & 0x7F, least, alg_ok, alg_nerr,
+                     alg_err);
+}
+
+int ekt_dpi_alg_ok(int pattern)
+{
+    return alg_ok[pattern & (EKT_NPAT - 1)];
+}
+
+int ekt_dpi_alg_nerr(int pattern)
+{
+    return alg_nerr[pattern & (EKT_NPAT - 1)];
+}
+
+int ekt_dpi_alg_err(int pattern, int i)
+{
+    int n = pattern & (EKT_NPAT - 1);
+    return (i >= 0 && i < alg_nerr[n]) ? alg_err[n][i] : -1;
+}
+
+/* GF(2^7) */
+
+int ekt_dpi_gf_mul(int a, int b)
+{
+    ekt_gf_init();
+    return ekt_gf_mul(a & 0x7F, b & 0x7F);
+}
+
+int ekt_dpi_gf_inv(int a)
+{
+    ekt_gf_init();
+    return ekt_gf_inv(a & 0x7F);
+}
+
+int ekt_dpi_pos_syndrome(int pos, int power)
+{
+    ekt_gf_init();
+    return ekt_pos_syndrome(pos, power);
+}
+
+/* Encoder */
+
+void ekt_dpi_enc_begin(int code, int s_rows, int s_cols)
+{
+    enc_code = clamp(code, 0, 2);
+    enc_s_rows = clamp(s_rows, 0, EKT_SMAX);
+    enc_s_cols = clamp(s_cols, 0, EKT_SMAX);
+    enc_count = 0;
+    memset(enc_info, 0, sizeof(enc_info));
+}
+
+void ekt_dpi_enc_bit(int bit_value)
+{
+    if (enc_count < (long)sizeof(enc_info)) {
+        enc_info[enc_count] = (uint8_t)(bit_value & 1);
+    }
+    enc_count++;
+}
+
+void ekt_dpi_enc_end(void)
+{
+    long total = ekt_info_count(enc_code, enc_s_rows, enc_s_cols);
+    ekt_encode_frame(enc_code, enc_s_rows, enc_s_cols, enc_info, enc_count < total ? enc_count : total, enc_coded);
+}
+
+int ekt_dpi_enc_beats(void)
+{
+    return (ekt_coded_count(enc_s_rows, enc_s_cols) + 31) / 32;
+}
+
+int ekt_dpi_enc_data(int beat)
+{
+    int total = ekt_coded_count(enc_s_rows, enc_s_cols);
+    uint32_t data = 0;
+    for (int b = 0; b < 32; b++) {
+        int n = beat * 32 + b;
+        if (n >= 0 && n < total && enc_coded[n]) {
+            data |= 1u << b;
+        }
+    }
+    return (int)data;
+}
+
+#ifdef __cplusplus
+}
+#endif

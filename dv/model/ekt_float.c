@@ -1,0 +1,279 @@
+/* Floating-point model of the Chase-Pyndiah decoder */
+#include <math.h>
+#include <stdint.h>
+#include <string.h>
+
+#include "ekt_model.h"
+
+/* shortened positions are known zeros, so they take an R' no metric can reach */
+#define KNOWN_ZERO 1.0e9
+
+typedef struct {
+    int shortening;
+    int code;
+    double alpha;
+    double beta;
+    double rprime[EKT_N];
+    int dold[EKT_N];
+    int y[EKT_N];
+    double w[EKT_N];
+    int d[EKT_N];
+    int codeword;
+    int changed;
+} float_word_t;
+
+static uint32_t float_syndrome[EKT_N];
+static int float_ready;
+
+static void float_init(void)
+{
+    if (float_ready) {
+        return;
+    }
+    ekt_gf_init();
+    for (int j = 0; j < 127; j++) {
+        float_syndrome[j] = (uint32_t)ekt_pos_syndrome(j, 1) | ((uint32_t)ekt_pos_syndrome(j, 3) << 7) |
+                            ((uint32_t)ekt_pos_syndrome(j, 5) << 14);
+    }
+    float_syndrome[127] = 0;
+    float_ready = 1;
+}
+
+static int float_syndromes_zero(int code, uint32_t syn)
+{
+    int t = ekt_code_t(code);
+    uint32_t mask = t == 3 ? 0x1FFFFFu : t == 2 ? 0x3FFFu : 0x7Fu;
+    return (syn & mask) == 0;
+}
+
+static uint32_t float_check(float_word_t *word, int *parity, double *minmag)
+{
+    uint32_t syn = 0;
+    *parity = 0;
+    *minmag = KNOWN_ZERO;
+    for (int j = 0; j < EKT_N; j++) {
+        word->y[j] = word->rprime[j] < 0.0;
+        if (word->y[j]) {
+            syn ^= float_syndrome[j];
+            *parity ^= 1;
+        }
+        if (fabs(word->rprime[j]) < *minmag) {
+            *minmag = fabs(word->rprime[j]);
+        }
+    }
+    return syn;
+}
+
+static void float_skip(float_word_t *word)
+{
+    for (int j = 0; j < EKT_N; j++) {
+        word->d[j] = word->y[j];
+        word->w[j] = word->y[j] ? -word->beta : word->beta;
+    }
+    word->codeword = 1;
+}
+
+static void float_decode(float_word_t *word, uint32_t syn)
+{
+    int least[EKT_NLEAST];
+    double least_mag[EKT_NLEAST];
+    int count = 0;
+    int ok[EKT_NPAT];
+    int nerr[EKT_NPAT];
+    int err[EKT_NPAT][EKT_MAX_ERR];
+    uint64_t cand[EKT_NPAT][2];
+    double metric[EKT_NPAT];
+    int order[EKT_NPAT];
+    int ncand = 0;
+
+    /* five least reliable, lower position first on a tie */
+    for (int j = word->shortening; j < EKT_N; j++) {
+        double mag = fabs(word->rprime[j]);
+        if (count == EKT_NLEAST && mag >= least_mag[EKT_NLEAST - 1]) {
+            continue;
+        }
+        int i = count < EKT_NLEAST ? count++ : EKT_NLEAST - 1;
+        while (i > 0 && least_mag[i - 1] > mag) {
+            least_mag[i] = least_mag[i - 1];
+            least[i] = least[i - 1];
+            i--;
+        }
+        least_mag[i] = mag;
+        least[i] = j;
+    }
+
+    ekt_alg_patterns(word->code, word->shortening, (int)(syn & 0x7F), (int)((syn >> 7) & 0x7F),
+                     (int)((syn >> 14) & 0x7F), least, ok, nerr, err);
+
+    uint64_t y_bits[2] = {0, 0};
+    for (int j = 0; j < EKT_N; j++) {
+        y_bits[j >> 6] |= (uint64_t)word->y[j] << (j & 63);
+    }
+
+    /* candidates */
+    for (int n = 0; n < EKT_NPAT; n++) {
+        if (!ok[n]) {
+            continue;
+        }
+        uint64_t *c = cand[n];
+        int mask = ekt_pattern_mask(n);
+        c[0] = y_bits[0];
+        c[1] = y_bits[1];
+        for (int i = 0; i < EKT_NLEAST; i++) {
+            if (((mask >> i) & 1) && least[i] < 127) {
+                c[least[i] >> 6] ^= 1ull << (least[i] & 63);
+            }
+        }
+        for (int i = 0; i < nerr[n]; i++) {
+            c[err[n][i] >> 6] ^= 1ull << (err[n][i] & 63);
+        }
+        int parity = __builtin_popcountll(c[0]) + __builtin_popcountll(c[1] & ~(1ull << 63));
+        c[1] = (c[1] & ~(1ull << 63)) | ((uint64_t)(parity & 1) << 63);
+
+        double m = 0.0;
+        for (int half = 0; half < 2; half++) {
+            uint64_t diff = c[half] ^ y_bits[half];
+            while (diff) {
+                m += fabs(word->rprime[64 * half + __builtin_ctzll(diff)]);
+                diff &= diff - 1;
+            }
+        }
+        metric[n] = m;
+
+        int i = ncand++;
+        while (i > 0 && metric[order[i - 1]] > m) {
+            order[i] = order[i - 1];
+            i--;
+        }
+        order[i] = n;
+    }
+
+    /* decision and distinct competitors */
+    int chosen[1 + EKT_NCOMP];
+    int nchosen = 0;
+    for (int i = 0; i < ncand && nchosen < 1 + EKT_NCOMP; i++) {
+        int duplicate = 0;
+        for (int k = 0; k < nchosen; k++) {
+            if (cand[chosen[k]][0] == cand[order[i]][0] && cand[chosen[k]][1] == cand[order[i]][1]) {
+                duplicate = 1;
+                break;
+            }
+        }
+        if (!duplicate) {
+            chosen[nchosen++] = order[i];
+        }
+    }
+
+    if (nchosen == 0) {
+        for (int j = 0; j < EKT_N; j++) {
+            word->d[j] = word->y[j];
+            word->w[j] = 0.0;
+        }
+        word->codeword = 0;
+        return;
+    }
+
+    /* soft output, later competitors first so that the first one to differ wins */
+    const uint64_t *dec = cand[chosen[0]];
+    for (int j = 0; j < EKT_N; j++) {
+        word->d[j] = (int)((dec[j >> 6] >> (j & 63)) & 1u);
+        word->w[j] = word->d[j] ? -word->beta : word->beta;
+    }
+    for (int k = nchosen - 1; k >= 1; k--) {
+        double gap = metric[chosen[k]] - metric[chosen[0]];
+        for (int half = 0; half < 2; half++) {
+            uint64_t diff = cand[chosen[k]][half] ^ dec[half];
+            while (diff) {
+                int j = 64 * half + __builtin_ctzll(diff);
+                word->w[j] = (word->d[j] ? -gap : gap) - word->rprime[j];
+                diff &= diff - 1;
+            }
+        }
+    }
+    word->codeword = 1;
+}
+
+void ekt_float_decode(const ekt_profile_t *prof, const double *r_in, uint8_t d_out[EKT_N][EKT_N],
+                      ekt_float_result_t *result)
+{
+    static double v[EKT_N][EKT_N];
+    static uint8_t d[EKT_N][EKT_N];
+    int cw[EKT_NHALF + 1];
+    int chg[EKT_NHALF + 1];
+    float_word_t word;
+    int h;
+
+    float_init();
+    memset(result, 0, sizeof(*result));
+    for (int i = 0; i < EKT_N; i++) {
+        for (int j = 0; j < EKT_N; j++) {
+            int shortened = i < prof->s_rows || j < prof->s_cols;
+            v[i][j] = 0.0;
+            d[i][j] = (uint8_t)(!shortened && r_in[i * EKT_N + j] < 0.0);
+        }
+    }
+
+    word.code = prof->code;
+    for (h = 1; h <= 2 * prof->limit; h++) {
+        int rows = h & 1;
+        int whole = rows ? prof->s_rows : prof->s_cols;
+        int all_codewords = 1;
+        int any_changed = 0;
+
+        word.shortening = rows ? prof->s_cols : prof->s_rows;
+        word.alpha = prof->alpha[h == EKT_NHALF ? EKT_NHALF : h + 1] / 16.0;
+        word.beta = prof->beta[h];
+        result->skipped[h] = whole;
+
+        for (int index = whole; index < EKT_N; index++) {
+            for (int j = 0; j < EKT_N; j++) {
+                int row = rows ? index : j;
+                int col = rows ? j : index;
+                word.rprime[j] = j < word.shortening ? KNOWN_ZERO : r_in[row * EKT_N + col] + v[row][col];
+                word.dold[j] = d[row][col];
+            }
+
+            int parity;
+            double minmag;
+            uint32_t syn = float_check(&word, &parity, &minmag);
+            if (float_syndromes_zero(prof->code, syn) && !parity && minmag > prof->threshold) {
+                float_skip(&word);
+                result->skipped[h]++;
+            } else {
+                float_decode(&word, syn);
+            }
+
+            word.changed = 0;
+            for (int j = 0; j < EKT_N; j++) {
+                int row = rows ? index : j;
+                int col = rows ? j : index;
+                double value = word.alpha * word.w[j];
+                int bit = word.d[j];
+                if (j < word.shortening) {
+                    value = 0.0;
+                    bit = 0;
+                }
+                if (bit != word.dold[j]) {
+                    word.changed = 1;
+                }
+                v[row][col] = value;
+                d[row][col] = (uint8_t)bit;
+            }
+            all_codewords &= word.codeword;
+            any_changed |= word.changed;
+        }
+
+        cw[h] = all_codewords;
+        chg[h] = any_changed;
+        if (h >= 2 && prof->early_term && cw[h - 1] && cw[h] && !chg[h - 1] && !chg[h]) {
+            break;
+        }
+    }
+    if (h > 2 * prof->limit) {
+        h = 2 * prof->limit;
+    }
+
+    result->half = h;
+    result->failure = !(cw[h - 1] && cw[h] && !chg[h]);
+    memcpy(d_out, d, sizeof(d));
+}

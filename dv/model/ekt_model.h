@@ -1,0 +1,154 @@
+/* Elkford-TPC bit-exact reference model */
+#ifndef EKT_MODEL_H
+#define EKT_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define EKT_N 128
+#define EKT_NPAT 16
+#define EKT_NLEAST 5
+#define EKT_NCOMP 3
+#define EKT_NHALF 16
+#define EKT_NPROF 8
+#define EKT_SMAX 48
+#define EKT_MAX_ERR 3
+
+/* status word on the output TUSER of the TLAST beat */
+#define EKT_ST_HALF_LSB 0
+#define EKT_ST_CORR_LSB 5
+#define EKT_ST_FAIL_BIT 20
+#define EKT_ST_LENERR_BIT 21
+#define EKT_ST_PROF_LSB 22
+
+typedef struct {
+    int code;
+    int s_rows;
+    int s_cols;
+    int limit;
+    int early_term;
+    int threshold;
+    int alpha[EKT_NHALF + 1];
+    int beta[EKT_NHALF + 1];
+} ekt_profile_t;
+
+/* One word as a lane sees it */
+typedef struct {
+    int q;
+    int code;
+    int shortening;
+    int alpha;
+    int beta;
+    int rprime[EKT_N];
+    int dold[EKT_N];
+
+    int y[EKT_N];
+    int s1, s3, s5;
+    int parity;
+    int minmag;
+    int least[EKT_NLEAST];
+
+    int cand_ok[EKT_NPAT];
+    int cand_nerr[EKT_NPAT];
+    int cand_err[EKT_NPAT][EKT_MAX_ERR];
+    int cand_metric[EKT_NPAT];
+    int decision;
+    int ncomp;
+    int comp[EKT_NCOMP];
+
+    int w[EKT_N];
+    int v[EKT_N];
+    int d[EKT_N];
+    int codeword;
+    int changed;
+} ekt_word_t;
+
+/* One frame, matrix indexed [row][col] */
+typedef struct {
+    int q;
+    int profile_idx;
+    ekt_profile_t prof;
+    int8_t r[EKT_N][EKT_N];
+    int8_t v[EKT_N][EKT_N];
+    uint8_t d[EKT_N][EKT_N];
+
+    int half;
+    int failure;
+    int corrected;
+    int lenerr;
+    int converged;
+    int cw[EKT_NHALF + 1];
+    int chg[EKT_NHALF + 1];
+    int skipped[EKT_NHALF + 1];
+    int decoded[EKT_NHALF + 1];
+} ekt_frame_t;
+
+/* GF(2^7) on x^7 + x + 1 */
+void ekt_gf_init(void);
+int ekt_gf_mul(int a, int b);
+int ekt_gf_inv(int a);
+int ekt_gf_log(int a);
+int ekt_gf_exp(int e);
+int ekt_pos_syndrome(int pos, int power);
+
+/* code parameters */
+int ekt_code_k(int code);
+int ekt_code_t(int code);
+int ekt_rmax(int q);
+int ekt_vmax(int q);
+
+/* profiles */
+void ekt_profile_reset(ekt_profile_t *prof, int q);
+int ekt_profile_valid(const ekt_profile_t *prof, int q);
+
+/* algebraic decoding of one pattern; returns 1 for a candidate */
+int ekt_alg_decode(int code, int shortening, int s1, int s3, int s5, int err[EKT_MAX_ERR], int *nerr);
+
+/* all 16 patterns from the syndromes of y and p0..p4 */
+void ekt_alg_patterns(int code, int shortening, int s1, int s3, int s5, const int least[EKT_NLEAST],
+                      int ok[EKT_NPAT], int nerr[EKT_NPAT], int err[EKT_NPAT][EKT_MAX_ERR]);
+
+/* flip set of pattern n as a bit mask over p0..p4 */
+int ekt_pattern_mask(int pattern);
+
+/* word level: fills the word from rprime, dold and the parameters */
+void ekt_word_check(ekt_word_t *word);
+void ekt_word_decode(ekt_word_t *word);
+void ekt_word_skip(ekt_word_t *word);
+
+/* frame level */
+void ekt_frame_init(ekt_frame_t *frame, int q, const ekt_profile_t *prof, int profile_idx);
+void ekt_frame_set_r(ekt_frame_t *frame, int row, int col, int r_value);
+void ekt_frame_load_samples(ekt_frame_t *frame, const int *samples, long count);
+void ekt_frame_decode(ekt_frame_t *frame);
+int ekt_frame_status(const ekt_frame_t *frame);
+int ekt_frame_info_bits(const ekt_frame_t *frame);
+int ekt_frame_info_bit(const ekt_frame_t *frame, int n);
+int ekt_frame_out_beats(const ekt_frame_t *frame);
+uint32_t ekt_frame_out_word(const ekt_frame_t *frame, int beat);
+int ekt_sample_to_r(int sample_code, int q);
+
+/* encoder: info bits in output order, coded bits in input order */
+int ekt_info_count(int code, int s_rows, int s_cols);
+int ekt_coded_count(int s_rows, int s_cols);
+void ekt_encode_word(int code, uint8_t word[EKT_N]);
+void ekt_encode_frame(int code, int s_rows, int s_cols, const uint8_t *info, long info_count, uint8_t *coded);
+
+/* floating-point model */
+typedef struct {
+    int half;
+    int failure;
+    int skipped[EKT_NHALF + 1];
+} ekt_float_result_t;
+
+void ekt_float_decode(const ekt_profile_t *prof, const double *r_in, uint8_t d_out[EKT_N][EKT_N],
+                      ekt_float_result_t *result);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,301 @@
+#!/usr/bin/env python3
+"""Check the C model's field, encoder and algebraic decoder against galois."""
+
+import argparse
+import ctypes
+import glob
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+# galois decodes through numba, whose thread pool runs several times slower than one thread here
+os.environ.setdefault("NUMBA_NUM_THREADS", "1")
+import galois  # noqa: E402
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+CODE_K = {0: 106, 1: 113, 2: 120}
+CODE_T = {0: 3, 1: 2, 2: 1}
+PATTERNS = [(), (0,), (1,), (2,), (3,), (4,), (0, 1), (0, 2), (0, 3), (0, 4),
+            (1, 2), (1, 3), (1, 4), (2, 3), (2, 4), (3, 4)]
+
+
+def build_library(build_dir):
+    sources = sorted(p for p in glob.glob(os.path.join(ROOT, "dv", "model", "*.c"))
+                     if not p.endswith("_main.c"))
+    os.makedirs(build_dir, exist_ok=True)
+    target = os.path.join(build_dir, "libekt_model.so")
+    cmd = ["gcc", "-O2", "-Wall", "-Wextra", "-shared", "-fPIC", "-o", target] + sources
+    result = subprocess.run(cmd, capture_output=True, text=True)
+    if result.returncode != 0 or result.stderr.strip():
+        sys.stderr.write(result.stderr)
+        print("0 passed, 1 failed")
+        sys.exit("model library did not build cleanly")
+    return ctypes.CDLL(target)
+
+
+class Tally:
+    def __init__(self):
+        self.passed = 0
+        self.failed = 0
+
+    def check(self, ok, what):
+        if ok:
+            self.passed += 1
+            return
+        self.failed += 1
+        if self.failed <= 20:
+            print("FAIL", what)
+
+
+def field_checks(lib, field, tally):
+    a = np.arange(128)
+    products = field(a)[:, None] * field(a)[None, :]
+    got = np.array([[lib.ekt_dpi_gf_mul(int(x), int(y)) for y in a] for x in a])
+    tally.check(np.array_equal(got, np.asarray(products)), "gf_mul table")
+
+    for x in range(128):
+        expected = 0 if x == 0 else int(field(x) ** -1)
+        got = lib.ekt_dpi_gf_inv(x)
+        tally.check(got == expected, f"gf_inv({x}) expected {expected} got {got}")
+
+    alpha = field.primitive_element
+    for power in (1, 3, 5):
+        for pos in range(127):
+            expected = int(alpha ** (power * (126 - pos)))
+            got = lib.ekt_dpi_pos_syndrome(pos, power)
+            tally.check(got == expected, f"pos_syndrome({pos}, {power}) expected {expected} got {got}")
+
+
+def encoder_checks(lib, bch, code, rng, tally, words, frames):
+    k = CODE_K[code]
+    buffer = (ctypes.c_uint8 * 128)()
+
+    # single words
+    messages = rng.integers(0, 2, size=(words, k))
+    messages[0] = 0
+    messages[1] = 1
+    expected = np.asarray(bch.encode(galois.GF2(messages)))
+    for message, codeword in zip(messages, expected):
+        for j in range(128):
+            buffer[j] = int(message[j]) if j < k else 0
+        lib.ekt_encode_word(code, buffer)
+        full = np.append(codeword, codeword.sum() % 2)
+        got = np.array(buffer[:])
+        tally.check(np.array_equal(got, full),
+                    f"encode word code {code}: expected {''.join(map(str, full))} got {''.join(map(str, got))}")
+
+    # whole frames through the encoder calls of the testbench
+    for number in range(frames):
+        s_rows = int(rng.integers(0, 49)) if number else 0
+        s_cols = int(rng.integers(0, 49)) if number else 0
+        info = rng.integers(0, 2, size=(k - s_rows) * (k - s_cols))
+        lib.ekt_dpi_enc_begin(code, s_rows, s_cols)
+        for bit in info:
+            lib.ekt_dpi_enc_bit(int(bit))
+        lib.ekt_dpi_enc_end()
+        count = (128 - s_rows) * (128 - s_cols)
+        beats = lib.ekt_dpi_enc_beats()
+        tally.check(beats == (count + 31) // 32, f"enc_beats code {code} s=({s_rows},{s_cols}) got {beats}")
+        stream = []
+        for beat in range(beats):
+            data = lib.ekt_dpi_enc_data(beat) & 0xFFFFFFFF
+            stream.extend((data >> b) & 1 for b in range(32))
+        tally.check(not any(stream[count:]), f"enc_data pad bits code {code} s=({s_rows},{s_cols})")
+        matrix = np.zeros((128, 128), dtype=int)
+        matrix[s_rows:, s_cols:] = np.array(stream[:count]).reshape(128 - s_rows, 128 - s_cols)
+
+        info_ok = np.array_equal(matrix[s_rows:k, s_cols:k].reshape(-1), info)
+        tally.check(info_ok, f"frame info placement code {code} s=({s_rows},{s_cols})")
+        lines = np.concatenate([matrix, matrix.T])
+        reencoded = np.asarray(bch.encode(galois.GF2(lines[:, :k])))
+        rows_ok = np.array_equal(reencoded, lines[:, :127]) and not (lines.sum(axis=1) % 2).any()
+        tally.check(rows_ok, f"frame rows and columns are codewords, code {code} s=({s_rows},{s_cols})")
+
+
+def syndromes(field, words):
+    alpha = field.primitive_element
+    exponents = 126 - np.arange(127)
+    result = []
+    for power in (1, 3, 5):
+        column = alpha ** (power * exponents)
+        result.append(np.asarray(field(words[:, :127]) @ column).astype(int))
+    return np.stack(result, axis=1)
+
+
+def word_with_syndrome(field, code, target, rng, bch):
+    """Random word of 127 bits whose syndromes used by the code equal target."""
+    t = CODE_T[code]
+    k = CODE_K[code]
+    free = list(range(k, 127))
+    unit = np.zeros((len(free), 127), dtype=int)
+    for row, pos in enumerate(free):
+        unit[row, pos] = 1
+    syn = syndromes(field, unit)[:, :t]
+    columns = np.array([[(value >> b) & 1 for value in line for b in range(7)] for line in syn])
+    wanted = np.array([(value >> b) & 1 for value in target[:t] for b in range(7)])
+
+    # solve wanted = x @ columns over GF(2)
+    matrix = np.concatenate([columns.T, wanted[:, None]], axis=1) % 2
+    rows, cols = matrix.shape[0], len(free)
+    pivots = []
+    r = 0
+    for c in range(cols):
+        hit = [i for i in range(r, rows) if matrix[i, c]]
+        if not hit:
+            continue
+        matrix[[r, hit[0]]] = matrix[[hit[0], r]]
+        for i in range(rows):
+            if i != r and matrix[i, c]:
+                matrix[i] ^= matrix[r]
+        pivots.append(c)
+        r += 1
+    x = np.zeros(cols, dtype=int)
+    for i, c in enumerate(pivots):
+        x[c] = matrix[i, -1]
+    word = (x @ unit) % 2
+
+    message = rng.integers(0, 2, size=k)
+    codeword = np.asarray(bch.encode(galois.GF2(message)))
+    return (word + codeword) % 2
+
+
+def algebraic_case(rng, code, shortening, word127, errors_hint):
+    """Pick p0..p4 at unshortened positions, favouring the error positions."""
+    hint = [p for p in errors_hint if p >= shortening]
+    rng.shuffle(hint)
+    chosen = hint[:int(rng.integers(0, min(len(hint), 5) + 1))]
+    while len(chosen) < 5:
+        pos = int(rng.integers(shortening, 128))
+        if pos not in chosen:
+            chosen.append(pos)
+    rng.shuffle(chosen)
+    return chosen
+
+
+def run_algebraic(lib, bch, field, code, cases, tally):
+    """cases: list of (shortening, y of 128 bits, [p0..p4], label)."""
+    if not cases:
+        return
+    ys = np.array([case[1] for case in cases], dtype=np.int64)
+    syn_y = syndromes(field, ys)
+
+    tests = []
+    for index, (shortening, y, least, _) in enumerate(cases):
+        for flips in PATTERNS:
+            z = y[:127].copy()
+            for i in flips:
+                if least[i] < 127:
+                    z[least[i]] ^= 1
+            tests.append(z)
+    tests = np.array(tests, dtype=np.int64)
+    decoded, nerrs = bch.decode(galois.GF2(tests), output="codeword", errors=True)
+    decoded = np.asarray(decoded)
+    nerrs = np.asarray(nerrs)
+
+    for index, (shortening, y, least, label) in enumerate(cases):
+        s1, s3, s5 = (int(v) for v in syn_y[index])
+        lib.ekt_dpi_alg(code, shortening, s1, s3, s5, *least)
+        for n in range(16):
+            row = index * 16 + n
+            if nerrs[row] < 0:
+                expected_ok, expected_err = 0, []
+            else:
+                expected_err = [int(p) for p in np.nonzero(decoded[row] != tests[row])[0]]
+                if len(expected_err) != nerrs[row]:
+                    tally.check(False, f"galois itself: {nerrs[row]} errors reported, {len(expected_err)} found")
+                expected_ok = int(all(p >= shortening for p in expected_err))
+                if not expected_ok:
+                    expected_err = []
+            got_ok = lib.ekt_dpi_alg_ok(n)
+            got_err = [lib.ekt_dpi_alg_err(n, i) for i in range(lib.ekt_dpi_alg_nerr(n))] if got_ok else []
+            tally.check(got_ok == expected_ok and got_err == expected_err,
+                        f"alg {label} code {code} s={shortening} S=({s1},{s3},{s5}) p={least} pattern {n}: "
+                        f"expected ok={expected_ok} err={expected_err}, got ok={got_ok} err={got_err}")
+
+
+def random_cases(bch, code, rng, count_per_weight):
+    k = CODE_K[code]
+    cases = []
+    for weight in range(7):
+        for _ in range(count_per_weight):
+            shortening = 0 if rng.random() < 0.5 else int(rng.integers(1, 49))
+            message = rng.integers(0, 2, size=k)
+            message[:shortening] = 0
+            codeword = np.asarray(bch.encode(galois.GF2(message)))
+            y = np.append(codeword, codeword.sum() % 2).astype(np.int64)
+            errors = [int(p) for p in rng.choice(np.arange(shortening, 128), size=weight, replace=False)]
+            for p in errors:
+                y[p] ^= 1
+            least = algebraic_case(rng, code, shortening, y, errors)
+            cases.append((shortening, y, least, f"random {weight} errors"))
+    return cases
+
+
+def singular_cases(field, bch, code, rng, count):
+    cases = []
+    t = CODE_T[code]
+
+    # errors at 126, 125 and 119 give S1 = 0 with S3 nonzero
+    y = np.zeros(128, dtype=int)
+    y[[126, 125, 119]] = 1
+    y[127] = 1
+    cases.append((0, y, [0, 1, 2, 3, 4], "directed 126,125,119"))
+    cases.append((0, y.copy(), [126, 3, 9, 125, 127], "directed 126,125,119 flipped"))
+
+    targets = []
+    for _ in range(count):
+        s1 = int(rng.integers(1, 128))
+        s3 = int(rng.integers(1, 128))
+        s5 = int(rng.integers(1, 128))
+        cube = int(field(s1) ** 3)
+        fifth = int(field(s1) ** 5)
+        if t == 3:
+            targets.append(((0, 0, s5), "S1=S3=0, S5!=0"))
+            targets.append(((s1, cube, s5 if s5 != fifth else s5 ^ 1), "S1^3=S3, S5!=S1^5"))
+            targets.append(((s1, cube, fifth), "S1^3=S3, S5=S1^5"))
+        if t == 2:
+            targets.append(((0, s3, s5), "S1=0, S3!=0"))
+            targets.append(((s1, cube, s5), "S1^3=S3"))
+
+    for target, label in targets:
+        shortening = 0 if rng.random() < 0.5 else int(rng.integers(1, 49))
+        z = word_with_syndrome(field, code, target, rng, bch)
+        least = algebraic_case(rng, code, shortening, z, [])
+        flips = PATTERNS[int(rng.integers(0, 16))]
+        y = np.append(z, 0)
+        for i in flips:
+            if least[i] < 127:
+                y[least[i]] ^= 1
+        y[127] = y[:127].sum() % 2
+        cases.append((shortening, y, least, f"singular {label}"))
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "model"))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--words", type=int, default=120, help="random words per error count and code")
+    args = parser.parse_args()
+
+    lib = build_library(args.build_dir)
+    rng = np.random.default_rng(args.seed)
+    field = galois.GF(2 ** 7, irreducible_poly="x^7 + x + 1")
+    tally = Tally()
+
+    field_checks(lib, field, tally)
+    for code in (0, 1, 2):
+        bch = galois.BCH(127, CODE_K[code], extension_field=field)
+        encoder_checks(lib, bch, code, rng, tally, words=200, frames=6)
+        cases = random_cases(bch, code, rng, args.words) + singular_cases(field, bch, code, rng, args.words // 4)
+        run_algebraic(lib, bch, field, code, cases, tally)
+        print(f"code {code} (128,{CODE_K[code]}): {tally.passed} passed, {tally.failed} failed so far", flush=True)
+
+    print(f"{tally.passed} passed, {tally.failed} failed")
+    return 1 if tally.failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
