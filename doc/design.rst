@@ -133,10 +133,13 @@ the engine. For each band, in order:
    clock-gated, accumulates S1, S3, S5, the parity and the smallest |R'| of
    its word, and at the band's end iteration control decides whether the
    lane's word is skipped.
-3. Receive. One band interval after the read, the band's R' values are
-   presented a second time, from a one-band delay, to the receive stage of
-   each lane that decodes its word. Receive finds the five least reliable
-   positions and fills one bank of the magnitude array.
+3. Receive. Once the skip decision is known, a fixed delay after the read
+   (the band's 128/m words plus the word check latency and a few cycles of
+   read and decision pipeline), the band's R' values are presented a second
+   time, from a delay RAM, to the receive stage of each lane that decodes its
+   word. Receive finds the five least reliable positions and fills one bank
+   of the magnitude array. A skipped band never reaches its lane, so the
+   lane's receive gate stays closed for it.
 4. Process. Algebraic decoding takes one test pattern a cycle, 16 cycles a
    band, and select scores one candidate a cycle.
 5. Emit. Emit takes the band's R' and old D again from the band-delay FIFO,
