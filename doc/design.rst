@@ -112,7 +112,9 @@ Engine
 An engine has m lanes, an R' stage, iteration control with one word check per
 lane, a skip path, a band-delay FIFO and a sequencer with two contexts, A and
 B. A context holds one DECODING frame. A free context takes the engine's
-oldest READY slot (lowest sequence number modulo 2^8).
+oldest READY slot (lowest sequence number modulo 2^8), judged from the slot
+states registered at the start of the cycle, so a slot that becomes READY in
+that cycle waits for the next choice.
 
 The sequencer issues one half-iteration at a time, reading one tile word a
 cycle, and issues a band every ``BAND_CYCLES`` = max(128/m, 16) cycles. After

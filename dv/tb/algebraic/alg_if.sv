@@ -1,0 +1,24 @@
+// Pins of ekt_algebraic, driven and sampled on the falling edge
+interface alg_if (
+    input logic clk
+);
+  logic        rst_n;
+  longint      cycle;
+
+  logic        start;
+  logic [ 1:0] code;
+  logic [ 5:0] shortening;
+  logic [ 6:0] syn_s1;
+  logic [ 6:0] syn_s3;
+  logic [ 6:0] syn_s5;
+  logic [34:0] least_pos;
+
+  logic        cand_valid;
+  logic [ 3:0] cand_pattern;
+  logic        cand_ok;
+  logic [ 1:0] cand_nerr;
+  logic [20:0] cand_err;
+
+  initial cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+endinterface

@@ -1,0 +1,788 @@
+// Ingress and egress roles, slot monitor and scenarios of the engine testbench
+
+class engine_env #(
+    int MPAR = 8,
+    int LLR_WIDTH = 5
+);
+  `include "ekt_params.vh"
+
+  localparam int NSLOT = `EKT_NSLOT;
+  localparam int IDLE_LIMIT = 16;
+  localparam int REQUEST_LIMIT = 3;
+
+  typedef enum int {
+    REQ_CLAIM,
+    REQ_READY,
+    REQ_TAKE,
+    REQ_DONE,
+    REQ_DRAIN,
+    REQ_FREE
+  } request_e;
+
+  virtual engine_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif;
+
+  // Frames
+  engine_frame load_queue[$];
+  engine_frame order[$];
+  engine_frame slot_frame[NSLOT];
+  int max_in_flight;
+  bit burst_start;
+  bit long_drains;
+  int frames_expected;
+  int frames_done;
+  int seq_next;
+  int exp_skip_rows;
+  int exp_skip_cols;
+
+  // Monitor state
+  int cycle;
+  int state_prev[NSLOT];
+  int state_last[NSLOT];
+  int pending[NSLOT][6];
+  int done_half[NSLOT];
+  int reads[NSLOT][];
+  int writes[NSLOT][];
+  int decoding_since[NSLOT];
+  int idle_cycles;
+  int last_change;
+  int stall_limit;
+  int max_decoding;
+  int skip_rows;
+  int skip_cols;
+  bit gates_seen;
+  int choices;
+  bit out_of_reset;
+
+  function new(virtual engine_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif);
+    this.vif = vif;
+    max_in_flight = NSLOT;
+    burst_start = 0;
+    long_drains = 0;
+    frames_expected = 0;
+    frames_done = 0;
+    seq_next = $urandom_range(255);
+    exp_skip_rows = 0;
+    exp_skip_cols = 0;
+    stall_limit = 40 * (NWORDS + 400);
+    choices = 0;
+    for (int s = 0; s < NSLOT; s++) begin
+      reads[s] = new[NWORDS];
+      writes[s] = new[NWORDS];
+    end
+    monitor_reset();
+  endfunction
+
+  // Field helpers
+  function int state_of(int slot);
+    return int'(vif.slot_state[slot*`EKT_SLOT_W+:`EKT_SLOT_W]);
+  endfunction
+
+  function logic [DESC_W-1:0] desc_of(int slot);
+    return vif.slot_desc[slot*DESC_W+:DESC_W];
+  endfunction
+
+  function string state_name(int state);
+    case (state)
+      `EKT_SLOT_FREE: return "FREE";
+      `EKT_SLOT_LOADING: return "LOADING";
+      `EKT_SLOT_READY: return "READY";
+      `EKT_SLOT_DECODING: return "DECODING";
+      `EKT_SLOT_DONE: return "DONE";
+      `EKT_SLOT_DRAINING: return "DRAINING";
+      default: return $sformatf("state %0d", state);
+    endcase
+  endfunction
+
+  function logic [PROFILE_W-1:0] pack_profile(engine_profile p);
+    logic [PROFILE_W-1:0] vector = '0;
+    vector[PF_CODE_LSB+:`EKT_CODE_W] = p.code[`EKT_CODE_W-1:0];
+    vector[PF_SROW_LSB+:`EKT_SHORT_W] = p.s_rows[`EKT_SHORT_W-1:0];
+    vector[PF_SCOL_LSB+:`EKT_SHORT_W] = p.s_cols[`EKT_SHORT_W-1:0];
+    vector[PF_LIMIT_LSB+:`EKT_LIMIT_W] = 3'(p.limit - 1);
+    vector[PF_ET_BIT] = p.early_term[0];
+    vector[PF_THR_LSB+:THR_W] = p.threshold[THR_W-1:0];
+    for (int h = 1; h <= `EKT_NHALF; h++) begin
+      vector[PF_ALPHA_LSB+(h-1)*`EKT_ALPHA_W+:`EKT_ALPHA_W] = p.alpha[h][`EKT_ALPHA_W-1:0];
+      vector[PF_BETA_LSB+(h-1)*BETA_W+:BETA_W] = p.beta[h][BETA_W-1:0];
+    end
+    return vector;
+  endfunction
+
+  function int to_signed(int value, int width);
+    return (value >= (1 << (width - 1))) ? value - (1 << width) : value;
+  endfunction
+
+  function bit older(int a, int b);
+    int diff = (b - a) & 8'hff;
+    return diff >= 1 && diff <= 127;
+  endfunction
+
+  function void fail(string message);
+    $display("FAIL seed %0d test %s cycle %0d: %s", seed, test_name, cycle, message);
+    $fatal(1, "%s", message);
+  endfunction
+
+  // Tile word of a loaded frame: R, V = 0, D = sign(R)
+  function logic [WORD_W-1:0] build_word(engine_frame f, int addr);
+    logic [WORD_W-1:0] word = '0;
+    int tile_row = addr / TILES;
+    int tile_col = addr % TILES;
+    for (int r = 0; r < MPAR; r++)
+      for (int c = 0; c < MPAR; c++) begin
+        int value = f.r[MPAR*tile_row+r][MPAR*tile_col+c];
+        logic [SAMPLE_W-1:0] sample = '0;
+        sample[SMP_R_LSB+:R_W] = value[R_W-1:0];
+        sample[SMP_D_BIT] = value < 0;
+        word[(r*MPAR+c)*SAMPLE_W+:SAMPLE_W] = sample;
+      end
+    return word;
+  endfunction
+
+  // Final R, V and D of one word against the model
+  function void check_word(engine_frame f, int addr, logic [WORD_W-1:0] word);
+    int tile_row = addr / TILES;
+    int tile_col = addr % TILES;
+    for (int r = 0; r < MPAR; r++)
+      for (int c = 0; c < MPAR; c++) begin
+        int row = MPAR * tile_row + r;
+        int col = MPAR * tile_col + c;
+        logic [SAMPLE_W-1:0] sample = word[(r*MPAR+c)*SAMPLE_W+:SAMPLE_W];
+        int got_r = to_signed(int'(sample[SMP_R_LSB+:R_W]), R_W);
+        int got_v = to_signed(int'(sample[SMP_V_LSB+:V_W]), V_W);
+        int got_d = int'(sample[SMP_D_BIT]);
+        if (got_r != f.r[row][col] || got_v != f.exp_v[row][col] || got_d != int'(f.exp_d[row][col]))
+          fail($sformatf(
+               "%s, word %0d, row %0d col %0d: expected R %0d V %0d D %0d, got R %0d V %0d D %0d",
+               f.describe(), addr, row, col, f.r[row][col], f.exp_v[row][col], f.exp_d[row][col],
+               got_r, got_v, got_d));
+      end
+  endfunction
+
+  function void check_status(engine_frame f);
+    logic [DESC_W-1:0] desc = desc_of(f.slot);
+    int half = int'(desc[DS_HALF_LSB+:`EKT_HALF_W]);
+    int failure = int'(desc[DS_FAIL_BIT]);
+    if (half != f.exp_half || failure != f.exp_fail)
+      fail($sformatf("%s, slot %0d status: expected half %0d fail %0d, got half %0d fail %0d",
+                     f.describe(), f.slot, f.exp_half, f.exp_fail, half, failure));
+    check_desc_fields(f, "at DONE");
+    if (int'(desc[DS_LENERR_BIT]) != f.lenerr)
+      fail($sformatf("%s, slot %0d length error: expected %0d, got %0d", f.describe(), f.slot,
+                     f.lenerr, desc[DS_LENERR_BIT]));
+  endfunction
+
+  function void check_desc_fields(engine_frame f, string when);
+    logic [DESC_W-1:0] desc = desc_of(f.slot);
+    if (desc[DS_PROFILE_LSB+:PROFILE_W] != pack_profile(f.prof) ||
+        int'(desc[DS_PIDX_LSB+:`EKT_PROF_W]) != f.prof.idx ||
+        int'(desc[DS_SEQ_LSB+:`EKT_SEQ_W]) != f.seq)
+      fail($sformatf("%s, slot %0d descriptor %s: expected profile %h index %0d seq %0d, got %h %0d %0d",
+                     f.describe(), f.slot, when, pack_profile(f.prof), f.prof.idx, f.seq,
+                     desc[DS_PROFILE_LSB+:PROFILE_W], desc[DS_PIDX_LSB+:`EKT_PROF_W],
+                     desc[DS_SEQ_LSB+:`EKT_SEQ_W]));
+  endfunction
+
+  task wait_state(int slot, int state, int limit, string what);
+    for (int n = 0; state_of(slot) != state; n++) begin
+      if (n >= limit)
+        fail($sformatf("slot %0d still %s %0d cycles after %s, expected %s", slot,
+                       state_name(state_of(slot)), limit, what, state_name(state)));
+      @(negedge vif.clk);
+    end
+  endtask
+
+  // Ingress role
+  task drive_idle();
+    vif.test_en = 0;
+    vif.ing_claim = 0;
+    vif.ing_claim_slot = 0;
+    vif.ing_claim_profile = '0;
+    vif.ing_claim_pidx = 0;
+    vif.ing_claim_seq = 0;
+    vif.ing_wr_en = 0;
+    vif.ing_wr_slot = 0;
+    vif.ing_wr_addr = '0;
+    vif.ing_wr_data = '0;
+    vif.ing_ready = 0;
+    vif.ing_ready_slot = 0;
+    vif.ing_ready_lenerr = 0;
+    vif.egr_take = 0;
+    vif.egr_take_slot = 0;
+    vif.egr_rd_en = 0;
+    vif.egr_rd_slot = 0;
+    vif.egr_rd_addr = '0;
+    vif.egr_free = 0;
+    vif.egr_free_slot = 0;
+  endtask
+
+  // The claim is driven at the current negedge when now is set
+  task claim(engine_frame f, int slot, bit now = 0);
+    if (!now) @(negedge vif.clk);
+    f.seq = seq_next & 8'hff;
+    f.slot = slot;
+    seq_next++;
+    vif.ing_claim = 1;
+    vif.ing_claim_slot = 2'(slot);
+    vif.ing_claim_profile = pack_profile(f.prof);
+    vif.ing_claim_pidx = 3'(f.prof.idx);
+    vif.ing_claim_seq = 8'(f.seq);
+    slot_frame[slot] = f;
+    order.push_back(f);
+    @(negedge vif.clk);
+    vif.ing_claim = 0;
+    wait_state(slot, `EKT_SLOT_LOADING, REQUEST_LIMIT, "claim");
+    check_desc_fields(f, "after claim");
+    begin
+      logic [DESC_W-1:0] desc = desc_of(slot);
+      if (desc[DS_LENERR_BIT] !== 1'b0 || desc[DS_HALF_LSB+:`EKT_HALF_W] !== '0 || desc[DS_FAIL_BIT] !== 1'b0)
+        fail($sformatf("slot %0d claim left length error %0d half %0d fail %0d, expected all clear",
+                       slot, desc[DS_LENERR_BIT], desc[DS_HALF_LSB+:`EKT_HALF_W], desc[DS_FAIL_BIT]));
+    end
+  endtask
+
+  task write_words(engine_frame f);
+    for (int addr = 0; addr < NWORDS; addr++) begin
+      @(negedge vif.clk);
+      while ($urandom_range(7) == 0) begin
+        vif.ing_wr_en = 0;
+        @(negedge vif.clk);
+      end
+      vif.ing_wr_en = 1;
+      vif.ing_wr_slot = 2'(f.slot);
+      vif.ing_wr_addr = ADDR_W'(addr);
+      vif.ing_wr_data = build_word(f, addr);
+    end
+    @(negedge vif.clk);
+    vif.ing_wr_en = 0;
+  endtask
+
+  task mark_ready(engine_frame f);
+    @(negedge vif.clk);
+    vif.ing_ready = 1;
+    vif.ing_ready_slot = 2'(f.slot);
+    vif.ing_ready_lenerr = f.lenerr[0];
+    @(negedge vif.clk);
+    vif.ing_ready = 0;
+    for (int n = 0; state_of(f.slot) == `EKT_SLOT_LOADING; n++) begin
+      if (n >= REQUEST_LIMIT) fail($sformatf("slot %0d still LOADING after ready", f.slot));
+      @(negedge vif.clk);
+    end
+  endtask
+
+  function int free_slot();
+    for (int s = 0; s < NSLOT; s++)
+      if (slot_frame[s] == null && state_of(s) == `EKT_SLOT_FREE) return s;
+    return -1;
+  endfunction
+
+  task ingress_run();
+    // Claim every slot first and mark them READY youngest first on back-to-back
+    // cycles, so that a free context may find more than one READY slot.
+    if (burst_start) begin
+      engine_frame batch[$];
+      while (batch.size() < NSLOT && load_queue.size() > 0) begin
+        batch.push_back(load_queue.pop_front());
+        claim(batch[batch.size()-1], free_slot());
+      end
+      foreach (batch[i]) write_words(batch[i]);
+      for (int i = batch.size() - 1; i >= 0; i--) begin
+        @(negedge vif.clk);
+        vif.ing_ready = 1;
+        vif.ing_ready_slot = 2'(batch[i].slot);
+        vif.ing_ready_lenerr = batch[i].lenerr[0];
+      end
+      @(negedge vif.clk);
+      vif.ing_ready = 0;
+      repeat (REQUEST_LIMIT) @(negedge vif.clk);
+      foreach (batch[i])
+        if (state_of(batch[i].slot) == `EKT_SLOT_LOADING)
+          fail($sformatf("slot %0d still LOADING after ready", batch[i].slot));
+    end
+
+    while (load_queue.size() > 0) begin
+      engine_frame f;
+      f = load_queue.pop_front();
+      @(negedge vif.clk);
+      while (order.size() >= max_in_flight || free_slot() < 0) @(negedge vif.clk);
+      claim(f, free_slot(), 1);
+      write_words(f);
+      mark_ready(f);
+    end
+  endtask
+
+  // Egress role, in acceptance order as the real egress drains
+  task egress_run();
+    while (frames_done < frames_expected) begin
+      engine_frame f;
+      int requested[4];
+      int issued;
+      int received;
+      int tick;
+      int back;
+      issued = 0;
+      received = 0;
+      tick = 0;
+      @(negedge vif.clk);
+      while (order.size() == 0 || state_of(order[0].slot) != `EKT_SLOT_DONE) @(negedge vif.clk);
+      f = order[0];
+      check_status(f);
+      if (long_drains && $urandom_range(3) == 0) repeat ($urandom_range(2 * NWORDS)) @(negedge vif.clk);
+      else repeat ($urandom_range(3)) @(negedge vif.clk);
+
+      vif.egr_take = 1;
+      vif.egr_take_slot = 2'(f.slot);
+      @(negedge vif.clk);
+      vif.egr_take = 0;
+      wait_state(f.slot, `EKT_SLOT_DRAINING, REQUEST_LIMIT, "egress take");
+
+      // Read data arrives EKT_RAM_RD_LAT cycles after its request
+      for (int i = 0; i < 4; i++) requested[i] = -1;
+      while (received < NWORDS) begin
+        back = requested[(tick-`EKT_RAM_RD_LAT)&3];
+        if (tick > 0) @(negedge vif.clk);
+        if (back >= 0) begin
+          check_word(f, back, vif.egr_rd_data);
+          received++;
+        end
+        requested[tick&3] = -1;
+        vif.egr_rd_en = 0;
+        if (issued < NWORDS && $urandom_range(5) != 0) begin
+          vif.egr_rd_en = 1;
+          vif.egr_rd_slot = 2'(f.slot);
+          vif.egr_rd_addr = ADDR_W'(issued);
+          requested[tick&3] = issued;
+          issued++;
+        end
+        tick++;
+      end
+      vif.egr_rd_en = 0;
+
+      vif.egr_free = 1;
+      vif.egr_free_slot = 2'(f.slot);
+      @(negedge vif.clk);
+      vif.egr_free = 0;
+      wait_state(f.slot, `EKT_SLOT_FREE, REQUEST_LIMIT, "egress free");
+      void'(order.pop_front());
+      slot_frame[f.slot] = null;
+      exp_skip_rows += f.exp_skip_rows;
+      exp_skip_cols += f.exp_skip_cols;
+      frames_done++;
+      $display("[%0d] frame seq %0d (%s) slot %0d: half %0d fail %0d, matches the model", cycle,
+               f.seq, f.kind, f.slot, f.exp_half, f.exp_fail);
+    end
+  endtask
+
+  // Slot monitor
+  function void monitor_reset();
+    for (int s = 0; s < NSLOT; s++) begin
+      state_prev[s] = `EKT_SLOT_FREE;
+      state_last[s] = `EKT_SLOT_FREE;
+      done_half[s] = 0;
+      decoding_since[s] = -1;
+      for (int k = 0; k < 6; k++) pending[s][k] = -1;
+      for (int a = 0; a < NWORDS; a++) begin
+        reads[s][a] = 0;
+        writes[s][a] = 0;
+      end
+    end
+    idle_cycles = 0;
+    last_change = cycle;
+    skip_rows = 0;
+    skip_cols = 0;
+    out_of_reset = 0;
+  endfunction
+
+  function string request_name(int kind);
+    case (kind)
+      REQ_CLAIM: return "claim";
+      REQ_READY: return "ready";
+      REQ_TAKE: return "engine take";
+      REQ_DONE: return "done";
+      REQ_DRAIN: return "egress take";
+      default: return "free";
+    endcase
+  endfunction
+
+  function int request_to(request_e kind);
+    case (kind)
+      REQ_CLAIM: return `EKT_SLOT_LOADING;
+      REQ_READY: return `EKT_SLOT_READY;
+      REQ_TAKE: return `EKT_SLOT_DECODING;
+      REQ_DONE: return `EKT_SLOT_DONE;
+      REQ_DRAIN: return `EKT_SLOT_DRAINING;
+      default: return `EKT_SLOT_FREE;
+    endcase
+  endfunction
+
+  function int request_from(request_e kind);
+    case (kind)
+      REQ_CLAIM: return `EKT_SLOT_FREE;
+      REQ_READY: return `EKT_SLOT_LOADING;
+      REQ_TAKE: return `EKT_SLOT_READY;
+      REQ_DONE: return `EKT_SLOT_DECODING;
+      REQ_DRAIN: return `EKT_SLOT_DONE;
+      default: return `EKT_SLOT_DRAINING;
+    endcase
+  endfunction
+
+  function void note_request(request_e kind, int slot, string who);
+    int state = state_of(slot);
+    if (slot >= NSLOT || state != request_from(kind))
+      fail($sformatf("%s request %s for slot %0d in state %s", who, request_name(kind), slot,
+                     slot < NSLOT ? state_name(state) : "none"));
+    pending[slot][kind] = cycle;
+  endfunction
+
+  function void monitor_cycle();
+    int decoding = 0;
+    int held = 0;
+    int state[NSLOT];
+
+    // Slot transitions, each answering its own request
+    for (int s = 0; s < NSLOT; s++) begin
+      state[s] = state_of(s);
+      if (!out_of_reset && state[s] != `EKT_SLOT_FREE)
+        fail($sformatf("slot %0d is %s after reset, expected FREE", s, state_name(state[s])));
+      if (state[s] != state_prev[s]) begin
+        bit matched = 0;
+        for (int k = 0; k < 6; k++)
+          if (request_from(request_e'(k)) == state_prev[s] && request_to(request_e'(k)) == state[s] &&
+              pending[s][k] >= 0) begin
+            matched = 1;
+            pending[s][k] = -1;
+          end
+        if (!matched)
+          fail($sformatf("slot %0d moved from %s to %s without a request for it", s,
+                         state_name(state_prev[s]), state_name(state[s])));
+        last_change = cycle;
+        if (state[s] == `EKT_SLOT_DECODING) decoding_since[s] = cycle;
+        if (state[s] == `EKT_SLOT_DONE) check_write_counts(s);
+      end
+      for (int k = 0; k < 6; k++)
+        if (pending[s][k] >= 0 && cycle - pending[s][k] > REQUEST_LIMIT)
+          fail($sformatf("request %s for slot %0d was ignored", request_name(k), s));
+      if (state[s] == `EKT_SLOT_DECODING) decoding++;
+      if (state[s] == `EKT_SLOT_READY || state[s] == `EKT_SLOT_DECODING) held++;
+      state_last[s] = state_prev[s];
+      state_prev[s] = state[s];
+    end
+    out_of_reset = 1;
+
+    // Requests of this cycle
+    if (vif.ing_claim) note_request(REQ_CLAIM, vif.ing_claim_slot, "ingress");
+    if (vif.ing_ready) note_request(REQ_READY, vif.ing_ready_slot, "ingress");
+    if (vif.egr_take) note_request(REQ_DRAIN, vif.egr_take_slot, "egress");
+    if (vif.egr_free) note_request(REQ_FREE, vif.egr_free_slot, "egress");
+    if (vif.eng_take) begin
+      note_request(REQ_TAKE, vif.eng_take_slot, "engine");
+      check_oldest(vif.eng_take_slot);
+      for (int a = 0; a < NWORDS; a++) begin
+        reads[vif.eng_take_slot][a] = 0;
+        writes[vif.eng_take_slot][a] = 0;
+      end
+    end
+    if (vif.eng_done) begin
+      note_request(REQ_DONE, vif.eng_done_slot, "engine");
+      done_half[vif.eng_done_slot] = vif.eng_done_half;
+    end
+
+    // Port ownership
+    if (vif.ing_wr_en && state_of(vif.ing_wr_slot) != `EKT_SLOT_LOADING)
+      fail($sformatf("ingress write to slot %0d in state %s", vif.ing_wr_slot,
+                     state_name(state_of(vif.ing_wr_slot))));
+    if (vif.egr_rd_en && state_of(vif.egr_rd_slot) != `EKT_SLOT_DRAINING)
+      fail($sformatf("egress read of slot %0d in state %s", vif.egr_rd_slot,
+                     state_name(state_of(vif.egr_rd_slot))));
+    if (vif.eng_rd_en) begin
+      if (vif.eng_rd_slot >= NSLOT || state_of(vif.eng_rd_slot) != `EKT_SLOT_DECODING)
+        fail($sformatf("engine read of slot %0d in state %s", vif.eng_rd_slot,
+                       state_name(state_of(vif.eng_rd_slot))));
+      reads[vif.eng_rd_slot][vif.eng_rd_addr]++;
+    end
+    if (vif.eng_wr_en) begin
+      if (vif.eng_wr_slot >= NSLOT || state_of(vif.eng_wr_slot) != `EKT_SLOT_DECODING)
+        fail($sformatf("engine write to slot %0d in state %s", vif.eng_wr_slot,
+                       state_name(state_of(vif.eng_wr_slot))));
+      writes[vif.eng_wr_slot][vif.eng_wr_addr]++;
+    end
+    if (vif.eng_rd_en && vif.eng_wr_en && vif.eng_rd_slot == vif.eng_wr_slot &&
+        vif.eng_rd_addr == vif.eng_wr_addr)
+      fail($sformatf("engine reads and writes word %0d of slot %0d in one cycle", vif.eng_rd_addr,
+                     vif.eng_rd_slot));
+
+    // Contexts, busy and clock gates
+    if (decoding > 2) fail($sformatf("%0d slots DECODING, the engine has two contexts", decoding));
+    if (decoding > max_decoding) max_decoding = decoding;
+    idle_cycles = (held == 0) ? idle_cycles + 1 : 0;
+    if (idle_cycles > IDLE_LIMIT && (vif.busy !== 1'b0 || vif.lane_gate_en !== '0))
+      fail($sformatf("engine holds no frame for %0d cycles but busy %b lane_gate_en %b", idle_cycles,
+                     vif.busy, vif.lane_gate_en));
+    for (int s = 0; s < NSLOT; s++)
+      if (state[s] == `EKT_SLOT_DECODING && cycle - decoding_since[s] >= 2 && vif.busy !== 1'b1)
+        fail($sformatf("slot %0d DECODING since cycle %0d but busy is %b", s, decoding_since[s],
+                       vif.busy));
+    if (vif.lane_gate_en != '0) gates_seen = 1;
+    skip_rows += vif.skip_row_inc;
+    skip_cols += vif.skip_col_inc;
+
+    if (cycle - last_change > stall_limit)
+      fail($sformatf("no slot changed state for %0d cycles", stall_limit));
+  endfunction
+
+  // The choice may be made on the slot states of the cycle before the take,
+  // so only a slot READY in both cycles has to lose to an older one.
+  function void check_oldest(int slot);
+    int seq = int'(vif.slot_desc[slot*DESC_W+DS_SEQ_LSB+:`EKT_SEQ_W]);
+    for (int s = 0; s < NSLOT; s++) begin
+      int other = int'(vif.slot_desc[s*DESC_W+DS_SEQ_LSB+:`EKT_SEQ_W]);
+      bit waiting = state_of(s) == `EKT_SLOT_READY && state_last[s] == `EKT_SLOT_READY;
+      if (s != slot && waiting) choices++;
+      if (s != slot && waiting && older(other, seq))
+        fail($sformatf("engine took slot %0d (seq %0d) while slot %0d (seq %0d) was READY and older",
+                       slot, seq, s, other));
+    end
+  endfunction
+
+  function void check_write_counts(int slot);
+    for (int a = 0; a < NWORDS; a++)
+      if (reads[slot][a] != done_half[slot] || writes[slot][a] != done_half[slot])
+        fail($sformatf("slot %0d word %0d read %0d and written %0d times in %0d half-iterations",
+                       slot, a, reads[slot][a], writes[slot][a], done_half[slot]));
+  endfunction
+
+  task monitor_run();
+    forever begin
+      @(negedge vif.clk);
+      // Sample after the drivers of this negedge have settled
+      #1;
+      cycle++;
+      if (!vif.rst_n) monitor_reset();
+      else monitor_cycle();
+    end
+  endtask
+
+  task reset(int cycles);
+    @(negedge vif.clk);
+    vif.rst_n = 0;
+    drive_idle();
+    repeat (cycles) @(negedge vif.clk);
+    vif.rst_n = 1;
+  endtask
+
+  // Frame construction
+  function engine_frame make_frame(engine_profile p, string kind);
+    engine_frame f = new(p, kind);
+    real amplitude = 0.5 * p.rmax();
+    case (kind)
+      "light": f.fill_noisy(amplitude, amplitude / 2.6);
+      "medium": f.fill_noisy(amplitude, amplitude / 2.0);
+      "heavy": f.fill_noisy(amplitude, amplitude / 1.6);
+      "random": f.fill_random();
+      "one_flip": f.fill_flips(1);
+      "skip_sign": f.fill_skip_sign();
+      default: $fatal(1, "unknown frame kind %s", kind);
+    endcase
+    f.lenerr = ($urandom_range(7) == 0);
+    f.predict();
+    return f;
+  endfunction
+
+  function void add(engine_profile p, string kind);
+    load_queue.push_back(make_frame(p, kind));
+    frames_expected++;
+  endfunction
+
+  function engine_profile random_profile(int idx, int q);
+    engine_profile p = new(idx, q);
+    p.code = $urandom_range(2);
+    p.s_rows = $urandom_range(48);
+    p.s_cols = $urandom_range(48);
+    return p;
+  endfunction
+
+  // Scenarios
+  function int frames(int count);
+    return (MPAR == 2) ? count : 3 * count;
+  endfunction
+
+  function void build(string name);
+    engine_profile p[8];
+    string noisy[4] = '{"light", "medium", "heavy", "one_flip"};
+    string rough[4] = '{"light", "medium", "heavy", "random"};
+    for (int i = 0; i < 8; i++) p[i] = new(i, Q);
+    case (name)
+      "eng_one_context": begin
+        max_in_flight = 1;
+        p[3] = random_profile(3, Q);
+        p[3].limit = 3;
+        for (int n = 0; n < frames(6); n++) add(p[(n%3 == 1) ? 3 : 0], rough[n%4]);
+        add(p[0], "one_flip");
+      end
+      "eng_two_contexts": begin
+        burst_start = 1;
+        long_drains = 1;
+        p[1].code = 1;
+        p[1].s_rows = 10;
+        p[1].s_cols = 20;
+        p[1].limit = 3;
+        p[1].threshold = 6;
+        for (int n = 0; n < frames(10); n++) add(p[n%2], noisy[$urandom_range(3)]);
+      end
+      "eng_et_off": begin
+        p[2] = random_profile(2, Q);
+        p[2].early_term = 0;
+        p[2].limit = (MPAR > 2) ? 3 : 2;
+        p[5].early_term = 0;
+        p[5].limit = 1;
+        for (int n = 0; n < frames(6); n++) add(p[(n%3 == 2) ? 5 : 2], noisy[$urandom_range(3)]);
+      end
+      "eng_limits": begin
+        p[4].limit = 1;
+        p[6].limit = 8;
+        p[7].limit = 8;
+        p[7].early_term = 0;
+        p[7].threshold = Q;
+        for (int n = 0; n < frames(2); n++) begin
+          add(p[4], "light");
+          add(p[6], "random");
+          add(p[4], "heavy");
+          add(p[7], "light");
+          add(p[6], "medium");
+          add(p[4], "random");
+        end
+      end
+      "eng_codes": begin
+        for (int code = 0; code < 3; code++) begin
+          p[code] = random_profile(code, Q);
+          p[code].code = code;
+          p[code].limit = 3;
+          p[code].threshold = (code == 1) ? VMAX : $urandom_range(8, 2);
+        end
+        for (int n = 0; n < frames(9); n++) add(p[n%3], noisy[$urandom_range(2)]);
+      end
+      "eng_max_shorten": begin
+        for (int i = 0; i < 3; i++) begin
+          p[i].s_rows = 48;
+          p[i].s_cols = 48;
+        end
+        p[1].code = 2;
+        p[1].threshold = 4;
+        p[1].alpha[2] = 2;
+        p[1].alpha[3] = 3;
+        p[2].code = 1;
+        p[2].early_term = 0;
+        p[2].limit = 2;
+        for (int n = 0; n < frames(9); n++) add(p[n%3], rough[$urandom_range(3)]);
+      end
+      "eng_skip_sign": begin
+        p[2].alpha[2] = 1;
+        p[2].alpha[3] = 2;
+        p[2].threshold = 3;
+        for (int n = 0; n < frames(4); n++) add(p[2], (n%3 == 2) ? "medium" : "skip_sign");
+      end
+      "eng_limit_one_late_fix": begin
+        p[1] = random_profile(1, Q);
+        p[1].limit = 1;
+        p[3] = random_profile(3, Q);
+        p[3].limit = 1;
+        p[3].early_term = 0;
+        for (int n = 0; n < frames(6); n++) add(p[(n%2) ? 3 : 1], "one_flip");
+        foreach (load_queue[i])
+          if (load_queue[i].exp_half != 2 || load_queue[i].exp_fail != 0)
+            $fatal(1, "seed %0d: model gives half %0d fail %0d for %s, expected half 2 fail 0",
+                   seed, load_queue[i].exp_half, load_queue[i].exp_fail, load_queue[i].describe());
+      end
+      "eng_random_profiles": begin
+        long_drains = 1;
+        for (int n = 0; n < frames(8); n++) begin
+          engine_profile profile = random_profile(n % 8, Q);
+          profile.limit = ($urandom_range(3) == 0) ? $urandom_range(8, 1) : $urandom_range(3, 1);
+          profile.early_term = $urandom_range(3) != 0;
+          profile.threshold = $urandom_range(VMAX);
+          for (int h = 1; h <= `EKT_NHALF; h++) begin
+            profile.alpha[h] = ($urandom_range(3) == 0) ? `EKT_ALPHA_MAX * $urandom_range(1) : $urandom_range(`EKT_ALPHA_MAX);
+            profile.beta[h] = ($urandom_range(3) == 0) ? (1 << BETA_W) - 1 : $urandom_range((1 << BETA_W) - 1);
+          end
+          add(profile, rough[$urandom_range(3)]);
+        end
+      end
+      "eng_reset": begin
+        add(p[0], "heavy");
+        add(p[0], "random");
+        add(p[0], "medium");
+      end
+      default: $fatal(1, "unknown test %s", name);
+    endcase
+
+    // Early termination off always runs the limit
+    foreach (load_queue[i])
+      if (!load_queue[i].prof.early_term && load_queue[i].exp_half != 2 * load_queue[i].prof.limit)
+        $fatal(1, "seed %0d: model gives half %0d with early termination off for %s", seed,
+               load_queue[i].exp_half, load_queue[i].describe());
+  endfunction
+
+  function int cycle_budget();
+    int budget = 4 * NWORDS + 2000;
+    foreach (load_queue[i]) budget += 3 * NWORDS + (load_queue[i].exp_half + 2) * (NWORDS + 400);
+    return 2 * budget;
+  endfunction
+
+  task watchdog(int limit);
+    repeat (limit) @(negedge vif.clk);
+    fail($sformatf("watchdog: test not finished after %0d cycles", limit));
+  endtask
+
+  task run(string name);
+    int budget;
+    drive_idle();
+    vif.rst_n = 0;
+    build(name);
+    budget = cycle_budget();
+    fork
+      monitor_run();
+      watchdog(budget);
+    join_none
+    repeat (6) @(negedge vif.clk);
+    vif.rst_n = 1;
+
+    if (name == "eng_reset") run_reset();
+    else
+      fork
+        ingress_run();
+        egress_run();
+      join
+
+    // Idle engine and skip counts
+    repeat (IDLE_LIMIT + 8) @(negedge vif.clk);
+    if (skip_rows != exp_skip_rows || skip_cols != exp_skip_cols)
+      fail($sformatf("skipped words: expected rows %0d columns %0d, got rows %0d columns %0d",
+                     exp_skip_rows, exp_skip_cols, skip_rows, skip_cols));
+    if (name == "eng_two_contexts" && max_decoding < 2)
+      fail("the two contexts were never active together");
+    if (!gates_seen) fail("no lane clock gate ever opened");
+    $display("%0d frames, %0d cycles, skipped rows %0d columns %0d, %0d takes with a choice of slot",
+             frames_done, cycle, skip_rows, skip_cols, choices);
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+  // Reset with two frames decoding, then a claim in the first cycle after it
+  task run_reset();
+    engine_frame late = load_queue.pop_back();
+    frames_expected = 0;
+    ingress_run();
+    while (state_of(order[0].slot) != `EKT_SLOT_DECODING ||
+           state_of(order[1].slot) != `EKT_SLOT_DECODING)
+      @(negedge vif.clk);
+    repeat ($urandom_range(NWORDS, 20)) @(negedge vif.clk);
+    reset($urandom_range(8, 4));
+
+    order.delete();
+    for (int s = 0; s < NSLOT; s++) slot_frame[s] = null;
+    frames_expected = 1;
+    claim(late, 0, 1);
+    write_words(late);
+    mark_ready(late);
+    egress_run();
+  endtask
+endclass

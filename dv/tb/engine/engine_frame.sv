@@ -1,0 +1,243 @@
+// Profiles, frames and their stimulus for the engine testbench
+
+class engine_profile;
+  int idx;
+  int q;
+  int code;
+  int s_rows;
+  int s_cols;
+  int limit;
+  int early_term;
+  int threshold;
+  int alpha[17];
+  int beta[17];
+
+  // Reset values of the interface chapter
+  function new(int idx, int q);
+    int alpha_reset[8] = '{0, 4, 6, 8, 10, 12, 13, 14};
+    int beta_reset[8] = '{3, 5, 7, 9, 11, 13, 14, 15};
+    this.idx = idx;
+    this.q = q;
+    code = 0;
+    s_rows = 0;
+    s_cols = 0;
+    limit = 4;
+    early_term = 1;
+    threshold = vmax();
+    alpha[0] = 0;
+    beta[0] = 0;
+    for (int h = 1; h <= 16; h++) begin
+      alpha[h] = (h <= 8) ? alpha_reset[h-1] : 15;
+      beta[h]  = ((h <= 8) ? beta_reset[h-1] : 15) << (q - 4);
+    end
+  endfunction
+
+  function int vmax();
+    return (1 << q) - 1;
+  endfunction
+
+  function int rmax();
+    return (1 << (q - 1)) - 1;
+  endfunction
+
+  function int info_size();
+    case (code)
+      0: return 106;
+      1: return 113;
+      default: return 120;
+    endcase
+  endfunction
+
+  function engine_profile copy();
+    engine_profile other = new(idx, q);
+    other.code = code;
+    other.s_rows = s_rows;
+    other.s_cols = s_cols;
+    other.limit = limit;
+    other.early_term = early_term;
+    other.threshold = threshold;
+    other.alpha = alpha;
+    other.beta = beta;
+    return other;
+  endfunction
+
+  function void to_model();
+    ekt_dpi_profile(idx, code, s_rows, s_cols, limit, early_term, threshold);
+    for (int h = 1; h <= 16; h++) ekt_dpi_profile_table(idx, h, alpha[h], beta[h]);
+  endfunction
+
+  function string describe();
+    return $sformatf("profile %0d (code %0d, s_r %0d, s_c %0d, L %0d, ET %0d, thr %0d)", idx, code,
+                     s_rows, s_cols, limit, early_term, threshold);
+  endfunction
+endclass
+
+class engine_frame;
+  engine_profile prof;
+  int q;
+  int seq;
+  int slot;
+  int lenerr;
+  string kind;
+  bit bits[128][128];
+  int r[128][128];
+  bit exp_d[128][128];
+  int exp_v[128][128];
+  int exp_half;
+  int exp_fail;
+  int exp_skip_rows;
+  int exp_skip_cols;
+
+  function new(engine_profile prof, string kind);
+    this.prof = prof.copy();
+    this.kind = kind;
+    q = prof.q;
+    lenerr = 0;
+    for (int row = 0; row < 128; row++)
+      for (int col = 0; col < 128; col++) begin
+        bits[row][col] = 0;
+        r[row][col] = shortened(row, col) ? prof.rmax() : 0;
+      end
+  endfunction
+
+  function bit shortened(int row, int col);
+    return row < prof.s_rows || col < prof.s_cols;
+  endfunction
+
+  function string describe();
+    return $sformatf("frame seq %0d (%s, %s)", seq, kind, prof.describe());
+  endfunction
+
+  // A random product codeword from the C encoder
+  function void encode();
+    int k = prof.info_size();
+    int width = 128 - prof.s_cols;
+    int total = (128 - prof.s_rows) * width;
+    int beats;
+    int data;
+    ekt_dpi_enc_begin(prof.code, prof.s_rows, prof.s_cols);
+    for (int n = 0; n < (k - prof.s_rows) * (k - prof.s_cols); n++) ekt_dpi_enc_bit($urandom & 1);
+    ekt_dpi_enc_end();
+    beats = ekt_dpi_enc_beats();
+    if (beats != (total + 31) / 32)
+      $fatal(1, "encoder gave %0d beats for %0d samples (%s)", beats, total, prof.describe());
+    for (int n = 0; n < total; n++) begin
+      if (n % 32 == 0) data = ekt_dpi_enc_data(n / 32);
+      bits[prof.s_rows+n/width][prof.s_cols+n%width] = data[n%32];
+    end
+  endfunction
+
+  function int clip(int value);
+    if (value > prof.rmax()) return prof.rmax();
+    if (value < -prof.rmax()) return -prof.rmax();
+    return value;
+  endfunction
+
+  // Codeword plus Gaussian noise, amplitude and sigma in R units
+  function void fill_noisy(real amplitude, real sigma);
+    encode();
+    for (int row = prof.s_rows; row < 128; row++)
+      for (int col = prof.s_cols; col < 128; col++)
+        r[row][col] = clip(int'((bits[row][col] ? -amplitude : amplitude) + sigma * gauss()));
+  endfunction
+
+  function void fill_random();
+    for (int row = prof.s_rows; row < 128; row++)
+      for (int col = prof.s_cols; col < 128; col++)
+        r[row][col] = $urandom_range(2 * prof.rmax()) - prof.rmax();
+  endfunction
+
+  // Strong codeword with wrong bits at random unshortened positions
+  function void fill_flips(int count);
+    encode();
+    for (int row = prof.s_rows; row < 128; row++)
+      for (int col = prof.s_cols; col < 128; col++)
+        r[row][col] = bits[row][col] ? -prof.rmax() : prof.rmax();
+    for (int n = 0; n < count; n++) begin
+      int row;
+      int col;
+      int magnitude;
+      row = $urandom_range(127, prof.s_rows);
+      col = $urandom_range(127, prof.s_cols);
+      magnitude = $urandom_range(prof.rmax(), 1);
+      r[row][col] = bits[row][col] ? magnitude : -magnitude;
+    end
+  endfunction
+
+  // A strong codeword with one row received three bits away from another row
+  // codeword. The row pass then decodes that row to the wrong codeword, and
+  // with a small alpha[2] the column pass sees the wrongly set bits back at
+  // their channel value in columns that are codewords, so those columns are
+  // skipped and their D bits change back. The profile must have no shortening.
+  function void fill_skip_sign();
+    engine_frame other = new(prof, "helper");
+    int row;
+    int donor;
+    int weight;
+    bit error[128];
+    int ones[$];
+    int witness = 0;
+    encode();
+    other.encode();
+
+    // Donor row codeword of weight 8 or more
+    do begin
+      donor = $urandom_range(prof.info_size() - 1);
+      weight = 0;
+      for (int col = 0; col < 128; col++) weight += other.bits[donor][col];
+    end while (weight < 8);
+    ones.delete();
+    for (int col = 0; col < 127; col++) begin
+      error[col] = other.bits[donor][col];
+      if (error[col]) ones.push_back(col);
+    end
+    error[127] = other.bits[donor][127];
+    ones.shuffle();
+    for (int n = 0; n < 3; n++) error[ones[n]] = 0;
+
+    // Every sample at full reliability
+    row = $urandom_range(127);
+    for (int i = 0; i < 128; i++)
+      for (int col = 0; col < 128; col++)
+        r[i][col] = (bits[i][col] ^ (i == row && error[col])) ? -prof.rmax() : prof.rmax();
+
+    // Check the row pass with the word model
+    for (int col = 0; col < 128; col++) begin
+      ekt_dpi_word_rprime(col, r[row][col]);
+      ekt_dpi_word_dold(col, r[row][col] < 0);
+    end
+    ekt_dpi_word_decode(q, prof.code, 0, prof.beta[1], prof.alpha[2]);
+    for (int col = 0; col < 127; col++) begin
+      int rprime;
+      bit decided;
+      rprime = r[row][col] + ekt_dpi_word_v(col);
+      decided = ekt_dpi_word_d(col) != 0;
+      if (decided != (r[row][col] < 0) && (rprime < 0) == (r[row][col] < 0) &&
+          (rprime < 0 ? -rprime : rprime) > prof.threshold)
+        witness++;
+    end
+    if (witness == 0)
+      $fatal(1, "seed %0d: skip-sign frame did not give a wrong row decision (row %0d)", seed, row);
+  endfunction
+
+  // Expected result from the reference model
+  function void predict();
+    prof.to_model();
+    ekt_dpi_matrix_begin(q, prof.idx);
+    for (int row = prof.s_rows; row < 128; row++)
+      for (int col = prof.s_cols; col < 128; col++) ekt_dpi_matrix_r(row, col, r[row][col]);
+    ekt_dpi_matrix_decode();
+    for (int row = 0; row < 128; row++)
+      for (int col = 0; col < 128; col++) begin
+        exp_d[row][col] = ekt_dpi_matrix_d(row, col) != 0;
+        exp_v[row][col] = ekt_dpi_matrix_v(row, col);
+      end
+    exp_half = ekt_dpi_frame_half();
+    exp_fail = ekt_dpi_frame_failure();
+    exp_skip_rows = 0;
+    exp_skip_cols = 0;
+    for (int h = 1; h <= exp_half; h++)
+      if (h % 2 == 1) exp_skip_rows += ekt_dpi_frame_skipped(h);
+      else exp_skip_cols += ekt_dpi_frame_skipped(h);
+  endfunction
+endclass

@@ -1,0 +1,9 @@
++incdir+.
+-F ../../../rtl/ekt_engine.f
+../../sva/ekt_frame_store_checker.sv
+../../sva/ekt_engine_checker.sv
+../../sva/ekt_algebraic_checker.sv
+../../sva/ekt_lane_checker.sv
+engine_if.sv
+engine_pkg.sv
+tb_engine.sv

@@ -1,0 +1,694 @@
+// Bands, stimulus and the checking agent of the lane unit testbench
+package lane_tb_pkg;
+  import bch_reference_pkg::*;
+  `include "ekt_dpi.svh"
+
+  localparam int NPOS = 128;
+
+  int test_seed = 1;
+
+  function automatic void fail(string message);
+    $display("FAIL seed %0d: %s", test_seed, message);
+    $fatal(1, "lane mismatch");
+  endfunction
+
+  function automatic int pm(bit value);
+    return value ? -1 : 1;
+  endfunction
+
+  function automatic int magnitude(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  class lane_band;
+    int index;
+    string kind;
+    int q;
+    int code;
+    int shortening;
+    int alpha;
+    int beta;
+    int rp[NPOS];
+    bit dold[NPOS];
+
+    // Idle cycles beyond BAND_CYCLES, reset held before the band, and test_en
+    int gap = 0;
+    int reset_cycles = 0;
+    bit test_mode = 0;
+
+    // Syndromes that the code does not use are sent as noise
+    bit unused_noise = 0;
+    longint start_cycle;
+
+    bit y[NPOS];
+    int syn1;
+    int syn3;
+    int syn5;
+    bit parity;
+    int least[5];
+
+    // Expected results from the model
+    int w[NPOS];
+    int v[NPOS];
+    bit d[NPOS];
+    bit codeword;
+    bit changed;
+    int ncomp;
+    int decision;
+
+    function new(int index, string kind, int q, int code, int shortening);
+      this.index = index;
+      this.kind = kind;
+      this.q = q;
+      this.code = code;
+      this.shortening = shortening;
+    endfunction
+
+    function string describe();
+      return $sformatf("band %0d (%s) code %0d s %0d alpha %0d beta %0d least {%0d %0d %0d %0d %0d}", index, kind, code, shortening,
+                       alpha, beta, least[0], least[1], least[2], least[3], least[4]);
+    endfunction
+
+    // Five least reliable, lower position first on ties
+    static function void least_positions(const ref int rp[NPOS], int shortening, ref int least[5]);
+      int chosen[NPOS];
+      chosen = '{default: 0};
+      for (int i = 0; i < 5; i++) begin
+        int best = -1;
+        for (int j = shortening; j < NPOS; j++) begin
+          if (!chosen[j] && (best < 0 || magnitude(rp[j]) < magnitude(rp[best]))) best = j;
+        end
+        least[i] = best;
+        chosen[best] = 1;
+      end
+    endfunction
+
+    // Hard decision, syndromes and parity for rcv_info, then the model's results
+    function void finish();
+      int vmax = (1 << q) - 1;
+      bit ref_ok[NPATTERNS];
+      int ref_nerr[NPATTERNS];
+      int ref_errors[NPATTERNS][3];
+
+      syn1 = 0;
+      syn3 = 0;
+      syn5 = 0;
+      parity = 0;
+      for (int j = 0; j < NPOS; j++) begin
+        if (rp[j] < -vmax || rp[j] > vmax) fail($sformatf("%s: stimulus R' %0d out of range at %0d", describe(), rp[j], j));
+        if (j < shortening && (rp[j] != vmax || dold[j])) fail($sformatf("%s: shortened position %0d not +VMAX", describe(), j));
+        y[j] = rp[j] < 0;
+        parity ^= y[j];
+        if (y[j] && j < 127) begin
+          syn1 ^= ekt_dpi_pos_syndrome(j, 1);
+          syn3 ^= ekt_dpi_pos_syndrome(j, 3);
+          syn5 ^= ekt_dpi_pos_syndrome(j, 5);
+        end
+      end
+      least_positions(rp, shortening, least);
+
+      for (int j = 0; j < NPOS; j++) begin
+        ekt_dpi_word_rprime(j, rp[j]);
+        ekt_dpi_word_dold(j, int'(dold[j]));
+      end
+      ekt_dpi_word_decode(q, code, shortening, beta, alpha);
+      for (int j = 0; j < NPOS; j++) begin
+        w[j] = ekt_dpi_word_w(j);
+        v[j] = ekt_dpi_word_v(j);
+        d[j] = ekt_dpi_word_d(j) != 0;
+      end
+      codeword = ekt_dpi_word_codeword() != 0;
+      changed = ekt_dpi_word_changed() != 0;
+      ncomp = ekt_dpi_word_ncomp();
+      decision = ekt_dpi_word_decision();
+
+      // Model internals against our reference
+      for (int i = 0; i < 5; i++) begin
+        if (ekt_dpi_word_least(i) != least[i])
+          fail($sformatf("%s: model p%0d is %0d, testbench reference %0d", describe(), i, ekt_dpi_word_least(i), least[i]));
+      end
+      bch_peterson::decode_patterns(code, shortening, syn1, syn3, syn5, least, ref_ok, ref_nerr, ref_errors);
+      for (int n = 0; n < NPATTERNS; n++) begin
+        int model_errors[3] = '{-1, -1, -1};
+        bit model_ok = ekt_dpi_word_cand_ok(n) != 0;
+        int model_nerr = model_ok ? ekt_dpi_word_cand_nerr(n) : 0;
+        for (int i = 0; i < model_nerr && i < 3; i++) model_errors[i] = ekt_dpi_word_cand_err(n, i);
+        if (set_text(model_ok, model_nerr, model_errors) != set_text(ref_ok[n], ref_nerr[n], ref_errors[n]))
+          fail($sformatf("%s pattern %0d: model candidate %s, testbench reference %s", describe(), n,
+                         set_text(model_ok, model_nerr, model_errors), set_text(ref_ok[n], ref_nerr[n], ref_errors[n])));
+      end
+      check_soft_output(ref_ok, ref_nerr, ref_errors);
+    endfunction
+
+    static function string set_text(bit ok, int nerr, int errors[3]);
+      int sorted[$];
+      string text = "{";
+      if (!ok) return "fail";
+      for (int i = 0; i < nerr && i < 3; i++) sorted.push_back(errors[i]);
+      sorted.sort();
+      foreach (sorted[i]) text = {text, $sformatf(" %0d", sorted[i])};
+      return {text, " }"};
+    endfunction
+
+    // alpha x W / 16 rounded half up, saturated, with the sign of W
+    function int scale(int extrinsic, int vmax);
+      int size = (alpha * magnitude(extrinsic) + 8) >> 4;
+      if (size > vmax) size = vmax;
+      return extrinsic < 0 ? -size : size;
+    endfunction
+
+    // Candidates, decision, soft output and write-back, against the model
+    function void check_soft_output(bit ok[NPATTERNS], int nerr[NPATTERNS], int errors[NPATTERNS][3]);
+      int vmax = (1 << q) - 1;
+      bit words[NPATTERNS][NPOS];
+      int metric[NPATTERNS];
+      int order[$];
+      int distinct[$];
+      int ref_w[NPOS];
+      int ref_v[NPOS];
+      bit ref_d[NPOS];
+      bit ref_changed = 0;
+
+      for (int n = 0; n < NPATTERNS; n++) begin
+        bit word[NPOS];
+        bit word_parity = 0;
+        int flips[2] = '{PATTERN_FIRST[n], PATTERN_SECOND[n]};
+        if (!ok[n]) continue;
+        word = y;
+        foreach (flips[f]) if (flips[f] >= 0) word[least[flips[f]]] ^= 1'b1;
+        for (int i = 0; i < nerr[n]; i++) word[errors[n][i]] ^= 1'b1;
+        for (int j = 0; j < 127; j++) word_parity ^= word[j];
+        word[127] = word_parity;
+        metric[n] = 0;
+        for (int j = 0; j < NPOS; j++) if (word[j] != y[j]) metric[n] += magnitude(rp[j]);
+        words[n] = word;
+        order.push_back(n);
+      end
+
+      // Sort by metric, then pattern index, keeping the first of each codeword
+      order.sort() with (metric[item] * NPATTERNS + item);
+      foreach (order[i]) begin
+        bit seen = 0;
+        foreach (distinct[k]) if (words[distinct[k]] == words[order[i]]) seen = 1;
+        if (!seen && distinct.size() < 4) distinct.push_back(order[i]);
+      end
+
+      for (int j = 0; j < NPOS; j++) begin
+        int wj;
+        if (distinct.size() == 0) begin
+          ref_d[j] = y[j];
+          wj = 0;
+        end else begin
+          int decided = distinct[0];
+          int competitor = -1;
+          ref_d[j] = words[decided][j];
+          for (int k = 1; k < distinct.size(); k++) begin
+            if (competitor < 0 && words[distinct[k]][j] != ref_d[j]) competitor = distinct[k];
+          end
+          if (competitor >= 0) wj = (metric[competitor] - metric[decided]) * pm(ref_d[j]) - rp[j];
+          else wj = beta * pm(ref_d[j]);
+        end
+        ref_w[j] = wj;
+        ref_v[j] = scale(wj, vmax);
+        if (j < shortening) begin
+          ref_v[j] = 0;
+          ref_d[j] = 0;
+        end
+        if (ref_d[j] != dold[j]) ref_changed = 1;
+      end
+
+      for (int j = 0; j < NPOS; j++) begin
+        if (ref_w[j] != w[j] || ref_v[j] != v[j] || ref_d[j] != d[j])
+          fail($sformatf("%s position %0d: model W %0d V %0d D %0d, testbench reference W %0d V %0d D %0d", describe(), j, w[j], v[j],
+                         d[j], ref_w[j], ref_v[j], ref_d[j]));
+      end
+      if (codeword != (distinct.size() > 0) || changed != ref_changed)
+        fail($sformatf("%s: model codeword %0d changed %0d, testbench reference %0d %0d", describe(), codeword, changed,
+                       distinct.size() > 0, ref_changed));
+    endfunction
+  endclass
+
+  class lane_generator;
+    int q;
+    int vmax;
+    int count = 0;
+
+    // Error probabilities in 1/1024
+    int noise_levels[6] = '{0, 8, 24, 48, 96, 192};
+
+    function new(int q);
+      this.q = q;
+      vmax = (1 << q) - 1;
+    endfunction
+
+    function int random_shortening();
+      case ($urandom_range(7, 0))
+        0, 1: return 0;
+        2: return 48;
+        default: return $urandom_range(48, 0);
+      endcase
+    endfunction
+
+    function lane_band new_band(string kind, int code, int shortening);
+      lane_band band = new(count++, kind, q, code, shortening);
+      case ($urandom_range(9, 0))
+        0: band.alpha = 0;
+        1: band.alpha = 16;
+        default: band.alpha = $urandom_range(16, 0);
+      endcase
+      case ($urandom_range(9, 0))
+        0: band.beta = 0;
+        1: band.beta = (1 << (q + 1)) - 1;
+        default: band.beta = $urandom_range((1 << (q + 1)) - 1, 0);
+      endcase
+      for (int j = 0; j < shortening; j++) band.rp[j] = vmax;
+      band.unused_noise = $urandom_range(1, 0);
+      return band;
+    endfunction
+
+    // Old D is y with a few flips, zero where shortened
+    function void fill_dold(lane_band band);
+      int flip_rate;
+      case ($urandom_range(2, 0))
+        0: flip_rate = 0;
+        1: flip_rate = 16;
+        default: flip_rate = 128;
+      endcase
+      for (int j = 0; j < NPOS; j++) begin
+        if (j < band.shortening) band.dold[j] = 0;
+        else band.dold[j] = (band.rp[j] < 0) ^ ($urandom_range(1023, 0) < flip_rate);
+      end
+    endfunction
+
+    function int signed_value(bit value, int size);
+      return value ? -size : size;
+    endfunction
+
+    function lane_band noisy(int code, int noise);
+      int shortening = random_shortening();
+      bit word[NPOS];
+      lane_band band = new_band($sformatf("noise %0d/1024", noise), code, shortening);
+      bch_encoder::random_codeword(code, shortening, word);
+      for (int j = shortening; j < NPOS; j++) begin
+        if ($urandom_range(1023, 0) < noise) band.rp[j] = signed_value(!word[j], $urandom_range(vmax / 2, 0));
+        else band.rp[j] = signed_value(word[j], $urandom_range(vmax, 0));
+      end
+      fill_dold(band);
+      band.finish();
+      return band;
+    endfunction
+
+    // Every magnitude near VMAX, errors included, for large metrics and W
+    function lane_band saturating(int code);
+      int shortening = random_shortening();
+      bit word[NPOS];
+      lane_band band = new_band("near VMAX", code, shortening);
+      bch_encoder::random_codeword(code, shortening, word);
+      for (int j = shortening; j < NPOS; j++) begin
+        bit flip = $urandom_range(1023, 0) < 64;
+        band.rp[j] = signed_value(word[j] ^ flip, $urandom_range(vmax, vmax - 3));
+      end
+      fill_dold(band);
+      band.finish();
+      return band;
+    endfunction
+
+    // Magnitudes from one or two values, so p0..p4 are decided by position
+    function lane_band ties(int code);
+      int shortening = random_shortening();
+      int base = $urandom_range(vmax / 2, 0);
+      int spread = $urandom_range(1, 0);
+      bit word[NPOS];
+      lane_band band = new_band("ties", code, shortening);
+      bch_encoder::random_codeword(code, shortening, word);
+      for (int j = shortening; j < NPOS; j++) begin
+        if ($urandom_range(1023, 0) < 24) band.rp[j] = signed_value(!word[j], base);
+        else band.rp[j] = signed_value(word[j], base + spread * $urandom_range(1, 0));
+      end
+      fill_dold(band);
+      band.finish();
+      return band;
+    endfunction
+
+    // y is a codeword or one flip from it, so every pattern gives the same word and beta is used
+    function lane_band clean(int code);
+      int shortening = random_shortening();
+      bit word[NPOS];
+      lane_band band = new_band("one codeword", code, shortening);
+      bch_encoder::random_codeword(code, shortening, word);
+      for (int j = shortening; j < NPOS; j++) band.rp[j] = signed_value(word[j], $urandom_range(vmax, 1));
+      if (code == 0 && $urandom_range(1, 0) == 1) begin
+        int position = $urandom_range(NPOS - 1, shortening);
+        band.rp[position] = signed_value(!word[position], $urandom_range(1, 0));
+      end
+      fill_dold(band);
+      band.finish();
+      return band;
+    endfunction
+
+    // Three errors among positions 0 to 126 and one on the parity bit
+    function lane_band parity_errors();
+      int shortening = random_shortening();
+      int positions[$];
+      bit word[NPOS];
+      lane_band band = new_band("four errors with parity", 0, shortening);
+      bch_encoder::random_codeword(0, shortening, word);
+      positions.push_back(127);
+      while (positions.size() < 4) begin
+        int position = $urandom_range(126, shortening);
+        if (!(position inside {positions})) positions.push_back(position);
+      end
+      for (int j = shortening; j < NPOS; j++) begin
+        if (j inside {positions}) band.rp[j] = signed_value(!word[j], $urandom_range(vmax / 4, 0));
+        else band.rp[j] = signed_value(word[j], $urandom_range(vmax, vmax / 4 + 1));
+      end
+      fill_dold(band);
+      band.finish();
+      return band;
+    endfunction
+
+    // We add a full-length codeword whose only one below position 48 is at the hidden position, then flip
+    // the hidden position back and one or two positions above 48. The syndromes locate an error at the
+    // hidden position while y stays zero where shortened.
+    function lane_band shortened_root(int code);
+      bit word[NPOS];
+      bit offset_word[NPOS];
+      int hidden = $urandom_range(47, 0);
+      int first = $urandom_range(126, 48);
+      int second;
+      bit ok_full[NPATTERNS];
+      bit ok_short[NPATTERNS];
+      int nerr[NPATTERNS];
+      int errors[NPATTERNS][3];
+      lane_band band = new_band("root in shortened position", code, 48);
+
+      do second = $urandom_range(126, 48); while (second == first);
+      bch_encoder::random_codeword(code, 48, word);
+      for (int j = 0; j < NPOS; j++) offset_word[j] = (j < 48) ? (j == hidden) : 1'($urandom_range(1, 0));
+      bch_encoder::encode(code, offset_word);
+      for (int j = 0; j < NPOS; j++) word[j] ^= offset_word[j];
+      word[hidden] ^= 1'b1;
+      word[first] ^= 1'b1;
+      if (code == 0) word[second] ^= 1'b1;
+
+      for (int j = 48; j < NPOS; j++) begin
+        if (j == first || (code == 0 && j == second)) band.rp[j] = signed_value(word[j], $urandom_range(2, 0));
+        else band.rp[j] = signed_value(word[j], $urandom_range(vmax, 3));
+      end
+      fill_dold(band);
+      band.finish();
+
+      bch_peterson::decode_patterns(code, 0, band.syn1, band.syn3, band.syn5, band.least, ok_full, nerr, errors);
+      bch_peterson::decode_patterns(code, 48, band.syn1, band.syn3, band.syn5, band.least, ok_short, nerr, errors);
+      if (!ok_full[0] || ok_short[0]) fail($sformatf("%s: stimulus does not place a root at %0d", band.describe(), hidden));
+      return band;
+    endfunction
+
+    // Errors at low positions that only pattern n (12 to 15) locates, after flipping its two positions
+    function lane_band late_low(int code, int pattern);
+      bit word[NPOS];
+      int least[$];
+      int low[$];
+      int nlow = 3 - code;
+      lane_band band = new_band($sformatf("low errors for pattern %0d", pattern), code, 0);
+
+      bch_encoder::random_codeword(code, 0, word);
+      while (least.size() < 5) begin
+        int position = $urandom_range(127, 16);
+        if (!(position inside {least})) least.push_back(position);
+      end
+      while (low.size() < nlow) begin
+        int position = $urandom_range(15, 0);
+        if (!(position inside {low})) low.push_back(position);
+      end
+      for (int j = 0; j < NPOS; j++) band.rp[j] = signed_value(word[j], $urandom_range(vmax, 6));
+      foreach (least[i]) band.rp[least[i]] = signed_value(word[least[i]], i + 1);
+      band.rp[least[PATTERN_FIRST[pattern]]] = signed_value(!word[least[PATTERN_FIRST[pattern]]], PATTERN_FIRST[pattern] + 1);
+      band.rp[least[PATTERN_SECOND[pattern]]] = signed_value(!word[least[PATTERN_SECOND[pattern]]], PATTERN_SECOND[pattern] + 1);
+      foreach (low[i]) band.rp[low[i]] = signed_value(!word[low[i]], $urandom_range(vmax, 6));
+      fill_dold(band);
+      band.finish();
+      return band;
+    endfunction
+
+    // Heavy noise, kept only when all 16 patterns fail
+    function lane_band no_candidate();
+      bit ok[NPATTERNS];
+      int nerr[NPATTERNS];
+      int errors[NPATTERNS][3];
+      for (int attempt = 0; attempt < 1000; attempt++) begin
+        int shortening = $urandom_range(48, 0);
+        bit word[NPOS];
+        int rp[NPOS];
+        int least[5];
+        int syndromes[3] = '{0, 0, 0};
+        bit any = 0;
+        bch_encoder::random_codeword(0, shortening, word);
+        for (int j = 0; j < NPOS; j++) begin
+          if (j < shortening) rp[j] = vmax;
+          else if ($urandom_range(1023, 0) < 256) rp[j] = signed_value(!word[j], $urandom_range(vmax, 0));
+          else rp[j] = signed_value(word[j], $urandom_range(vmax, 0));
+          if (rp[j] < 0 && j < 127) begin
+            syndromes[0] ^= gf_math::syndrome(j, 1);
+            syndromes[1] ^= gf_math::syndrome(j, 3);
+            syndromes[2] ^= gf_math::syndrome(j, 5);
+          end
+        end
+        lane_band::least_positions(rp, shortening, least);
+        bch_peterson::decode_patterns(0, shortening, syndromes[0], syndromes[1], syndromes[2], least, ok, nerr, errors);
+        foreach (ok[n]) any |= ok[n];
+        if (!any) begin
+          lane_band band = new_band("no candidate", 0, shortening);
+          band.rp = rp;
+          fill_dold(band);
+          band.finish();
+          return band;
+        end
+      end
+      fail("no word without candidates found in 1000 attempts");
+      return null;
+    endfunction
+
+    function lane_band random_noisy();
+      return noisy($urandom_range(2, 0), noise_levels[$urandom_range(5, 0)]);
+    endfunction
+
+    // One band of a kind picked at random
+    function lane_band mixed();
+      case ($urandom_range(19, 0))
+        0: return ties($urandom_range(2, 0));
+        1: return clean($urandom_range(2, 0));
+        2: return parity_errors();
+        3: return shortened_root($urandom_range(1, 0));
+        4: return late_low($urandom_range(1, 0), $urandom_range(15, 12));
+        5: return no_candidate();
+        6: return saturating($urandom_range(2, 0));
+        default: return random_noisy();
+      endcase
+    endfunction
+  endclass
+
+  class lane_agent #(
+      int MPAR = 8,
+      int LLR_WIDTH = 5
+  );
+    `include "ekt_params.vh"
+
+    virtual lane_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif;
+    lane_band bands[$];
+    lane_band active[$];
+    lane_band receiving;
+    int receive_word;
+    int wait_cycles;
+    int gate_slack = 16;
+    longint busy_until = -1;
+    longint quiet_until = -1;
+
+    // Coverage of the expected results
+    int decoded = 0;
+    int no_candidate = 0;
+    int beta_only = 0;
+    int three_competitors = 0;
+    int late_decision = 0;
+    int changed_words = 0;
+    int largest_w = 0;
+    int gate_open_cycles = 0;
+    int resets = 0;
+
+    function new(virtual lane_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif);
+      this.vif = vif;
+    endfunction
+
+    function void idle_receive();
+      vif.rcv_valid = 1'b0;
+      vif.rcv_first = 1'b0;
+      vif.rcv_last = 1'b0;
+      for (int k = 0; k < MPAR; k++) vif.rcv_rp[k*RP_W+:RP_W] = RP_W'($urandom);
+      for (int i = 0; i < BAND_INFO_W; i++) vif.rcv_info[i] = 1'($urandom);
+    endfunction
+
+    function void idle_emit();
+      vif.emit_valid = 1'b0;
+      for (int k = 0; k < MPAR; k++) vif.emit_rp[k*RP_W+:RP_W] = RP_W'($urandom);
+      vif.emit_dold = MPAR'($urandom);
+    endfunction
+
+    function void drive_receive(lane_band band, int word);
+      vif.rcv_valid = 1'b1;
+      vif.rcv_first = word == 0;
+      vif.rcv_last = word == TILES - 1;
+      for (int k = 0; k < MPAR; k++) vif.rcv_rp[k*RP_W+:RP_W] = RP_W'(band.rp[word*MPAR+k]);
+      if (word == 0) begin
+        vif.rcv_info = '0;
+        vif.rcv_info[BI_S1_LSB+:7] = 7'(band.syn1);
+        vif.rcv_info[BI_S3_LSB+:7] = 7'(band.syn3);
+        vif.rcv_info[BI_S5_LSB+:7] = 7'(band.syn5);
+        if (band.unused_noise && band.code >= 1) vif.rcv_info[BI_S5_LSB+:7] = 7'($urandom);
+        if (band.unused_noise && band.code == 2) vif.rcv_info[BI_S3_LSB+:7] = 7'($urandom);
+        vif.rcv_info[BI_PAR_BIT] = band.parity;
+        vif.rcv_info[BI_CODE_LSB+:2] = 2'(band.code);
+        vif.rcv_info[BI_SHORT_LSB+:6] = 6'(band.shortening);
+        vif.rcv_info[BI_ALPHA_LSB+:5] = 5'(band.alpha);
+        vif.rcv_info[BI_BETA_LSB+:BETA_W] = BETA_W'(band.beta);
+      end else begin
+        for (int i = 0; i < BAND_INFO_W; i++) vif.rcv_info[i] = 1'($urandom);
+      end
+    endfunction
+
+    function void drive_emit(lane_band band, int word);
+      vif.emit_valid = 1'b1;
+      for (int k = 0; k < MPAR; k++) begin
+        vif.emit_rp[k*RP_W+:RP_W] = RP_W'(band.rp[word*MPAR+k]);
+        vif.emit_dold[k] = band.dold[word*MPAR+k];
+      end
+    endfunction
+
+    function void note_coverage(lane_band band);
+      decoded++;
+      if (!band.codeword) no_candidate++;
+      else if (band.ncomp == 0) beta_only++;
+      if (band.ncomp == 3) three_competitors++;
+      if (band.codeword && band.decision >= 12) late_decision++;
+      if (band.changed) changed_words++;
+      foreach (band.w[j]) if (magnitude(band.w[j]) > largest_w) largest_w = magnitude(band.w[j]);
+    endfunction
+
+    function void check_word(lane_band band, int word, longint cycle);
+      string where = $sformatf("%s word %0d cycle %0d", band.describe(), word, cycle);
+      if (vif.out_valid !== 1'b1) fail($sformatf("%s: out_valid is %b", where, vif.out_valid));
+      if (vif.out_first !== (word == 0)) fail($sformatf("%s: out_first is %b", where, vif.out_first));
+      if (vif.out_last !== (word == TILES - 1)) fail($sformatf("%s: out_last is %b", where, vif.out_last));
+      for (int k = 0; k < MPAR; k++) begin
+        int position = word * MPAR + k;
+        int got_w = int'($signed(vif.out_w[k*W_W+:W_W]));
+        int got_v = int'($signed(vif.out_v[k*V_W+:V_W]));
+        int got_d = int'(vif.out_d[k]);
+        if (got_w != band.w[position] || got_v != band.v[position] || got_d != int'(band.d[position]))
+          fail($sformatf("%s position %0d: expected W %0d V %0d D %0d, got W %0d V %0d D %0d", where, position, band.w[position],
+                         band.v[position], band.d[position], got_w, got_v, got_d));
+      end
+      if (word == TILES - 1 && (vif.out_codeword !== band.codeword || vif.out_changed !== band.changed))
+        fail($sformatf("%s: expected codeword %0d changed %0d, got %b %b", where, band.codeword, band.changed, vif.out_codeword,
+                       vif.out_changed));
+    endfunction
+
+    // Outputs of this cycle, before this cycle's inputs are applied
+    function void check_cycle(longint cycle);
+      bit expected = 0;
+      while (active.size() > 0 && cycle > active[0].start_cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + TILES - 1) void'(active.pop_front());
+      foreach (active[i]) begin
+        longint word = cycle - (active[i].start_cycle + LANE_EMIT_OFS + LANE_EMIT_LAT);
+        if (word >= 0 && word < TILES) begin
+          check_word(active[i], int'(word), cycle);
+          expected = 1;
+        end
+      end
+      if (!expected && vif.out_valid !== 1'b0) fail($sformatf("cycle %0d: out_valid is %b with no word due", cycle, vif.out_valid));
+
+      if (vif.gate_rcv_en || vif.gate_proc_en || vif.gate_emit_en) gate_open_cycles++;
+      if (cycle > busy_until && cycle > quiet_until && !vif.test_en &&
+          (vif.gate_rcv_en !== 1'b0 || vif.gate_proc_en !== 1'b0 || vif.gate_emit_en !== 1'b0))
+        fail($sformatf("cycle %0d: no band in the lane since cycle %0d, gate enables rcv %b proc %b emit %b", cycle,
+                       busy_until - gate_slack, vif.gate_rcv_en, vif.gate_proc_en, vif.gate_emit_en));
+    endfunction
+
+    // Every band in flight is lost. The gate enables must be forced on from the second reset cycle, so that
+    // gated flops see their synchronous reset.
+    task hold_reset(int cycles);
+      vif.rst_n = 1'b0;
+      idle_receive();
+      idle_emit();
+      active.delete();
+      for (int i = 0; i < cycles; i++) begin
+        @(negedge vif.clk);
+        if (i > 0 && (vif.gate_rcv_en !== 1'b1 || vif.gate_proc_en !== 1'b1 || vif.gate_emit_en !== 1'b1))
+          fail($sformatf("cycle %0d: gate enables rcv %b proc %b emit %b in reset", vif.cycle, vif.gate_rcv_en,
+                         vif.gate_proc_en, vif.gate_emit_en));
+        idle_receive();
+        idle_emit();
+      end
+      vif.rst_n = 1'b1;
+      quiet_until = vif.cycle + gate_slack;
+    endtask
+
+    // Starts on the falling edge of the first cycle after reset
+    task run();
+      wait_cycles = bands.size() > 0 ? bands[0].gap : 0;
+      receiving = null;
+      while (bands.size() > 0 || receiving != null || active.size() > 0) begin
+        check_cycle(vif.cycle);
+
+        if (receiving == null && bands.size() > 0 && wait_cycles == 0) begin
+          receiving = bands.pop_front();
+          if (receiving.reset_cycles > 0) begin
+            hold_reset(receiving.reset_cycles);
+            check_cycle(vif.cycle);
+            resets++;
+          end
+          if (vif.test_en && !receiving.test_mode) quiet_until = vif.cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + TILES + gate_slack;
+          vif.test_en = receiving.test_mode;
+          receiving.start_cycle = vif.cycle;
+          receive_word = 0;
+          busy_until = receiving.start_cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + TILES - 1 + gate_slack;
+          active.push_back(receiving);
+          note_coverage(receiving);
+        end else if (wait_cycles > 0) wait_cycles--;
+
+        if (receiving != null) begin
+          drive_receive(receiving, receive_word);
+          receive_word++;
+          if (receive_word == TILES) begin
+            receiving = null;
+            wait_cycles = BAND_CYCLES - TILES + (bands.size() > 0 ? bands[0].gap : 0);
+          end
+        end else idle_receive();
+
+        idle_emit();
+        foreach (active[i]) begin
+          longint word = vif.cycle - (active[i].start_cycle + LANE_EMIT_OFS);
+          if (word >= 0 && word < TILES) drive_emit(active[i], int'(word));
+        end
+
+        @(negedge vif.clk);
+      end
+      if (vif.test_en) quiet_until = vif.cycle + gate_slack;
+      vif.test_en = 1'b0;
+
+      // Idle tail, where every gate must close
+      repeat (gate_slack + 48) begin
+        check_cycle(vif.cycle);
+        idle_receive();
+        idle_emit();
+        @(negedge vif.clk);
+      end
+    endtask
+
+    function string summary();
+      return $sformatf({"%0d bands: %0d without candidate, %0d with beta only, %0d with three competitors, ",
+                        "%0d decided by pattern 12 to 15, %0d changed, largest |W| %0d; %0d resets, ",
+                        "%0d cycles with a gate open"}, decoded, no_candidate, beta_only, three_competitors, late_decision,
+                       changed_words, largest_w, resets, gate_open_cycles);
+    endfunction
+  endclass
+
+endpackage
