@@ -1,0 +1,228 @@
+`include "ekt_defs.vh"
+
+// Band transpose buffer of ingress and its tile-word writer. The gearbox fills
+// one half (m rows of 128 samples) while the writer turns the other half into
+// 128/m tile words, one a cycle. Bands above the first unshortened row need no
+// input, and shortened positions are forced as the words are formed.
+module ekt_band_buffer #(
+    parameter integer MPAR = 8,
+    parameter integer LLR_WIDTH = 5
+) (
+    clk,
+    rst_n,
+    seg_valid,
+    seg_half,
+    seg_row,
+    seg_index,
+    seg_data,
+    seg_band_done,
+    half_full,
+    frame_valid,
+    frame_srow,
+    frame_scol,
+    frame_tlast,
+    frame_done,
+    wr_valid,
+    wr_addr,
+    wr_data
+);
+
+  `include "ekt_params.vh"
+
+  localparam integer LOG2M = $clog2(MPAR);
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire seg_valid;
+  input wire seg_half;
+  input wire [LOG2M-1:0] seg_row;
+  input wire [1:0] seg_index;
+  input wire [`EKT_IN_SAMPLES*Q-1:0] seg_data;
+  input wire seg_band_done;
+  output wire [1:0] half_full;
+
+  input wire frame_valid;
+  input wire [`EKT_SHORT_W-1:0] frame_srow;
+  input wire [`EKT_SHORT_W-1:0] frame_scol;
+  input wire frame_tlast;
+  output wire frame_done;
+
+  output wire wr_valid;
+  output wire [ADDR_W-1:0] wr_addr;
+  output wire [WORD_W-1:0] wr_data;
+
+  localparam integer ROW_BITS = `EKT_N * Q;
+  localparam integer SEG_BITS = `EKT_IN_SAMPLES * Q;
+  localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
+  localparam integer RMAX_VALUE = RMAX;
+  localparam [Q-1:0] R_SHORT = RMAX_VALUE[Q-1:0];
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_RUN = 2'd1;
+  localparam [1:0] ST_DRAIN = 2'd2;
+  localparam [1:0] ST_READY = 2'd3;
+
+  // Storage, one register per row of each half
+  reg [ROW_BITS-1:0] row_reg[0:2*MPAR-1];
+  reg [1:0] full_reg;
+
+  always @(posedge clk) begin
+    if (seg_valid) begin
+      row_reg[{seg_half, seg_row}][seg_index*SEG_BITS+:SEG_BITS] <= seg_data;
+    end
+  end
+
+  // Writer state
+  reg [1:0] state_reg;
+  reg [TILE_W-1:0] band_reg;
+  reg [TILE_W-1:0] word_reg;
+  reg half_reg;
+  reg [1:0] drain_reg;
+  reg [TILE_W-1:0] short_bands_reg;
+
+  wire band_shortened = (band_reg < short_bands_reg);
+  wire issue = (state_reg == ST_RUN) && (band_shortened || full_reg[half_reg]);
+  wire last_word = (word_reg == LAST_TILE);
+  wire release_half = issue && !band_shortened && last_word;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      full_reg <= 2'b00;
+    end else begin
+      if (seg_band_done) begin
+        full_reg[seg_half] <= 1'b1;
+      end
+      if (release_half) begin
+        full_reg[half_reg] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      band_reg <= {TILE_W{1'b0}};
+      word_reg <= {TILE_W{1'b0}};
+      half_reg <= 1'b0;
+      drain_reg <= 2'd0;
+      short_bands_reg <= {TILE_W{1'b0}};
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (frame_valid) begin
+            state_reg <= ST_RUN;
+            band_reg <= {TILE_W{1'b0}};
+            word_reg <= {TILE_W{1'b0}};
+            short_bands_reg <= {1'b0, frame_srow[`EKT_SHORT_W-1:LOG2M]};
+          end
+        end
+        ST_RUN: begin
+          if (issue) begin
+            word_reg <= word_reg + 1'b1;
+            if (last_word) begin
+              band_reg <= band_reg + 1'b1;
+              if (!band_shortened) begin
+                half_reg <= !half_reg;
+              end
+              if (band_reg == LAST_TILE) begin
+                state_reg <= ST_DRAIN;
+                drain_reg <= 2'd2;
+              end
+            end
+          end
+        end
+        ST_DRAIN: begin
+          // Let the last word leave the two output stages first.
+          drain_reg <= drain_reg - 1'b1;
+          if (drain_reg == 2'd0) begin
+            state_reg <= ST_READY;
+          end
+        end
+        default: begin
+          if (frame_tlast) begin
+            state_reg <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign half_full  = full_reg;
+  assign frame_done = (state_reg == ST_READY) && frame_tlast;
+
+  // Tile read and shortening flags
+  reg [MPAR*MPAR*Q-1:0] tile_next;
+  reg [MPAR-1:0] row_short_next;
+  reg [MPAR-1:0] col_short_next;
+  reg [ROW_BITS-1:0] source_row;
+  integer r;
+  integer c;
+
+  always @(*) begin
+    for (r = 0; r < MPAR; r = r + 1) begin
+      source_row = row_reg[{half_reg, r[LOG2M-1:0]}];
+      tile_next[r*MPAR*Q+:MPAR*Q] = source_row[word_reg*MPAR*Q+:MPAR*Q];
+      row_short_next[r] = ({1'b0, band_reg, r[LOG2M-1:0]} < {2'b00, frame_srow});
+    end
+    for (c = 0; c < MPAR; c = c + 1) begin
+      col_short_next[c] = ({1'b0, word_reg, c[LOG2M-1:0]} < {2'b00, frame_scol});
+    end
+  end
+
+  reg stage1_valid_reg;
+  reg [ADDR_W-1:0] stage1_addr_reg;
+  reg [MPAR*MPAR*Q-1:0] stage1_tile_reg;
+  reg [MPAR-1:0] stage1_row_short_reg;
+  reg [MPAR-1:0] stage1_col_short_reg;
+
+  always @(posedge clk) begin
+    if (issue) begin
+      stage1_addr_reg <= {band_reg, word_reg};
+      stage1_tile_reg <= tile_next;
+      stage1_row_short_reg <= row_short_next;
+      stage1_col_short_reg <= col_short_next;
+    end
+  end
+
+  // Sample formation: R, V = 0, D = sign(R)
+  reg [WORD_W-1:0] word_next;
+  reg [Q-1:0] sample_r;
+  always @(*) begin
+    for (r = 0; r < MPAR; r = r + 1) begin
+      for (c = 0; c < MPAR; c = c + 1) begin
+        sample_r = stage1_tile_reg[(r*MPAR+c)*Q+:Q];
+        if (stage1_row_short_reg[r] || stage1_col_short_reg[c]) begin
+          sample_r = R_SHORT;
+        end
+        word_next[(r*MPAR+c)*SAMPLE_W+:SAMPLE_W] = {sample_r[Q-1], {V_W{1'b0}}, sample_r};
+      end
+    end
+  end
+
+  reg stage2_valid_reg;
+  reg [ADDR_W-1:0] stage2_addr_reg;
+  reg [WORD_W-1:0] stage2_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage1_valid_reg <= 1'b0;
+      stage2_valid_reg <= 1'b0;
+    end else begin
+      stage1_valid_reg <= issue;
+      stage2_valid_reg <= stage1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stage1_valid_reg) begin
+      stage2_addr_reg <= stage1_addr_reg;
+      stage2_data_reg <= word_next;
+    end
+  end
+
+  assign wr_valid = stage2_valid_reg;
+  assign wr_addr  = stage2_addr_reg;
+  assign wr_data  = stage2_data_reg;
+
+endmodule

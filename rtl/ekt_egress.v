@@ -1,0 +1,604 @@
+`include "ekt_defs.vh"
+
+// Output side of the decoder. We wait for the slot at the head of the order
+// FIFO to be DONE, take it with a copy of its descriptor, and read it band by
+// band. Every word adds to the corrected-bit count, and the D bits of bands
+// holding information rows go to a double-buffered band buffer, from which
+// the rows are cut into chunks of up to 32 bits and packed into output beats.
+module ekt_egress #(
+    parameter integer NENG = 4,
+    parameter integer MPAR = 8,
+    parameter integer LLR_WIDTH = 5
+) (
+    clk,
+    rst_n,
+    order_valid,
+    order_data,
+    order_pop,
+    slot_state,
+    slot_desc,
+    egr_rd_data,
+    egr_take,
+    egr_take_slot,
+    egr_rd_en,
+    egr_rd_slot,
+    egr_rd_addr,
+    egr_free,
+    egr_free_slot,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tlast,
+    m_axis_tuser,
+    frame_event,
+    frame_half,
+    frame_fail,
+    frame_lenerr,
+    busy
+);
+
+  `include "ekt_params.vh"
+
+  localparam integer ENG_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire order_valid;
+  input wire [ENG_W+`EKT_SLOT_IDX_W-1:0] order_data;
+  output wire order_pop;
+
+  input wire [NENG*3*`EKT_SLOT_W-1:0] slot_state;
+  // Egress takes only the descriptor fields it reports, and only D and the
+  // sign of R from each sample.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NENG*3*DESC_W-1:0] slot_desc;
+  input wire [NENG*WORD_W-1:0] egr_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  output wire [NENG-1:0] egr_take;
+  output wire [`EKT_SLOT_IDX_W-1:0] egr_take_slot;
+  output wire [NENG-1:0] egr_rd_en;
+  output wire [`EKT_SLOT_IDX_W-1:0] egr_rd_slot;
+  output wire [ADDR_W-1:0] egr_rd_addr;
+  output wire [NENG-1:0] egr_free;
+  output wire [`EKT_SLOT_IDX_W-1:0] egr_free_slot;
+
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire [`EKT_OUT_W-1:0] m_axis_tdata;
+  output wire m_axis_tlast;
+  output wire [`EKT_ST_W-1:0] m_axis_tuser;
+
+  output wire frame_event;
+  output wire [`EKT_HALF_W-1:0] frame_half;
+  output wire frame_fail;
+  output wire frame_lenerr;
+  output wire busy;
+
+  localparam integer ENG_MAX = 4;
+  localparam integer SIDX_W = `EKT_SLOT_IDX_W;
+  localparam integer SLOT_W = `EKT_SLOT_W;
+  localparam integer LOG2M = $clog2(MPAR);
+  localparam integer TILE_SAMPLES = MPAR * MPAR;
+  localparam integer OUT_W = `EKT_OUT_W;
+  localparam integer CORR_W = `EKT_ST_CORR_W;
+  localparam integer ROWCOUNT_W = LOG2M + 1;
+  localparam integer FIFO_W = OUT_W + 1 + `EKT_ST_W;
+  localparam integer FIFO_DEPTH = 4;
+  localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
+  localparam [LOG2M-1:0] LAST_ROW = {LOG2M{1'b1}};
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_PREP = 2'd1;
+  localparam [1:0] ST_RUN = 2'd2;
+
+  // Head of the order FIFO
+  wire [ENG_W-1:0] head_eng = order_data[SIDX_W+:ENG_W];
+  wire [SIDX_W-1:0] head_slot = order_data[SIDX_W-1:0];
+  reg [ENG_MAX*3*SLOT_W-1:0] state_pad;
+  reg [ENG_MAX*3*DESC_W-1:0] desc_pad;
+
+  always @(*) begin
+    state_pad = {ENG_MAX * 3 * SLOT_W{1'b0}};
+    desc_pad = {ENG_MAX * 3 * DESC_W{1'b0}};
+    state_pad[NENG*3*SLOT_W-1:0] = slot_state;
+    desc_pad[NENG*3*DESC_W-1:0] = slot_desc;
+  end
+
+  wire [3:0] head_index = {head_eng, 2'b00} - {2'b00, head_eng} + {2'b00, head_slot};
+  wire [SLOT_W-1:0] head_state = state_pad[head_index*SLOT_W+:SLOT_W];
+  wire [DESC_W-1:0] head_desc = desc_pad[head_index*DESC_W+:DESC_W];
+
+  reg [1:0] state_reg;
+  reg head_ready_reg;
+  wire take = (state_reg == ST_IDLE) && head_ready_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_ready_reg <= 1'b0;
+    end else begin
+      head_ready_reg <= order_valid && (head_state == `EKT_SLOT_DONE) && !take;
+    end
+  end
+
+  // Descriptor copy
+  reg [ENG_W-1:0] eng_reg;
+  reg [SIDX_W-1:0] slot_reg;
+  reg [`EKT_CODE_W-1:0] code_reg;
+  reg [`EKT_SHORT_W-1:0] srow_reg;
+  reg [`EKT_SHORT_W-1:0] scol_reg;
+  reg [`EKT_PROF_W-1:0] pidx_reg;
+  reg lenerr_reg;
+  reg fail_reg;
+  reg [`EKT_HALF_W-1:0] half_reg;
+
+  always @(posedge clk) begin
+    if (take) begin
+      eng_reg <= head_eng;
+      slot_reg <= head_slot;
+      code_reg <= head_desc[DS_PROFILE_LSB+PF_CODE_LSB+:`EKT_CODE_W];
+      srow_reg <= head_desc[DS_PROFILE_LSB+PF_SROW_LSB+:`EKT_SHORT_W];
+      scol_reg <= head_desc[DS_PROFILE_LSB+PF_SCOL_LSB+:`EKT_SHORT_W];
+      pidx_reg <= head_desc[DS_PIDX_LSB+:`EKT_PROF_W];
+      lenerr_reg <= head_desc[DS_LENERR_BIT];
+      fail_reg <= head_desc[DS_FAIL_BIT];
+      half_reg <= head_desc[DS_HALF_LSB+:`EKT_HALF_W];
+    end
+  end
+
+  // Frame geometry, prepared in the cycle after the take
+  wire [6:0] k_value = (code_reg == `EKT_CODE_T3) ? 7'd106 : (code_reg == `EKT_CODE_T2) ? 7'd113 : 7'd120;
+  wire [6:0] k_last = k_value - 1'b1;
+  wire [6:0] row_length = k_value - {1'b0, scol_reg};
+  reg [TILE_W-1:0] band_lo_reg;
+  reg [TILE_W-1:0] band_hi_reg;
+  reg [LOG2M-1:0] row_lo_reg;
+  reg [LOG2M-1:0] row_hi_reg;
+  reg [1:0] chunk_last_reg;
+  reg [5:0] tail_length_reg;
+
+  always @(posedge clk) begin
+    if (state_reg == ST_PREP) begin
+      band_lo_reg <= {1'b0, srow_reg[`EKT_SHORT_W-1:LOG2M]};
+      band_hi_reg <= k_last[6:LOG2M];
+      row_lo_reg <= srow_reg[LOG2M-1:0];
+      row_hi_reg <= k_last[LOG2M-1:0];
+      chunk_last_reg <= row_length[6:5] - (row_length[4:0] == 5'd0 ? 2'd1 : 2'd0);
+      tail_length_reg <= (row_length[4:0] == 5'd0) ? 6'd32 : {1'b0, row_length[4:0]};
+    end
+  end
+
+  // Reader
+  reg read_active_reg;
+  reg [TILE_W-1:0] read_band_reg;
+  reg [TILE_W-1:0] read_word_reg;
+  reg read_half_reg;
+  reg [1:0] full_reg;
+  reg [TILE_W-1:0] half_band_reg[0:1];
+
+  wire read_info = (read_band_reg >= band_lo_reg) && (read_band_reg <= band_hi_reg);
+  wire read_issue = read_active_reg && (!read_info || !full_reg[read_half_reg]);
+  wire read_last_word = (read_word_reg == LAST_TILE);
+  wire read_last = read_last_word && (read_band_reg == LAST_TILE);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_active_reg <= 1'b0;
+      read_band_reg <= {TILE_W{1'b0}};
+      read_word_reg <= {TILE_W{1'b0}};
+      read_half_reg <= 1'b0;
+      half_band_reg[0] <= {TILE_W{1'b0}};
+      half_band_reg[1] <= {TILE_W{1'b0}};
+    end else begin
+      if (state_reg == ST_PREP) begin
+        read_active_reg <= 1'b1;
+        read_band_reg   <= {TILE_W{1'b0}};
+        read_word_reg   <= {TILE_W{1'b0}};
+      end else if (read_issue) begin
+        read_word_reg <= read_word_reg + 1'b1;
+        if (read_info && read_word_reg == {TILE_W{1'b0}}) begin
+          half_band_reg[read_half_reg] <= read_band_reg;
+        end
+        if (read_last_word) begin
+          read_band_reg <= read_band_reg + 1'b1;
+          if (read_info) begin
+            read_half_reg <= !read_half_reg;
+          end
+        end
+        if (read_last) begin
+          read_active_reg <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Read port and the tags that wait for the data
+  localparam integer TAG_W = 4 + TILE_W;
+  localparam integer TAG_INFO = 0;
+  localparam integer TAG_HALF = 1;
+  localparam integer TAG_BAND_END = 2;
+  localparam integer TAG_FRAME_END = 3;
+  localparam integer TAG_WORD_LSB = 4;
+  localparam integer RD_LAT = `EKT_RAM_RD_LAT;
+
+  reg port_valid_reg;
+  reg free_reg;
+  reg [ADDR_W-1:0] port_addr_reg;
+  reg [RD_LAT:0] tag_valid_reg;
+  reg [TAG_W-1:0] tag_reg[0:RD_LAT];
+  integer stage;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_valid_reg <= 1'b0;
+      tag_valid_reg  <= {(RD_LAT + 1) {1'b0}};
+    end else begin
+      port_valid_reg <= read_issue;
+      tag_valid_reg  <= {tag_valid_reg[RD_LAT-1:0], read_issue};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_issue) begin
+      port_addr_reg <= {read_band_reg, read_word_reg};
+    end
+    tag_reg[0] <= {read_word_reg, read_last, read_info && read_last_word, read_half_reg, read_info};
+    for (stage = 1; stage <= RD_LAT; stage = stage + 1) begin
+      tag_reg[stage] <= tag_reg[stage-1];
+    end
+  end
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < NENG; ge = ge + 1) begin : g_engine
+      localparam [ENG_W-1:0] ENGINE = ge;
+      assign egr_take[ge]  = take && (head_eng == ENGINE);
+      assign egr_rd_en[ge] = port_valid_reg && (eng_reg == ENGINE);
+      assign egr_free[ge]  = free_reg && (eng_reg == ENGINE);
+    end
+  endgenerate
+
+  assign egr_take_slot = head_slot;
+  assign egr_rd_slot = slot_reg;
+  assign egr_rd_addr = port_addr_reg;
+  assign egr_free_slot = slot_reg;
+  assign order_pop = take;
+
+  // Read data: D bits and R signs of the frame's engine
+  reg [ENG_MAX*TILE_SAMPLES-1:0] d_bits_all;
+  reg [ENG_MAX*TILE_SAMPLES-1:0] s_bits_all;
+  integer e;
+  integer n;
+
+  always @(*) begin
+    d_bits_all = {ENG_MAX * TILE_SAMPLES{1'b0}};
+    s_bits_all = {ENG_MAX * TILE_SAMPLES{1'b0}};
+    for (e = 0; e < NENG; e = e + 1) begin
+      for (n = 0; n < TILE_SAMPLES; n = n + 1) begin
+        d_bits_all[e*TILE_SAMPLES+n] = egr_rd_data[e*WORD_W+n*SAMPLE_W+SMP_D_BIT];
+        s_bits_all[e*TILE_SAMPLES+n] = egr_rd_data[e*WORD_W+n*SAMPLE_W+SMP_R_LSB+R_W-1];
+      end
+    end
+  end
+
+  wire data_valid = tag_valid_reg[RD_LAT];
+  wire [TAG_W-1:0] data_tag = tag_reg[RD_LAT];
+  reg capture_valid_reg;
+  reg [TAG_W-1:0] capture_tag_reg;
+  reg [TILE_SAMPLES-1:0] capture_d_reg;
+  reg [TILE_SAMPLES-1:0] capture_diff_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      capture_valid_reg <= 1'b0;
+    end else begin
+      capture_valid_reg <= data_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (data_valid) begin
+      capture_tag_reg <= data_tag;
+      capture_d_reg <= d_bits_all[eng_reg*TILE_SAMPLES+:TILE_SAMPLES];
+      capture_diff_reg <= d_bits_all[eng_reg*TILE_SAMPLES+:TILE_SAMPLES] ^
+          s_bits_all[eng_reg*TILE_SAMPLES+:TILE_SAMPLES];
+    end
+  end
+
+  wire capture_info = capture_valid_reg && capture_tag_reg[TAG_INFO];
+  wire capture_half = capture_tag_reg[TAG_HALF];
+  wire [TILE_W-1:0] capture_word = capture_tag_reg[TAG_WORD_LSB+:TILE_W];
+  wire capture_band_end = capture_valid_reg && capture_tag_reg[TAG_BAND_END];
+  wire capture_frame_end = capture_valid_reg && capture_tag_reg[TAG_FRAME_END];
+
+  // Band buffer of D bits, one row of 128 per register
+  reg [`EKT_N-1:0] dbuf_reg[0:2*MPAR-1];
+  integer r;
+
+  always @(posedge clk) begin
+    if (capture_info) begin
+      for (r = 0; r < MPAR; r = r + 1) begin
+        dbuf_reg[{
+          capture_half, r[LOG2M-1:0]
+        }][capture_word*MPAR+:MPAR] <= capture_d_reg[r*MPAR+:MPAR];
+      end
+    end
+  end
+
+  // Slot free once its last word is back
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_reg <= 1'b0;
+    end else begin
+      free_reg <= capture_frame_end;
+    end
+  end
+
+  // Corrected bits: row counts, word sum, frame total
+  reg [ROWCOUNT_W-1:0] row_count_next[0:MPAR-1];
+  reg [ROWCOUNT_W-1:0] row_count_reg[0:MPAR-1];
+  reg [2*LOG2M:0] word_count_next;
+  reg [2*LOG2M:0] word_count_reg;
+  reg row_count_valid_reg;
+  reg row_count_end_reg;
+  reg word_count_valid_reg;
+  reg word_count_end_reg;
+  reg [CORR_W-1:0] corr_reg;
+  reg corr_done_reg;
+  integer c;
+
+  always @(*) begin
+    for (r = 0; r < MPAR; r = r + 1) begin
+      row_count_next[r] = {ROWCOUNT_W{1'b0}};
+      for (c = 0; c < MPAR; c = c + 1) begin
+        row_count_next[r] = row_count_next[r] + {{(ROWCOUNT_W - 1) {1'b0}}, capture_diff_reg[r*MPAR+c]};
+      end
+    end
+    word_count_next = {(2 * LOG2M + 1) {1'b0}};
+    for (r = 0; r < MPAR; r = r + 1) begin
+      word_count_next = word_count_next + {{(2 * LOG2M + 1 - ROWCOUNT_W) {1'b0}}, row_count_reg[r]};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (r = 0; r < MPAR; r = r + 1) begin
+      row_count_reg[r] <= row_count_next[r];
+    end
+    word_count_reg <= word_count_next;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_count_valid_reg <= 1'b0;
+      row_count_end_reg <= 1'b0;
+      word_count_valid_reg <= 1'b0;
+      word_count_end_reg <= 1'b0;
+      corr_reg <= {CORR_W{1'b0}};
+      corr_done_reg <= 1'b0;
+    end else begin
+      row_count_valid_reg <= capture_valid_reg;
+      row_count_end_reg <= capture_frame_end;
+      word_count_valid_reg <= row_count_valid_reg;
+      word_count_end_reg <= row_count_end_reg;
+      if (state_reg == ST_PREP) begin
+        corr_reg <= {CORR_W{1'b0}};
+        corr_done_reg <= 1'b0;
+      end else begin
+        if (word_count_valid_reg) begin
+          corr_reg <= corr_reg + {{(CORR_W - 2 * LOG2M - 1) {1'b0}}, word_count_reg};
+        end
+        if (word_count_end_reg) begin
+          corr_done_reg <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Extraction: row select, column shift, chunking
+  reg x_fresh_reg;
+  reg x_half_reg;
+  reg [LOG2M-1:0] x_row_reg;
+  reg row_valid_reg;
+  reg row_frame_end_reg;
+  reg [`EKT_N-1:0] row_bits_reg;
+  reg chunk_valid_reg;
+  reg chunk_frame_end_reg;
+  reg [`EKT_N-1:0] shifted_reg;
+  reg [1:0] chunk_reg;
+
+  wire [TILE_W-1:0] x_band = half_band_reg[x_half_reg];
+  wire [LOG2M-1:0] x_row_first = (x_band == band_lo_reg) ? row_lo_reg : {LOG2M{1'b0}};
+  wire [LOG2M-1:0] x_row_end = (x_band == band_hi_reg) ? row_hi_reg : LAST_ROW;
+  wire [LOG2M-1:0] x_row = x_fresh_reg ? x_row_first : x_row_reg;
+  wire x_half_end = (x_row == x_row_end);
+  wire x_frame_end = x_half_end && (x_band == band_hi_reg);
+
+  wire out_full;
+  reg flush_reg;
+  wire chunk_frame_last = (chunk_reg == chunk_last_reg) && chunk_frame_end_reg;
+  wire pack = chunk_valid_reg && !out_full && !flush_reg && (!chunk_frame_last || corr_done_reg);
+  wire chunk_row_end = pack && (chunk_reg == chunk_last_reg);
+  wire chunk_load = !chunk_valid_reg || chunk_row_end;
+  wire row_move = row_valid_reg && chunk_load;
+  wire row_load = (state_reg == ST_RUN) && full_reg[x_half_reg] && (!row_valid_reg || row_move);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      full_reg <= 2'b00;
+      x_fresh_reg <= 1'b1;
+      x_half_reg <= 1'b0;
+      x_row_reg <= {LOG2M{1'b0}};
+      row_valid_reg <= 1'b0;
+      chunk_valid_reg <= 1'b0;
+      chunk_reg <= 2'd0;
+    end else begin
+      if (capture_band_end) begin
+        full_reg[capture_half] <= 1'b1;
+      end
+      if (row_load) begin
+        if (x_half_end) begin
+          full_reg[x_half_reg] <= 1'b0;
+          x_half_reg <= !x_half_reg;
+          x_fresh_reg <= 1'b1;
+        end else begin
+          x_fresh_reg <= 1'b0;
+          x_row_reg   <= x_row + 1'b1;
+        end
+      end
+      if (row_load) begin
+        row_valid_reg <= 1'b1;
+      end else if (row_move) begin
+        row_valid_reg <= 1'b0;
+      end
+      if (row_move) begin
+        chunk_valid_reg <= 1'b1;
+        chunk_reg <= 2'd0;
+      end else if (chunk_row_end) begin
+        chunk_valid_reg <= 1'b0;
+      end else if (pack) begin
+        chunk_reg <= chunk_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (row_load) begin
+      row_bits_reg <= dbuf_reg[{x_half_reg, x_row}];
+      row_frame_end_reg <= x_frame_end;
+    end
+    if (row_move) begin
+      shifted_reg <= row_bits_reg >> scol_reg;
+      chunk_frame_end_reg <= row_frame_end_reg;
+    end
+  end
+
+  // Packing into 32-bit beats
+  wire [5:0] chunk_length = (chunk_reg == chunk_last_reg) ? tail_length_reg : 6'd32;
+  wire [OUT_W-1:0] chunk_mask = (chunk_length == 6'd32) ? {OUT_W{1'b1}} : ~({OUT_W{1'b1}} << chunk_length[4:0]);
+  wire [OUT_W-1:0] chunk_bits = shifted_reg[chunk_reg*OUT_W+:OUT_W] & chunk_mask;
+
+  reg [OUT_W-1:0] acc_reg;
+  reg [4:0] acc_count_reg;
+  wire [2*OUT_W-1:0] combined = {{OUT_W{1'b0}}, acc_reg} | ({{OUT_W{1'b0}}, chunk_bits} << acc_count_reg);
+  wire [6:0] total = {2'b00, acc_count_reg} + {1'b0, chunk_length};
+
+  wire [`EKT_ST_W-1:0] status;
+  assign status[`EKT_ST_HALF_LSB+:`EKT_HALF_W] = half_reg;
+  assign status[`EKT_ST_CORR_LSB+:CORR_W] = corr_reg;
+  assign status[`EKT_ST_FAIL_BIT] = fail_reg;
+  assign status[`EKT_ST_LENERR_BIT] = lenerr_reg;
+  assign status[`EKT_ST_PROF_LSB+:`EKT_PROF_W] = pidx_reg;
+  assign status[`EKT_ST_W-1:`EKT_ST_PROF_LSB+`EKT_PROF_W] = {(`EKT_ST_W - `EKT_ST_PROF_LSB - `EKT_PROF_W) {1'b0}};
+
+  reg push;
+  reg [FIFO_W-1:0] push_data;
+  reg frame_out_done;
+
+  always @(*) begin
+    push = 1'b0;
+    push_data = {FIFO_W{1'b0}};
+    frame_out_done = 1'b0;
+    if (flush_reg) begin
+      if (!out_full) begin
+        push = 1'b1;
+        push_data = {status, 1'b1, acc_reg};
+        frame_out_done = 1'b1;
+      end
+    end else if (pack) begin
+      if (chunk_frame_last && total <= 7'd32) begin
+        push = 1'b1;
+        push_data = {status, 1'b1, combined[OUT_W-1:0]};
+        frame_out_done = 1'b1;
+      end else if (total >= 7'd32) begin
+        push = 1'b1;
+        push_data = {{`EKT_ST_W{1'b0}}, 1'b0, combined[OUT_W-1:0]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_reg <= {OUT_W{1'b0}};
+      acc_count_reg <= 5'd0;
+      flush_reg <= 1'b0;
+    end else begin
+      if (flush_reg) begin
+        if (!out_full) begin
+          flush_reg <= 1'b0;
+          acc_reg <= {OUT_W{1'b0}};
+          acc_count_reg <= 5'd0;
+        end
+      end else if (pack) begin
+        if (chunk_frame_last && total <= 7'd32) begin
+          acc_reg <= {OUT_W{1'b0}};
+          acc_count_reg <= 5'd0;
+        end else if (total >= 7'd32) begin
+          acc_reg <= combined[2*OUT_W-1:OUT_W];
+          acc_count_reg <= total[4:0];
+          flush_reg <= chunk_frame_last;
+        end else begin
+          acc_reg <= combined[OUT_W-1:0];
+          acc_count_reg <= total[4:0];
+        end
+      end
+    end
+  end
+
+  // Frame sequencing
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (take) begin
+            state_reg <= ST_PREP;
+          end
+        end
+        ST_PREP: state_reg <= ST_RUN;
+        default: begin
+          if (frame_out_done) begin
+            state_reg <= ST_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Output FIFO keeps the port stable under backpressure
+  wire out_empty;
+  wire [FIFO_W-1:0] out_head;
+  wire out_pop = m_axis_tvalid && m_axis_tready;
+  // The full flag is enough to pace the packer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(FIFO_DEPTH+1)-1:0] out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ekt_fifo #(
+      .WIDTH(FIFO_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_out_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(push),
+      .push_data(push_data),
+      .pop(out_pop),
+      .head_data(out_head),
+      .empty(out_empty),
+      .full(out_full),
+      .count(out_count)
+  );
+
+  assign m_axis_tvalid = !out_empty && rst_n;
+  assign m_axis_tdata = out_head[OUT_W-1:0];
+  assign m_axis_tlast = out_head[OUT_W];
+  assign m_axis_tuser = out_head[FIFO_W-1:OUT_W+1];
+
+  assign frame_event = out_pop && m_axis_tlast;
+  assign frame_half = m_axis_tuser[`EKT_ST_HALF_LSB+:`EKT_HALF_W];
+  assign frame_fail = m_axis_tuser[`EKT_ST_FAIL_BIT];
+  assign frame_lenerr = m_axis_tuser[`EKT_ST_LENERR_BIT];
+  assign busy = (state_reg != ST_IDLE) || !out_empty;
+
+endmodule

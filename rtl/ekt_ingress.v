@@ -1,0 +1,417 @@
+`include "ekt_defs.vh"
+
+// Input side of the decoder. At the first beat of a frame we pick the engine
+// and slot, snapshot the named profile, and queue the frame for the band
+// buffer writer. Every beat then goes through the gearbox into the band
+// buffer. Counting beats against the expected length finds early and late
+// TLAST, and a slot is handed to its engine only after its TLAST and its last
+// word.
+module ekt_ingress #(
+    parameter integer NENG = 4,
+    parameter integer MPAR = 8,
+    parameter integer LLR_WIDTH = 5
+) (
+    clk,
+    rst_n,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tdata,
+    s_axis_tlast,
+    s_axis_tuser,
+    profiles,
+    engine_en,
+    slot_state,
+    ing_claim,
+    ing_claim_slot,
+    ing_claim_profile,
+    ing_claim_pidx,
+    ing_claim_seq,
+    ing_wr_en,
+    ing_wr_slot,
+    ing_wr_addr,
+    ing_wr_data,
+    ing_ready,
+    ing_ready_slot,
+    ing_ready_lenerr,
+    order_push,
+    order_data,
+    busy
+);
+
+  `include "ekt_params.vh"
+
+  localparam integer ENG_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_axis_tvalid;
+  output wire s_axis_tready;
+  input wire [IN_DATA_W-1:0] s_axis_tdata;
+  input wire s_axis_tlast;
+  input wire [`EKT_PROF_W-1:0] s_axis_tuser;
+
+  input wire [`EKT_NPROF*PROFILE_W-1:0] profiles;
+  input wire [NENG-1:0] engine_en;
+  input wire [NENG*3*`EKT_SLOT_W-1:0] slot_state;
+
+  output wire [NENG-1:0] ing_claim;
+  output wire [`EKT_SLOT_IDX_W-1:0] ing_claim_slot;
+  output wire [PROFILE_W-1:0] ing_claim_profile;
+  output wire [`EKT_PROF_W-1:0] ing_claim_pidx;
+  output wire [`EKT_SEQ_W-1:0] ing_claim_seq;
+
+  output wire [NENG-1:0] ing_wr_en;
+  output wire [`EKT_SLOT_IDX_W-1:0] ing_wr_slot;
+  output wire [ADDR_W-1:0] ing_wr_addr;
+  output wire [WORD_W-1:0] ing_wr_data;
+
+  output wire [NENG-1:0] ing_ready;
+  output wire [`EKT_SLOT_IDX_W-1:0] ing_ready_slot;
+  output wire ing_ready_lenerr;
+
+  output wire order_push;
+  output wire [ENG_W+`EKT_SLOT_IDX_W-1:0] order_data;
+
+  output wire busy;
+
+  localparam integer SLOT_W = `EKT_SLOT_W;
+  localparam integer SIDX_W = `EKT_SLOT_IDX_W;
+  localparam integer LOG2M = $clog2(MPAR);
+
+  // Engine choice, recomputed every cycle from the registered slot states
+  reg [ENG_W-1:0] rr_reg;
+  reg alloc_valid_reg;
+  reg [ENG_W-1:0] alloc_eng_reg;
+  reg [SIDX_W-1:0] alloc_slot_reg;
+
+  // Per-engine views padded to four engines
+  localparam integer ENG_MAX = 4;
+  reg [ENG_MAX-1:0] enabled;
+  reg [1:0] held[0:ENG_MAX-1];
+  reg [ENG_MAX-1:0] has_free;
+  reg [SIDX_W-1:0] free_slot[0:ENG_MAX-1];
+  reg choice_valid;
+  reg [ENG_W-1:0] choice_eng;
+  reg [1:0] choice_held;
+  reg [ENG_W-1:0] candidate;
+  reg [ENG_W:0] rotated;
+  integer e;
+  integer s;
+  integer k;
+
+  always @(*) begin
+    enabled = {ENG_MAX{1'b0}};
+    enabled[NENG-1:0] = engine_en;
+    for (e = 0; e < ENG_MAX; e = e + 1) begin
+      held[e] = 2'd0;
+      has_free[e] = 1'b0;
+      free_slot[e] = 2'd0;
+    end
+    for (e = 0; e < NENG; e = e + 1) begin
+      for (s = `EKT_NSLOT - 1; s >= 0; s = s - 1) begin
+        if (slot_state[(e*3+s)*SLOT_W+:SLOT_W] == `EKT_SLOT_FREE) begin
+          has_free[e]  = 1'b1;
+          free_slot[e] = s[SIDX_W-1:0];
+        end else begin
+          held[e] = held[e] + 1'b1;
+        end
+      end
+    end
+    choice_valid = 1'b0;
+    choice_eng   = {ENG_W{1'b0}};
+    choice_held  = 2'd3;
+    for (k = 0; k < NENG; k = k + 1) begin
+      rotated = {1'b0, rr_reg} + k[ENG_W:0];
+      if (rotated >= NENG[ENG_W:0]) begin
+        rotated = rotated - NENG[ENG_W:0];
+      end
+      candidate = rotated[ENG_W-1:0];
+      if (enabled[candidate] && has_free[candidate] && (!choice_valid || held[candidate] < choice_held)) begin
+        choice_valid = 1'b1;
+        choice_eng   = candidate;
+        choice_held  = held[candidate];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      // Right after reset every slot is free and every engine enabled.
+      alloc_valid_reg <= 1'b1;
+      alloc_eng_reg   <= {ENG_W{1'b0}};
+      alloc_slot_reg  <= {SIDX_W{1'b0}};
+    end else begin
+      alloc_valid_reg <= choice_valid;
+      alloc_eng_reg   <= choice_eng;
+      alloc_slot_reg  <= free_slot[choice_eng];
+    end
+  end
+
+  // Frame records shared with the band buffer writer
+  reg [1:0] rec_valid_reg;
+  reg [ENG_W-1:0] rec_eng_reg[0:1];
+  reg [SIDX_W-1:0] rec_slot_reg[0:1];
+  reg [`EKT_SHORT_W-1:0] rec_srow_reg[0:1];
+  reg [`EKT_SHORT_W-1:0] rec_scol_reg[0:1];
+  reg [1:0] rec_lenerr_reg;
+  reg [1:0] rec_tlast_reg;
+  reg rec_push_ptr_reg;
+  reg rec_in_ptr_reg;
+  reg rec_pop_ptr_reg;
+
+  // Input side
+  reg in_frame_reg;
+  reg drop_reg;
+  reg [7:0] rowlen_reg;
+  reg [7:0] col_left_reg;
+  reg [7:0] rows_left_reg;
+  reg [`EKT_SEQ_W-1:0] seq_reg;
+
+  wire gear_room;
+  wire gear_busy;
+  wire [PROFILE_W-1:0] named_profile = profiles[s_axis_tuser*PROFILE_W+:PROFILE_W];
+  wire [`EKT_SHORT_W-1:0] named_srow = named_profile[PF_SROW_LSB+:`EKT_SHORT_W];
+  wire [`EKT_SHORT_W-1:0] named_scol = named_profile[PF_SCOL_LSB+:`EKT_SHORT_W];
+
+  wire first_ok = !gear_busy && !rec_valid_reg[rec_push_ptr_reg] && alloc_valid_reg &&
+      enabled[alloc_eng_reg];
+  wire ready_now = !in_frame_reg ? first_ok : (drop_reg || gear_room);
+  wire accept = s_axis_tvalid && ready_now && rst_n;
+  wire accept_first = accept && !in_frame_reg;
+  wire accept_data = accept && in_frame_reg && !drop_reg;
+  wire accept_drop = accept && in_frame_reg && drop_reg;
+  wire beat_is_last = (col_left_reg <= 8'd32) && (rows_left_reg == 8'd1);
+
+  wire early_end = accept_data && s_axis_tlast && !beat_is_last;
+  wire late_end = accept_data && !s_axis_tlast && beat_is_last;
+  wire input_end = (accept_first && s_axis_tlast) || (accept_data && (s_axis_tlast || beat_is_last));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_frame_reg <= 1'b0;
+      drop_reg <= 1'b0;
+      rowlen_reg <= 8'd0;
+      col_left_reg <= 8'd0;
+      rows_left_reg <= 8'd0;
+      seq_reg <= {`EKT_SEQ_W{1'b0}};
+      rr_reg <= {ENG_W{1'b0}};
+    end else begin
+      if (accept_first) begin
+        in_frame_reg <= !s_axis_tlast;
+        drop_reg <= 1'b0;
+        rowlen_reg <= 8'd128 - {2'b00, named_scol};
+        col_left_reg <= 8'd96 - {2'b00, named_scol};
+        rows_left_reg <= 8'd128 - {2'b00, named_srow};
+        seq_reg <= seq_reg + 1'b1;
+        rr_reg <= (alloc_eng_reg == NENG[ENG_W-1:0] - 1'b1) ? {ENG_W{1'b0}} : alloc_eng_reg + 1'b1;
+      end
+      if (accept_data) begin
+        if (col_left_reg <= 8'd32) begin
+          col_left_reg  <= col_left_reg + rowlen_reg - 8'd32;
+          rows_left_reg <= rows_left_reg - 1'b1;
+        end else begin
+          col_left_reg <= col_left_reg - 8'd32;
+        end
+        if (s_axis_tlast) begin
+          in_frame_reg <= 1'b0;
+        end else if (beat_is_last) begin
+          drop_reg <= 1'b1;
+        end
+      end
+      if (accept_drop && s_axis_tlast) begin
+        in_frame_reg <= 1'b0;
+        drop_reg <= 1'b0;
+      end
+    end
+  end
+
+  // Record queue
+  wire writer_done;
+  integer idx;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rec_valid_reg <= 2'b00;
+      rec_lenerr_reg <= 2'b00;
+      rec_tlast_reg <= 2'b00;
+      rec_push_ptr_reg <= 1'b0;
+      rec_in_ptr_reg <= 1'b0;
+      rec_pop_ptr_reg <= 1'b0;
+      for (idx = 0; idx < 2; idx = idx + 1) begin
+        rec_eng_reg[idx]  <= {ENG_W{1'b0}};
+        rec_slot_reg[idx] <= {SIDX_W{1'b0}};
+        rec_srow_reg[idx] <= {`EKT_SHORT_W{1'b0}};
+        rec_scol_reg[idx] <= {`EKT_SHORT_W{1'b0}};
+      end
+    end else begin
+      if (writer_done) begin
+        rec_valid_reg[rec_pop_ptr_reg] <= 1'b0;
+        rec_pop_ptr_reg <= !rec_pop_ptr_reg;
+      end
+      if (accept_first) begin
+        rec_valid_reg[rec_push_ptr_reg] <= 1'b1;
+        rec_eng_reg[rec_push_ptr_reg] <= alloc_eng_reg;
+        rec_slot_reg[rec_push_ptr_reg] <= alloc_slot_reg;
+        rec_srow_reg[rec_push_ptr_reg] <= named_srow;
+        rec_scol_reg[rec_push_ptr_reg] <= named_scol;
+        rec_lenerr_reg[rec_push_ptr_reg] <= s_axis_tlast;
+        rec_tlast_reg[rec_push_ptr_reg] <= s_axis_tlast;
+        rec_in_ptr_reg <= rec_push_ptr_reg;
+        rec_push_ptr_reg <= !rec_push_ptr_reg;
+      end
+      if (early_end || late_end) begin
+        rec_lenerr_reg[rec_in_ptr_reg] <= 1'b1;
+      end
+      if ((accept_data || accept_drop) && s_axis_tlast) begin
+        rec_tlast_reg[rec_in_ptr_reg] <= 1'b1;
+      end
+    end
+  end
+
+  // Claim and order FIFO push, one cycle after the first beat
+  reg claim_valid_reg;
+  reg [ENG_W-1:0] claim_eng_reg;
+  reg [SIDX_W-1:0] claim_slot_reg;
+  reg [PROFILE_W-1:0] claim_profile_reg;
+  reg [`EKT_PROF_W-1:0] claim_pidx_reg;
+  reg [`EKT_SEQ_W-1:0] claim_seq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      claim_valid_reg <= 1'b0;
+    end else begin
+      claim_valid_reg <= accept_first;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept_first) begin
+      claim_eng_reg <= alloc_eng_reg;
+      claim_slot_reg <= alloc_slot_reg;
+      claim_profile_reg <= named_profile;
+      claim_pidx_reg <= s_axis_tuser;
+      claim_seq_reg <= seq_reg;
+    end
+  end
+
+  assign ing_claim_slot = claim_slot_reg;
+  assign ing_claim_profile = claim_profile_reg;
+  assign ing_claim_pidx = claim_pidx_reg;
+  assign ing_claim_seq = claim_seq_reg;
+  assign order_push = claim_valid_reg;
+  assign order_data = {claim_eng_reg, claim_slot_reg};
+
+  // Gearbox and band buffer
+  wire [1:0] half_full;
+  wire seg_valid;
+  wire seg_half;
+  wire [LOG2M-1:0] seg_row;
+  wire [1:0] seg_index;
+  wire [`EKT_IN_SAMPLES*Q-1:0] seg_data;
+  wire seg_band_done;
+
+  ekt_gearbox #(
+      .MPAR(MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_gearbox (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(accept_first),
+      .start_srow(named_srow),
+      .start_scol(named_scol),
+      .beat_valid(accept_first || accept_data),
+      .beat_data(s_axis_tdata),
+      .input_end(input_end),
+      .room(gear_room),
+      .busy(gear_busy),
+      .half_full(half_full),
+      .seg_valid(seg_valid),
+      .seg_half(seg_half),
+      .seg_row(seg_row),
+      .seg_index(seg_index),
+      .seg_data(seg_data),
+      .seg_band_done(seg_band_done)
+  );
+
+  wire wr_valid;
+  wire [ADDR_W-1:0] wr_addr;
+  wire [WORD_W-1:0] wr_data;
+
+  ekt_band_buffer #(
+      .MPAR(MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_band_buffer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seg_valid(seg_valid),
+      .seg_half(seg_half),
+      .seg_row(seg_row),
+      .seg_index(seg_index),
+      .seg_data(seg_data),
+      .seg_band_done(seg_band_done),
+      .half_full(half_full),
+      .frame_valid(rec_valid_reg[rec_pop_ptr_reg]),
+      .frame_srow(rec_srow_reg[rec_pop_ptr_reg]),
+      .frame_scol(rec_scol_reg[rec_pop_ptr_reg]),
+      .frame_tlast(rec_tlast_reg[rec_pop_ptr_reg]),
+      .frame_done(writer_done),
+      .wr_valid(wr_valid),
+      .wr_addr(wr_addr),
+      .wr_data(wr_data)
+  );
+
+  // Slot write and ready, steered to the frame's engine
+  reg [ENG_W-1:0] wr_eng_reg;
+  reg [SIDX_W-1:0] wr_slot_reg;
+  reg [ENG_W-1:0] wr_eng_next_reg;
+  reg [SIDX_W-1:0] wr_slot_next_reg;
+  reg ready_valid_reg;
+  reg [ENG_W-1:0] ready_eng_reg;
+  reg [SIDX_W-1:0] ready_slot_reg;
+  reg ready_lenerr_reg;
+
+  // The writer output is two stages behind its issue, and the record it
+  // belongs to is still at the head of the queue until the frame is ready.
+  always @(posedge clk) begin
+    wr_eng_next_reg <= rec_eng_reg[rec_pop_ptr_reg];
+    wr_slot_next_reg <= rec_slot_reg[rec_pop_ptr_reg];
+    wr_eng_reg <= wr_eng_next_reg;
+    wr_slot_reg <= wr_slot_next_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready_valid_reg <= 1'b0;
+    end else begin
+      ready_valid_reg <= writer_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (writer_done) begin
+      ready_eng_reg <= rec_eng_reg[rec_pop_ptr_reg];
+      ready_slot_reg <= rec_slot_reg[rec_pop_ptr_reg];
+      ready_lenerr_reg <= rec_lenerr_reg[rec_pop_ptr_reg];
+    end
+  end
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < NENG; ge = ge + 1) begin : g_engine
+      localparam [ENG_W-1:0] ENGINE = ge;
+      assign ing_claim[ge] = claim_valid_reg && (claim_eng_reg == ENGINE);
+      assign ing_wr_en[ge] = wr_valid && (wr_eng_reg == ENGINE);
+      assign ing_ready[ge] = ready_valid_reg && (ready_eng_reg == ENGINE);
+    end
+  endgenerate
+
+  assign ing_wr_slot = wr_slot_reg;
+  assign ing_wr_addr = wr_addr;
+  assign ing_wr_data = wr_data;
+  assign ing_ready_slot = ready_slot_reg;
+  assign ing_ready_lenerr = ready_lenerr_reg;
+
+  assign s_axis_tready = ready_now && rst_n;
+  assign busy = in_frame_reg;
+
+endmodule

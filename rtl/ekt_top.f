@@ -1,0 +1,8 @@
+-F ekt_engine.f
+ekt_fifo.v
+ekt_gearbox.v
+ekt_band_buffer.v
+ekt_ingress.v
+ekt_egress.v
+ekt_csr.v
+ekt_top.v
