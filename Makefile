@@ -16,7 +16,7 @@ RUN_ARGS += $(if $(NENG),-p NENG=$(NENG))
 RUN_ARGS += $(if $(MPAR),-p MPAR=$(MPAR))
 RUN_ARGS += $(if $(LLR_WIDTH),-p LLR_WIDTH=$(LLR_WIDTH))
 
-.PHONY: all test lint elab formal mutants mutants-draw galois ber model-cli clean
+.PHONY: all test lint elab formal mutants mutants-draw galois ber power clean
 
 all: lint elab test
 
@@ -44,8 +44,8 @@ mutants:
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
 
-model-cli:
-	$(MAKE) -C dv/model
+power:
+	$(PYTHON) scripts/power.py --seed $(SEED) --jobs $(JOBS)
 
 ber:
 	$(PYTHON) dv/py/ber.py --ebn0 $(EBN0) --frames $(FRAMES)

@@ -1,0 +1,12 @@
+-F ../../../rtl/ekt_top.f
+../../sva/ekt_frame_store_checker.sv
+../../sva/ekt_engine_checker.sv
+../../sva/ekt_algebraic_checker.sv
+../../sva/ekt_lane_checker.sv
+../../sva/ekt_top_checker.sv
+perf_if.sv
+perf_frame.sv
+perf_agents.sv
+perf_scoreboard.sv
+perf_counters.sv
+tb_perf.sv

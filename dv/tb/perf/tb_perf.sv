@@ -1,0 +1,399 @@
+// Throughput and clock-enable measurements on ekt_top
+
+class perf_env;
+  virtual perf_if vif;
+  int q;
+  int neng;
+  int mpar;
+  int seed;
+  perf_source source;
+  perf_sink sink;
+  perf_apb apb;
+  perf_scoreboard scoreboard;
+  perf_counters counters;
+  longint cycle;
+  longint max_cycles;
+
+  // Read activity between two delivered-frame counts
+  int window_from;
+  int window_to;
+  longint window_rd_from[4];
+  longint window_rd_to[4];
+
+  function new(virtual perf_if vif, int q, int neng, int mpar, int seed);
+    this.vif = vif;
+    this.q = q;
+    this.neng = neng;
+    this.mpar = mpar;
+    this.seed = seed;
+    source = new(vif);
+    sink = new(vif);
+    apb = new(vif);
+    scoreboard = new(vif, q, seed, source);
+    counters = new(vif, neng, mpar, seed);
+    window_from = -1;
+    window_to = -1;
+  endfunction
+
+  task reset();
+    vif.rst_n = 1'b0;
+    vif.test_en = 1'b0;
+    vif.s_axis_tvalid = 1'b0;
+    vif.s_axis_tlast = 1'b0;
+    vif.s_axis_tdata = '0;
+    vif.s_axis_tuser = '0;
+    vif.m_axis_tready = 1'b1;
+    apb.drive_idle();
+    repeat (8) @(posedge vif.clk);
+    vif.rst_n <= 1'b1;
+  endtask
+
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      source.drive();
+      sink.drive();
+
+      @(negedge vif.clk);
+      cycle++;
+      if (cycle > max_cycles)
+        $fatal(1, "seed %0d: watchdog after %0d cycles, %0d frames accepted, %0d delivered", seed,
+               cycle, scoreboard.accepted, scoreboard.delivered);
+      source.sample();
+      scoreboard.check_cycle(cycle);
+      counters.sample(cycle);
+      if (scoreboard.delivered == window_from && window_rd_from[0] < 0)
+        for (int e = 0; e < 4; e++) window_rd_from[e] = counters.rd_cycles[e];
+      if (scoreboard.delivered == window_to && window_rd_to[0] < 0)
+        for (int e = 0; e < 4; e++) window_rd_to[e] = counters.rd_cycles[e];
+    end
+  endtask
+
+  function void watch_window(int from, int to);
+    window_from = from;
+    window_to = to;
+    for (int e = 0; e < 4; e++) begin
+      window_rd_from[e] = -1;
+      window_rd_to[e] = -1;
+    end
+  endfunction
+
+  // A profile with the reset tables and code and no shortening, mirrored in the model
+  task program_profile(int idx, int limit, int early_term, int threshold);
+    bit [31:0] ctrl = 0;
+    ctrl[10:8] = 3'(limit - 1);
+    ctrl[16] = early_term[0];
+    ctrl[29:24] = 6'(threshold);
+    apb.write(`EKT_REG_PROF_BASE + idx * `EKT_REG_PROF_STRIDE + `EKT_PROF_CTRL, ctrl);
+    apb.write(`EKT_REG_COMMIT, 32'(1 << idx));
+    ekt_dpi_profile(idx, 0, 0, 0, limit, early_term, threshold);
+  endtask
+
+  task wait_delivered(int frames);
+    while (scoreboard.delivered < frames) @(negedge vif.clk);
+  endtask
+endclass
+
+module tb_perf #(
+    parameter integer NENG = 4,
+    parameter integer MPAR = 8,
+    parameter integer LLR_WIDTH = 5
+);
+  localparam integer VMAX = (1 << LLR_WIDTH) - 1;
+  localparam integer TARGET_INTERVAL = 560;
+  localparam integer TARGET_DUTY_PCT = 40;
+  localparam integer HALF_CYCLES = (128 / MPAR) * (128 / MPAR);
+  localparam integer PROBE_ENG = 4;
+  localparam integer PROBE_GATE_W = PROBE_ENG * 3 * 8;
+  localparam integer PROBE_SKIP_W = PROBE_ENG * 4;
+
+  logic clk;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  perf_if bus (.clk(clk));
+
+  ekt_top #(
+      .NENG(NENG),
+      .MPAR(MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) dut (
+      .clk(clk),
+      .rst_n(bus.rst_n),
+      .test_en(bus.test_en),
+      .s_axis_tvalid(bus.s_axis_tvalid),
+      .s_axis_tready(bus.s_axis_tready),
+      .s_axis_tdata(bus.s_axis_tdata[32*LLR_WIDTH-1:0]),
+      .s_axis_tlast(bus.s_axis_tlast),
+      .s_axis_tuser(bus.s_axis_tuser),
+      .m_axis_tvalid(bus.m_axis_tvalid),
+      .m_axis_tready(bus.m_axis_tready),
+      .m_axis_tdata(bus.m_axis_tdata),
+      .m_axis_tlast(bus.m_axis_tlast),
+      .m_axis_tuser(bus.m_axis_tuser),
+      .s_apb_psel(bus.s_apb_psel),
+      .s_apb_penable(bus.s_apb_penable),
+      .s_apb_pwrite(bus.s_apb_pwrite),
+      .s_apb_paddr(bus.s_apb_paddr),
+      .s_apb_pwdata(bus.s_apb_pwdata),
+      .s_apb_pstrb(bus.s_apb_pstrb),
+      .s_apb_pprot(bus.s_apb_pprot),
+      .s_apb_pready(bus.s_apb_pready),
+      .s_apb_prdata(bus.s_apb_prdata),
+      .s_apb_pslverr(bus.s_apb_pslverr),
+      .irq(bus.irq)
+  );
+
+  // Hierarchical probes, used for the measurements only
+  assign bus.lane_gate_en = PROBE_GATE_W'(dut.lane_gate_en);
+  assign bus.skip_row_inc = PROBE_SKIP_W'(dut.skip_row_inc);
+  assign bus.skip_col_inc = PROBE_SKIP_W'(dut.skip_col_inc);
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < PROBE_ENG; ge = ge + 1) begin : g_probe
+      if (ge < NENG) begin : g_used
+        assign bus.engine_busy[ge]  = dut.engine_busy[ge];
+        assign bus.engine_rd_en[ge] = dut.g_engine[ge].eng_rd_en;
+      end else begin : g_unused
+        assign bus.engine_busy[ge]  = 1'b0;
+        assign bus.engine_rd_en[ge] = 1'b0;
+      end
+    end
+  endgenerate
+
+  perf_env env;
+  int seed;
+
+  // Back-to-back maximum-size frames at four iterations with early
+  // termination off and the output never stalled
+  task automatic test_throughput();
+    int warmup;
+    int measure;
+    int extra;
+    int total;
+    longint first;
+    longint last;
+    longint worst;
+    real mean;
+
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = 32;
+    if (!$value$plusargs("measure=%d", measure)) measure = 64;
+    if (!$value$plusargs("extra=%d", extra)) extra = 3 * NENG;
+    total = warmup + measure + extra;
+    env.max_cycles = 64'(total) * 16 * HALF_CYCLES + 20000;
+
+    env.program_profile(0, 4, 0, VMAX);
+    env.watch_window(warmup, warmup + measure);
+    for (int n = 0; n < total; n++) begin
+      perf_frame frame = new();
+      frame.number = n;
+      frame.profile_idx = 0;
+      frame.fill_random(LLR_WIDTH);
+      env.source.queue.push_back(frame);
+    end
+    env.wait_delivered(total);
+    repeat (32) @(negedge clk);
+    check_all_idle();
+
+    first = env.scoreboard.tlast_cycle[warmup-1];
+    last = env.scoreboard.tlast_cycle[warmup+measure-1];
+    worst = 0;
+    for (int n = warmup; n < warmup + measure; n++) begin
+      longint gap = env.scoreboard.tlast_cycle[n] - env.scoreboard.tlast_cycle[n-1];
+      if (gap > worst) worst = gap;
+    end
+    mean = real'(last - first) / measure;
+
+    $display("frames %0d (%0d warm-up, %0d measured, %0d after), all %0d matched the C model",
+             total, warmup, measure, extra, env.scoreboard.delivered);
+    for (int e = 0; e < NENG; e++) begin
+      longint reads = env.window_rd_to[e] - env.window_rd_from[e];
+      real halves = real'(reads) / ((128 / MPAR) * (128 / MPAR));
+      $display("engine %0d: read %0d of %0d cycles (%.1f%%), %.1f idle read cycles per half-iteration",
+               e, reads, last - first, 100.0 * reads / (last - first),
+               (halves > 0) ? (real'(last - first) - reads) / halves : 0.0);
+    end
+    $display("throughput: mean %.1f cycles/frame, worst %0d cycles, target %0d", mean, worst,
+             TARGET_INTERVAL);
+    if (mean > TARGET_INTERVAL)
+      $fatal(1, "seed %0d: mean frame interval %.1f cycles is above the target of %0d", seed, mean,
+             TARGET_INTERVAL);
+  endtask
+
+  // One pass of the power frames on one profile, returning its length in
+  // cycles from the first input beat to the last TLAST
+  task automatic power_pass(perf_frame frames[$], int profile_idx, output longint length);
+    env.scoreboard.clear_results();
+    env.counters.clear();
+    foreach (frames[n]) begin
+      perf_frame copy = new();
+      copy.number = n;
+      copy.profile_idx = profile_idx;
+      copy.beat_data = frames[n].beat_data;
+      copy.info = frames[n].info;
+      env.source.queue.push_back(copy);
+    end
+    env.wait_delivered(env.scoreboard.delivered + frames.size());
+    length = env.scoreboard.tlast_cycle[$] - env.scoreboard.first_in_cycle + 1;
+
+    // Tail long enough for the idle-gate check to see every engine idle
+    repeat (64) @(negedge clk);
+    check_all_idle();
+  endtask
+
+  // With every frame delivered no engine may hold a frame or an open gate
+  task automatic check_all_idle();
+    if (bus.engine_busy != 0 || bus.lane_gate_en != 0)
+      $fatal(1, "seed %0d: all frames delivered but engine busy %b, gate enables %h", seed,
+             bus.engine_busy, bus.lane_gate_en);
+  endtask
+
+  function automatic void check_skips(string pass);
+    longint rows = 0;
+    longint cols = 0;
+    for (int e = 0; e < NENG; e++) begin
+      rows += env.counters.skip_rows[e];
+      cols += env.counters.skip_cols[e];
+    end
+    if (rows != env.scoreboard.model_skip_rows || cols != env.scoreboard.model_skip_cols)
+      $fatal(1, "seed %0d, %s: engines skipped %0d rows and %0d columns, the model %0d and %0d", seed,
+             pass, rows, cols, env.scoreboard.model_skip_rows, env.scoreboard.model_skip_cols);
+  endfunction
+
+  function automatic real pct(longint part, longint whole);
+    return (whole > 0) ? 100.0 * part / whole : 0.0;
+  endfunction
+
+  // The power profile (early termination on, skip threshold 0) against a
+  // fixed four-iteration run of the same AWGN frames
+  task automatic test_power();
+    string path;
+    int count;
+    perf_frame_file file;
+    perf_frame frames[$];
+    longint length_power;
+    longint length_fixed;
+    longint lane_on[4];
+    longint rcv_on[4];
+    longint proc_on[4];
+    longint emit_on[4];
+    longint decoder_on[4];
+    longint skip_rows[4];
+    longint skip_cols[4];
+    longint runs[4];
+    int shortest_run[4];
+    int half_power;
+    longint skipped_power;
+    longint decoded;
+    int fail_power;
+    longint errors_power;
+    longint errors_fixed;
+    bit missed;
+
+    if (!$value$plusargs("frame_file=%s", path)) $fatal(1, "perf_power needs +frame_file=PATH");
+    file = new(path);
+    file.open();
+    if (file.q != LLR_WIDTH || file.code != 0 || file.s_rows != 0 || file.s_cols != 0)
+      $fatal(1, "%s holds q %0d code %0d shortening %0d/%0d, expected q %0d code 0 unshortened",
+             path, file.q, file.code, file.s_rows, file.s_cols, LLR_WIDTH);
+    if (!$value$plusargs("frames=%d", count)) count = 64;
+    if (file.frames < count)
+      $fatal(1, "%s holds %0d frames, %0d needed", path, file.frames, count);
+    for (int n = 0; n < count; n++) frames.push_back(file.read(n, 0));
+    file.close();
+    env.max_cycles = 64'(count) * 2 * 16 * HALF_CYCLES + 20000;
+
+    env.program_profile(0, 4, 1, 0);
+    env.program_profile(1, 4, 0, VMAX);
+
+    // Power profile
+    power_pass(frames, 0, length_power);
+    check_skips("power profile");
+    for (int e = 0; e < NENG; e++) begin
+      lane_on[e] = env.counters.lane_on[e];
+      rcv_on[e] = env.counters.rcv_on[e];
+      proc_on[e] = env.counters.proc_on[e];
+      emit_on[e] = env.counters.emit_on[e];
+      decoder_on[e] = env.counters.decoder_on[e];
+      skip_rows[e] = env.counters.skip_rows[e];
+      skip_cols[e] = env.counters.skip_cols[e];
+    end
+    for (int e = 0; e < NENG; e++) begin
+      runs[e] = env.counters.runs[e];
+      shortest_run[e] = env.counters.shortest_run[e];
+    end
+    half_power = env.scoreboard.half_total;
+    skipped_power = env.scoreboard.model_skip_rows + env.scoreboard.model_skip_cols;
+    fail_power = env.scoreboard.failures;
+    errors_power = env.scoreboard.info_errors;
+
+    // Fixed four iterations
+    power_pass(frames, 1, length_fixed);
+    check_skips("fixed run");
+    errors_fixed = env.scoreboard.info_errors;
+
+    $display("frames %0d from %s, both passes matched the C model bit for bit", count, path);
+    $display("power profile: %0d cycles, %.2f half-iterations a frame, %0d failed, %0d bit errors",
+             length_power, real'(half_power) / count, fail_power, errors_power);
+    $display("fixed run:     %0d cycles, %0d bit errors, %0d idle-gate checks passed", length_fixed,
+             errors_fixed, env.counters.idle_checked);
+    for (int e = 0; e < NENG; e++) begin
+      longint whole = MPAR * length_fixed;
+      $display("engine %0d: duty %.1f%% (%0d of %0d lane-cycles), target %0d%%", e,
+               pct(lane_on[e], whole), lane_on[e], whole, TARGET_DUTY_PCT);
+      $display("engine %0d: receive %.1f%%, process %.1f%%, emit %.1f%%, process or emit %.1f%%", e,
+               pct(rcv_on[e], whole), pct(proc_on[e], whole), pct(emit_on[e], whole),
+               pct(decoder_on[e], whole));
+      $display("engine %0d: skipped row decodes %0d, column decodes %0d", e, skip_rows[e],
+               skip_cols[e]);
+      $display("engine %0d: %0d stretches of open lane gates, %.1f cycles on average, shortest %0d", e,
+               runs[e], (runs[e] > 0) ? real'(lane_on[e]) / runs[e] : 0.0, shortest_run[e]);
+      if (pct(lane_on[e], whole) > TARGET_DUTY_PCT) missed = 1;
+    end
+
+    // Lane-cycles each gate kind costs a decoded word, over all engines
+    decoded = 64'(half_power) * 128 - skipped_power;
+    begin
+      longint rcv_sum = 0;
+      longint proc_sum = 0;
+      longint emit_sum = 0;
+      longint any_sum = 0;
+      for (int e = 0; e < NENG; e++) begin
+        rcv_sum += rcv_on[e];
+        proc_sum += proc_on[e];
+        emit_sum += emit_on[e];
+        any_sum += lane_on[e];
+      end
+      $display("decoded words %0d, skipped %0d, lane-cycles a decoded word: %.1f receive, %.1f process, %.1f emit, %.1f any",
+               decoded, skipped_power, real'(rcv_sum) / decoded, real'(proc_sum) / decoded,
+               real'(emit_sum) / decoded, real'(any_sum) / decoded);
+    end
+    $display("all checks passed: bit-exact output, skip counts and idle gates");
+    if (missed) $fatal(1, "seed %0d: clock-enable duty above the target of %0d%%", seed, TARGET_DUTY_PCT);
+  endtask
+
+  initial begin
+    string test_name;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
+
+    ekt_dpi_profile_reset(LLR_WIDTH);
+    env = new(bus, LLR_WIDTH, NENG, MPAR, seed);
+    env.max_cycles = 100000;
+    env.reset();
+    fork
+      env.run();
+    join_none
+
+    if (test_name == "perf_throughput") test_throughput();
+    else if (test_name == "perf_power") test_power();
+    else $fatal(1, "unknown test %s", test_name);
+
+    $display("TEST PASSED");
+    $finish;
+  end
+endmodule
