@@ -7,6 +7,7 @@ MPAR ?=
 LLR_WIDTH ?=
 EBN0 ?= 3.0
 FRAMES ?= 20000
+SWEEP ?=
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
@@ -48,7 +49,7 @@ power:
 	$(PYTHON) scripts/power.py --seed $(SEED) --jobs $(JOBS)
 
 ber:
-	$(PYTHON) dv/py/ber.py --ebn0 $(EBN0) --frames $(FRAMES)
+	$(PYTHON) dv/py/ber.py $(if $(SWEEP),--sweep,--ebn0 $(EBN0)) --frames $(FRAMES)
 
 clean:
 	rm -rf build

@@ -156,10 +156,10 @@ module ekt_band_buffer #(
   reg [MPAR-1:0] row_short_next;
   reg [MPAR-1:0] col_short_next;
   reg [ROW_BITS-1:0] source_row;
-  integer r;
-  integer c;
 
-  always @(*) begin
+  always @(*) begin : tile_read
+    integer r;
+    integer c;
     for (r = 0; r < MPAR; r = r + 1) begin
       source_row = row_reg[{half_reg, r[LOG2M-1:0]}];
       tile_next[r*MPAR*Q+:MPAR*Q] = source_row[word_reg*MPAR*Q+:MPAR*Q];
@@ -188,7 +188,9 @@ module ekt_band_buffer #(
   // Sample formation: R, V = 0, D = sign(R)
   reg [WORD_W-1:0] word_next;
   reg [Q-1:0] sample_r;
-  always @(*) begin
+  always @(*) begin : sample_form
+    integer r;
+    integer c;
     for (r = 0; r < MPAR; r = r + 1) begin
       for (c = 0; c < MPAR; c = c + 1) begin
         sample_r = stage1_tile_reg[(r*MPAR+c)*Q+:Q];

@@ -206,7 +206,6 @@ module ekt_csr #(
   reg decode_value_ok;
   reg [31:0] read_value;
   reg [PROFILE_W-1:0] read_staging;
-  integer field;
 
   // Address decode
   always @(*) begin
@@ -257,7 +256,8 @@ module ekt_csr #(
   end
 
   // Profile value range checks
-  always @(*) begin
+  always @(*) begin : value_check
+    integer field;
     decode_value_ok = 1'b1;
     case (decode_index)
       RI_PROF_CTRL: begin
@@ -292,7 +292,8 @@ module ekt_csr #(
   end
 
   // Read value
-  always @(*) begin
+  always @(*) begin : read_mux
+    integer field;
     read_staging = staging_reg[setup_prof_reg];
     read_value   = 32'd0;
     case (setup_index_reg)
@@ -371,7 +372,8 @@ module ekt_csr #(
 
   // Profiles
   integer prof;
-  always @(posedge clk) begin
+  always @(posedge clk) begin : profile_write
+    integer field;
     if (!rst_n) begin
       for (prof = 0; prof < NPROF; prof = prof + 1) begin
         staging_reg[prof] <= PROFILE_RESET;

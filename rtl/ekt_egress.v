@@ -314,9 +314,9 @@ module ekt_egress #(
 
   // Band buffer of D bits, one row of 128 per register
   reg [`EKT_N-1:0] dbuf_reg[0:2*MPAR-1];
-  integer r;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : dbuf_write
+    integer r;
     if (capture_info) begin
       for (r = 0; r < MPAR; r = r + 1) begin
         dbuf_reg[{
@@ -348,7 +348,8 @@ module ekt_egress #(
   reg corr_done_reg;
   integer c;
 
-  always @(*) begin
+  always @(*) begin : corrected_sum
+    integer r;
     for (r = 0; r < MPAR; r = r + 1) begin
       row_count_next[r] = {ROWCOUNT_W{1'b0}};
       for (c = 0; c < MPAR; c = c + 1) begin
@@ -361,7 +362,8 @@ module ekt_egress #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : corrected_register
+    integer r;
     for (r = 0; r < MPAR; r = r + 1) begin
       row_count_reg[r] <= row_count_next[r];
     end

@@ -70,8 +70,6 @@ module ekt_emit (
   output wire out_codeword;
   output wire out_changed;
 
-  integer i;
-
   // Word count and stage flags, ungated
   reg [TILE_W-1:0] count_reg;
   reg [TILE_W-1:0] word_reg;
@@ -143,7 +141,8 @@ module ekt_emit (
   assign pick_slice = result_pick[read_sel_reg*2*N+word_reg*2*MPAR+:2*MPAR];
 
   // A word without a candidate keeps D = y and gets W = 0.
-  always @(*) begin
+  always @(*) begin : decision_form
+    integer i;
     for (i = 0; i < MPAR; i = i + 1) begin
       position = {word_reg, i[SUB_W-1:0]};
       pick = pick_slice[2*i+:2];
@@ -196,7 +195,8 @@ module ekt_emit (
   reg [W_W-1:0] w_diff;
   reg [ABS_W-1:0] w_neg;
 
-  always @(*) begin
+  always @(*) begin : extrinsic_form
+    integer i;
     for (i = 0; i < MPAR; i = i + 1) begin
       w_ext = {{(W_W - RP_W) {reliability_reg[i*RP_W+RP_W-1]}}, reliability_reg[i*RP_W+:RP_W]};
       w_diff = base_reg[i*W_W+:W_W] - w_ext;
@@ -229,7 +229,8 @@ module ekt_emit (
   // Scale by alpha
   reg [MPAR*PROD_W-1:0] product_next;
 
-  always @(*) begin
+  always @(*) begin : alpha_scale
+    integer i;
     for (i = 0; i < MPAR; i = i + 1) begin
       product_next[i*PROD_W+:PROD_W] = {{ABS_W{1'b0}}, alpha2_reg} *
           {{`EKT_ALPHA_W{1'b0}}, abs2_reg[i*ABS_W+:ABS_W]} + ROUND_HALF;
@@ -260,7 +261,8 @@ module ekt_emit (
   reg [PROD_W-5:0] scaled;
   reg [V_W-1:0] magnitude;
 
-  always @(*) begin
+  always @(*) begin : write_back
+    integer i;
     for (i = 0; i < MPAR; i = i + 1) begin
       scaled = product_reg[i*PROD_W+4+:PROD_W-4];
       magnitude = (scaled > VMAX_WIDE) ? VMAX_V : scaled[V_W-1:0];

@@ -220,13 +220,12 @@ module ekt_engine (
   end
 
   // Fetch and transpose
-  reg     [ RD_LAT-1:0] read_valid_pipe;
-  reg     [ RD_LAT-1:0] read_first_pipe;
-  reg     [ RD_LAT-1:0] read_last_pipe;
-  reg     [ RD_LAT-1:0] read_row_pipe;
-  reg     [ TILE_W-1:0] read_word_pipe  [0:RD_LAT-1];
-  reg     [SHORT_W-1:0] read_short_pipe [0:RD_LAT-1];
-  integer               stage;
+  reg [ RD_LAT-1:0] read_valid_pipe;
+  reg [ RD_LAT-1:0] read_first_pipe;
+  reg [ RD_LAT-1:0] read_last_pipe;
+  reg [ RD_LAT-1:0] read_row_pipe;
+  reg [ TILE_W-1:0] read_word_pipe  [0:RD_LAT-1];
+  reg [SHORT_W-1:0] read_short_pipe [0:RD_LAT-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -236,7 +235,8 @@ module ekt_engine (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : read_shift
+    integer stage;
     read_first_pipe    <= {read_first_pipe[RD_LAT-2:0], read_first};
     read_last_pipe     <= {read_last_pipe[RD_LAT-2:0], read_last};
     read_row_pipe      <= {read_row_pipe[RD_LAT-2:0], band_row};
@@ -513,7 +513,8 @@ module ekt_engine (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : receive_shift
+    integer stage;
     rcv_first_pipe   <= {rcv_first_pipe[RD_LAT-2:0], rcv_word_reg == {TILE_W{1'b0}}};
     rcv_last_pipe    <= {rcv_last_pipe[RD_LAT-2:0], rcv_word_reg == LAST_TILE};
     rcv_skip_pipe[0] <= rcv_skip_reg;
@@ -522,16 +523,15 @@ module ekt_engine (
     end
   end
 
-  wire                      rcv_in_valid;
-  wire                      rcv_in_first;
-  wire                      rcv_in_last;
-  wire    [       MPAR-1:0] rcv_in_skip;
-  reg     [       MPAR-1:0] lane_rcv_valid_reg;
-  reg                       lane_rcv_first_reg;
-  reg                       lane_rcv_last_reg;
-  reg     [  RP_WORD_W-1:0] lane_rcv_rp_reg;
-  reg     [BAND_INFO_W-1:0] lane_rcv_info_reg  [0:MPAR-1];
-  integer                   i;
+  wire                   rcv_in_valid;
+  wire                   rcv_in_first;
+  wire                   rcv_in_last;
+  wire [       MPAR-1:0] rcv_in_skip;
+  reg  [       MPAR-1:0] lane_rcv_valid_reg;
+  reg                    lane_rcv_first_reg;
+  reg                    lane_rcv_last_reg;
+  reg  [  RP_WORD_W-1:0] lane_rcv_rp_reg;
+  reg  [BAND_INFO_W-1:0] lane_rcv_info_reg  [0:MPAR-1];
 
   assign rcv_in_valid = rcv_valid_pipe[RD_LAT-1];
   assign rcv_in_first = rcv_first_pipe[RD_LAT-1];
@@ -554,7 +554,8 @@ module ekt_engine (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : receive_info
+    integer i;
     if (rcv_in_valid && rcv_in_first) begin
       for (i = 0; i < MPAR; i = i + 1) begin
         lane_rcv_info_reg[i]                        <= {BAND_INFO_W{1'b0}};
@@ -605,7 +606,8 @@ module ekt_engine (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : emit_skip_shift
+    integer stage;
     emit_skip_pipe[0] <= emit_skip_reg;
     for (stage = 1; stage < RD_LAT; stage = stage + 1) begin
       emit_skip_pipe[stage] <= emit_skip_pipe[stage-1];
@@ -646,7 +648,8 @@ module ekt_engine (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : emit_capture
+    integer i;
     if (emit_in_valid) begin
       for (i = 0; i < SAMPLES; i = i + 1) begin
         lane_emit_rp_reg[i*RP_W+:RP_W] <= band_fifo_data[i*SAMPLE_W+SMP_V_LSB+:RP_W];
@@ -656,7 +659,8 @@ module ekt_engine (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : hold_shift
+    integer stage;
     if (hold_valid_pipe[0]) begin
       hold_pipe[0] <= emit_hold_reg;
     end

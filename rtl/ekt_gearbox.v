@@ -162,10 +162,10 @@ module ekt_gearbox #(
   assign busy = active_reg;
 
   // Coarse rotate by multiples of 8, straight from the ring
-  reg [Q-1:0] coarse_next[0:COARSE-1];
-  reg [6:0] coarse_index;
-  integer i;
-  always @(*) begin
+  reg [Q-1:0] coarse_next  [0:COARSE-1];
+  reg [  6:0] coarse_index;
+  always @(*) begin : coarse_rotate
+    integer i;
     for (i = 0; i < COARSE; i = i + 1) begin
       coarse_index = {shift[6:3], 3'b000} + i[6:0];
       if (coarse_index >= RING_SIZE) begin
@@ -184,7 +184,8 @@ module ekt_gearbox #(
   reg [1:0] stage1_seg_reg;
   reg stage1_band_done_reg;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : coarse_capture
+    integer i;
     if (emit) begin
       for (i = 0; i < COARSE; i = i + 1) begin
         coarse_reg[i] <= coarse_next[i];
@@ -200,7 +201,8 @@ module ekt_gearbox #(
 
   // Fine rotate and erasure fill
   reg [NSEG*Q-1:0] fine_next;
-  always @(*) begin
+  always @(*) begin : fine_rotate
+    integer i;
     for (i = 0; i < NSEG; i = i + 1) begin
       fine_next[i*Q+:Q] = (i[6:0] < limit_reg) ? coarse_reg[i+{29'd0, fine_reg}] : {Q{1'b0}};
     end

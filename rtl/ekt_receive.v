@@ -84,9 +84,6 @@ module ekt_receive (
   output reg [`EKT_NCOMP*MAG_W-1:0] mag_rd_data;
   output wire [MAG_W-1:0] mag_rd_last;
 
-  integer i;
-  integer j;
-  integer k;
   genvar gi;
   genvar gj;
 
@@ -99,7 +96,8 @@ module ekt_receive (
   reg [TILE_W-1:0] word_reg;
   reg start_reg;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : stage_control
+    integer k;
     if (!rst_n) begin
       stage_valid_reg <= {STAGES{1'b0}};
       stage_first_reg <= {STAGES{1'b0}};
@@ -135,7 +133,8 @@ module ekt_receive (
   reg [  MPAR*RP_W-1:0] rp_reg;
   reg [BAND_INFO_W-1:0] info_reg[0:STAGES];
 
-  always @(posedge clk_gated) begin
+  always @(posedge clk_gated) begin : info_shift
+    integer k;
     if (rcv_valid) begin
       rp_reg <= rcv_rp;
     end
@@ -158,7 +157,8 @@ module ekt_receive (
 
   assign word_shortening = info_reg[0][BI_SHORT_LSB+:`EKT_SHORT_W];
 
-  always @(*) begin
+  always @(*) begin : key_form
+    integer i;
     for (i = 0; i < MPAR; i = i + 1) begin
       sample = rp_reg[i*RP_W+:RP_W];
       magnitude = sample[RP_W-1] ? (~sample[MAG_W-1:0] + 1'b1) : sample[MAG_W-1:0];
@@ -186,7 +186,8 @@ module ekt_receive (
   assign mag_wr_bank = stage_bank_reg[1];
   assign mag_wr_word = key_reg[POS_W-1:SUB_W];
 
-  always @(*) begin
+  always @(*) begin : magnitude_write
+    integer i;
     for (i = 0; i < MPAR; i = i + 1) begin
       mag_wr_data[i*MAG_W+:MAG_W] = key_reg[i*KEY_W+POS_W+:MAG_W];
     end
@@ -201,7 +202,8 @@ module ekt_receive (
   reg [MPAR*MAG_W-1:0] mag_word;
   reg [POS_W-1:0] rd_pos;
 
-  always @(*) begin
+  always @(*) begin : magnitude_read
+    integer i;
     for (i = 0; i < `EKT_NCOMP; i = i + 1) begin
       rd_pos = mag_rd_pos[i*POS_W+:POS_W];
       mag_word = mag_mem[{mag_rd_bank, rd_pos[POS_W-1:SUB_W]}];
@@ -255,7 +257,10 @@ module ekt_receive (
   reg [NSORT*KEY_W-1:0] sorted_next;
   reg [NSORT*KEY_W-1:0] sorted_reg;
 
-  always @(*) begin
+  always @(*) begin : rank_sort
+    integer i;
+    integer j;
+    integer k;
     for (i = 0; i < MPAR; i = i + 1) begin
       rank[i*RANK_W+:RANK_W] = {RANK_W{1'b0}};
       for (j = 0; j < MPAR; j = j + 1) begin
@@ -297,7 +302,10 @@ module ekt_receive (
     end
   endgenerate
 
-  always @(*) begin
+  always @(*) begin : list_merge
+    integer i;
+    integer j;
+    integer k;
     for (i = 0; i < NLEAST; i = i + 1) begin
       list_old[i] = stage_first_reg[3] ? KEY_NONE : list_reg[i];
       list_new[i] = sorted_padded[i*KEY_W+:KEY_W];
@@ -335,7 +343,8 @@ module ekt_receive (
     end
   end
 
-  always @(posedge clk_gated) begin
+  always @(posedge clk_gated) begin : list_update
+    integer k;
     if (stage_valid_reg[3]) begin
       for (k = 0; k < NLEAST; k = k + 1) begin
         list_reg[k] <= list_next[k];
@@ -350,7 +359,8 @@ module ekt_receive (
 
   assign band_info = info_reg[STAGES];
 
-  always @(*) begin
+  always @(*) begin : least_out
+    integer k;
     for (k = 0; k < NLEAST; k = k + 1) begin
       least_pos[k*POS_W+:POS_W] = list_reg[k][POS_W-1:0];
       least_mag[k*MAG_W+:MAG_W] = list_reg[k][POS_W+:MAG_W];

@@ -85,9 +85,6 @@ module ekt_select (
   output wire [2*`EKT_ALPHA_W-1:0] result_alpha;
   output wire [2*BETA_W-1:0] result_beta;
 
-  integer i;
-  integer k;
-
   // Bank index, delayed to the cycle before the first candidate
   localparam integer LINE = ALG_LAT - 1;
 
@@ -95,7 +92,8 @@ module ekt_select (
   reg [LINE*BANK_W-1:0] line_bank_reg;
   wire ctx_load;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : line_shift
+    integer k;
     if (!rst_n) begin
       line_start_reg <= {LINE{1'b0}};
       line_bank_reg  <= {(LINE * BANK_W) {1'b0}};
@@ -189,7 +187,8 @@ module ekt_select (
   wire flip_a;
   wire flip_b;
 
-  always @(*) begin
+  always @(*) begin : flip_decode
+    integer i;
     case (cand_pattern)
       4'd0: flip_set = 5'b00000;
       4'd1: flip_set = 5'b00001;
@@ -250,7 +249,8 @@ module ekt_select (
 
   // Neither a flip of position 127 nor a flip cancelled by a located error
   // adds to the metric.
-  always @(*) begin
+  always @(*) begin : metric_mask
+    integer i;
     mask = {N{1'b0}};
     if (live_a) begin
       mask = mask ^ ({{(N - 1) {1'b0}}, 1'b1} << pos_a);
@@ -297,7 +297,8 @@ module ekt_select (
   reg [N-1:0] mask3_reg;
   reg ok3_reg;
 
-  always @(posedge clk_gated) begin
+  always @(posedge clk_gated) begin : metric_pipe
+    integer k;
     if (cand_valid) begin
       terms_reg <= terms;
       mask1_reg <= mask;
@@ -329,7 +330,8 @@ module ekt_select (
   reg [NKEEP-1:0] better;
   reg take;
 
-  always @(*) begin
+  always @(*) begin : keep_compare
+    integer i;
     for (i = 0; i < NKEEP; i = i + 1) begin
       old_valid[i] = keep_valid_reg[i] & ~stage_first_reg[2];
       duplicate[i] = old_valid[i] && (keep_mask_reg[i] == mask3_reg);
@@ -340,7 +342,8 @@ module ekt_select (
 
   // The list stays sorted and better[] is a thermometer code. The new entry
   // goes in at its first set bit and pushes the rest down by one.
-  always @(posedge clk_gated) begin
+  always @(posedge clk_gated) begin : keep_update
+    integer k;
     if (!rst_n) begin
       keep_valid_reg <= {NKEEP{1'b0}};
     end else if (stage_valid_reg[2]) begin
@@ -374,7 +377,9 @@ module ekt_select (
   reg [NCOMP*MET_W-1:0] delta;
   reg [NCOMP-1:0] differs;
 
-  always @(*) begin
+  always @(*) begin : emit_fields
+    integer i;
+    integer k;
     for (i = 0; i < N; i = i + 1) begin
       for (k = 0; k < NCOMP; k = k + 1) begin
         differs[k] = keep_valid_reg[k+1] && (keep_mask_reg[k+1][i] != keep_mask_reg[0][i]);
