@@ -1,8 +1,10 @@
 // We decode the 16 test patterns of a word, one a cycle, from its syndromes
 // and its five least reliable positions. Each pattern flips its positions in
-// the syndromes, Peterson's method gives the locator with one pipelined GF
-// inversion, and the roots of a quadratic or cubic locator come from solution
-// tables indexed by log c instead of a Chien search.
+// the syndromes, Peterson's method gives the locator with one GF inversion,
+// and the roots of a quadratic or cubic locator come from solution tables
+// indexed by log c instead of a Chien search. Pattern 0 is issued from the
+// inputs in the start cycle, and every result comes out of four register
+// stages.
 `include "ekt_defs.vh"
 
 module ekt_algebraic (
@@ -30,7 +32,7 @@ module ekt_algebraic (
   localparam integer GF_W = `EKT_GF_W;
   localparam integer POS_W = `EKT_POS_W;
   localparam integer SYN_W = 3 * GF_W;
-  localparam integer STAGES = 12;
+  localparam integer STAGES = 4;
   localparam integer FIELD_W = `EKT_PAT_W + `EKT_CODE_W + `EKT_SHORT_W;
   localparam integer FD_SHORT_LSB = 0;
   localparam integer FD_CODE_LSB = `EKT_SHORT_W;
@@ -103,7 +105,7 @@ module ekt_algebraic (
   reg [      `EKT_CODE_W-1:0] cap_code_reg;
   reg [     `EKT_SHORT_W-1:0] cap_short_reg;
   reg [            SYN_W-1:0] cap_syn_reg;
-  reg [`EKT_NLEAST*POS_W-1:0] cap_pos_reg;
+  reg [`EKT_NLEAST*SYN_W-1:0] cap_term_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -111,7 +113,7 @@ module ekt_algebraic (
       count_reg  <= {`EKT_PAT_W{1'b0}};
     end else if (start) begin
       active_reg <= 1'b1;
-      count_reg  <= {`EKT_PAT_W{1'b0}};
+      count_reg  <= {{(`EKT_PAT_W - 1) {1'b0}}, 1'b1};
     end else if (active_reg) begin
       count_reg <= count_reg + 1'b1;
       if (count_reg == {`EKT_PAT_W{1'b1}}) begin
@@ -120,14 +122,39 @@ module ekt_algebraic (
     end
   end
 
+  // We look up the syndrome terms of the five positions once, at the start,
+  // to keep the position ROM out of the per-pattern path.
+  wire [`EKT_NLEAST*SYN_W-1:0] least_term;
+
+  genvar p;
+  generate
+    for (p = 0; p < `EKT_NLEAST; p = p + 1) begin : g_least
+      ekt_gf_position_rom u_position_rom (
+          .position(least_pos[p*POS_W+:POS_W]),
+          .pow_bits(least_term[p*SYN_W+:SYN_W])
+      );
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (start) begin
       cap_code_reg  <= code;
       cap_short_reg <= shortening;
       cap_syn_reg   <= {syn_s5, syn_s3, syn_s1};
-      cap_pos_reg   <= least_pos;
+      cap_term_reg  <= least_term;
     end
   end
+
+  // Pattern 0 flips nothing, so it is issued straight from the inputs
+  wire                    issue_valid;
+  wire [  `EKT_PAT_W-1:0] issue_pattern;
+  wire [ `EKT_CODE_W-1:0] issue_code;
+  wire [`EKT_SHORT_W-1:0] issue_short;
+
+  assign issue_valid   = start || active_reg;
+  assign issue_pattern = start ? {`EKT_PAT_W{1'b0}} : count_reg;
+  assign issue_code    = start ? code : cap_code_reg;
+  assign issue_short   = start ? shortening : cap_short_reg;
 
   // Pattern fields down the pipeline
   reg     [   STAGES:1] stage_valid_reg;
@@ -138,18 +165,18 @@ module ekt_algebraic (
     if (!rst_n) begin
       stage_valid_reg <= {STAGES{1'b0}};
     end else begin
-      stage_valid_reg <= {stage_valid_reg[STAGES-1:1], active_reg};
+      stage_valid_reg <= {stage_valid_reg[STAGES-1:1], issue_valid};
     end
   end
 
   always @(posedge clk) begin
-    field_reg[1] <= {count_reg, cap_code_reg, cap_short_reg};
+    field_reg[1] <= {issue_pattern, issue_code, issue_short};
     for (stage = 2; stage <= STAGES; stage = stage + 1) begin
       field_reg[stage] <= field_reg[stage-1];
     end
   end
 
-  // Stage 1: flipped positions into the syndromes
+  // Flipped positions into the syndromes
   reg [`EKT_NLEAST-1:0] flip_first;
   reg [`EKT_NLEAST-1:0] flip_second;
 
@@ -174,42 +201,27 @@ module ekt_algebraic (
     endcase
   end
 
-  reg     [POS_W-1:0] first_pos;
-  reg     [POS_W-1:0] second_pos;
+  reg     [SYN_W-1:0] first_term;
+  reg     [SYN_W-1:0] second_term;
+  wire    [SYN_W-1:0] pattern_syn;
   integer             n;
 
   always @(*) begin
-    first_pos  = {POS_W{1'b0}};
-    second_pos = {POS_W{1'b0}};
+    first_term  = {SYN_W{1'b0}};
+    second_term = {SYN_W{1'b0}};
     for (n = 0; n < `EKT_NLEAST; n = n + 1) begin
       if (flip_first[n]) begin
-        first_pos = first_pos | cap_pos_reg[n*POS_W+:POS_W];
+        first_term = first_term | cap_term_reg[n*SYN_W+:SYN_W];
       end
       if (flip_second[n]) begin
-        second_pos = second_pos | cap_pos_reg[n*POS_W+:POS_W];
+        second_term = second_term | cap_term_reg[n*SYN_W+:SYN_W];
       end
     end
   end
 
-  wire [SYN_W-1:0] first_term;
-  wire [SYN_W-1:0] second_term;
-  reg  [SYN_W-1:0] syn1_reg;
+  assign pattern_syn = start ? {syn_s5, syn_s3, syn_s1} : cap_syn_reg ^ first_term ^ second_term;
 
-  ekt_gf_position_rom u_first_rom (
-      .position(first_pos),
-      .pow_bits(first_term)
-  );
-
-  ekt_gf_position_rom u_second_rom (
-      .position(second_pos),
-      .pow_bits(second_term)
-  );
-
-  always @(posedge clk) begin
-    syn1_reg <= cap_syn_reg ^ ({SYN_W{|flip_first}} & first_term) ^ ({SYN_W{|flip_second}} & second_term);
-  end
-
-  // Stage 2: S1^3 + S3, S1^2 S3 + S5 and S1^5
+  // S1^3 + S3, S1^2 S3 + S5 and S1^5
   wire [GF_W-1:0] z_s1;
   wire [GF_W-1:0] z_s3;
   wire [GF_W-1:0] z_s5;
@@ -218,9 +230,9 @@ module ekt_algebraic (
   wire [GF_W-1:0] s1_pow5;
   wire [GF_W-1:0] s1sq_s3;
 
-  assign z_s1    = syn1_reg[0+:GF_W];
-  assign z_s3    = syn1_reg[GF_W+:GF_W];
-  assign z_s5    = syn1_reg[2*GF_W+:GF_W];
+  assign z_s1    = pattern_syn[0+:GF_W];
+  assign z_s3    = pattern_syn[GF_W+:GF_W];
+  assign z_s5    = pattern_syn[2*GF_W+:GF_W];
   assign s1_pow2 = gf_square(z_s1);
 
   ekt_gf_mul u_mul_cube (
@@ -241,87 +253,66 @@ module ekt_algebraic (
       .product(s1_pow5)
   );
 
-  reg [   GF_W-1:0] sigma1_2_reg;
-  reg [   GF_W-1:0] delta2_reg;
-  reg [   GF_W-1:0] numer2_reg;
-  reg [FLAGS_W-1:0] flags2_reg;
+  // The inverse of S1 for t = 2 and of Delta for t = 3 is split by the
+  // register inside ekt_gf_inv, so its first half closes this stage.
+  wire [   GF_W-1:0] delta;
+  wire [   GF_W-1:0] inverse;
+  reg  [   GF_W-1:0] sigma1_1_reg;
+  reg  [   GF_W-1:0] delta1_reg;
+  reg  [   GF_W-1:0] numer1_reg;
+  reg  [FLAGS_W-1:0] flags1_reg;
 
-  always @(posedge clk) begin
-    sigma1_2_reg <= z_s1;
-    delta2_reg <= s1_pow3 ^ z_s3;
-    numer2_reg <= s1sq_s3 ^ z_s5;
-    flags2_reg[FL_S1_ZERO] <= z_s1 == {GF_W{1'b0}};
-    flags2_reg[FL_S3_ZERO] <= z_s3 == {GF_W{1'b0}};
-    flags2_reg[FL_S5_ZERO] <= z_s5 == {GF_W{1'b0}};
-    flags2_reg[FL_S5_MATCH] <= s1_pow5 == z_s5;
-    flags2_reg[FL_DELTA_ZERO] <= s1_pow3 == z_s3;
-  end
-
-  // Stages 3 and 4: one inversion, of S1 for t = 2 and of Delta for t = 3
-  wire [`EKT_CODE_W-1:0] code2;
-  wire [       GF_W-1:0] inverse;
-  reg  [       GF_W-1:0] sigma1_3_reg;
-  reg  [       GF_W-1:0] delta3_reg;
-  reg  [       GF_W-1:0] numer3_reg;
-  reg  [    FLAGS_W-1:0] flags3_reg;
-  reg  [       GF_W-1:0] inverse4_reg;
-  reg  [       GF_W-1:0] sigma1_4_reg;
-  reg  [       GF_W-1:0] delta4_reg;
-  reg  [       GF_W-1:0] numer4_reg;
-  reg  [    FLAGS_W-1:0] flags4_reg;
-
-  assign code2 = field_reg[2][FD_CODE_LSB+:`EKT_CODE_W];
+  assign delta = s1_pow3 ^ z_s3;
 
   ekt_gf_inv u_inv (
       .clk        (clk),
-      .in_value   ((code2 == `EKT_CODE_T2) ? sigma1_2_reg : delta2_reg),
+      .in_value   ((issue_code == `EKT_CODE_T2) ? z_s1 : delta),
       .out_inverse(inverse)
   );
 
   always @(posedge clk) begin
-    sigma1_3_reg <= sigma1_2_reg;
-    delta3_reg   <= delta2_reg;
-    numer3_reg   <= numer2_reg;
-    flags3_reg   <= flags2_reg;
-    inverse4_reg <= inverse;
-    sigma1_4_reg <= sigma1_3_reg;
-    delta4_reg   <= delta3_reg;
-    numer4_reg   <= numer3_reg;
-    flags4_reg   <= flags3_reg;
+    sigma1_1_reg <= z_s1;
+    delta1_reg <= delta;
+    numer1_reg <= s1sq_s3 ^ z_s5;
+    flags1_reg[FL_S1_ZERO] <= z_s1 == {GF_W{1'b0}};
+    flags1_reg[FL_S3_ZERO] <= z_s3 == {GF_W{1'b0}};
+    flags1_reg[FL_S5_ZERO] <= z_s5 == {GF_W{1'b0}};
+    flags1_reg[FL_S5_MATCH] <= s1_pow5 == z_s5;
+    flags1_reg[FL_DELTA_ZERO] <= s1_pow3 == z_s3;
   end
 
-  // Stage 5: sigma2 and sigma3
-  wire [`EKT_CODE_W-1:0] code4;
+  // sigma2 and sigma3
+  wire [`EKT_CODE_W-1:0] code1;
   wire [       GF_W-1:0] sigma2;
   wire [       GF_W-1:0] s1_sigma2;
-  reg  [       GF_W-1:0] sigma1_5_reg;
-  reg  [       GF_W-1:0] sigma2_5_reg;
-  reg  [       GF_W-1:0] sigma3_5_reg;
-  reg  [    FLAGS_W-1:0] flags5_reg;
+  reg  [       GF_W-1:0] sigma1_2_reg;
+  reg  [       GF_W-1:0] sigma2_2_reg;
+  reg  [       GF_W-1:0] sigma3_2_reg;
+  reg  [    FLAGS_W-1:0] flags2_reg;
 
-  assign code4 = field_reg[4][FD_CODE_LSB+:`EKT_CODE_W];
+  assign code1 = field_reg[1][FD_CODE_LSB+:`EKT_CODE_W];
 
   ekt_gf_mul u_mul_sigma2 (
-      .a      ((code4 == `EKT_CODE_T2) ? delta4_reg : numer4_reg),
-      .b      (inverse4_reg),
+      .a      ((code1 == `EKT_CODE_T2) ? delta1_reg : numer1_reg),
+      .b      (inverse),
       .product(sigma2)
   );
 
   ekt_gf_mul u_mul_sigma3 (
-      .a      (sigma1_4_reg),
+      .a      (sigma1_1_reg),
       .b      (sigma2),
       .product(s1_sigma2)
   );
 
   always @(posedge clk) begin
-    sigma1_5_reg <= sigma1_4_reg;
-    sigma2_5_reg <= sigma2;
-    sigma3_5_reg <= delta4_reg ^ s1_sigma2;
-    flags5_reg   <= flags4_reg;
+    sigma1_2_reg <= sigma1_1_reg;
+    sigma2_2_reg <= sigma2;
+    sigma3_2_reg <= delta1_reg ^ s1_sigma2;
+    flags2_reg   <= flags1_reg;
   end
 
-  // Stage 6: locator kind and normalization
-  wire [`EKT_CODE_W-1:0] code5;
+  // Locator kind and normalization
+  wire [`EKT_CODE_W-1:0] code2;
   reg  [     MODE_W-1:0] mode_next;
   wire                   s1_zero;
   wire                   s3_zero;
@@ -329,16 +320,16 @@ module ekt_algebraic (
   wire                   s5_match;
   wire                   delta_zero;
 
-  assign code5      = field_reg[5][FD_CODE_LSB+:`EKT_CODE_W];
-  assign s1_zero    = flags5_reg[FL_S1_ZERO];
-  assign s3_zero    = flags5_reg[FL_S3_ZERO];
-  assign s5_zero    = flags5_reg[FL_S5_ZERO];
-  assign s5_match   = flags5_reg[FL_S5_MATCH];
-  assign delta_zero = flags5_reg[FL_DELTA_ZERO];
+  assign code2      = field_reg[2][FD_CODE_LSB+:`EKT_CODE_W];
+  assign s1_zero    = flags2_reg[FL_S1_ZERO];
+  assign s3_zero    = flags2_reg[FL_S3_ZERO];
+  assign s5_zero    = flags2_reg[FL_S5_ZERO];
+  assign s5_match   = flags2_reg[FL_S5_MATCH];
+  assign delta_zero = flags2_reg[FL_DELTA_ZERO];
 
   always @(*) begin
     mode_next = MODE_FAIL;
-    case (code5)
+    case (code2)
       `EKT_CODE_T1: begin
         mode_next = s1_zero ? MODE_NONE : MODE_SINGLE;
       end
@@ -356,9 +347,9 @@ module ekt_algebraic (
           end else if (!s1_zero && s5_match) begin
             mode_next = MODE_SINGLE;
           end
-        end else if (sigma3_5_reg != {GF_W{1'b0}}) begin
+        end else if (sigma3_2_reg != {GF_W{1'b0}}) begin
           mode_next = MODE_CUBIC;
-        end else if (sigma2_5_reg != {GF_W{1'b0}}) begin
+        end else if (sigma2_2_reg != {GF_W{1'b0}}) begin
           mode_next = MODE_QUAD;
         end
       end
@@ -371,15 +362,17 @@ module ekt_algebraic (
   // Cubic: z = sqrt(p) v + sigma1 gives v^3 + v + q / p^(3/2) with
   // p = sigma1^2 + sigma2 and q = sigma1 sigma2 + sigma3.
   // Quadratic: z = sigma1 u gives u^2 + u + sigma2 / sigma1^2.
-  wire [GF_W-1:0] s1sq_5;
+  wire [GF_W-1:0] s1sq;
   wire [GF_W-1:0] cubic_p;
   wire [GF_W-1:0] cubic_root_p;
   wire [GF_W-1:0] cubic_p32;
   wire [GF_W-1:0] s1_s2;
   wire            is_cubic;
+  wire [GF_W-1:0] divisor;
+  wire [GF_W-1:0] dividend;
 
-  assign s1sq_5       = gf_square(sigma1_5_reg);
-  assign cubic_p      = s1sq_5 ^ sigma2_5_reg;
+  assign s1sq         = gf_square(sigma1_2_reg);
+  assign cubic_p      = s1sq ^ sigma2_2_reg;
   assign cubic_root_p = gf_sqrt(cubic_p);
   assign is_cubic     = mode_next == MODE_CUBIC;
 
@@ -390,143 +383,95 @@ module ekt_algebraic (
   );
 
   ekt_gf_mul u_mul_q (
-      .a      (sigma1_5_reg),
-      .b      (sigma2_5_reg),
+      .a      (sigma1_2_reg),
+      .b      (sigma2_2_reg),
       .product(s1_s2)
   );
 
-  reg [MODE_W-1:0] mode6_reg;
-  reg [  GF_W-1:0] divisor6_reg;
-  reg [  GF_W-1:0] dividend6_reg;
-  reg [  GF_W-1:0] scale6_reg;
-  reg [  GF_W-1:0] shift6_reg;
+  assign divisor  = is_cubic ? cubic_p32 : s1sq;
+  assign dividend = is_cubic ? s1_s2 ^ sigma3_2_reg : sigma2_2_reg;
 
-  always @(posedge clk) begin
-    mode6_reg     <= mode_next;
-    divisor6_reg  <= is_cubic ? cubic_p32 : s1sq_5;
-    dividend6_reg <= is_cubic ? s1_s2 ^ sigma3_5_reg : sigma2_5_reg;
-    scale6_reg    <= is_cubic ? cubic_root_p : sigma1_5_reg;
-    shift6_reg    <= is_cubic ? sigma1_5_reg : {GF_W{1'b0}};
-  end
-
-  // Stage 7: logs of divisor and dividend
+  // log c modulo 127
   wire [  GF_W-1:0] log_divisor;
   wire [  GF_W-1:0] log_dividend;
-  reg  [MODE_W-1:0] mode7_reg;
-  reg  [  GF_W-1:0] log_divisor7_reg;
-  reg  [  GF_W-1:0] log_dividend7_reg;
-  reg               degenerate7_reg;
-  reg  [  GF_W-1:0] scale7_reg;
-  reg  [  GF_W-1:0] shift7_reg;
+  wire [    GF_W:0] log_diff;
+  reg  [MODE_W-1:0] mode3_reg;
+  reg  [  GF_W-1:0] log_c3_reg;
+  reg               degenerate3_reg;
+  reg  [  GF_W-1:0] scale3_reg;
+  reg  [  GF_W-1:0] shift3_reg;
 
   ekt_gf_log_rom u_log_divisor (
-      .element  (divisor6_reg),
+      .element  (divisor),
       .log_value(log_divisor)
   );
 
   ekt_gf_log_rom u_log_dividend (
-      .element  (dividend6_reg),
+      .element  (dividend),
       .log_value(log_dividend)
   );
 
+  assign log_diff = {1'b0, log_dividend} - {1'b0, log_divisor};
+
   always @(posedge clk) begin
-    mode7_reg         <= mode6_reg;
-    log_divisor7_reg  <= log_divisor;
-    log_dividend7_reg <= log_dividend;
+    mode3_reg       <= mode_next;
+    log_c3_reg      <= log_diff[GF_W] ? log_diff[GF_W-1:0] - 1'b1 : log_diff[GF_W-1:0];
     // A cubic with p = 0 has one root and with q = 0 a double root, so both fail here
-    degenerate7_reg   <= (divisor6_reg == {GF_W{1'b0}}) || (dividend6_reg == {GF_W{1'b0}});
-    scale7_reg        <= scale6_reg;
-    shift7_reg        <= shift6_reg;
+    degenerate3_reg <= (divisor == {GF_W{1'b0}}) || (dividend == {GF_W{1'b0}});
+    scale3_reg      <= is_cubic ? cubic_root_p : sigma1_2_reg;
+    shift3_reg      <= is_cubic ? sigma1_2_reg : {GF_W{1'b0}};
   end
 
-  // Stage 8: log c modulo 127
-  wire [GF_W:0] log_diff;
-  reg [MODE_W-1:0] mode8_reg;
-  reg [GF_W-1:0] log_c8_reg;
-  reg degenerate8_reg;
-  reg [GF_W-1:0] scale8_reg;
-  reg [GF_W-1:0] shift8_reg;
-
-  assign log_diff = {1'b0, log_dividend7_reg} - {1'b0, log_divisor7_reg};
-
-  always @(posedge clk) begin
-    mode8_reg       <= mode7_reg;
-    log_c8_reg      <= log_diff[GF_W] ? log_diff[GF_W-1:0] - 1'b1 : log_diff[GF_W-1:0];
-    degenerate8_reg <= degenerate7_reg;
-    scale8_reg      <= scale7_reg;
-    shift8_reg      <= shift7_reg;
-  end
-
-  // Stage 9: normalized roots from the solution tables
+  // Normalized roots from the solution tables
   wire [3*GF_W:0] cubic_entry;
   wire [GF_W:0] quad_entry;
-  reg [3*GF_W-1:0] roots_next;
-  reg found_next;
-  reg [1:0] nerr_next;
+  reg [3*GF_W-1:0] roots;
+  reg found;
+  reg [1:0] nerr;
 
   ekt_gf_cubic_rom u_cubic_rom (
-      .log_c(log_c8_reg),
+      .log_c(log_c3_reg),
       .entry(cubic_entry)
   );
 
   ekt_gf_quadratic_rom u_quad_rom (
-      .log_c(log_c8_reg),
+      .log_c(log_c3_reg),
       .entry(quad_entry)
   );
 
   always @(*) begin
-    roots_next = {3 * GF_W{1'b0}};
-    found_next = 1'b0;
-    nerr_next  = 2'd0;
-    case (mode8_reg)
+    roots = {3 * GF_W{1'b0}};
+    found = 1'b0;
+    nerr  = 2'd0;
+    case (mode3_reg)
       MODE_NONE: begin
-        found_next = 1'b1;
+        found = 1'b1;
       end
       MODE_SINGLE: begin
-        roots_next[0+:GF_W] = {{(GF_W - 1) {1'b0}}, 1'b1};
-        found_next = 1'b1;
-        nerr_next = 2'd1;
+        roots[0+:GF_W] = {{(GF_W - 1) {1'b0}}, 1'b1};
+        found = 1'b1;
+        nerr = 2'd1;
       end
       MODE_QUAD: begin
-        roots_next[0+:GF_W] = quad_entry[GF_W-1:0];
-        roots_next[GF_W+:GF_W] = quad_entry[GF_W-1:0] ^ {{(GF_W - 1) {1'b0}}, 1'b1};
-        found_next = quad_entry[GF_W] && !degenerate8_reg;
-        nerr_next = 2'd2;
+        roots[0+:GF_W] = quad_entry[GF_W-1:0];
+        roots[GF_W+:GF_W] = quad_entry[GF_W-1:0] ^ {{(GF_W - 1) {1'b0}}, 1'b1};
+        found = quad_entry[GF_W] && !degenerate3_reg;
+        nerr = 2'd2;
       end
       MODE_CUBIC: begin
-        roots_next = cubic_entry[3*GF_W-1:0];
-        found_next = cubic_entry[3*GF_W] && !degenerate8_reg;
-        nerr_next  = 2'd3;
+        roots = cubic_entry[3*GF_W-1:0];
+        found = cubic_entry[3*GF_W] && !degenerate3_reg;
+        nerr  = 2'd3;
       end
       default: begin
-        found_next = 1'b0;
+        found = 1'b0;
       end
     endcase
   end
 
-  reg [3*GF_W-1:0] roots9_reg;
-  reg              found9_reg;
-  reg [       1:0] nerr9_reg;
-  reg [  GF_W-1:0] scale9_reg;
-  reg [  GF_W-1:0] shift9_reg;
-
-  always @(posedge clk) begin
-    roots9_reg <= roots_next;
-    found9_reg <= found_next;
-    nerr9_reg  <= nerr_next;
-    scale9_reg <= scale8_reg;
-    shift9_reg <= shift8_reg;
-  end
-
-  // Stages 10 and 11: locators, then positions
-  wire [3*GF_W-1:0] locators;
+  // Locators, then positions
+  wire [ 3*GF_W-1:0] locators;
   wire [3*POS_W-1:0] positions;
-  reg [3*GF_W-1:0] locators10_reg;
-  reg found10_reg;
-  reg [1:0] nerr10_reg;
-  reg [3*POS_W-1:0] positions11_reg;
-  reg found11_reg;
-  reg [1:0] nerr11_reg;
 
   genvar r;
   generate
@@ -534,64 +479,55 @@ module ekt_algebraic (
       wire [GF_W-1:0] scaled;
 
       ekt_gf_mul u_mul_scale (
-          .a      (scale9_reg),
-          .b      (roots9_reg[r*GF_W+:GF_W]),
+          .a      (scale3_reg),
+          .b      (roots[r*GF_W+:GF_W]),
           .product(scaled)
       );
 
-      assign locators[r*GF_W+:GF_W] = scaled ^ shift9_reg;
+      assign locators[r*GF_W+:GF_W] = scaled ^ shift3_reg;
 
       ekt_gf_locator_rom u_locator_rom (
-          .locator (locators10_reg[r*GF_W+:GF_W]),
+          .locator (locators[r*GF_W+:GF_W]),
           .position(positions[r*POS_W+:POS_W])
       );
     end
   endgenerate
 
-  always @(posedge clk) begin
-    locators10_reg  <= locators;
-    found10_reg     <= found9_reg;
-    nerr10_reg      <= nerr9_reg;
-    positions11_reg <= positions;
-    found11_reg     <= found10_reg;
-    nerr11_reg      <= nerr10_reg;
-  end
-
-  // Stage 12: shortened roots and the result
-  wire [`EKT_SHORT_W-1:0] short11;
+  // Shortened roots and the result
+  wire [`EKT_SHORT_W-1:0] short3;
   reg [`EKT_NCOMP-1:0] located;
   reg [`EKT_NCOMP-1:0] in_shortened;
   integer e;
 
-  assign short11 = field_reg[11][FD_SHORT_LSB+:`EKT_SHORT_W];
+  assign short3 = field_reg[3][FD_SHORT_LSB+:`EKT_SHORT_W];
 
   always @(*) begin
     for (e = 0; e < `EKT_NCOMP; e = e + 1) begin
-      located[e] = e < nerr11_reg;
-      in_shortened[e] = located[e] && (positions11_reg[e*POS_W+:POS_W] < {1'b0, short11});
+      located[e] = e < nerr;
+      in_shortened[e] = located[e] && (positions[e*POS_W+:POS_W] < {1'b0, short3});
     end
   end
 
-  reg                   ok12_reg;
-  reg     [        1:0] nerr12_reg;
-  reg     [3*POS_W-1:0] err12_reg;
+  reg                   ok4_reg;
+  reg     [        1:0] nerr4_reg;
+  reg     [3*POS_W-1:0] err4_reg;
   wire                  ok_next;
   integer               f;
 
-  assign ok_next = found11_reg && (in_shortened == {`EKT_NCOMP{1'b0}});
+  assign ok_next = found && (in_shortened == {`EKT_NCOMP{1'b0}});
 
   always @(posedge clk) begin
-    ok12_reg   <= ok_next;
-    nerr12_reg <= ok_next ? nerr11_reg : 2'd0;
+    ok4_reg   <= ok_next;
+    nerr4_reg <= ok_next ? nerr : 2'd0;
     for (f = 0; f < `EKT_NCOMP; f = f + 1) begin
-      err12_reg[f*POS_W+:POS_W] <= (ok_next && located[f]) ? positions11_reg[f*POS_W+:POS_W] : {POS_W{1'b0}};
+      err4_reg[f*POS_W+:POS_W] <= (ok_next && located[f]) ? positions[f*POS_W+:POS_W] : {POS_W{1'b0}};
     end
   end
 
   assign cand_valid   = stage_valid_reg[STAGES];
   assign cand_pattern = field_reg[STAGES][FD_PAT_LSB+:`EKT_PAT_W];
-  assign cand_ok      = ok12_reg;
-  assign cand_nerr    = nerr12_reg;
-  assign cand_err     = err12_reg;
+  assign cand_ok      = ok4_reg;
+  assign cand_nerr    = nerr4_reg;
+  assign cand_err     = err4_reg;
 
 endmodule

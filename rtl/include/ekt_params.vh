@@ -59,7 +59,7 @@ localparam integer BAND_INFO_W = BI_BETA_LSB + BETA_W;
 localparam integer WCHK_LAT = 3;
 
 // Algebraic pipeline, start to first result, owned by ekt_algebraic
-localparam integer ALG_LAT = 13;
+localparam integer ALG_LAT = 4;
 
 // Lane schedule, owned by the lane units
 localparam integer LANE_EMIT_OFS = TILES + ALG_LAT + 23;
