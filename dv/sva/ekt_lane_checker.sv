@@ -155,6 +155,10 @@ module ekt_lane_checker #(
   a_gate_emit_open :
   assert property (@(posedge clk) disable iff (!rst_n) emit_valid |-> gate_emit_en);
 
+  // Gated flops must see clock edges while reset is asserted
+  a_gates_open_in_reset :
+  assert property (@(posedge clk) !rst_n |-> gate_rcv_en && gate_proc_en && gate_emit_en);
+
 endmodule
 
 bind ekt_lane ekt_lane_checker #(

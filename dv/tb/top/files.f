@@ -1,0 +1,15 @@
+-F ../../../rtl/ekt_top.f
+../../sva/ekt_top_checker.sv
+../../sva/ekt_frame_store_checker.sv
+../../sva/ekt_engine_checker.sv
+../../sva/ekt_lane_checker.sv
+../../sva/ekt_algebraic_checker.sv
+tb_top_if.sv
+tb_top_frame.sv
+tb_top_agents.sv
+tb_top_regs.sv
+tb_top_scoreboard.sv
+tb_top_env.sv
+tb_top_tests.sv
+tb_top_handshakes.sv
+tb_top.sv

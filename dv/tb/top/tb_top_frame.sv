@@ -1,0 +1,304 @@
+// Profile settings and input frames for the top-level testbench
+
+`include "ekt_defs.vh"
+`include "ekt_dpi.svh"
+
+class tb_top_profile;
+  int q;
+  int code;
+  int s_rows;
+  int s_cols;
+  int limit;
+  int early_term;
+  int threshold;
+  int alpha[17];
+  int beta[17];
+
+  function new(int q);
+    this.q = q;
+    set_reset();
+  endfunction
+
+  function int vmax();
+    return (1 << q) - 1;
+  endfunction
+
+  function int beta_max();
+    return (1 << (q + 1)) - 1;
+  endfunction
+
+  function int k();
+    return (code == 0) ? 106 : (code == 1) ? 113 : 120;
+  endfunction
+
+  function void set_reset();
+    int reset_alpha[8] = '{0, 4, 6, 8, 10, 12, 13, 14};
+    int reset_beta[8] = '{3, 5, 7, 9, 11, 13, 14, 15};
+    code = 0;
+    s_rows = 0;
+    s_cols = 0;
+    limit = 4;
+    early_term = 1;
+    threshold = vmax();
+    for (int h = 1; h <= 16; h++) begin
+      alpha[h] = (h <= 8) ? reset_alpha[h-1] : 15;
+      beta[h]  = ((h <= 8) ? reset_beta[h-1] : reset_beta[7]) << (q - 4);
+    end
+  endfunction
+
+  function void copy_from(tb_top_profile other);
+    code = other.code;
+    s_rows = other.s_rows;
+    s_cols = other.s_cols;
+    limit = other.limit;
+    early_term = other.early_term;
+    threshold = other.threshold;
+    for (int h = 1; h <= 16; h++) begin
+      alpha[h] = other.alpha[h];
+      beta[h]  = other.beta[h];
+    end
+  endfunction
+
+  function tb_top_profile clone();
+    tb_top_profile copy = new(q);
+    copy.copy_from(this);
+    return copy;
+  endfunction
+
+  // Random valid settings; max_limit keeps MPAR=2 runs short
+  function void randomize_fields(int max_limit);
+    int pick;
+    code = $urandom_range(2, 0);
+    s_rows = random_shortening();
+    s_cols = random_shortening();
+    limit = $urandom_range(max_limit, 1);
+    early_term = ($urandom_range(3, 0) != 0);
+    pick = $urandom_range(9, 0);
+    if (pick < 3) threshold = vmax();
+    else if (pick < 6) threshold = $urandom_range(4, 0);
+    else threshold = $urandom_range(vmax(), 0);
+
+    pick = $urandom_range(3, 0);
+    for (int h = 1; h <= 16; h++) begin
+      if (pick == 0) begin
+        alpha[h] = (h < 9) ? 2 * (h - 1) : 16;
+        beta[h]  = (h < 9) ? 4 * h : 32;
+        if (beta[h] > beta_max()) beta[h] = beta_max();
+      end else begin
+        alpha[h] = $urandom_range(16, 0);
+        beta[h]  = $urandom_range(beta_max(), 0);
+      end
+    end
+  endfunction
+
+  function int random_shortening();
+    int pick = $urandom_range(7, 0);
+    if (pick < 2) return 0;
+    if (pick == 2) return 48;
+    return $urandom_range(48, 0);
+  endfunction
+
+  // Register images, reserved bits zero
+  function bit [31:0] ctrl_word();
+    return {2'b0, 6'(threshold), 7'b0, 1'(early_term), 5'b0, 3'(limit - 1), 6'b0, 2'(code)};
+  endfunction
+
+  function bit [31:0] short_word();
+    return {10'b0, 6'(s_cols), 10'b0, 6'(s_rows)};
+  endfunction
+
+  function bit [31:0] alpha_word(int i);
+    bit [31:0] word = 0;
+    for (int n = 0; n < 4; n++) word[8*n+:8] = 8'(alpha[4*i+n+1]);
+    return word;
+  endfunction
+
+  function bit [31:0] beta_word(int i);
+    bit [31:0] word = 0;
+    for (int n = 0; n < 4; n++) word[8*n+:8] = 8'(beta[4*i+n+1]);
+    return word;
+  endfunction
+
+  function void to_model(int idx);
+    ekt_dpi_profile(idx, code, s_rows, s_cols, limit, early_term, threshold);
+    for (int h = 1; h <= 16; h++) ekt_dpi_profile_table(idx, h, alpha[h], beta[h]);
+  endfunction
+
+  function string image();
+    return $sformatf("code %0d s_r %0d s_c %0d L %0d ET %0d thr %0d", code, s_rows, s_cols, limit,
+                     early_term, threshold);
+  endfunction
+endclass
+
+typedef enum int {
+  NOISE_CLEAN,
+  NOISE_LIGHT,
+  NOISE_MEDIUM,
+  NOISE_HEAVY,
+  NOISE_RANDOM
+} tb_top_noise_e;
+
+typedef enum int {
+  LEN_EXACT,
+  LEN_EARLY,
+  LEN_LATE,
+  LEN_SINGLE
+} tb_top_length_e;
+
+class tb_top_frame;
+  localparam integer MAX_DATA_W = 32 * 6;
+
+  int q;
+  int profile_idx;
+  int code;
+  int s_rows;
+  int s_cols;
+  int samples;
+  int expected_beats;
+  tb_top_length_e length_kind;
+  tb_top_noise_e noise;
+  int hard_errors;
+  int lead_gap;
+  int pause_beat;
+  int pause_cycles;
+  logic [MAX_DATA_W-1:0] data[$];
+  bit [2:0] user[$];
+
+  function new(int q, int profile_idx);
+    this.q = q;
+    this.profile_idx = profile_idx;
+    lead_gap = 0;
+    pause_beat = -1;
+  endfunction
+
+  function int beats();
+    return data.size();
+  endfunction
+
+  function string image();
+    return $sformatf("profile %0d (code %0d s_r %0d s_c %0d), %0d of %0d beats, %s, %s, %0d flips",
+                     profile_idx, code, s_rows, s_cols, beats(), expected_beats, length_kind.name(),
+                     noise.name(), hard_errors);
+  endfunction
+
+  function real gauss();
+    real u1 = (real'($urandom_range(999999, 0)) + 1.0) / 1000001.0;
+    real u2 = real'($urandom_range(999999, 0)) / 1000000.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  function int sample_code(bit value);
+    int rmax = (1 << (q - 1)) - 1;
+    real amplitude = 0.5 * real'(rmax + 1);
+    real sigma;
+    real x;
+    int magnitude;
+    bit negative;
+
+    if (noise == NOISE_RANDOM) return $urandom_range((1 << q) - 1, 0);
+    if (noise == NOISE_CLEAN) return (int'(value) << (q - 1)) | rmax;
+    case (noise)
+      NOISE_LIGHT:  sigma = 0.30 * amplitude;
+      NOISE_MEDIUM: sigma = 0.45 * amplitude;
+      default:      sigma = 0.65 * amplitude;
+    endcase
+
+    x = (value ? -amplitude : amplitude) + sigma * gauss();
+    negative = (x < 0.0);
+    magnitude = int'(negative ? -x : x);
+    if (magnitude > rmax) magnitude = rmax;
+    return (int'(negative) << (q - 1)) | magnitude;
+  endfunction
+
+  function void put_sample(ref logic [MAX_DATA_W-1:0] word, int lane, int value);
+    for (int b = 0; b < q; b++) word[lane*q+b] = value[b];
+  endfunction
+
+  // Encodes random information with the model, then adds noise, flips and a length error
+  function void build(tb_top_profile prof, tb_top_noise_e noise, int hard_errors,
+                      tb_top_length_e length_kind, int extra_beats = 0);
+    int info_bits;
+    int total;
+    int coded[$];
+    int flip_at[int];
+    logic [MAX_DATA_W-1:0] word;
+    int rmax = (1 << (q - 1)) - 1;
+
+    this.code = prof.code;
+    this.s_rows = prof.s_rows;
+    this.s_cols = prof.s_cols;
+    this.noise = noise;
+    this.hard_errors = hard_errors;
+    this.length_kind = length_kind;
+    samples = (128 - s_rows) * (128 - s_cols);
+    expected_beats = (samples + 31) / 32;
+    info_bits = (prof.k() - s_rows) * (prof.k() - s_cols);
+
+    // Codeword
+    ekt_dpi_enc_begin(code, s_rows, s_cols);
+    for (int n = 0; n < info_bits; n++) ekt_dpi_enc_bit($urandom_range(1, 0));
+    ekt_dpi_enc_end();
+    for (int b = 0; b < expected_beats; b++) begin
+      int bits = ekt_dpi_enc_data(b);
+      for (int n = 0; n < 32; n++) coded.push_back(bits[n]);
+    end
+
+    for (int e = 0; e < hard_errors; e++) flip_at[$urandom_range(samples - 1, 0)] = 1;
+
+    // Beat count
+    case (length_kind)
+      LEN_EXACT:  total = expected_beats;
+      LEN_EARLY:  total = (expected_beats > 2) ? $urandom_range(expected_beats - 1, 2) : 1;
+      LEN_SINGLE: total = 1;
+      default:    total = expected_beats + ((extra_beats > 0) ? extra_beats : $urandom_range(40, 1));
+    endcase
+
+    data.delete();
+    user.delete();
+    for (int b = 0; b < total; b++) begin
+      word = '0;
+      for (int n = 0; n < 32; n++) begin
+        int index = b * 32 + n;
+        int value;
+        if (index < samples) begin
+          value = sample_code(coded[index][0]);
+          if (flip_at.exists(index))
+            value = (int'(!coded[index][0]) << (q - 1)) | $urandom_range(rmax, 1);
+        end else begin
+          value = $urandom_range((1 << q) - 1, 0);
+        end
+        put_sample(word, n, value);
+      end
+      for (int n = 32 * q; n < MAX_DATA_W; n++) word[n] = 1'b0;
+      data.push_back(word);
+      user.push_back((b == 0) ? 3'(profile_idx) : 3'($urandom_range(7, 0)));
+    end
+  endfunction
+endclass
+
+// One frame as the model expects it on the output
+class tb_top_expect;
+  int number;
+  int profile_idx;
+  int user;
+  int data[$];
+  int skip_rows;
+  int skip_cols;
+  string source_image;
+
+  function int half();
+    return user[4:0];
+  endfunction
+
+  function bit fail();
+    return user[`EKT_ST_FAIL_BIT];
+  endfunction
+
+  function bit lenerr();
+    return user[`EKT_ST_LENERR_BIT];
+  endfunction
+
+  function int corrected();
+    return (user >> `EKT_ST_CORR_LSB) & ((1 << `EKT_ST_CORR_W) - 1);
+  endfunction
+endclass

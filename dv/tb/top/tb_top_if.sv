@@ -1,0 +1,36 @@
+// Signals of ekt_top as seen by the testbench
+
+interface tb_top_if (
+    input logic clk
+);
+  // Wide enough for LLR_WIDTH up to 6; the top connects the low 32 x Q bits
+  localparam integer MAX_DATA_W = 32 * 6;
+
+  logic                  rst_n;
+  logic                  test_en;
+
+  logic                  s_axis_tvalid;
+  logic                  s_axis_tready;
+  logic [MAX_DATA_W-1:0] s_axis_tdata;
+  logic                  s_axis_tlast;
+  logic [           2:0] s_axis_tuser;
+
+  logic                  m_axis_tvalid;
+  logic                  m_axis_tready;
+  logic [          31:0] m_axis_tdata;
+  logic                  m_axis_tlast;
+  logic [          31:0] m_axis_tuser;
+
+  logic                  s_apb_psel;
+  logic                  s_apb_penable;
+  logic                  s_apb_pwrite;
+  logic [          11:0] s_apb_paddr;
+  logic [          31:0] s_apb_pwdata;
+  logic [           3:0] s_apb_pstrb;
+  logic [           2:0] s_apb_pprot;
+  logic                  s_apb_pready;
+  logic [          31:0] s_apb_prdata;
+  logic                  s_apb_pslverr;
+
+  logic                  irq;
+endinterface

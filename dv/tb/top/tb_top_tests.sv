@@ -1,0 +1,952 @@
+// Tests of the top-level testbench, one class each, chosen by +test=NAME
+
+class tb_top_test;
+  tb_top_env env;
+  string name;
+  int q;
+  int neng;
+  int mpar;
+  int frames;
+  int max_limit;
+  longint half_cycles;
+  string required[$];
+
+  function new(tb_top_env env, string name);
+    this.env = env;
+    this.name = name;
+    q = env.q;
+    neng = env.neng;
+    mpar = env.mpar;
+    half_cycles = (128 / mpar) * (128 / mpar) + 300;
+    if (!$value$plusargs("frames=%d", frames)) frames = default_frames();
+    if (!$value$plusargs("max_limit=%d", max_limit)) max_limit = 3;
+    env.max_cycles = longint'((frames > 12) ? frames + 8 : 20) * 16 * half_cycles + 200000;
+    void'($value$plusargs("max_cycles=%d", env.max_cycles));
+  endfunction
+
+  virtual function int default_frames();
+    return 6;
+  endfunction
+
+  virtual task body();
+  endtask
+
+  task run_test();
+    $display("test %s: seed %0d NENG %0d MPAR %0d LLR_WIDTH %0d, %0d frames", name, env.seed, neng,
+             mpar, q, frames);
+    env.reset_start(8);
+    env.wait_reset_done();
+    body();
+    drain();
+    final_checks();
+    env.sb.report();
+    foreach (required[i]) begin
+      if (env.sb.hits(required[i]) == 0) begin
+        $display("FAILED seed %0d: cover point %s was never hit", env.seed, required[i]);
+        $fatal(1, "cover point missed");
+      end
+    end
+    if (env.sb.errors != 0) $fatal(1, "%0d mismatches", env.sb.errors);
+    $display("TEST PASSED");
+  endtask
+
+  task drain();
+    env.sink.mode = SINK_RANDOM;
+    env.sink.script.delete();
+    env.wait_drained(longint'(3 * neng + 2) * 16 * half_cycles + 50000, "test end");
+  endtask
+
+  // Every counter, histogram bin and status register once the block is quiet
+  task final_checks();
+    bit [31:0] value;
+    read(`EKT_REG_FRAMES, value);
+    read(`EKT_REG_FAILURES, value);
+    read(`EKT_REG_LENERRS, value);
+    read(`EKT_REG_SKIP_ROWS, value);
+    read(`EKT_REG_SKIP_COLS, value);
+    for (int n = 0; n < 16; n++) read(`EKT_REG_HIST_BASE + 12'(4 * n), value);
+    read(`EKT_REG_IRQ_STATUS, value);
+    read(`EKT_REG_STATUS, value);
+  endtask
+
+  function void fail_case(string what);
+    $display("FAILED seed %0d cycle %0d: %s", env.seed, env.cycle, what);
+    $fatal(1, "test check failed");
+  endfunction
+
+  // APB access; data and PSLVERR are checked against the register model
+  task access(bit write, bit [11:0] addr, bit [31:0] wdata, bit [3:0] strb, bit check,
+              output tb_top_apb_req req);
+    req = new(write, addr, wdata, strb, check);
+    env.apb.queue.push_back(req);
+    while (!req.done) @(posedge env.vif.clk);
+  endtask
+
+  task write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hf);
+    tb_top_apb_req req;
+    access(1, addr, data, strb, 1, req);
+  endtask
+
+  task read(bit [11:0] addr, output bit [31:0] data);
+    tb_top_apb_req req;
+    access(0, addr, 0, 0, 1, req);
+    data = req.rdata;
+  endtask
+
+  // A read whose data the register model cannot predict at this time
+  task read_raw(bit [11:0] addr, output bit [31:0] data);
+    tb_top_apb_req req;
+    access(0, addr, 0, 0, 0, req);
+    data = req.rdata;
+  endtask
+
+  function bit [11:0] prof_addr(int p, int offset);
+    return `EKT_REG_PROF_BASE + 12'(p) * `EKT_REG_PROF_STRIDE + 12'(offset);
+  endfunction
+
+  task program_profile(int p, tb_top_profile prof);
+    write(prof_addr(p, `EKT_PROF_CTRL), prof.ctrl_word());
+    write(prof_addr(p, `EKT_PROF_SHORTEN), prof.short_word());
+    for (int i = 0; i < 4; i++) write(prof_addr(p, `EKT_PROF_ALPHA0 + 4 * i), prof.alpha_word(i));
+    for (int i = 0; i < 4; i++) write(prof_addr(p, `EKT_PROF_BETA0 + 4 * i), prof.beta_word(i));
+  endtask
+
+  task commit(bit [7:0] mask);
+    write(`EKT_REG_COMMIT, {24'b0, mask});
+  endtask
+
+  function tb_top_profile random_profile(int limit_cap);
+    tb_top_profile prof = new(q);
+    prof.randomize_fields(limit_cap);
+    return prof;
+  endfunction
+
+  // A frame for the active copy that the testbench knows now
+  function tb_top_frame make_frame(int p, tb_top_noise_e noise, int flips = 0,
+                                   tb_top_length_e length = LEN_EXACT, int extra = 0);
+    tb_top_frame frame = new(q, p);
+    frame.build(env.sb.regs.active[p], noise, flips, length, extra);
+    return frame;
+  endfunction
+
+  function tb_top_noise_e random_noise();
+    int pick = $urandom_range(9, 0);
+    if (pick < 2) return NOISE_CLEAN;
+    if (pick < 5) return NOISE_LIGHT;
+    if (pick < 8) return NOISE_MEDIUM;
+    if (pick < 9) return NOISE_HEAVY;
+    return NOISE_RANDOM;
+  endfunction
+
+  function tb_top_length_e random_length(int error_pct);
+    int pick;
+    if ($urandom_range(99, 0) >= error_pct) return LEN_EXACT;
+    pick = $urandom_range(2, 0);
+    return (pick == 0) ? LEN_EARLY : (pick == 1) ? LEN_LATE : LEN_SINGLE;
+  endfunction
+
+  task send(tb_top_frame frame);
+    env.source.queue.push_back(frame);
+  endtask
+
+  // Queues a frame once the source has taken the previous one
+  task send_next(tb_top_frame frame);
+    while (env.source.queue.size() != 0) @(posedge env.vif.clk);
+    send(frame);
+  endtask
+
+  task set_traffic(int gap_pct, int max_gap, int ready_pct, int stall_per_10k, int max_stall);
+    env.source.gap_pct = gap_pct;
+    env.source.max_gap = max_gap;
+    env.sink.mode = SINK_RANDOM;
+    env.sink.ready_pct = ready_pct;
+    env.sink.stall_per_10k = stall_per_10k;
+    env.sink.max_stall = max_stall;
+  endtask
+
+  task wait_until_delivered(int count, longint timeout);
+    longint start = env.cycle;
+    while (env.sb.delivered < count) begin
+      @(posedge env.vif.clk);
+      if (env.cycle - start > timeout)
+        fail_case($sformatf("frame %0d not delivered within %0d cycles", count - 1, timeout));
+    end
+  endtask
+
+  function int engine_bits(bit [31:0] value);
+    return value & ((1 << neng) - 1);
+  endfunction
+
+  task wait_last_pending(longint timeout);
+    longint start = env.cycle;
+    env.sink.mode = SINK_STEP_TO_LAST;
+    while (!env.sink.last_pending) begin
+      @(posedge env.vif.clk);
+      if (env.cycle - start > timeout) fail_case("no TLAST beat presented");
+    end
+  endtask
+endclass
+
+class tb_top_test_smoke extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"frame_converged"};
+  endfunction
+
+  virtual function int default_frames();
+    return 4;
+  endfunction
+
+  virtual task body();
+    set_traffic(20, 3, 80, 0, 1);
+    for (int i = 0; i < frames; i++)
+      send_next(make_frame($urandom_range(7, 0), (i == 0) ? NOISE_CLEAN : NOISE_LIGHT));
+  endtask
+endclass
+
+class tb_top_test_rand_profiles extends tb_top_test;
+  bit traffic_done;
+  int random_resets;
+
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    if (!$value$plusargs("random_resets=%d", random_resets)) random_resets = 0;
+    if (random_resets == 0)
+      required = '{"profile_switch", "frame_lenerr", "apb_write_error", "half_16"};
+    else required = '{"apb_write_error", "reset_in_traffic", "first_cycle_beat"};
+  endfunction
+
+  virtual function int default_frames();
+    return 30;
+  endfunction
+
+  virtual task body();
+    env.test_en = ($urandom_range(3, 0) == 0);
+    if (env.test_en) $display("test_en held high");
+    // Profile 7 runs to the limit of eight iterations, where alpha[16] is used
+    for (int p = 0; p < 7; p++) program_profile(p, random_profile(max_limit));
+    begin
+      tb_top_profile longest = random_profile(8);
+      longest.limit = 8;
+      longest.early_term = 0;
+      program_profile(7, longest);
+    end
+    commit(8'hFF);
+    if (random_resets == 0) send(make_frame(7, NOISE_MEDIUM));
+    write(`EKT_REG_IRQ_ENABLE, $urandom_range(7, 0));
+    set_traffic($urandom_range(40, 0), $urandom_range(20, 1), $urandom_range(100, 20), 3, 3000);
+
+    traffic_done = 0;
+    fork
+      frames_thread();
+      apb_thread();
+    join
+
+    drain();
+    if (env.sb.delivered < frames / 4)
+      fail_case($sformatf("only %0d of %0d frames delivered", env.sb.delivered, frames));
+  endtask
+
+  task frames_thread();
+    // Each frame is built when the source is free, so that a commit rarely
+    // lands between building and sending it
+    for (int i = 0; i < frames; i++) begin
+      int p = $urandom_range(7, 0);
+      env.wait_source_idle();
+      send(make_frame(p, random_noise(), $urandom_range(3, 0), random_length(20)));
+      if ($urandom_range(4, 0) == 0)
+        set_traffic($urandom_range(40, 0), $urandom_range(20, 1), $urandom_range(100, 20), 3, 3000);
+    end
+    traffic_done = 1;
+  endtask
+
+  // Staging writes, commits, reads and errors beside the frames
+  task apb_thread();
+    bit [31:0] value;
+    while (!traffic_done) begin
+      int pick = $urandom_range(9, 0);
+      env.wait_cycles($urandom_range(3000, 50));
+      if (pick < 2) begin
+        int p = $urandom_range(7, 0);
+        program_profile(p, random_profile(max_limit));
+        if ($urandom_range(1, 0)) commit(8'(1 << p));
+      end else if (pick < 4) begin
+        bad_write();
+      end else if (pick < 6) begin
+        read(12'($urandom_range(12'h3FF, 0)) & 12'hFFC, value);
+      end else if (pick < 7) begin
+        write(`EKT_REG_IRQ_STATUS, $urandom_range(7, 0));
+      end else if (pick < 8) begin
+        write(`EKT_REG_IRQ_ENABLE, $urandom_range(7, 0));
+        if (neng > 1 && $urandom_range(1, 0)) change_engine_mask();
+      end else if (random_resets != 0 && $urandom_range(7, 0) == 0) begin
+        if (env.sb.outstanding() != 0) env.sb.hit("reset_in_traffic");
+        env.reset_start($urandom_range(12, 4));
+        env.wait_reset_done();
+      end else begin
+        read(`EKT_REG_FRAMES, value);
+        read(`EKT_REG_IRQ_STATUS, value);
+      end
+    end
+  endtask
+
+  // Any mask, and now and then zero for a while
+  task change_engine_mask();
+    if ($urandom_range(4, 0) == 0) begin
+      write(`EKT_REG_ENGINE_EN, 0);
+      env.wait_cycles($urandom_range(500, 50));
+    end
+    write(`EKT_REG_ENGINE_EN, $urandom_range((1 << neng) - 1, 1));
+  endtask
+
+  task bad_write();
+    int p = $urandom_range(7, 0);
+    case ($urandom_range(4, 0))
+      0: write(prof_addr(p, `EKT_PROF_CTRL), 32'h0000_0303);
+      1: write(prof_addr(p, `EKT_PROF_SHORTEN), 32'h0031_0000);
+      2: write(prof_addr(p, `EKT_PROF_ALPHA0), 32'h0000_1100);
+      3: write(`EKT_REG_FRAMES, $urandom);
+      default: write(`EKT_REG_IRQ_ENABLE, 32'h7, 4'b0111);
+    endcase
+  endtask
+endclass
+
+class tb_top_test_reorder extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    if (neng > 1) required = '{"younger_done_early"};
+  endfunction
+
+  virtual function int default_frames();
+    return 3;
+  endfunction
+
+  virtual task body();
+    tb_top_profile slow = new(q);
+    tb_top_profile fast = new(q);
+    bit [31:0] value;
+
+    slow.early_term = 0;
+    slow.limit = 4;
+    fast.limit = 8;
+    fast.code = $urandom_range(2, 0);
+    fast.s_cols = $urandom_range(20, 0);
+    program_profile(1, slow);
+    program_profile(2, fast);
+    commit(8'h06);
+    set_traffic(0, 1, 100, 0, 1);
+
+    // Older frame runs all eight half-iterations, the younger ones stop after two
+    for (int round = 0; round < frames; round++) begin
+      int base = env.sb.delivered;
+      env.sink.mode = SINK_HOLD;
+      send(make_frame(1, NOISE_MEDIUM));
+      send(make_frame(2, NOISE_CLEAN));
+      send(make_frame(2, NOISE_CLEAN, 1));
+      env.wait_source_idle();
+
+      for (int poll = 0; poll < 40; poll++) begin
+        env.wait_cycles(int'(half_cycles / 4));
+        read_raw(`EKT_REG_STATUS, value);
+        if (env.sb.outstanding() >= 2 && neng > 1 && engine_bits(value) != 0 &&
+            engine_bits(value) != (1 << neng) - 1)
+          env.sb.hit("younger_done_early");
+      end
+      env.sink.mode = SINK_RANDOM;
+      env.sink.ready_pct = 30;
+      wait_until_delivered(base + 3, 40 * half_cycles);
+    end
+  endtask
+endclass
+
+class tb_top_test_max_shorten extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"max_shortening", "profile_switch"};
+  endfunction
+
+  virtual function int default_frames();
+    return 12;
+  endfunction
+
+  virtual task body();
+    int order[3] = '{1, 2, 3};
+    for (int p = 1; p <= 3; p++) begin
+      tb_top_profile prof = random_profile(max_limit);
+      prof.code = p - 1;
+      prof.s_rows = 48;
+      prof.s_cols = 48;
+      program_profile(p, prof);
+    end
+    commit(8'h0E);
+    set_traffic(10, 4, 70, 2, 2000);
+    for (int i = 0; i < frames; i++) begin
+      int p = (i % 2 == 0) ? 1 : order[1 + (i / 2) % 2];
+      send_next(make_frame(p, random_noise(), $urandom_range(4, 0)));
+    end
+  endtask
+endclass
+
+class tb_top_test_backpressure extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"all_slots_held", "refill_during_drain", "output_stall_2000", "profile_switch"};
+  endfunction
+
+  virtual function int default_frames();
+    return 12;
+  endfunction
+
+  virtual task body();
+    tb_top_profile prof[3];
+    for (int p = 0; p < 3; p++) begin
+      prof[p] = new(q);
+      prof[p].limit = 2;
+    end
+    prof[1].code = 2;
+    prof[1].s_rows = 30;
+    prof[1].s_cols = 17;
+    prof[2].code = 1;
+    prof[2].s_rows = 48;
+    prof[2].s_cols = 5;
+    for (int p = 0; p < 3; p++) program_profile(p + 1, prof[p]);
+    commit(8'h0E);
+    set_traffic(0, 1, 40, 10, 6000);
+
+    // The frame queue is filled ahead so that the input stays saturated
+    for (int i = 0; i < frames; i++) send(make_frame(1 + i % 3, NOISE_LIGHT));
+
+    // Each frame is stepped to its TLAST beat and held there, so its slot is
+    // freed and refilled while the frame has not left
+    while (env.sb.delivered < frames) begin
+      int count = env.sb.delivered;
+      wait_last_pending(40 * half_cycles);
+      env.sink.mode = SINK_HOLD;
+      env.wait_cycles(2500);
+      env.sink.mode = SINK_RANDOM;
+      wait_until_delivered(count + 1, 40 * half_cycles);
+    end
+  endtask
+endclass
+
+class tb_top_test_length_errors extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"length_exact", "length_early", "length_late", "length_single"};
+  endfunction
+
+  virtual task body();
+    tb_top_profile prof = new(q);
+    tb_top_frame frame;
+    prof.limit = 2;
+    program_profile(1, prof);
+    prof.code = 1;
+    prof.s_rows = 20;
+    prof.s_cols = 33;
+    program_profile(2, prof);
+    commit(8'h06);
+    write(`EKT_REG_IRQ_ENABLE, 32'h4);
+    set_traffic(10, 3, 70, 0, 1);
+
+    send_next(make_frame(1, NOISE_LIGHT));
+    send_next(make_frame(1, NOISE_LIGHT, 0, LEN_EARLY));
+    send_next(make_frame(2, NOISE_LIGHT, 0, LEN_LATE));
+    send_next(make_frame(0, NOISE_LIGHT, 0, LEN_SINGLE));
+    frame = make_frame(2, NOISE_LIGHT, 0, LEN_LATE, 1);
+    send_next(frame);
+    frame = make_frame(1, NOISE_CLEAN);
+    void'(frame.data.pop_back());
+    frame.length_kind = LEN_EARLY;
+    void'(frame.user.pop_back());
+    send_next(frame);
+    env.wait_source_idle();
+
+    // Back to back, no gaps
+    set_traffic(0, 1, 70, 0, 1);
+    send(make_frame(1, NOISE_LIGHT, 0, LEN_SINGLE));
+    send(make_frame(2, NOISE_LIGHT, 0, LEN_SINGLE));
+    send(make_frame(1, NOISE_LIGHT, 0, LEN_EARLY));
+    send(make_frame(2, NOISE_LIGHT, 0, LEN_LATE));
+    send(make_frame(1, NOISE_LIGHT, 0, LEN_LATE));
+    send(make_frame(2, NOISE_LIGHT, 0, LEN_EARLY));
+    send(make_frame(1, NOISE_LIGHT));
+  endtask
+endclass
+
+class tb_top_test_reset extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"reset_in_traffic", "first_cycle_beat", "apb_first_cycle"};
+  endfunction
+
+  // A frame and a register read queued during reset start in its first cycle
+  task reset_with_first_cycle_traffic(int cycles, int p);
+    tb_top_profile reset_profile = new(q);
+    tb_top_frame frame = new(q, p);
+    tb_top_apb_req req;
+    env.reset_start(cycles);
+    frame.build(reset_profile, NOISE_LIGHT, 1, LEN_EXACT);
+    send(frame);
+    req = new(0, `EKT_REG_ID, 0, 0, 1);
+    env.apb.queue.push_back(req);
+    env.wait_reset_done();
+    while (!req.done) @(posedge env.vif.clk);
+  endtask
+
+  virtual task body();
+    tb_top_profile prof = new(q);
+    bit [31:0] value;
+    longint start;
+
+    // Reset alone
+    read(`EKT_REG_ENGINE_EN, value);
+    env.reset_start($urandom_range(10, 4));
+    env.wait_reset_done();
+    for (int p = 0; p < 2; p++)
+      for (int offset = 0; offset < 10; offset++) read(prof_addr(p, 4 * offset), value);
+    reset_with_first_cycle_traffic($urandom_range(8, 4), $urandom_range(7, 0));
+    env.wait_drained(20 * half_cycles, "frame after reset");
+
+    // Reset with input, decode and output all busy
+    prof.code = 2;
+    prof.s_rows = 11;
+    prof.limit = 2;
+    program_profile(5, prof);
+    commit(8'h20);
+    set_traffic(20, 3, 15, 0, 1);
+    start = env.cycle;
+    while (!(env.sb.in_frame && env.sb.out_beat > 0 && env.sb.expected.size() >= 2)) begin
+      if (env.source.queue.size() == 0) send(make_frame(5, NOISE_LIGHT));
+      @(posedge env.vif.clk);
+      if (env.cycle - start > 60 * half_cycles)
+        fail_case("input, decode and output never busy at once");
+    end
+    env.sb.hit("reset_in_traffic");
+    reset_with_first_cycle_traffic($urandom_range(8, 4), 5);
+
+    // No register write since the reset: profile 5 is back to its reset values
+    set_traffic(10, 3, 80, 0, 1);
+    for (int i = 0; i < 2; i++) send_next(make_frame(5, NOISE_LIGHT));
+    env.wait_drained(30 * half_cycles, "frames after reset in traffic");
+    read(prof_addr(5, `EKT_PROF_CTRL), value);
+  endtask
+endclass
+
+class tb_top_test_commit_first_beat extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"commit_meets_first_beat", "commit_one_before_first_beat",
+                 "commit_one_after_first_beat"};
+  endfunction
+
+  virtual function int default_frames();
+    return 3;
+  endfunction
+
+  // The commit and the frame are queued for the same edge. With offset 0 the
+  // first beat is accepted one cycle before the commit lands, with offset 1 on
+  // the same edge and with offset 2 one cycle after it.
+  task aligned(int p, int offset);
+    tb_top_profile old_copy = env.sb.regs.active[p].clone();
+    tb_top_profile new_copy = env.sb.regs.staging[p].clone();
+    tb_top_frame frame = new(q, p);
+    tb_top_apb_req req;
+
+    frame.build((offset == 2) ? new_copy : old_copy, NOISE_LIGHT, 1, LEN_EXACT);
+    frame.lead_gap = offset;
+    @(negedge env.vif.clk);
+    req = new(1, `EKT_REG_COMMIT, 32'(1 << p), 4'hf, 1);
+    env.apb.queue.push_back(req);
+    send(frame);
+    while (!req.done) @(posedge env.vif.clk);
+  endtask
+
+  virtual task body();
+    tb_top_profile prof;
+    set_traffic(0, 1, 100, 0, 1);
+    for (int round = 0; round < frames; round++) begin
+      for (int offset = 0; offset < 3; offset++) begin
+        int p = $urandom_range(7, 0);
+        prof = random_profile(1);
+        prof.s_rows = $urandom_range(48, 0);
+        program_profile(p, prof);
+        env.wait_drained(20 * half_cycles, "before commit");
+        aligned(p, offset);
+        send_next(make_frame(p, NOISE_LIGHT));
+      end
+    end
+  endtask
+endclass
+
+class tb_top_test_engine_mask extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"first_beat_held_by_mask"};
+    if (neng > 1) required.push_back("engine_drained_while_disabled");
+  endfunction
+
+  virtual function int default_frames();
+    return 4;
+  endfunction
+
+  // Frames keep flowing while an engine is disabled, and once its last frame
+  // has left it must stay idle
+  task run_with_mask(bit [31:0] mask);
+    bit [31:0] value;
+    bit drained = 0;
+    env.wait_source_idle();
+    while (env.sb.in_frame) @(posedge env.vif.clk);
+    write(`EKT_REG_ENGINE_EN, mask);
+    env.wait_cycles(int'(2 * half_cycles));
+    fork
+      for (int i = 0; i < frames; i++) send_next(make_frame(1, NOISE_LIGHT));
+      begin
+        while (!env.source.idle() || env.sb.in_frame) begin
+          env.wait_cycles(int'(half_cycles / 2));
+          read_raw(`EKT_REG_STATUS, value);
+          if ((engine_bits(value) & ~mask) == 0) begin
+            drained = 1;
+          end else if (drained) begin
+            fail_case($sformatf("disabled engine busy again, STATUS 0x%08h, ENGINE_EN 0x%0h", value,
+                                mask));
+          end
+        end
+        if (drained && neng > 1) env.sb.hit("engine_drained_while_disabled");
+      end
+    join
+  endtask
+
+  virtual task body();
+    tb_top_profile prof = new(q);
+    tb_top_frame frame;
+    prof.limit = 2;
+    program_profile(1, prof);
+    commit(8'h02);
+    set_traffic(10, 3, 80, 0, 1);
+
+    for (int i = 0; i < frames; i++) send_next(make_frame(1, NOISE_LIGHT));
+    if (neng > 1) begin
+      run_with_mask(32'h1);
+      run_with_mask(32'h2);
+      run_with_mask(32'hFFFF_FFFE);
+    end
+
+    // Mask zero between frames: the first beat waits until an engine is enabled
+    env.wait_source_idle();
+    while (env.sb.in_frame) @(posedge env.vif.clk);
+    write(`EKT_REG_ENGINE_EN, 32'h0);
+    send(make_frame(1, NOISE_LIGHT));
+    env.wait_cycles(400);
+    write(`EKT_REG_ENGINE_EN, 32'(1 << $urandom_range(neng - 1, 0)));
+    for (int i = 0; i < 2; i++) send_next(make_frame(1, NOISE_LIGHT));
+    write(`EKT_REG_ENGINE_EN, 32'hF);
+  endtask
+endclass
+
+class tb_top_test_limit_one extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"frame_converged", "half_2"};
+  endfunction
+
+  virtual function int default_frames();
+    return 10;
+  endfunction
+
+  virtual task body();
+    set_traffic(10, 3, 80, 0, 1);
+    for (int i = 0; i < frames; i++) begin
+      tb_top_profile prof = random_profile(1);
+      prof.limit = 1;
+      prof.threshold = prof.vmax();
+      program_profile(1, prof);
+      env.wait_source_idle();
+      commit(8'h02);
+      send_next(make_frame(1, NOISE_CLEAN, 1));
+    end
+    env.wait_drained(20 * half_cycles, "limit one frames");
+
+    // One wrong bit is corrected by the row pass and confirmed by the column pass
+    foreach (env.sb.history[i]) begin
+      tb_top_expect exp = env.sb.history[i];
+      if (exp.fail() || exp.half() != 2 || exp.corrected() != 1)
+        fail_case($sformatf("frame %0d with one wrong bit at L = 1: status 0x%08h", exp.number,
+                            exp.user));
+    end
+  endtask
+endclass
+
+class tb_top_test_skip_small_alpha extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"skip_decoded_word"};
+  endfunction
+
+  virtual function int default_frames();
+    return 8;
+  endfunction
+
+  // Any codeword with no zero R' is skipped, and V stays small, so skipped
+  // words are often written with D = y against an old D that differs
+  virtual task body();
+    for (int p = 1; p <= 2; p++) begin
+      tb_top_profile prof = new(q);
+      prof.code = p - 1;
+      prof.limit = max_limit;
+      prof.threshold = p - 1;
+      for (int h = 1; h <= 16; h++) begin
+        prof.alpha[h] = $urandom_range(3, 1);
+        prof.beta[h]  = $urandom_range(prof.beta_max(), 0);
+      end
+      program_profile(p, prof);
+    end
+    commit(8'h06);
+    set_traffic(10, 3, 80, 0, 1);
+    for (int i = 0; i < frames; i++)
+      send_next(make_frame(1 + i % 2, (i % 3 == 0) ? NOISE_LIGHT : NOISE_MEDIUM, $urandom_range(6, 0)));
+  endtask
+endclass
+
+class tb_top_test_regs extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"apb_write_error", "apb_read_error", "read_meets_frame", "clear_meets_frame",
+                 "w1c_meets_cause", "frame_failed", "frame_lenerr"};
+  endfunction
+
+  task read_all();
+    bit [31:0] value;
+    for (int addr = 0; addr <= `EKT_REG_SKIP_COLS; addr += 4) read(12'(addr), value);
+    for (int n = 0; n < 16; n++) read(`EKT_REG_HIST_BASE + 12'(4 * n), value);
+    for (int p = 0; p < 8; p++)
+      for (int offset = 0; offset < 10; offset++) read(prof_addr(p, 4 * offset), value);
+  endtask
+
+  task expect_value(bit [11:0] addr, bit [31:0] expected, bit [31:0] mask = 32'hFFFF_FFFF);
+    bit [31:0] value;
+    read_raw(addr, value);
+    if ((value & mask) != (expected & mask))
+      fail_case($sformatf("register 0x%03h: expected 0x%08h, got 0x%08h (mask 0x%08h)", addr,
+                          expected, value, mask));
+  endtask
+
+  // An APB access whose access phase meets the accepted TLAST beat
+  task meet_last_beat(bit write, bit [11:0] addr, bit [31:0] data);
+    tb_top_apb_req req;
+    wait_last_pending(40 * half_cycles);
+    env.sink.mode = SINK_HOLD;
+    @(negedge env.vif.clk);
+    req = new(write, addr, data, 4'hf, 1);
+    env.apb.queue.push_back(req);
+    env.sink.script = '{1'b0, 1'b1};
+    while (!req.done) @(posedge env.vif.clk);
+  endtask
+
+  virtual task body();
+    bit [31:0] value;
+    tb_top_profile prof = new(q);
+    tb_top_profile failing = new(q);
+    int count;
+
+    // Reset values, then nothing changes after errors
+    read_all();
+    expect_value(`EKT_REG_ID, `EKT_ID_VALUE);
+    expect_value(`EKT_REG_CONFIG, (q << 8) | (mpar << 4) | neng);
+    for (int addr = 12'h034; addr < 12'h040; addr += 4) read(12'(addr), value);
+    foreach (unmapped_list[i]) begin
+      read(unmapped_list[i], value);
+      write(unmapped_list[i], $urandom);
+    end
+    for (int i = 0; i < 20; i++) read(12'($urandom_range(12'hFFF, 12'h300)), value);
+    for (int p = 0; p < 8; p++) read(prof_addr(p, 12'h028 + 4 * $urandom_range(5, 0)), value);
+    read(12'h001, value);
+    read(12'h002, value);
+    read(12'h007, value);
+
+    // Read-only registers and partial strobes
+    foreach (read_only_list[i]) write(read_only_list[i], $urandom);
+    for (int n = 0; n < 16; n++) write(`EKT_REG_HIST_BASE + 12'(4 * n), $urandom);
+    write(`EKT_REG_ENGINE_EN, 32'h0, 4'b1110);
+    write(`EKT_REG_IRQ_ENABLE, 32'h7, 4'b0001);
+    write(prof_addr(3, `EKT_PROF_CTRL), 32'h0, 4'b0111);
+    write(prof_addr(3, `EKT_PROF_BETA0), 32'h0, 4'b1000);
+
+    // Out of range profile values
+    write(prof_addr(2, `EKT_PROF_CTRL), 32'h0001_0303);
+    if (q < 6) write(prof_addr(2, `EKT_PROF_CTRL), {2'b0, 6'((1 << q)), 24'h01_0300});
+    write(prof_addr(2, `EKT_PROF_SHORTEN), 32'h0000_0031);
+    write(prof_addr(2, `EKT_PROF_SHORTEN), 32'h003F_0000);
+    write(prof_addr(2, `EKT_PROF_ALPHA0 + 4), 32'h1100_0000);
+    write(prof_addr(2, `EKT_PROF_ALPHA0 + 12), 32'h0000_001F);
+    if (q < 6) write(prof_addr(2, `EKT_PROF_BETA0 + 8), 32'(1 << (q + 1)) << 16);
+    write(prof_addr(2, `EKT_PROF_SHORTEN), 32'h0030_0030);
+    write(prof_addr(2, `EKT_PROF_ALPHA0), 32'h1010_1010);
+    write(prof_addr(2, `EKT_PROF_CTRL), 32'hC0FE_F8FE & ~32'h0300_0001);
+    read_all();
+
+    // Reserved bits read zero
+    write(`EKT_REG_ENGINE_EN, 32'hFFFF_FFF0 | ((1 << neng) - 1));
+    write(`EKT_REG_IRQ_ENABLE, 32'hFFFF_FFF8);
+    write(`EKT_REG_COUNT_CLEAR, 32'hFFFF_FFFE);
+    read_all();
+
+    // A commit with a partial strobe does nothing
+    prof.code = 1;
+    prof.s_cols = 40;
+    prof.limit = 1;
+    program_profile(4, prof);
+    write(`EKT_REG_COMMIT, 32'h10, 4'b0111);
+    set_traffic(0, 1, 100, 0, 1);
+    send(make_frame(4, NOISE_LIGHT));
+    env.wait_source_idle();
+    commit(8'h10);
+    send_next(make_frame(4, NOISE_LIGHT));
+    env.wait_drained(20 * half_cycles, "commit frames");
+
+    // Interrupts and counters over good, failing and short frames
+    failing.limit = 1;
+    failing.early_term = 1;
+    program_profile(6, failing);
+    commit(8'h40);
+    write(`EKT_REG_IRQ_ENABLE, 32'h7);
+    send(make_frame(0, NOISE_LIGHT));
+    send(make_frame(6, NOISE_RANDOM));
+    send(make_frame(4, NOISE_LIGHT, 0, LEN_EARLY));
+    env.wait_drained(40 * half_cycles, "interrupt frames");
+    read_all();
+    expect_value(`EKT_REG_IRQ_STATUS, 32'h7);
+    write(`EKT_REG_IRQ_STATUS, 32'h2);
+    expect_value(`EKT_REG_IRQ_STATUS, 32'h5);
+    write(`EKT_REG_IRQ_ENABLE, 32'h2);
+    env.wait_cycles(3);
+    if (env.vif.irq !== 1'b0) fail_case("irq high with only disabled causes set");
+    write(`EKT_REG_IRQ_ENABLE, 32'h4);
+    env.wait_cycles(3);
+    if (env.vif.irq !== 1'b1) fail_case("irq low with LENERR set and enabled");
+    write(`EKT_REG_IRQ_STATUS, 32'h7);
+    env.wait_cycles(3);
+    if (env.vif.irq !== 1'b0) fail_case("irq high after every cause was cleared");
+    write(`EKT_REG_IRQ_ENABLE, 32'h7);
+
+    // STATUS while ingress and egress are inside a frame
+    begin
+      tb_top_frame frame = make_frame(1, NOISE_LIGHT);
+      frame.pause_beat = 3;
+      frame.pause_cycles = 600;
+      env.sink.mode = SINK_HOLD;
+      send(frame);
+      env.wait_cycles(300);
+      read_raw(`EKT_REG_STATUS, value);
+      if (!value[8]) fail_case($sformatf("STATUS 0x%08h inside an input frame", value));
+      count = 0;
+      do begin
+        env.wait_cycles(20);
+        read_raw(`EKT_REG_STATUS, value);
+        count++;
+      end while (engine_bits(value) == 0 && count < 1000);
+      if (engine_bits(value) == 0) fail_case("STATUS never showed an engine holding the frame");
+      wait_last_pending(40 * half_cycles);
+      env.sink.mode = SINK_HOLD;
+      read_raw(`EKT_REG_STATUS, value);
+      if (!value[9]) fail_case($sformatf("STATUS 0x%08h inside an output frame", value));
+      env.sink.mode = SINK_RANDOM;
+      env.wait_drained(20 * half_cycles, "status frame");
+      expect_value(`EKT_REG_STATUS, 32'h0);
+    end
+
+    // Requests that meet a delivered frame in one cycle
+    send(make_frame(0, NOISE_LIGHT));
+    meet_last_beat(0, `EKT_REG_FRAMES, 0);
+    send(make_frame(6, NOISE_RANDOM));
+    meet_last_beat(1, `EKT_REG_IRQ_STATUS, 32'h7);
+    send(make_frame(0, NOISE_LIGHT));
+    meet_last_beat(1, `EKT_REG_COUNT_CLEAR, 32'h1);
+    env.sink.mode = SINK_RANDOM;
+    env.wait_drained(20 * half_cycles, "meeting frames");
+    read_all();
+
+    // Clear at rest
+    write(`EKT_REG_COUNT_CLEAR, 32'h1);
+    read_all();
+  endtask
+
+  bit [11:0] unmapped_list[] = '{12'h034, 12'h03C, 12'h080, 12'h0FC, 12'h128, 12'h13C, 12'h1E8, 12'h2FC,
+                                 12'h300, 12'h7F0, 12'hFFC};
+  bit [11:0] read_only_list[] = '{`EKT_REG_ID, `EKT_REG_CONFIG, `EKT_REG_STATUS, `EKT_REG_FRAMES,
+                                  `EKT_REG_FAILURES, `EKT_REG_LENERRS, `EKT_REG_SKIP_ROWS,
+                                  `EKT_REG_SKIP_COLS};
+endclass
+
+function automatic tb_top_test tb_top_select_test(tb_top_env env, string name);
+  tb_top_test_smoke smoke;
+  tb_top_test_rand_profiles rand_profiles;
+  tb_top_test_reorder reorder;
+  tb_top_test_max_shorten max_shorten;
+  tb_top_test_backpressure backpressure;
+  tb_top_test_length_errors length_errors;
+  tb_top_test_reset reset;
+  tb_top_test_commit_first_beat commit_first_beat;
+  tb_top_test_engine_mask engine_mask;
+  tb_top_test_limit_one limit_one;
+  tb_top_test_regs regs;
+  tb_top_test_skip_small_alpha skip_small_alpha;
+  string base = name;
+
+  // Variants such as top_reorder_e2 or top_smoke_m8 share their base test
+  while (base.len() > 3 && base[base.len()-3] == "_" && base[base.len()-1] >= "0" &&
+         base[base.len()-1] <= "9" && (base[base.len()-2] == "m" || base[base.len()-2] == "e" ||
+                                       base[base.len()-2] == "q"))
+    base = base.substr(0, base.len() - 4);
+
+  case (base)
+    "top_smoke": begin
+      smoke = new(env, name);
+      return smoke;
+    end
+    "top_rand_profiles", "top_rand_resets": begin
+      rand_profiles = new(env, name);
+      return rand_profiles;
+    end
+    "top_reorder": begin
+      reorder = new(env, name);
+      return reorder;
+    end
+    "top_max_shorten": begin
+      max_shorten = new(env, name);
+      return max_shorten;
+    end
+    "top_backpressure": begin
+      backpressure = new(env, name);
+      return backpressure;
+    end
+    "top_length_errors": begin
+      length_errors = new(env, name);
+      return length_errors;
+    end
+    "top_reset": begin
+      reset = new(env, name);
+      return reset;
+    end
+    "top_commit_first_beat": begin
+      commit_first_beat = new(env, name);
+      return commit_first_beat;
+    end
+    "top_engine_mask": begin
+      engine_mask = new(env, name);
+      return engine_mask;
+    end
+    "top_limit_one": begin
+      limit_one = new(env, name);
+      return limit_one;
+    end
+    "top_skip_small_alpha": begin
+      skip_small_alpha = new(env, name);
+      return skip_small_alpha;
+    end
+    "top_regs": begin
+      regs = new(env, name);
+      return regs;
+    end
+    default: return null;
+  endcase
+endfunction
