@@ -116,7 +116,7 @@ Step 1: soft input. For each position j of the word,
   R'_j = +VMAX                 if j < s (shortened)
   R'_j = sat_VMAX(R_j + V_j)   otherwise
 
-and the hard decision is y_j = sign(R'_j). The magnitude |R'_j| is 0 to
+and the hard decision is y_j = sign(R'_j). The magnitude ``|R'_j|`` is 0 to
 VMAX.
 
 Step 2: word check. S1, S3, S5 and the parity of y, and
@@ -131,7 +131,7 @@ codeword with its changed flag computed as usual.
 
 Step 4: least reliable positions. The five least reliable positions
 p0 to p4 are the five unshortened positions (s to 127) with the smallest
-|R'_j|, ordered by |R'_j| and then by position, lower first. Position 127
+``|R'_j|``, ordered by ``|R'_j|`` and then by position, lower first. Position 127
 takes part. So p0 is the least reliable, and of two positions with equal
 magnitude the lower one comes first.
 
@@ -202,7 +202,7 @@ Step 7: candidate. The candidate c of pattern n is z with the positions of
 E inverted (a position both flipped and located returns to its y value), and
 c_127 set to the XOR of c_0 to c_126. Its *metric* is
 
-  M = sum of |R'_j| over the positions j in 0..127 where c_j != y_j.
+  M = sum of ``|R'_j|`` over the positions j in 0..127 where c_j != y_j.
 
 The metric is at most 6 * VMAX and is held in Q+3 bits.
 
@@ -233,8 +233,8 @@ Write-back
 For every position j of a decoded, skipped or failed word:
 
 * D_j = d_j (decoded word), y_j (skipped or failed word);
-* V_j = pm_sign(W_j) * min(VMAX, (alpha[a] * |W_j| + 8) >> 4), that is the
-  magnitude alpha[a] * |W_j| / 16 rounded half up, saturated to VMAX, with
+* V_j = pm_sign(W_j) * min(VMAX, (alpha[a] * ``|W_j|`` + 8) >> 4), that is the
+  magnitude alpha[a] * ``|W_j|`` / 16 rounded half up, saturated to VMAX, with
   the sign of W_j (V_j = 0 when W_j = 0);
 * at a shortened position (j < s, and every position of a wholly shortened
   word), V_j = 0 and D_j = 0 whatever the rule above gives;

@@ -132,7 +132,7 @@ the engine. For each band, in order:
    (the algorithm's step 1). Every word also enters the band-delay FIFO, a
    1R1W RAM behind the wrapper, which holds R, V and old D until write-back.
 2. Word check. Each lane's word check, part of iteration control and never
-   clock-gated, accumulates S1, S3, S5, the parity and the smallest |R'| of
+   clock-gated, accumulates S1, S3, S5, the parity and the smallest ``|R'|`` of
    its word, and at the band's end iteration control decides whether the
    lane's word is skipped.
 3. Receive. Once the skip decision is known, a fixed delay after the read
@@ -162,7 +162,7 @@ Lanes
 A lane is one elementary decoder: receive, algebraic, select and emit. Its
 receive stage sorts the m new magnitudes each cycle and merges them into the
 running list of five, lower position first on equal magnitude. It writes the
-band's |R'| values into one bank of a 128-entry magnitude array. Select looks
+band's ``|R'|`` values into one bank of a 128-entry magnitude array. Select looks
 up the magnitudes of a candidate's changed positions there. At m = 8 a band
 arrives every 16 cycles while the last patterns of a band reach select about
 20 cycles after its patterns start, so the array rotates through as many

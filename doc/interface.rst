@@ -37,9 +37,8 @@ s_apb_pslverr       out   1
 irq                 out   1              level interrupt, high while any enabled cause is set
 ==================  ====  =============  =====================================================
 
-The encoder has ports of its own (``s_enc_axis_*`` with 32-bit data and a
-3-bit TUSER, ``m_enc_axis_*`` with 32-bit data and a 1-bit TUSER), described
-under `Encoder`_.
+The encoder is specified under `Encoder`_ but is not built yet, so
+``ekt_top`` has no encoder ports so far.
 
 Input stream
 ------------
@@ -79,17 +78,17 @@ its TUSER carries the frame status; TUSER is zero on every other beat.
 Frames leave in the order their first beats were accepted, whatever order
 they finish in. TVALID, TDATA, TLAST and TUSER are held while TREADY is low.
 
-======  =====  ==============================================================
-bits    field  meaning
-======  =====  ==============================================================
-4:0     HALF   half-iterations used, 2 to 16
-19:5    CORR   corrected bits, positions where the final D differs from
-               sign(R) over the whole matrix, 0 to 16,384
-20      FAIL   failure, as defined by the stopping rule
-21      LENERR the input frame had a length error
-24:22   PROF   the profile number the frame named
-31:25   -      zero
-======  =====  ==============================================================
+======  ======  ==============================================================
+bits    field   meaning
+======  ======  ==============================================================
+4:0     HALF    half-iterations used, 2 to 16
+19:5    CORR    corrected bits, positions where the final D differs from
+                sign(R) over the whole matrix, 0 to 16,384
+20      FAIL    failure, as defined by the stopping rule
+21      LENERR  the input frame had a length error
+24:22   PROF    the profile number the frame named
+31:25   -       zero
+======  ======  ==============================================================
 
 Registers
 ---------
@@ -116,8 +115,9 @@ address     name           access  contents
 0x00C       COMMIT         WO      [7:0] one bit per profile, 1 commits it; reads 0
 0x010       IRQ_STATUS     W1C     [0] FRAME, [1] FAIL, [2] LENERR
 0x014       IRQ_ENABLE     RW      [2:0], reset 0
-0x018       STATUS         RO      [NENG-1:0] engine holds a frame, [8] ingress
-                                   inside a frame, [9] egress inside a frame
+0x018       STATUS         RO      [NENG-1:0] engine is decoding a frame, [8]
+                                   ingress inside a frame, [9] egress inside a
+                                   frame or output beats pending
 0x01C       COUNT_CLEAR    WO      [0] 1 clears every counter and histogram bin; reads 0
 0x020       FRAMES         RO      frames delivered (TLAST beats accepted)
 0x024       FAILURES       RO      frames delivered with FAIL
@@ -133,8 +133,9 @@ address     name           access  contents
 
 All counters are 32 bits, reset to 0, and stop at 2^32 - 1. An interrupt
 cause is set when a frame's TLAST beat is accepted on the output (FRAME), and
-when that frame has FAIL or LENERR set. ``irq`` is the OR of IRQ_STATUS and
-IRQ_ENABLE, bit by bit, from a register.
+when that frame has FAIL or LENERR set. ``irq`` is high when any bit is set
+in both IRQ_STATUS and IRQ_ENABLE. It comes from a register, so it follows
+IRQ_STATUS and IRQ_ENABLE by at most one cycle.
 
 PROF[p].CTRL:
 
@@ -196,6 +197,10 @@ an ENGINE_EN write that disables an engine holding       the engine finishes and
 frames                                                   no new frame while disabled
 ENGINE_EN = 0                                            TREADY stays low at a first beat until an
                                                          engine is enabled
+an ENGINE_EN write and a first beat within one cycle     the engine choice may use the old mask for a
+                                                         first beat accepted in the cycle the write
+                                                         completes or the next one; later first beats
+                                                         use the new mask
 =======================================================  =============================================
 
 Reset
@@ -204,14 +209,16 @@ Reset
 ``rst_n`` must be low for at least four cycles. A reset clears every control
 register: slots become FREE, frames in flight are lost, the order FIFO and
 both stream ports empty, and every register takes the reset value above.
-While ``rst_n`` is low, TREADY, PREADY and both TVALIDs are low. In the first
+While ``rst_n`` is low, TREADY, PREADY and the output TVALID are low. In the first
 cycle after ``rst_n`` rises the block accepts an input beat and an APB
 access, and a frame started then uses the reset profile values.
 
 Encoder
 -------
 
-The encoder takes information bits on ``s_enc_axis`` (32 bits a beat,
+The encoder is not built yet. When it is, it will have ports of its own
+(``s_enc_axis_*`` with 32-bit data and a 3-bit TUSER, ``m_enc_axis_*`` with
+32-bit data and a 1-bit TUSER). It takes information bits on ``s_enc_axis`` (32 bits a beat,
 TUSER = profile number on the first beat, TLAST) in the order of the decoder's
 output, and sends the coded frame on ``m_enc_axis`` (32 hard bits a beat, in
 the order of the decoder's input samples, bit n the n-th sample's bit) with
