@@ -101,7 +101,12 @@ def write_table(rows):
             handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
 
 
+LVALUE = re.compile(r"^\s*[A-Za-z_][\w.]*(\s*\[[^\]]*\])*\s*$")
+
+
 def candidates():
+    # Lines built only for synthesis with the ASAP7 macros are left out,
+    # because no simulation test builds them.
     found = []
     for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
         module = name[:-2]
@@ -110,9 +115,14 @@ def candidates():
         path = os.path.join("rtl", name)
         with open(os.path.join(ROOT, path)) as handle:
             lines = handle.read().split("\n")
+        macro_depth = 0
         for number, text in enumerate(lines, 1):
             code = text.split("//", 1)[0]
-            if SKIP_LINE.match(text) or not code.strip():
+            if re.match(r"\s*`ifdef\s+EKT_ASAP7_MACROS", text):
+                macro_depth = 1
+            elif macro_depth and re.match(r"\s*`(else|endif)", text):
+                macro_depth = 0
+            if macro_depth or SKIP_LINE.match(text) or not code.strip():
                 continue
             if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                 kind = "control" if CONTROL_WORDS.search(code) else "data"
@@ -136,7 +146,13 @@ def shuffled(items, tag):
 def mutate(text, tag):
     for name, pattern, replacement in shuffled(OPERATORS, tag):
         code, sep, comment = text.partition("//")
-        match = re.search(pattern, code)
+        match = None
+        for found in re.finditer(pattern, code):
+            # A nonblocking assignment is not a comparison
+            if found.group(0) == "<=" and LVALUE.match(code[:found.start()]):
+                continue
+            match = found
+            break
         if match:
             new_code = code[:match.start()] + replacement + code[match.end():]
             return name, new_code + sep + comment
