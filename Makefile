@@ -7,6 +7,8 @@ MPAR ?=
 LLR_WIDTH ?=
 EBN0 ?= 3.0
 FRAMES ?= 20000
+UNIT ?= ekt_lane
+PARAMS ?=
 SWEEP ?=
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
@@ -17,7 +19,7 @@ RUN_ARGS += $(if $(NENG),-p NENG=$(NENG))
 RUN_ARGS += $(if $(MPAR),-p MPAR=$(MPAR))
 RUN_ARGS += $(if $(LLR_WIDTH),-p LLR_WIDTH=$(LLR_WIDTH))
 
-.PHONY: all test lint elab formal mutants mutants-draw galois ber power clean
+.PHONY: all test lint elab formal mutants mutants-draw galois ber power timing clean
 
 all: lint elab test
 
@@ -47,6 +49,9 @@ mutants-draw:
 
 power:
 	$(PYTHON) scripts/power.py --seed $(SEED) --jobs $(JOBS)
+
+timing:
+	bash syn/unit_timing.sh $(UNIT) $(PARAMS)
 
 ber:
 	$(PYTHON) dv/py/ber.py $(if $(SWEEP),--sweep,--ebn0 $(EBN0)) --frames $(FRAMES)

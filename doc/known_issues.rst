@@ -1,16 +1,47 @@
 Known issues
 ============
 
-Each line is a test that fails, a target that is missed or not yet measured,
-or a feature that is not built yet, with its reason.
+This is the one list of failing tests, missed targets and features that are
+not built yet, with the reason for each.
 
-=======================================  ====================================================================
-item                                     reason
-=======================================  ====================================================================
-encoder not built                        ``ekt_encoder`` and its ports are specified but not in the RTL yet
-make power not built                     the clock-enable duty target (40%) has not been measured on the RTL
-throughput not measured                  the 560-cycle frame interval target needs the NENG=4, MPAR=8
-                                         throughput test, which is not written yet
-coverage, formal, synthesis and layout   make coverage, make formal, make synth and make pnr are not written
-                                         yet, so none of them was run
-=======================================  ====================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - reason
+   * - lane clock-enable duty 41.4% against 40% (``make power SEED=3``)
+     - A lone decoded band keeps its lane enabled for 63 cycles from its
+       first receive word to its last emit output, and from half-iteration 3
+       on most decoded bands stand alone. Two attempts were made: separate
+       receive, process and emit gates with the skip threshold at 0 (42.6%),
+       then a four-stage algebraic pipeline (41.4%).
+   * - encoder not built
+     - ``ekt_encoder`` and its ports are specified in the interface chapter
+       but are not in the RTL, so ``ekt_top`` has no encoder ports.
+   * - formal proofs of slot ownership, ordering and the exit bound
+     - Only the GF(2^7) inverse is proved (``make formal``). The ownership
+       and ordering properties run as concurrent assertions in simulation
+       only.
+   * - coverage, synthesis and layout
+     - ``make coverage``, ``make synth`` and ``make pnr`` are not written, so
+       line and branch coverage, full-size synthesis, layout and the
+       gate-level test were not run. Unit timing is an estimate without wire
+       load (``make timing``).
+   * - CI time above ten minutes
+     - ``.ci/run`` builds about twenty Verilator models, the full Yosys
+       elaboration at NENG = 4 takes about six minutes, and the mutant rows
+       build a copy of the design each, so one CI run takes well over the
+       ten minutes aimed at.
+   * - oldest-READY choice not exercised
+     - The engine testbench allows the choice to use the slot states of the
+       cycle before, and its stimulus never produced two READY slots of
+       different age at a choice, so the rule is not checked by any test.
+   * - early finish in top_reorder not observed
+     - At NENG = 1 the ports do not show whether the younger frame really
+       finished before the older one, so top_reorder checks order and data
+       only.
+   * - test_en not exercised in CI
+     - top_rand_profiles holds ``test_en`` high on about a quarter of its
+       seeds, but not at SEED = 11, so the CI run never simulates the
+       forced-open gates.

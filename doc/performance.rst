@@ -73,34 +73,37 @@ engine may be busy or have a gate open. The script prints one closing line
 and exits nonzero when the duty is above 40% or any check did not run to the
 end.
 
-======================  ==========  ==========  ==========
-figure                  seed 3      seed 1      seed 2
-======================  ==========  ==========  ==========
-duty (any gate)         42.6%       42.6%       42.5%
-receive                 31.8%       31.6%       31.6%
-process                 35.8%       35.7%       35.6%
-emit                    31.4%       31.3%       31.2%
-process or emit         39.6%       39.5%       39.5%
-skipped row decodes     12,480      12,627      12,560
-skipped column decodes  8,584       9,042       9,137
-half-iterations/frame   5.03        5.09        5.09
-power run cycles        85,033      85,307      86,293
-reference run cycles    134,133     134,133     134,133
-======================  ==========  ==========  ==========
+The figures below were measured after the algebraic pipeline was shortened
+from 13 to 4 cycles, which took the span of a lone decoded band from 72 to
+63 cycles. The first design measured 42.6% at seed 3.
+
+======================  ==========
+figure                  seed 3
+======================  ==========
+duty (any gate)         41.4%
+receive                 31.8%
+process                 32.9%
+emit                    31.5%
+process or emit         38.0%
+skipped row decodes     12,480
+skipped column decodes  8,584
+half-iterations/frame   5.03
+power run cycles        84,808
+reference run cycles    133,827
+======================  ==========
 
 Every frame decoded without error and matched the C model in both runs. The
-target of 40% is missed by about 2.6 points. Counted as the process or emit
-gate alone, the duty is just under the target.
+target of 40% is missed by 1.4 points, and it is listed as a known issue.
 
 What limits the duty is the span of one decoded band rather than the number
 of decoded words. A band that a lane decodes keeps one of its gates open
-from its first receive word to its last emit output, which is 72 cycles at
-MPAR = 8 (the shortest stretch of open gates seen in the run), or four and a
-half band slots. When a lane decodes bands back to back the stages overlap
-and a band costs 16 cycles, but from half-iteration 3 on most bands are
-skipped and the few decoded ones stand alone. Over the seed 3 run the lanes
-decoded 20,152 words and skipped 21,064, at 22.7 enabled lane-cycles per
-decoded word (16.9 receive, 19.1 process, 16.7 emit). At 16 cycles a
-decoded word the same run would give 30%. The duty that the reference model
-predicts (0.354 at THR = 0) assumes two band slots for a lone band, so it
-sits below what the lanes do.
+from its first receive word to its last emit output, which is 63 cycles at
+MPAR = 8 (the shortest stretch of open gates seen in the run), or about four
+band slots. When a lane decodes bands back to back the stages overlap and a
+band costs 16 cycles, but from half-iteration 3 on most bands are skipped
+and the few decoded ones stand alone. Over the seed 3 run the lanes decoded
+20,152 words and skipped 21,064, at 22.0 enabled lane-cycles per decoded word
+(16.9 receive, 17.5 process, 16.7 emit). At 16 cycles a decoded word the same
+run would give 30%, so a shorter receive-to-emit span is the way to the
+target. The duty that the reference model predicts (0.354 at THR = 0)
+assumes two band slots for a lone band, so it sits below what the lanes do.

@@ -1,0 +1,1 @@
+tb_regs_header.sv

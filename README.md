@@ -51,6 +51,27 @@ galois, `make test SEED=11` and the mutants.
 
 ## Results
 
-Measured figures are listed with the make target that produced them.
-Targets that have not been measured yet are in `doc/known_issues.rst`, which
-is the one list of failing tests, missed targets and features not yet built.
+Each figure names the make target that measured it. Timing figures are in
+cycles, because wall-clock timings on the development machines are noisy.
+
+| figure | measured | target | make target |
+|---|---|---|---|
+| frame interval, NENG=4, MPAR=8, four iterations, early termination off | mean 513.0 cycles, worst 741 | 560 or fewer | `make test TEST=perf_throughput SEED=1` |
+| Eb/N0 for BER 1e-5 after four iterations | float 3.41 dB, fixed 3.49 dB, distance 0.09 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000` |
+| BER, FER and iterations at 3.0 dB, 20,000 frames | fixed 4.66e-2, 0.957, 4.00; float 4.32e-2, 0.913, 4.00 | none | `make ber EBN0=3.0 FRAMES=20000` |
+| lane clock-enable duty at 3.90 dB, 64 frames, one engine | 41.4% | 40% or less (missed) | `make power SEED=3` |
+| gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=3` |
+| C model against galois | 43,998 passed, 0 failed | all pass | `make galois` |
+| unit and top-level tests | 57 passed, 0 failed | all pass | `make test SEED=11` |
+
+The 0.09 dB distance was measured with 3,000 frames a point, which places each
+crossing to about 0.05 dB. The performance figures and their method are in
+`doc/performance.rst`, and the model figures in `doc/model.rst`.
+
+Synthesis estimates of each unit at the ASAP7 slow corner (Yosys and
+OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. They show
+positive slack at 2,220 ps for every unit, but they are not a sign-off, and
+`make synth` and `make pnr` do not exist yet.
+
+Open items, missed targets and features not yet built are listed in
+`doc/known_issues.rst`.
