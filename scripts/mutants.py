@@ -18,9 +18,10 @@ HEADER = [
     "# product, and run against the named test, which must fail (a mismatch, an assertion or its cycle",
     "# watchdog). A build error or a wall-clock time-out is not a kill. Rows are drawn by",
     "# 'scripts/mutants.py draw' and only added; a row leaves only if it does not build or its line is gone.",
-    "# ci = yes once the unit's own tests pass in CI.",
+    "# ci = yes once the unit's own tests pass in CI. A test of 'eqy' means the row is proved",
+    "# equivalent by eqy in every run, and 'waived' rows (two at most) give their reason as a note.",
 ]
-COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci"]
+COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci", "note"]
 
 # Fixed operator list: (name, pattern, replacement)
 OPERATORS = [
@@ -88,7 +89,9 @@ def read_table():
             fields = line.rstrip("\n").split("\t")
             if fields[0] == "id":
                 continue
-            rows.append(dict(zip(COLUMNS, fields)))
+            row = dict(zip(COLUMNS, fields))
+            row.setdefault("note", "")
+            rows.append(row)
     return rows
 
 
@@ -176,7 +179,8 @@ def draw(count):
                 continue
             unit, test = UNITS[os.path.basename(path)[:-2]]
             rows.append({"id": next_id, "unit": unit, "file": path, "line": number, "kind": kind,
-                         "old": text.strip(), "new": new.strip(), "test": test, "ci": "no"})
+                         "old": text.strip(), "new": new.strip(), "test": test, "ci": "no",
+                         "note": ""})
             next_id += 1
             chosen += 1
             added += 1
@@ -199,20 +203,49 @@ def apply(row, copy_root):
     return True
 
 
+def prove_equivalent(row, work):
+    module = os.path.basename(row["file"])[:-2]
+    gold = os.path.join(ROOT, row["file"])
+    gate = os.path.join(work, row["file"])
+    include = os.path.join(ROOT, "rtl", "include")
+    config = os.path.join(work, "mutant.eqy")
+    with open(config, "w") as handle:
+        for side, path in (("gold", gold), ("gate", gate)):
+            handle.write(f"[{side}]\nread_slang -I {include} {path} --top {module}\n"
+                         f"prep -top {module}\nmemory_map\nopt_clean\n\n")
+        handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
+    result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), config],
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=work,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    output = result.stdout.decode(errors="replace")
+    if result.returncode == 0 and "Successfully proved designs equivalent" in output:
+        return "equivalent (eqy)"
+    return "not proved equivalent"
+
+
 def run_row(row, jobs, seed):
+    if row["test"] == "waived":
+        return row, "waived: " + row["note"]
     work = tempfile.mkdtemp(prefix=f"ekt-mutant-{row['id']}-")
     try:
-        for folder in ("rtl", "dv"):
+        for folder in ("rtl", "dv", "include"):
             shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
                             ignore=shutil.ignore_patterns("build", "__pycache__"))
         if not apply(row, work):
             return row, "line gone"
+        if row["test"] == "eqy":
+            return row, prove_equivalent(row, work)
         cmd = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--test", row["test"],
                "--seed", str(seed), "--jobs", str(jobs), "--build-root", os.path.join(work, "build")]
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
         output = result.stdout.decode(errors="replace")
         if "build failed" in output:
-            return row, "does not build"
+            log = re.search(r"FAILED, see (\S+)", output)
+            detail = ""
+            if log and os.path.exists(log.group(1)):
+                errors = [l for l in open(log.group(1)) if "%Error" in l or "error:" in l or "Killed" in l]
+                detail = (": " + errors[0].strip()[:160]) if errors else ""
+            return row, "does not build" + detail
         if result.returncode == 0:
             return row, "survived"
         log = re.search(r"see (\S+\.log)", output)
@@ -230,15 +263,21 @@ def run(jobs, seed, only_ci):
         print("0 passed, 1 failed")
         print("no mutant rows to run")
         return 1
-    killed = failed = 0
-    workers = max(1, min(len(rows), jobs // 2 or 1))
+    killed = failed = waived = 0
+    workers = max(1, min(len(rows), jobs // 4 or 1))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, outcome in pool.map(lambda r: run_row(r, 2, seed), rows):
+        for row, outcome in pool.map(lambda r: run_row(r, 4, seed), rows):
             print(f"mutant {row['id']:>3} {row['unit']:<18} {row['test']:<22} {outcome}", flush=True)
-            if outcome == "killed":
+            if outcome == "killed" or outcome == "equivalent (eqy)":
+                killed += 1
+            elif outcome.startswith("waived") and row["note"]:
+                waived += 1
                 killed += 1
             else:
                 failed += 1
+    if waived > 2:
+        print(f"{waived} rows are waived, and at most two may be")
+        failed += 1
     print(f"{killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

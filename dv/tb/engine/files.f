@@ -2,6 +2,7 @@
 -F ../../../rtl/ekt_engine.f
 ../../sva/ekt_frame_store_checker.sv
 ../../sva/ekt_engine_checker.sv
+../../sva/ekt_skip_path_checker.sv
 ../../sva/ekt_algebraic_checker.sv
 ../../sva/ekt_lane_checker.sv
 engine_if.sv

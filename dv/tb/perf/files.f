@@ -1,6 +1,7 @@
 -F ../../../rtl/ekt_top.f
 ../../sva/ekt_frame_store_checker.sv
 ../../sva/ekt_engine_checker.sv
+../../sva/ekt_skip_path_checker.sv
 ../../sva/ekt_algebraic_checker.sv
 ../../sva/ekt_lane_checker.sv
 ../../sva/ekt_top_checker.sv

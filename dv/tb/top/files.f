@@ -2,6 +2,7 @@
 ../../sva/ekt_top_checker.sv
 ../../sva/ekt_frame_store_checker.sv
 ../../sva/ekt_engine_checker.sv
+../../sva/ekt_skip_path_checker.sv
 ../../sva/ekt_lane_checker.sv
 ../../sva/ekt_algebraic_checker.sv
 tb_top_if.sv

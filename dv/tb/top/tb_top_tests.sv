@@ -877,6 +877,51 @@ class tb_top_test_regs extends tb_top_test;
                                   `EKT_REG_SKIP_COLS};
 endclass
 
+class tb_top_test_engine_balance extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"all_engines_busy"};
+  endfunction
+
+  virtual function int default_frames();
+    return 3;
+  endfunction
+
+  // Engine 0 is loaded with two long frames while it is the only one enabled.
+  // With every engine enabled again, the next NENG-1 frames must go to the
+  // engines that hold none, so that all of them decode at once.
+  virtual task body();
+    tb_top_profile prof = new(q);
+    bit [31:0] value;
+    bit all_busy;
+    prof.limit = 8;
+    prof.early_term = 0;
+    program_profile(1, prof);
+    commit(8'h02);
+    set_traffic(0, 1, 100, 0, 1);
+    for (int round = 0; round < frames; round++) begin
+      env.wait_drained(60 * half_cycles, "balance round");
+      write(`EKT_REG_ENGINE_EN, 32'h1);
+      env.wait_cycles(4);
+      for (int i = 0; i < 2; i++) send_next(make_frame(1, NOISE_LIGHT));
+      env.wait_source_idle();
+      write(`EKT_REG_ENGINE_EN, 32'hF);
+      env.wait_cycles(4);
+      for (int i = 1; i < neng; i++) send_next(make_frame(1, NOISE_LIGHT));
+      env.wait_source_idle();
+      all_busy = 0;
+      for (int poll = 0; poll < 64 && !all_busy; poll++) begin
+        read_raw(`EKT_REG_STATUS, value);
+        all_busy = (engine_bits(value) == (1 << neng) - 1);
+        env.wait_cycles(int'(half_cycles / 4));
+      end
+      if (!all_busy)
+        fail_case($sformatf("round %0d: engines never all busy, STATUS 0x%08h", round, value));
+      env.sb.hit("all_engines_busy");
+    end
+  endtask
+endclass
+
 function automatic tb_top_test tb_top_select_test(tb_top_env env, string name);
   tb_top_test_smoke smoke;
   tb_top_test_rand_profiles rand_profiles;
@@ -887,6 +932,7 @@ function automatic tb_top_test tb_top_select_test(tb_top_env env, string name);
   tb_top_test_reset reset;
   tb_top_test_commit_first_beat commit_first_beat;
   tb_top_test_engine_mask engine_mask;
+  tb_top_test_engine_balance engine_balance;
   tb_top_test_limit_one limit_one;
   tb_top_test_regs regs;
   tb_top_test_skip_small_alpha skip_small_alpha;
@@ -934,6 +980,10 @@ function automatic tb_top_test tb_top_select_test(tb_top_env env, string name);
     "top_engine_mask": begin
       engine_mask = new(env, name);
       return engine_mask;
+    end
+    "top_engine_balance": begin
+      engine_balance = new(env, name);
+      return engine_balance;
     end
     "top_limit_one": begin
       limit_one = new(env, name);
