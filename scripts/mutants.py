@@ -204,16 +204,24 @@ def apply(row, copy_root):
 
 
 def prove_equivalent(row, work):
+    # A row may bring its own eqy script (dv/mutants/eqy/ROW.eqy) to prove a
+    # large module at a reduced size; @GOLD@ and @GATE@ name the two rtl folders.
     module = os.path.basename(row["file"])[:-2]
-    gold = os.path.join(ROOT, row["file"])
-    gate = os.path.join(work, row["file"])
     include = os.path.join(ROOT, "rtl", "include")
+    custom = os.path.join(ROOT, "dv", "mutants", "eqy", f"{row['id']}.eqy")
     config = os.path.join(work, "mutant.eqy")
+    if os.path.exists(custom):
+        text = open(custom).read().replace("@GOLD@", os.path.join(ROOT, "rtl"))
+        text = text.replace("@GATE@", os.path.join(work, "rtl"))
+    else:
+        text = ""
+        for side, path in (("gold", os.path.join(ROOT, row["file"])),
+                           ("gate", os.path.join(work, row["file"]))):
+            text += (f"[{side}]\nread_slang -I {include} {path} --top {module}\n"
+                     f"prep -top {module}\nmemory_map\nopt_clean\n\n")
+        text += "[strategy sat]\nuse sat\ndepth 3\n"
     with open(config, "w") as handle:
-        for side, path in (("gold", gold), ("gate", gate)):
-            handle.write(f"[{side}]\nread_slang -I {include} {path} --top {module}\n"
-                         f"prep -top {module}\nmemory_map\nopt_clean\n\n")
-        handle.write("[strategy sby]\nuse sby\ndepth 2\nengine smtbmc yices\n")
+        handle.write(text)
     result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), config],
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=work,
                             env=dict(os.environ, TMPDIR="/tmp"))
