@@ -150,6 +150,13 @@ parameters, and every variant runs the same test class.
        other. STATUS is polled to make sure a disabled engine never takes a
        new frame. A mask of zero then holds a first beat for 400 cycles.
      - first_beat_held_by_mask, engine_drained_while_disabled
+   * - top_engine_balance
+     - Runs at NENG=2 and NENG=4 (``_e2``, ``_e4``). Engine 0 alone is
+       enabled and takes two long frames, then every engine is enabled and
+       NENG-1 more frames are sent. The engine choice (fewest frames held)
+       must give each idle engine one, so STATUS must show every engine
+       decoding at once. Three rounds.
+     - all_engines_busy
    * - top_limit_one
      - L = 1 and clean frames with one wrong bit. Every frame must come back
        with FAIL clear, HALF = 2 and CORR = 1.
