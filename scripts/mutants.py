@@ -272,9 +272,9 @@ def run(jobs, seed, only_ci):
         print("no mutant rows to run")
         return 1
     killed = failed = waived = 0
-    workers = max(1, min(len(rows), jobs // 4 or 1))
+    workers = max(1, min(len(rows), jobs // 2))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, outcome in pool.map(lambda r: run_row(r, 4, seed), rows):
+        for row, outcome in pool.map(lambda r: run_row(r, 2, seed), rows):
             print(f"mutant {row['id']:>3} {row['unit']:<18} {row['test']:<22} {outcome}", flush=True)
             if outcome == "killed" or outcome == "equivalent (eqy)":
                 killed += 1
