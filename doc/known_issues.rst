@@ -31,8 +31,9 @@ not built yet, with the reason for each.
    * - CI time above ten minutes
      - ``.ci/run`` builds about twenty Verilator models, the full Yosys
        elaboration at NENG = 4 takes about six minutes, and the mutant rows
-       build a copy of the design each, so one CI run takes well over the
-       ten minutes aimed at.
+       build a copy of the design each. One run of ``.ci/run`` in a fresh
+       clone took about 25 minutes on an 8-core machine, well over the ten
+       minutes aimed at.
    * - oldest-READY choice not exercised
      - The engine testbench allows the choice to use the slot states of the
        cycle before, and its stimulus never produced two READY slots of
