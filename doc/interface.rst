@@ -35,10 +35,17 @@ s_apb_pready        out   1
 s_apb_prdata        out   32
 s_apb_pslverr       out   1
 irq                 out   1              level interrupt, high while any enabled cause is set
+s_enc_axis_tvalid   in    1              encoder input stream
+s_enc_axis_tready   out   1
+s_enc_axis_tdata    in    32             32 information bits, bit n is the n-th bit
+s_enc_axis_tlast    in    1              last beat of a frame
+s_enc_axis_tuser    in    3              profile number, read on the first beat only
+m_enc_axis_tvalid   out   1              encoder output stream
+m_enc_axis_tready   in    1
+m_enc_axis_tdata    out   32             32 coded bits, bit n is the n-th coded bit
+m_enc_axis_tlast    out   1              last beat of a frame
+m_enc_axis_tuser    out   1              length error on the TLAST beat, zero on other beats
 ==================  ====  =============  =====================================================
-
-The encoder is specified under `Encoder`_ but is not built yet, so
-``ekt_top`` has no encoder ports so far.
 
 Input stream
 ------------
@@ -186,7 +193,7 @@ Meeting requests
 requests that meet                                       outcome
 =======================================================  =============================================
 a commit of profile p and the first beat of a frame      the frame gets the old active copy
-naming p, in one cycle
+naming p, in one cycle (decoder or encoder input)
 a staging write to profile p while frames that named p   no effect on those frames until a commit
 are in flight
 an APB read of a counter in the cycle it increments      the read returns the value before the increment
@@ -208,21 +215,72 @@ Reset
 
 ``rst_n`` must be low for at least four cycles. A reset clears every control
 register: slots become FREE, frames in flight are lost, the order FIFO and
-both stream ports empty, and every register takes the reset value above.
-While ``rst_n`` is low, TREADY, PREADY and the output TVALID are low. In the first
-cycle after ``rst_n`` rises the block accepts an input beat and an APB
-access, and a frame started then uses the reset profile values.
+every stream port empty, and every register takes the reset value above.
+While ``rst_n`` is low, both input TREADYs, PREADY and both output TVALIDs
+are low. In the first cycle after ``rst_n`` rises the block accepts a beat on
+either input and an APB access, and a frame started then uses the reset
+profile values.
 
 Encoder
 -------
 
-The encoder is not built yet. When it is, it will have ports of its own
-(``s_enc_axis_*`` with 32-bit data and a 3-bit TUSER, ``m_enc_axis_*`` with
-32-bit data and a 1-bit TUSER). It takes information bits on ``s_enc_axis`` (32 bits a beat,
-TUSER = profile number on the first beat, TLAST) in the order of the decoder's
-output, and sends the coded frame on ``m_enc_axis`` (32 hard bits a beat, in
-the order of the decoder's input samples, bit n the n-th sample's bit) with
-TLAST on the last beat. It snapshots the profile's active code and shortening
-on the first beat. An input of the wrong length is handled as in ingress
-(missing bits are zeros, extra beats dropped) and flagged on TUSER of the
-output's TLAST beat.
+The encoder turns a frame of information bits into the coded frame that the
+decoder's input expects, as hard bits. It has its own pair of streams and
+shares only the profiles with the decoder, so the two directions run at the
+same time without affecting each other.
+
+A frame on ``s_enc_axis`` carries the information bits in the order of the
+decoder's output: rows s_r to k-1 by columns s_c to k-1, row by row, packed
+32 to a beat from bit 0 with no gap at row ends. The first beat after reset
+or after a TLAST beat is the frame's first beat, and its TUSER names the
+profile. The encoder takes the code and the shortening (CODE, SROW, SCOL) of
+the profile's active copy as it was before the cycle in which the first beat
+is accepted, exactly as ingress does, so a commit meeting the first beat
+gives the old copy. The other profile fields are not used. The frame expects
+N_i = (k - s_r)(k - s_c) bits in E_i = ceil(N_i / 32) beats, and the bits of
+the last beat past N_i are ignored.
+
+The coded frame on ``m_enc_axis`` is the transmitted region of the matrix,
+rows s_r to 127 by columns s_c to 127, row by row, packed 32 to a beat from
+bit 0 with no gap at row ends, which is the order of the decoder's input
+samples. It has N_c = (128 - s_r)(128 - s_c) bits in E_c = ceil(N_c / 32)
+beats, and the bits of the last beat past N_c are zero. Bit 1 of the output
+maps to a decoder sample with sign 1.
+
+Information bit n is placed at row s_r + n div (k - s_c), column
+s_c + n mod (k - s_c). Every row s_r to k-1 is then completed as a codeword
+of the component code: positions k to 126 hold the BCH parity, so that the
+polynomial with coefficient c_j at x^(126-j) is a multiple of the generator
+polynomial, and position 127 makes the row's parity even. Rows k to 127 are
+the checks of the columns by the same rule, position i of a column being
+row i. The shortened rows and columns are zeros and are not sent. The checks
+on checks (rows and columns k to 127) come out the same whether they are
+computed from the rows or from the columns, because both codes are linear.
+The RTL computes them from the columns (its column registers take every
+transmitted column, parity columns included), and the C model computes them
+by encoding the parity rows as rows, so each checks the other.
+
+Length errors follow the rules of the input stream:
+
+* TLAST on beat b < E_i: the bits of beats 1 to b are used and every later
+  information bit is zero. TLAST on the first beat is such a case.
+* no TLAST on beat E_i: the beats after beat E_i up to and including the
+  next TLAST beat are accepted and dropped.
+
+In both cases the full coded frame of E_c beats is sent, and TUSER of its
+TLAST beat is 1. A frame of exactly E_i beats with TLAST on beat E_i has
+TUSER 0 on every beat.
+
+Coded frames leave in the order their first beats were accepted. TVALID,
+TDATA, TLAST and TUSER are held while TREADY is low, and the input may be
+throttled by TREADY low on any beat. When the input offers every beat as
+soon as it is accepted and the output is always ready, the output sends a
+beat on every cycle from a frame's first beat to its TLAST beat, and leaves
+at most 4 idle cycles between the TLAST beat of one frame and the first beat
+of the next. Back-to-back frames of the largest size (no shortening, 512
+output beats) therefore leave one every 516 cycles or fewer. The latency from
+the first input beat to the first output beat is not specified.
+
+While ``rst_n`` is low, ``s_enc_axis_tready`` and ``m_enc_axis_tvalid`` are
+low. A reset loses an encoder frame in flight, in part or whole, and the
+encoder accepts a first beat in the first cycle after ``rst_n`` rises.
