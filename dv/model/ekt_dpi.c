@@ -330,6 +330,13 @@ void ekt_dpi_enc_end(void)
     ekt_encode_frame(enc_code, enc_s_rows, enc_s_cols, enc_info, enc_count < total ? enc_count : total, enc_coded);
 }
 
+/* The beat count is the bits received over 32, rounded up, as in frame_end */
+int ekt_dpi_enc_user(void)
+{
+    long expected = (ekt_info_count(enc_code, enc_s_rows, enc_s_cols) + 31) / 32;
+    return (enc_count + 31) / 32 != expected;
+}
+
 int ekt_dpi_enc_beats(void)
 {
     return (ekt_coded_count(enc_s_rows, enc_s_cols) + 31) / 32;

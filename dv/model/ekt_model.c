@@ -894,10 +894,14 @@ void ekt_encode_frame(int code, int s_rows, int s_cols, const uint8_t *info, lon
     for (long n = 0; n < total && n < info_count; n++) {
         matrix[s_rows + n / width][s_cols + n % width] = info[n] & 1;
     }
+
+    /* information rows */
     for (int i = 0; i < k; i++) {
         ekt_encode_word(code, matrix[i]);
     }
-    for (int j = 0; j < EKT_N; j++) {
+
+    /* checks of the information columns */
+    for (int j = 0; j < k; j++) {
         for (int i = 0; i < k; i++) {
             column[i] = matrix[i][j];
         }
@@ -905,6 +909,12 @@ void ekt_encode_frame(int code, int s_rows, int s_cols, const uint8_t *info, lon
         for (int i = k; i < EKT_N; i++) {
             matrix[i][j] = column[i];
         }
+    }
+
+    /* The checks on checks come from the parity rows, encoded as rows. The RTL
+       takes them from its column registers, so the two paths check each other. */
+    for (int i = k; i < EKT_N; i++) {
+        ekt_encode_word(code, matrix[i]);
     }
 
     long n = 0;

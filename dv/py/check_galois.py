@@ -68,6 +68,76 @@ def field_checks(lib, field, tally):
             tally.check(got == expected, f"pos_syndrome({pos}, {power}) expected {expected} got {got}")
 
 
+def galois_frame(bch, code, s_rows, s_cols, info):
+    """Coded matrix from galois: information rows, then every column, then the
+    parity rows again as rows, which must give the same checks on checks."""
+    k = CODE_K[code]
+    matrix = np.zeros((128, 128), dtype=int)
+    matrix[s_rows:k, s_cols:k] = np.asarray(info).reshape(k - s_rows, k - s_cols)
+
+    def encode(lines):
+        words = np.asarray(bch.encode(galois.GF2(lines[:, :k])))
+        return np.concatenate([words, words.sum(axis=1, keepdims=True) % 2], axis=1)
+
+    matrix[:k] = encode(matrix[:k])
+    by_columns = encode(matrix[:k].T.copy()).T
+    by_rows = matrix.copy()
+    by_rows[k:, :k] = by_columns[k:, :k]
+    by_rows[k:] = encode(by_rows[k:])
+    return by_columns, np.array_equal(by_columns, by_rows)
+
+
+def model_frame(lib, code, s_rows, s_cols, stream_bits):
+    """Runs the encoder calls on the given input bits and returns the coded
+    bits, the beat words and the length-error flag."""
+    lib.ekt_dpi_enc_begin(code, s_rows, s_cols)
+    for bit in stream_bits:
+        lib.ekt_dpi_enc_bit(int(bit))
+    lib.ekt_dpi_enc_end()
+    beats = lib.ekt_dpi_enc_beats()
+    words = [lib.ekt_dpi_enc_data(beat) & 0xFFFFFFFF for beat in range(beats + 2)]
+    stream = [(word >> b) & 1 for word in words[:beats] for b in range(32)]
+    return stream, beats, words[beats:], lib.ekt_dpi_enc_user()
+
+
+def encoder_frame_case(lib, bch, code, s_rows, s_cols, rng, tally, length):
+    """One frame through the encoder calls. length is 'exact', 'early',
+    'single' or 'late'; the bits of every beat are given, as the testbench does."""
+    k = CODE_K[code]
+    info_count = (k - s_rows) * (k - s_cols)
+    info_beats = (info_count + 31) // 32
+    if length == "exact":
+        beats = info_beats
+    elif length == "single":
+        beats = 1
+    elif length == "early":
+        beats = int(rng.integers(1, info_beats)) if info_beats > 1 else 1
+    else:
+        beats = info_beats + int(rng.integers(1, 6))
+    stream_bits = rng.integers(0, 2, size=32 * beats)
+    info = np.zeros(info_count, dtype=int)
+    used = min(info_count, 32 * beats)
+    info[:used] = stream_bits[:used]
+
+    expected, corner_ok = galois_frame(bch, code, s_rows, s_cols, info)
+    what = f"code {code} s=({s_rows},{s_cols}) {length} {beats} of {info_beats} beats"
+    tally.check(corner_ok, f"galois rows and columns disagree on the checks on checks, {what}")
+
+    count = (128 - s_rows) * (128 - s_cols)
+    stream, got_beats, past_end, lenerr = model_frame(lib, code, s_rows, s_cols, stream_bits)
+    tally.check(got_beats == (count + 31) // 32, f"enc_beats {got_beats}, {what}")
+    tally.check(not any(stream[count:]) and not any(past_end), f"enc_data bits past the end, {what}")
+    got = np.array(stream[:count]).reshape(128 - s_rows, 128 - s_cols)
+    want = expected[s_rows:, s_cols:]
+    if not np.array_equal(got, want):
+        rows, cols = np.nonzero(got != want)
+        tally.check(False, f"coded frame, {what}: {len(rows)} bits differ, first at row "
+                           f"{rows[0] + s_rows} column {cols[0] + s_cols}")
+    else:
+        tally.passed += 1
+    tally.check(lenerr == int(beats != info_beats), f"enc_user {lenerr}, {what}")
+
+
 def encoder_checks(lib, bch, code, rng, tally, words, frames):
     k = CODE_K[code]
     buffer = (ctypes.c_uint8 * 128)()
@@ -86,32 +156,14 @@ def encoder_checks(lib, bch, code, rng, tally, words, frames):
         tally.check(np.array_equal(got, full),
                     f"encode word code {code}: expected {''.join(map(str, full))} got {''.join(map(str, got))}")
 
-    # whole frames through the encoder calls of the testbench
-    for number in range(frames):
-        s_rows = int(rng.integers(0, 49)) if number else 0
-        s_cols = int(rng.integers(0, 49)) if number else 0
-        info = rng.integers(0, 2, size=(k - s_rows) * (k - s_cols))
-        lib.ekt_dpi_enc_begin(code, s_rows, s_cols)
-        for bit in info:
-            lib.ekt_dpi_enc_bit(int(bit))
-        lib.ekt_dpi_enc_end()
-        count = (128 - s_rows) * (128 - s_cols)
-        beats = lib.ekt_dpi_enc_beats()
-        tally.check(beats == (count + 31) // 32, f"enc_beats code {code} s=({s_rows},{s_cols}) got {beats}")
-        stream = []
-        for beat in range(beats):
-            data = lib.ekt_dpi_enc_data(beat) & 0xFFFFFFFF
-            stream.extend((data >> b) & 1 for b in range(32))
-        tally.check(not any(stream[count:]), f"enc_data pad bits code {code} s=({s_rows},{s_cols})")
-        matrix = np.zeros((128, 128), dtype=int)
-        matrix[s_rows:, s_cols:] = np.array(stream[:count]).reshape(128 - s_rows, 128 - s_cols)
-
-        info_ok = np.array_equal(matrix[s_rows:k, s_cols:k].reshape(-1), info)
-        tally.check(info_ok, f"frame info placement code {code} s=({s_rows},{s_cols})")
-        lines = np.concatenate([matrix, matrix.T])
-        reencoded = np.asarray(bch.encode(galois.GF2(lines[:, :k])))
-        rows_ok = np.array_equal(reencoded, lines[:, :127]) and not (lines.sum(axis=1) % 2).any()
-        tally.check(rows_ok, f"frame rows and columns are codewords, code {code} s=({s_rows},{s_cols})")
+    # whole frames: the shortening corners, then random values and lengths
+    shortenings = [(0, 0), (48, 48), (0, 48), (48, 0)]
+    shortenings += [(int(rng.integers(0, 49)), int(rng.integers(0, 49))) for _ in range(frames)]
+    for s_rows, s_cols in shortenings:
+        encoder_frame_case(lib, bch, code, s_rows, s_cols, rng, tally, "exact")
+    for length in ("early", "single", "late"):
+        for s_rows, s_cols in ((0, 0), (48, 48), (int(rng.integers(0, 49)), int(rng.integers(0, 49)))):
+            encoder_frame_case(lib, bch, code, s_rows, s_cols, rng, tally, length)
 
 
 def syndromes(field, words):
@@ -288,7 +340,7 @@ def main():
     field_checks(lib, field, tally)
     for code in (0, 1, 2):
         bch = galois.BCH(127, CODE_K[code], extension_field=field)
-        encoder_checks(lib, bch, code, rng, tally, words=200, frames=6)
+        encoder_checks(lib, bch, code, rng, tally, words=200, frames=8)
         cases = random_cases(bch, code, rng, args.words) + singular_cases(field, bch, code, rng, args.words // 4)
         run_algebraic(lib, bch, field, code, cases, tally)
         print(f"code {code} (128,{CODE_K[code]}): {tally.passed} passed, {tally.failed} failed so far", flush=True)

@@ -62,6 +62,7 @@ import "DPI-C" function int ekt_dpi_pos_syndrome(input int pos, input int power)
 import "DPI-C" function void ekt_dpi_enc_begin(input int code, input int s_rows, input int s_cols);
 import "DPI-C" function void ekt_dpi_enc_bit(input int bit_value);
 import "DPI-C" function void ekt_dpi_enc_end();
+import "DPI-C" function int ekt_dpi_enc_user();
 import "DPI-C" function int ekt_dpi_enc_beats();
 import "DPI-C" function int ekt_dpi_enc_data(input int beat);
 
