@@ -71,7 +71,7 @@ gf_mul, gf_inv,               field helpers; gf_inv(0) is 0 and a position
 pos_syndrome                  outside 0 to 126 has syndrome 0
 enc_begin, enc_bit,           encoder; missing information bits are zeros and
 enc_end, enc_beats,           extra ones are dropped
-enc_data
+enc_data, enc_user
 ============================  ================================================
 
 The word queries use -1 where a value does not exist: ``word_least`` past
@@ -88,9 +88,27 @@ rounded up. Positions after the last sample of an early TLAST are erasures,
 and samples past the expected count are dropped. The length-error flag is set
 whenever the beat count differs from E.
 
+Encoder
+-------
+
 The encoder and the decoder agree on the matrix layout: the information bits
 in the order of the decoder's output, and the coded bits in the order of its
-input samples.
+input samples. ``ekt_encode_word`` divides the information positions 0 to k-1
+by the generator polynomial, highest degree first, writes the remainder into
+positions k to 126 and sets position 127 for even parity.
+``ekt_encode_frame`` places the information bits, encodes rows 0 to k-1, then
+columns 0 to k-1, and then encodes rows k to 127 as rows to get the checks on
+checks. The RTL takes those from its column registers instead, so a fault in
+either path shows as a mismatch at the corner.
+
+The encoder calls take the information bits of every accepted beat, 32 a
+beat, including the bits past the end of the last beat. ``enc_end`` uses the
+first (k - s_r)(k - s_c) of them and fills missing ones with zeros.
+``enc_user`` is the length-error flag on the coded frame's TLAST beat. It is
+set when the beat count, the bits received divided by 32 and rounded up,
+differs from the expected count, as for a decoder frame. ``enc_data`` returns
+zero bits past the end of the coded frame and zero words for beats past
+``enc_beats``.
 
 Quantizer
 ---------
@@ -214,9 +232,16 @@ compares it with the galois package over GF(2^7) on x^7 + x + 1, which must
 be given explicitly because galois takes x^7 + x^3 + 1 by default. It checks
 every product and inverse of the field and the position syndromes, the word
 encoder of each code against BCH(127, k) with an even parity bit, whole
-frames from the encoder calls (every row and column a codeword, information
-in place), and every pattern's algebraic result against galois decoding of
-the test vector. The words have 0 to 6 errors on random codewords with random
+frames from the encoder calls, and every pattern's algebraic result against
+galois decoding of the test vector.
+
+For the frames, galois encodes the information rows and then every column,
+the way the RTL does, and the script checks that encoding the parity rows as
+rows gives the same corner. The model's coded bits must equal that frame bit
+for bit. Each code runs with shortening (0, 0), (48, 48), (0, 48), (48, 0)
+and eight random pairs, and with early, single-beat and late frames, which
+must set ``enc_user`` and give zeros for the missing bits. The bits past the
+end of the coded frame must be zero. The words have 0 to 6 errors on random codewords with random
 shortening, plus words built to hit each singular syndrome case for t = 2 and
 t = 3. A pattern whose galois correction touches a shortened position must
 fail. It ends with a line ``N passed, N failed`` and exits nonzero on any

@@ -162,10 +162,12 @@ def mutate(text, tag):
     return None, None
 
 
-def draw(count):
+def draw(count, units):
     rows = read_table()
     taken = {(r["file"], r["old"]) for r in rows}
     pool = [c for c in candidates() if (c[0], c[3]) not in taken]
+    if units:
+        pool = [c for c in pool if UNITS[os.path.basename(c[0])[:-2]][0] in units]
     per_kind = {"control": count // 2, "data": count - count // 2}
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     added = 0
@@ -265,8 +267,8 @@ def run_row(row, jobs, seed):
         shutil.rmtree(work, ignore_errors=True)
 
 
-def run(jobs, seed, only_ci):
-    rows = [r for r in read_table() if r["ci"] == "yes" or not only_ci]
+def run(jobs, seed, only_ci, units):
+    rows = [r for r in read_table() if (r["ci"] == "yes" or not only_ci) and (not units or r["unit"] in units)]
     if not rows:
         print("0 passed, 1 failed")
         print("no mutant rows to run")
@@ -295,15 +297,17 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--unit", action="append", default=[], help="draw only on this unit's files")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--seed", type=int, default=1)
     run_parser.add_argument("--all", action="store_true", help="also rows not yet in CI")
+    run_parser.add_argument("--unit", action="append", default=[], help="run only this unit's rows")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count)
+        draw(args.count, args.unit)
         return 0
-    return run(args.jobs, args.seed, not args.all)
+    return run(args.jobs, args.seed, not args.all, args.unit)
 
 
 if __name__ == "__main__":
