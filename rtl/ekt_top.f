@@ -5,4 +5,7 @@ ekt_band_buffer.v
 ekt_ingress.v
 ekt_egress.v
 ekt_csr.v
+ekt_enc_columns.v
+ekt_enc_output.v
+ekt_encoder.v
 ekt_top.v

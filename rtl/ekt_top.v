@@ -1,7 +1,7 @@
 `include "ekt_defs.vh"
 
-// Elkford-TPC decoder top level: ingress, order FIFO, NENG engines with their
-// frame stores, egress and the register block, all on one clock.
+// Elkford-TPC top level: ingress, order FIFO, NENG engines with their frame
+// stores, egress, the encoder and the register block, all on one clock.
 module ekt_top #(
     parameter integer NENG = 4,
     parameter integer MPAR = 8,
@@ -37,7 +37,19 @@ module ekt_top #(
     output wire [31:0] s_apb_prdata,
     output wire        s_apb_pslverr,
 
-    output wire irq
+    output wire irq,
+
+    input  wire        s_enc_axis_tvalid,
+    output wire        s_enc_axis_tready,
+    input  wire [31:0] s_enc_axis_tdata,
+    input  wire        s_enc_axis_tlast,
+    input  wire [ 2:0] s_enc_axis_tuser,
+
+    output wire        m_enc_axis_tvalid,
+    input  wire        m_enc_axis_tready,
+    output wire [31:0] m_enc_axis_tdata,
+    output wire        m_enc_axis_tlast,
+    output wire        m_enc_axis_tuser
 );
 
   `include "ekt_params.vh"
@@ -209,6 +221,26 @@ module ekt_top #(
       .frame_fail(frame_fail),
       .frame_lenerr(frame_lenerr),
       .busy(egress_busy)
+  );
+
+  // Encoder, sharing only the profiles with the decoder
+  ekt_encoder #(
+      .MPAR(MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_encoder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_enc_axis_tvalid(s_enc_axis_tvalid),
+      .s_enc_axis_tready(s_enc_axis_tready),
+      .s_enc_axis_tdata(s_enc_axis_tdata),
+      .s_enc_axis_tlast(s_enc_axis_tlast),
+      .s_enc_axis_tuser(s_enc_axis_tuser),
+      .m_enc_axis_tvalid(m_enc_axis_tvalid),
+      .m_enc_axis_tready(m_enc_axis_tready),
+      .m_enc_axis_tdata(m_enc_axis_tdata),
+      .m_enc_axis_tlast(m_enc_axis_tlast),
+      .m_enc_axis_tuser(m_enc_axis_tuser),
+      .profiles(profiles)
   );
 
   // Engines and frame stores

@@ -25,7 +25,13 @@ module ekt_top_checker #(
     ing_claim_seq,
     egr_take,
     egr_take_slot,
-    slot_desc
+    slot_desc,
+    s_enc_axis_tready,
+    m_enc_axis_tvalid,
+    m_enc_axis_tready,
+    m_enc_axis_tdata,
+    m_enc_axis_tlast,
+    m_enc_axis_tuser
 );
 
   `include "ekt_params.vh"
@@ -53,6 +59,13 @@ module ekt_top_checker #(
   input wire [NENG-1:0] egr_take;
   input wire [`EKT_SLOT_IDX_W-1:0] egr_take_slot;
   input wire [NENG*3*DESC_W-1:0] slot_desc;
+
+  input wire s_enc_axis_tready;
+  input wire m_enc_axis_tvalid;
+  input wire m_enc_axis_tready;
+  input wire [31:0] m_enc_axis_tdata;
+  input wire m_enc_axis_tlast;
+  input wire m_enc_axis_tuser;
 
   localparam integer ORDER_DEPTH = 3 * NENG;
 
@@ -142,6 +155,24 @@ module ekt_top_checker #(
     end
   end
 
+  // Encoder streams
+  a_enc_no_input_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_enc_axis_tready);
+  a_enc_no_output_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_enc_axis_tvalid);
+  a_enc_output_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_enc_axis_tvalid && !m_enc_axis_tready |=> m_enc_axis_tvalid && $stable(
+      m_enc_axis_tdata
+  ) && $stable(
+      m_enc_axis_tlast
+  ) && $stable(
+      m_enc_axis_tuser
+  ));
+  a_enc_user_on_last_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_enc_axis_tvalid && !m_enc_axis_tlast |-> !m_enc_axis_tuser);
+
 endmodule
 
 bind ekt_top ekt_top_checker #(
@@ -168,5 +199,11 @@ bind ekt_top ekt_top_checker #(
     .ing_claim_seq(ing_claim_seq),
     .egr_take(egr_take),
     .egr_take_slot(egr_take_slot),
-    .slot_desc(slot_desc)
+    .slot_desc(slot_desc),
+    .s_enc_axis_tready(s_enc_axis_tready),
+    .m_enc_axis_tvalid(m_enc_axis_tvalid),
+    .m_enc_axis_tready(m_enc_axis_tready),
+    .m_enc_axis_tdata(m_enc_axis_tdata),
+    .m_enc_axis_tlast(m_enc_axis_tlast),
+    .m_enc_axis_tuser(m_enc_axis_tuser)
 );
