@@ -1,0 +1,389 @@
+// Source, sink and scoreboard of the encoder testbench
+//
+// Agents drive with nonblocking assignments just after the rising edge and
+// learn at the falling edge whether a transfer will happen at the next one.
+package enc_tb_pkg;
+  `include "ekt_dpi.svh"
+
+  function automatic int code_k(int code);
+    return (code == 0) ? 106 : (code == 1) ? 113 : 120;
+  endfunction
+
+  function automatic int info_beats(int code, int srow, int scol);
+    return ((code_k(code) - srow) * (code_k(code) - scol) + 31) / 32;
+  endfunction
+
+  function automatic int coded_beats(int srow, int scol);
+    return ((128 - srow) * (128 - scol) + 31) / 32;
+  endfunction
+
+  // Shortening with the ends of the range drawn often
+  function automatic int random_shortening();
+    int pick = $urandom_range(99, 0);
+    if (pick < 30) return 0;
+    if (pick < 60) return 48;
+    return $urandom_range(48, 0);
+  endfunction
+
+  class enc_settings;
+    int frames = 200;
+    int gap_pct = 0;
+    int max_gap = 1;
+    int ready_pct = 100;
+    int stall_pct = 0;
+    int max_stall = 1;
+    int early_pct = 0;
+    int late_pct = 0;
+    int change_pct = 0;
+    int first_change_pct = 0;
+    int reset_interval = 0;
+    bit rate = 0;
+  endclass
+
+  class enc_source;
+    virtual enc_if vif;
+    enc_settings cfg;
+    int frames_left;
+    bit active;
+    int profile;
+    int beat;
+    int nbeats;
+    int gap;
+    bit fired;
+    bit fired_first;
+    bit presented;
+    bit in_reset;
+
+    function new(virtual enc_if vif, enc_settings cfg);
+      this.vif = vif;
+      this.cfg = cfg;
+      frames_left = cfg.frames;
+    endfunction
+
+    function bit idle();
+      return !active && (frames_left == 0);
+    endfunction
+
+    function void sample();
+      fired = vif.rst_n && vif.s_tvalid && vif.s_tready;
+      fired_first = fired && (beat == 0);
+    endfunction
+
+    function void drive_idle();
+      vif.s_tvalid <= 1'b0;
+      vif.s_tdata  <= $urandom;
+      vif.s_tlast  <= 1'($urandom_range(1, 0));
+      vif.s_tuser  <= 3'($urandom_range(7, 0));
+    endfunction
+
+    // The length is chosen from the profile as it is now; a change before the
+    // first beat is accepted only turns the frame into a length error, which
+    // the scoreboard judges from the profile it sees at acceptance.
+    function void start_frame();
+      int expected;
+      int pick;
+      profile = $urandom_range(7, 0);
+      expected = info_beats(vif.code[profile], vif.srow[profile], vif.scol[profile]);
+      pick = $urandom_range(99, 0);
+      if (pick < cfg.early_pct) begin
+        nbeats = ($urandom_range(3, 0) == 0) ? 1 : $urandom_range(expected - 1, 1);
+      end else if (pick < cfg.early_pct + cfg.late_pct) begin
+        nbeats = expected + $urandom_range(4, 1);
+      end else begin
+        nbeats = expected;
+      end
+      beat = 0;
+      active = 1;
+      frames_left--;
+    endfunction
+
+    function void drive(bit rst_next);
+      if (fired) begin
+        presented = 0;
+        beat++;
+        if (beat == nbeats) active = 0;
+        else if ($urandom_range(99, 0) < cfg.gap_pct) gap = $urandom_range(cfg.max_gap, 1);
+      end
+      fired = 0;
+
+      if (!rst_next) begin
+        active = 0;
+        presented = 0;
+        gap = 0;
+        in_reset = 1;
+        drive_idle();
+        return;
+      end
+
+      // A beat on the bus stays until it is taken
+      if (presented) return;
+
+      if (!active && frames_left > 0) begin
+        start_frame();
+        if (!in_reset && gap == 0 && $urandom_range(99, 0) < cfg.gap_pct) gap = $urandom_range(cfg.max_gap, 1);
+      end
+      in_reset = 0;
+
+      if (!active || gap > 0) begin
+        if (gap > 0) gap--;
+        drive_idle();
+        return;
+      end
+
+      vif.s_tvalid <= 1'b1;
+      vif.s_tdata  <= $urandom;
+      vif.s_tlast  <= (beat == nbeats - 1);
+      vif.s_tuser  <= (beat == 0) ? 3'(profile) : 3'($urandom_range(7, 0));
+      presented = 1;
+    endfunction
+  endclass
+
+  class enc_sink;
+    virtual enc_if vif;
+    enc_settings cfg;
+    int stall_left;
+
+    function new(virtual enc_if vif, enc_settings cfg);
+      this.vif = vif;
+      this.cfg = cfg;
+    endfunction
+
+    function void drive();
+      if (stall_left > 0) begin
+        stall_left--;
+        vif.m_tready <= 1'b0;
+      end else if ($urandom_range(99, 0) < cfg.stall_pct) begin
+        stall_left = $urandom_range(cfg.max_stall, 1);
+        vif.m_tready <= 1'b0;
+      end else begin
+        vif.m_tready <= ($urandom_range(99, 0) < cfg.ready_pct);
+      end
+    endfunction
+  endclass
+
+  class enc_expected;
+    int code;
+    int srow;
+    int scol;
+    int beats_in;
+    bit lenerr;
+    int data[$];
+  endclass
+
+  class enc_observed;
+    int data[$];
+    bit lenerr;
+  endclass
+
+  class enc_scoreboard;
+    virtual enc_if vif;
+    enc_settings cfg;
+
+    // Input side
+    bit in_frame;
+    int in_code;
+    int in_srow;
+    int in_scol;
+    int in_words[$];
+    enc_expected expected[$];
+
+    // Output side
+    int out_words[$];
+    enc_observed observed[$];
+    bit out_in_frame;
+    bit held_valid;
+    logic [31:0] held_data;
+    logic held_last;
+    logic held_user;
+
+    // Throughput rule, checked when the input is never held back
+    bit rate_armed;
+    int idle_cycles;
+    longint last_tlast_cycle;
+    bit last_was_max;
+    int worst_idle;
+    longint worst_max_interval;
+
+    // Counts and cover points
+    int errors;
+    int frames_checked;
+    int beats_checked;
+    int resets;
+    int per_code[3];
+    int max_row_short;
+    int max_col_short;
+    int no_short;
+    int early;
+    int early_single;
+    int late;
+    int first_beat_changes;
+    int first_after_reset;
+
+    function new(virtual enc_if vif, enc_settings cfg);
+      this.vif = vif;
+      this.cfg = cfg;
+    endfunction
+
+    function void fail(string text);
+      errors++;
+      $error("cycle %0d: %s", vif.cycle, text);
+      if (errors >= 10) $fatal(1, "too many errors");
+    endfunction
+
+    function bit idle();
+      return !in_frame && expected.size() == 0 && observed.size() == 0 && out_words.size() == 0;
+    endfunction
+
+    function void flush();
+      in_frame = 0;
+      in_words.delete();
+      expected.delete();
+      out_words.delete();
+      observed.delete();
+      out_in_frame = 0;
+      held_valid = 0;
+      rate_armed = 0;
+    endfunction
+
+    function void finish_input();
+      enc_expected frame = new();
+      int used;
+      int beats;
+      frame.code = in_code;
+      frame.srow = in_srow;
+      frame.scol = in_scol;
+      frame.beats_in = in_words.size();
+      beats = info_beats(in_code, in_srow, in_scol);
+      frame.lenerr = (in_words.size() != beats);
+      used = (in_words.size() < beats) ? in_words.size() : beats;
+
+      ekt_dpi_enc_begin(in_code, in_srow, in_scol);
+      for (int w = 0; w < used; w++) begin
+        for (int b = 0; b < 32; b++) ekt_dpi_enc_bit((in_words[w] >> b) & 1);
+      end
+      ekt_dpi_enc_end();
+      for (int n = 0; n < ekt_dpi_enc_beats(); n++) frame.data.push_back(ekt_dpi_enc_data(n));
+      if (frame.data.size() != coded_beats(in_srow, in_scol))
+        fail($sformatf("model gives %0d beats, the interface chapter %0d", frame.data.size(), coded_beats(in_srow, in_scol)));
+
+      per_code[in_code]++;
+      if (in_srow == 48) max_row_short++;
+      if (in_scol == 48) max_col_short++;
+      if (in_srow == 0 && in_scol == 0) no_short++;
+      if (in_words.size() < beats) early++;
+      if (in_words.size() == 1) early_single++;
+      if (in_words.size() > beats) late++;
+      expected.push_back(frame);
+      in_words.delete();
+    endfunction
+
+    function void compare();
+      while (expected.size() != 0 && observed.size() != 0) begin
+        enc_expected want = expected.pop_front();
+        enc_observed got = observed.pop_front();
+        string label = $sformatf("frame %0d (code %0d, s_r %0d, s_c %0d, %0d input beats)", frames_checked,
+                                 want.code, want.srow, want.scol, want.beats_in);
+        if (got.data.size() != want.data.size()) begin
+          fail($sformatf("%s: %0d output beats, expected %0d", label, got.data.size(), want.data.size()));
+        end else begin
+          for (int n = 0; n < want.data.size(); n++) begin
+            if (got.data[n] != want.data[n]) begin
+              fail($sformatf("%s: beat %0d is %08x, expected %08x", label, n, got.data[n], want.data[n]));
+              break;
+            end
+          end
+        end
+        if (got.lenerr != want.lenerr) fail($sformatf("%s: length error %0d, expected %0d", label, got.lenerr, want.lenerr));
+        frames_checked++;
+        beats_checked += got.data.size();
+      end
+    endfunction
+
+    // Falling edge: what the next rising edge will transfer
+    function void sample(bit after_reset, bit change_named);
+      bit in_fire = vif.s_tvalid && vif.s_tready;
+      bit out_fire = vif.m_tvalid && vif.m_tready;
+
+      if (!vif.rst_n) begin
+        if (vif.s_tready !== 1'b0) fail("s_enc_axis_tready high in reset");
+        if (vif.m_tvalid !== 1'b0) fail("m_enc_axis_tvalid high in reset");
+        flush();
+        return;
+      end
+
+      if (after_reset && vif.s_tvalid) begin
+        if (!vif.s_tready) fail("first beat after reset not accepted");
+        else first_after_reset++;
+      end
+
+      // Output held under backpressure
+      if (held_valid) begin
+        if (!vif.m_tvalid || vif.m_tdata !== held_data || vif.m_tlast !== held_last || vif.m_tuser !== held_user)
+          fail("output beat changed before it was taken");
+      end
+      held_valid = vif.m_tvalid && !vif.m_tready;
+      held_data = vif.m_tdata;
+      held_last = vif.m_tlast;
+      held_user = vif.m_tuser;
+
+      if (in_fire) begin
+        if (!in_frame) begin
+          in_frame = 1;
+          in_code = vif.code[vif.s_tuser];
+          in_srow = vif.srow[vif.s_tuser];
+          in_scol = vif.scol[vif.s_tuser];
+          if (change_named) first_beat_changes++;
+        end
+        in_words.push_back(vif.s_tdata);
+        if (vif.s_tlast) begin
+          finish_input();
+          in_frame = 0;
+        end
+      end
+
+      if (cfg.rate) check_rate(out_fire);
+
+      if (out_fire) begin
+        if (!vif.m_tlast && vif.m_tuser) fail("TUSER set on a beat that is not the last");
+        out_words.push_back(vif.m_tdata);
+        out_in_frame = !vif.m_tlast;
+        if (vif.m_tlast) begin
+          enc_observed frame = new();
+          frame.data = out_words;
+          frame.lenerr = vif.m_tuser;
+          observed.push_back(frame);
+          out_words.delete();
+        end
+      end
+
+      compare();
+    endfunction
+
+    // A beat every cycle inside a frame, at most 4 idle cycles between frames
+    function void check_rate(bit out_fire);
+      if (out_in_frame && !out_fire) fail("output bubble inside a frame");
+      if (!out_in_frame && !out_fire) idle_cycles++;
+      if (out_fire && !out_in_frame && out_words.size() == 0) begin
+        if (rate_armed && idle_cycles > 4) fail($sformatf("%0d idle cycles between frames", idle_cycles));
+        if (rate_armed && idle_cycles > worst_idle) worst_idle = idle_cycles;
+      end
+      if (out_fire && vif.m_tlast) begin
+        bit is_max = (out_words.size() + 1 == 512);
+        if (rate_armed && is_max && last_was_max && vif.cycle - last_tlast_cycle > worst_max_interval)
+          worst_max_interval = vif.cycle - last_tlast_cycle;
+        last_was_max = is_max;
+        last_tlast_cycle = vif.cycle;
+        rate_armed = 1;
+        idle_cycles = 0;
+      end
+    endfunction
+
+    function string summary();
+      return $sformatf({"%0d frames, %0d beats checked; codes %0d/%0d/%0d, s_r=48 %0d, s_c=48 %0d, ",
+                        "unshortened %0d, early %0d (single beat %0d), late %0d, commits at a first beat %0d, ",
+                        "resets %0d, first beats after reset %0d"}, frames_checked, beats_checked, per_code[0],
+                       per_code[1], per_code[2], max_row_short, max_col_short, no_short, early, early_single, late,
+                       first_beat_changes, resets, first_after_reset);
+    endfunction
+  endclass
+endpackage

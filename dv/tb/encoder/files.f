@@ -1,0 +1,8 @@
+../../../rtl/ekt_fifo.v
+../../../rtl/ekt_enc_columns.v
+../../../rtl/ekt_enc_output.v
+../../../rtl/ekt_encoder.v
+../../sva/ekt_encoder_checker.sv
+enc_if.sv
+enc_classes.sv
+tb_encoder.sv

@@ -1,0 +1,230 @@
+// Encoder unit testbench
+`include "ekt_defs.vh"
+
+module tb_encoder #(
+    parameter integer MPAR = 8,
+    parameter integer LLR_WIDTH = 5
+);
+  `include "ekt_params.vh"
+  import enc_tb_pkg::*;
+
+  logic clk;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  enc_if bus (.clk(clk));
+
+  // Profiles, with the fields the encoder must ignore set at random
+  logic [`EKT_NPROF*PROFILE_W-1:0] filler;
+  logic [`EKT_NPROF*PROFILE_W-1:0] profiles;
+
+  always_comb begin
+    profiles = filler;
+    for (int p = 0; p < `EKT_NPROF; p++) begin
+      profiles[p*PROFILE_W+PF_CODE_LSB+:`EKT_CODE_W] = bus.code[p];
+      profiles[p*PROFILE_W+PF_SROW_LSB+:`EKT_SHORT_W] = bus.srow[p];
+      profiles[p*PROFILE_W+PF_SCOL_LSB+:`EKT_SHORT_W] = bus.scol[p];
+    end
+  end
+
+  ekt_encoder #(
+      .MPAR(MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) dut (
+      .clk(clk),
+      .rst_n(bus.rst_n),
+      .s_enc_axis_tvalid(bus.s_tvalid),
+      .s_enc_axis_tready(bus.s_tready),
+      .s_enc_axis_tdata(bus.s_tdata),
+      .s_enc_axis_tlast(bus.s_tlast),
+      .s_enc_axis_tuser(bus.s_tuser),
+      .m_enc_axis_tvalid(bus.m_tvalid),
+      .m_enc_axis_tready(bus.m_tready),
+      .m_enc_axis_tdata(bus.m_tdata),
+      .m_enc_axis_tlast(bus.m_tlast),
+      .m_enc_axis_tuser(bus.m_tuser),
+      .profiles(profiles)
+  );
+
+  enc_settings cfg;
+  enc_source source;
+  enc_sink sink;
+  enc_scoreboard scoreboard;
+
+  int seed = 1;
+  string test_name = "enc_rand";
+  longint watchdog_cycles = 1_000_000;
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (bus.cycle > watchdog_cycles) $fatal(1, "watchdog: %0d cycles without finishing, seed %0d", bus.cycle, seed);
+  end
+
+  function automatic void randomize_profile(int p, bit unshortened, int code = -1);
+    bus.code[p] <= (code < 0) ? 2'($urandom_range(2, 0)) : 2'(code);
+    bus.srow[p] <= unshortened ? 6'd0 : 6'(random_shortening());
+    bus.scol[p] <= unshortened ? 6'd0 : 6'(random_shortening());
+  endfunction
+
+  function automatic void configure();
+    case (test_name)
+      "enc_rand": begin
+        cfg.frames = 300;
+        cfg.gap_pct = 20;
+        cfg.max_gap = 3;
+        cfg.ready_pct = 70;
+        cfg.stall_pct = 2;
+        cfg.max_stall = 40;
+        cfg.early_pct = 8;
+        cfg.late_pct = 8;
+        cfg.change_pct = 2;
+        cfg.first_change_pct = 25;
+      end
+      "enc_rand_backpressure": begin
+        cfg.frames = 150;
+        cfg.gap_pct = 40;
+        cfg.max_gap = 10;
+        cfg.ready_pct = 30;
+        cfg.stall_pct = 5;
+        cfg.max_stall = 100;
+        cfg.early_pct = 5;
+        cfg.late_pct = 5;
+        cfg.change_pct = 1;
+        cfg.first_change_pct = 25;
+      end
+      "enc_rate": begin
+        cfg.frames = 120;
+        cfg.rate = 1;
+      end
+      "enc_reset": begin
+        cfg.frames = 300;
+        cfg.gap_pct = 10;
+        cfg.max_gap = 3;
+        cfg.ready_pct = 80;
+        cfg.early_pct = 5;
+        cfg.late_pct = 5;
+        cfg.change_pct = 2;
+        cfg.first_change_pct = 25;
+        cfg.reset_interval = 3000;
+      end
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    void'($value$plusargs("frames=%d", cfg.frames));
+  endfunction
+
+  // Cover points each test must hit, or it fails
+  function automatic int missed_covers();
+    int missed = 0;
+    if (cfg.reset_interval == 0 && scoreboard.frames_checked != cfg.frames) begin
+      $display("checked %0d frames of %0d", scoreboard.frames_checked, cfg.frames);
+      missed++;
+    end
+    if (scoreboard.per_code[0] == 0 || scoreboard.per_code[1] == 0 || scoreboard.per_code[2] == 0) begin
+      $display("not every code was sent");
+      missed++;
+    end
+    if (cfg.rate && scoreboard.worst_max_interval == 0) begin
+      $display("no two largest frames back to back");
+      missed++;
+    end
+    if (!cfg.rate && (scoreboard.max_row_short == 0 || scoreboard.max_col_short == 0)) begin
+      $display("maximum shortening not sent");
+      missed++;
+    end
+    if (cfg.early_pct != 0 && (scoreboard.early == 0 || scoreboard.early_single == 0)) begin
+      $display("no early TLAST, or none on the first beat");
+      missed++;
+    end
+    if (cfg.late_pct != 0 && scoreboard.late == 0) begin
+      $display("no late TLAST");
+      missed++;
+    end
+    if (cfg.first_change_pct != 0 && scoreboard.first_beat_changes == 0) begin
+      $display("no profile change in the cycle of a first beat");
+      missed++;
+    end
+    if (cfg.reset_interval != 0 && (scoreboard.resets == 0 || scoreboard.first_after_reset == 0)) begin
+      $display("no reset, or no beat in the first cycle after one");
+      missed++;
+    end
+    return missed;
+  endfunction
+
+  initial begin
+    longint next_reset;
+    int reset_left;
+    bit rst_next;
+    bit was_reset;
+    bit change_named;
+
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
+    void'($urandom(seed));
+    cfg = new();
+    configure();
+    watchdog_cycles = 10_000 + 4_000 * longint'(cfg.frames);
+
+    for (int w = 0; w < $bits(filler); w += 32) filler[w+:32] = $urandom;
+    // Every code from the start; in the rate test, half the profiles unshortened
+    for (int p = 0; p < `EKT_NPROF; p++) randomize_profile(p, cfg.rate && p < 4, p % 3);
+
+    source = new(bus, cfg);
+    sink = new(bus, cfg);
+    scoreboard = new(bus, cfg);
+
+    bus.rst_n <= 1'b0;
+    bus.m_tready <= 1'b0;
+    source.drive_idle();
+    repeat (8) @(posedge clk);
+
+    next_reset = (cfg.reset_interval != 0) ? bus.cycle + $urandom_range(cfg.reset_interval, 100) : -1;
+    reset_left = 0;
+    was_reset = 1;
+    change_named = 0;
+
+    forever begin
+      @(posedge clk);
+      if (reset_left > 0) reset_left--;
+      if (next_reset >= 0 && bus.cycle >= next_reset) begin
+        reset_left = $urandom_range(8, 4);
+        next_reset = bus.cycle + $urandom_range(2 * cfg.reset_interval, cfg.reset_interval / 4);
+        scoreboard.resets++;
+      end
+      rst_next = (reset_left == 0);
+      bus.rst_n <= rst_next;
+      source.drive(rst_next);
+      sink.drive();
+
+      // Profile commits, one of them at the cycle a first beat is taken
+      if (change_named) begin
+        randomize_profile(source.profile, 0);
+      end else if ($urandom_range(99, 0) < cfg.change_pct) begin
+        randomize_profile($urandom_range(7, 0), 0);
+      end
+
+      @(negedge clk);
+      source.sample();
+      change_named = source.fired_first && ($urandom_range(99, 0) < cfg.first_change_pct);
+      scoreboard.sample(was_reset && bus.rst_n, change_named);
+      was_reset = !bus.rst_n;
+
+      if (source.idle() && scoreboard.idle() && reset_left == 0) break;
+    end
+
+    // Nothing more may come out
+    repeat (50) begin
+      @(negedge clk);
+      if (bus.m_tvalid) scoreboard.fail("output beat with no frame in flight");
+    end
+
+    $display("seed %0d, %s: %s", seed, test_name, scoreboard.summary());
+    if (cfg.rate)
+      $display("worst idle cycles between frames %0d, worst interval between largest frames %0d cycles",
+               scoreboard.worst_idle, scoreboard.worst_max_interval);
+    if (scoreboard.errors == 0 && missed_covers() == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
