@@ -47,6 +47,19 @@ profile that the testbench believes is active, a commit that lands between
 building and sending a frame simply turns it into a length-error frame, and
 the model still predicts it correctly.
 
+The encoder ports have a source, a sink and a scoreboard of their own, on
+the same cycle scheme. The encoder scoreboard takes each cycle before the
+decoder's, so a first beat sees the active copy of its profile before a
+commit of the same edge lands, and gets the old copy as the interface chapter
+requires. It keeps every input beat of a frame, and when the TLAST beat is
+accepted it passes them to the model (``ekt_dpi_enc_begin``, ``_bit``,
+``_end``) and gets the coded beats and the length-error flag. The encoder
+sends each row as soon as it is encoded, so the output of a frame starts long
+before its input ends. The scoreboard therefore holds the output beats of a
+frame until its prediction exists and then compares them in order. It also
+notes the cycles of each frame's first and last output beat, which the
+throughput test uses.
+
 Checks
 ------
 
@@ -68,6 +81,15 @@ reset                                  TREADY, PREADY and m_axis TVALID low in e
 handshakes                             concurrent assertions: output beat held under backpressure,
                                        TUSER zero without TLAST, APB access phase after setup,
                                        no APB wait states, the testbench's own source held
+encoder beats, TLAST, TUSER            every coded beat against the model, TUSER zero on beats
+                                       without TLAST
+encoder order, loss, duplication       frames kept in acceptance order; a beat with no frame
+                                       outstanding, a beat past the expected TLAST, an early TLAST
+                                       or a frame left at the end fails
+encoder reset                          s_enc TREADY and m_enc TVALID low in every reset cycle, and
+                                       a beat offered in the first cycle after a reset is accepted
+encoder handshakes                     concurrent assertions: coded beat held under backpressure,
+                                       TUSER zero without TLAST, the testbench's own input held
 watchdog                               a cycle limit in every test and a time-out on every wait
 cover points                           each test lists the cover points it must hit, and a miss
                                        fails it
@@ -78,6 +100,14 @@ Two timing choices were made where the interface chapter leaves room. The
 cycle later, because "from a register" allows either. A first beat accepted
 in the first cycle after an ENGINE_EN write of zero is allowed, and from the
 second cycle on it is an error.
+
+Three choices were made for the encoder. A late frame may send its coded
+TLAST beat before the dropped tail of its input has ended, because the flag is
+known once beat E_i arrives without TLAST, so the scoreboard accepts either
+order. The rule of at most 4 idle cycles between back-to-back frames is
+checked for shortened frames as well as the largest ones, because the
+interface chapter states it for any frames. A beat offered in the first cycle
+after a reset must be accepted in that cycle.
 
 Tests
 -----
@@ -173,6 +203,53 @@ parameters, and every variant runs the same test class.
        then the counters and histogram before and after a clear.
      - apb_write_error, apb_read_error, read_meets_frame,
        clear_meets_frame, w1c_meets_cause, frame_failed, frame_lenerr
+   * - top_enc_random
+     - Encoder frames name random profiles, with random lengths (15% length
+       errors), input gaps and output backpressure with stalls of up to
+       3,000 cycles. Profiles 1 to 3 hold the three codes, profile 1 with
+       s_r = s_c = 48 and profile 2 without shortening. The decoder runs its
+       own noisy frames at the same time, and profiles 4 to 7 are rewritten
+       and committed.
+     - enc_code_0, enc_code_1, enc_code_2, enc_max_shortening,
+       enc_no_shortening, enc_profile_switch, enc_input_gap,
+       enc_input_throttled, enc_output_stall_100, enc_frame_lenerr,
+       enc_beside_decoder
+   * - top_enc_length_errors
+     - Encoder frames with an early TLAST, a late TLAST, TLAST on the first
+       beat, one beat short, one beat long and a tail of 700 beats (longer
+       than the coded frame), then bad frames back to back.
+     - enc_length_exact, enc_length_early, enc_length_late,
+       enc_length_single, enc_frame_lenerr
+   * - top_enc_reset
+     - Reset alone, then reset with the encoder's input and output both
+       inside frames and a decoder frame in flight. After each reset an
+       encoder frame and an APB read start in the first cycle, and the frames
+       that follow use the reset profile with no register write.
+     - enc_reset_mid_frame, enc_first_cycle_beat, apb_first_cycle
+   * - top_enc_commit_first_beat
+     - As top_commit_first_beat, on the encoder input. The old and new copies
+       differ in code and in both shortenings. Then the profile of a frame
+       is committed while the frame's input is part way in, and the frame
+       must keep its old copy to the end.
+     - enc_commit_meets_first_beat, enc_commit_before_first_beat,
+       enc_commit_after_first_beat, enc_commit_mid_frame
+   * - top_enc_loopback
+     - Profiles 1 to 3 hold the three codes with s_r = s_c = 48 and take
+       turns. Every coded frame is mapped to full-reliability samples, 0 to 3
+       bits in distinct rows and columns are flipped, and the frame is sent
+       to the decoder. The decoded bits must equal the encoder's input, with
+       FAIL and LENERR clear. Also at MPAR=8 with 9 frames (``_m8``).
+     - loopback_code_0, loopback_code_1, loopback_code_2, loopback_flipped,
+       enc_max_shortening, enc_profile_switch
+   * - top_enc_throughput
+     - 24 frames without shortening, the three codes in turn, back to back
+       with the input always offered and the output always ready. It prints
+       the mean and worst interval between TLAST beats and fails above 516
+       cycles, on an idle output cycle inside a frame, or on more than 4
+       idle cycles between frames. Then 24 shortened frames of random
+       profiles get the same idle checks.
+     - enc_no_shortening, enc_max_shortening, enc_code_0, enc_code_1,
+       enc_code_2
 
 Cover points
 ------------
@@ -210,6 +287,27 @@ younger_done_early             an engine is idle while an older frame is still o
 skip_decoded_word              the model skipped more words than the wholly shortened ones
 apb_read_error                 a read ended with PSLVERR
 apb_write_error                a write ended with PSLVERR
+enc_code_N                     an encoder frame is accepted for component code N
+enc_max_shortening             an encoder frame is accepted with s_r = s_c = 48
+enc_no_shortening              an encoder frame is accepted with s_r = s_c = 0
+enc_profile_switch             two encoder frames in a row name different profiles
+enc_input_gap                  an encoder input frame has an idle cycle between its beats
+enc_input_throttled            s_enc TREADY is low for a beat inside a frame
+enc_output_stall_100           a coded beat waits 100 cycles
+enc_length_exact               an encoder frame ends on its expected beat
+enc_length_early               an encoder frame ends before its expected beat
+enc_length_late                an encoder frame ends after its expected beat
+enc_length_single              an encoder frame ends on its first beat
+enc_frame_lenerr               a coded frame is delivered with TUSER set
+enc_beside_decoder             an encoder beat and a decoder beat share an edge
+enc_first_cycle_beat           an encoder beat is accepted in the first cycle after a reset
+enc_reset_mid_frame            a reset starts with the encoder's input and output inside frames
+enc_commit_meets_first_beat    a commit and an encoder first beat naming its profile share an edge
+enc_commit_before_first_beat   the commit lands one cycle before the encoder's first beat
+enc_commit_after_first_beat    the commit lands one cycle after the encoder's first beat
+enc_commit_mid_frame           a commit lands while an encoder frame naming its profile is in flight
+loopback_code_N                a loopback frame of code N came back equal to its information
+loopback_flipped               such a frame had flipped bits
 =============================  ==================================================================
 
 Running the tests

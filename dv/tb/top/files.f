@@ -10,7 +10,10 @@ tb_top_frame.sv
 tb_top_agents.sv
 tb_top_regs.sv
 tb_top_scoreboard.sv
+tb_top_enc.sv
 tb_top_env.sv
 tb_top_tests.sv
+tb_top_enc_tests.sv
 tb_top_handshakes.sv
+tb_top_enc_handshakes.sv
 tb_top.sv

@@ -40,7 +40,17 @@ module tb_top #(
       .s_apb_pready(bus.s_apb_pready),
       .s_apb_prdata(bus.s_apb_prdata),
       .s_apb_pslverr(bus.s_apb_pslverr),
-      .irq(bus.irq)
+      .irq(bus.irq),
+      .s_enc_axis_tvalid(bus.s_enc_axis_tvalid),
+      .s_enc_axis_tready(bus.s_enc_axis_tready),
+      .s_enc_axis_tdata(bus.s_enc_axis_tdata),
+      .s_enc_axis_tlast(bus.s_enc_axis_tlast),
+      .s_enc_axis_tuser(bus.s_enc_axis_tuser),
+      .m_enc_axis_tvalid(bus.m_enc_axis_tvalid),
+      .m_enc_axis_tready(bus.m_enc_axis_tready),
+      .m_enc_axis_tdata(bus.m_enc_axis_tdata),
+      .m_enc_axis_tlast(bus.m_enc_axis_tlast),
+      .m_enc_axis_tuser(bus.m_enc_axis_tuser)
   );
 
   tb_top_handshakes handshakes (
@@ -65,6 +75,21 @@ module tb_top #(
       .s_apb_pready(bus.s_apb_pready)
   );
 
+  tb_top_enc_handshakes enc_handshakes (
+      .clk(clk),
+      .rst_n(bus.rst_n),
+      .s_enc_axis_tvalid(bus.s_enc_axis_tvalid),
+      .s_enc_axis_tready(bus.s_enc_axis_tready),
+      .s_enc_axis_tdata(bus.s_enc_axis_tdata),
+      .s_enc_axis_tlast(bus.s_enc_axis_tlast),
+      .s_enc_axis_tuser(bus.s_enc_axis_tuser),
+      .m_enc_axis_tvalid(bus.m_enc_axis_tvalid),
+      .m_enc_axis_tready(bus.m_enc_axis_tready),
+      .m_enc_axis_tdata(bus.m_enc_axis_tdata),
+      .m_enc_axis_tlast(bus.m_enc_axis_tlast),
+      .m_enc_axis_tuser(bus.m_enc_axis_tuser)
+  );
+
   initial begin
     int seed;
     string test_name;
@@ -79,6 +104,7 @@ module tb_top #(
     env = new(bus, LLR_WIDTH, NENG, MPAR, seed);
     env.init();
     test = tb_top_select_test(env, test_name);
+    if (test == null) test = tb_top_select_enc_test(env, test_name);
     if (test == null) $fatal(1, "unknown test %s", test_name);
 
     fork

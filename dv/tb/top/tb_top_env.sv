@@ -10,6 +10,7 @@ class tb_top_env;
   tb_top_sink sink;
   tb_top_apb apb;
   tb_top_scoreboard sb;
+  tb_top_enc_env enc;
   longint cycle;
   longint max_cycles;
   int reset_left;
@@ -25,6 +26,7 @@ class tb_top_env;
     sink = new(vif);
     apb = new(vif);
     sb = new(vif, q, neng, mpar, seed);
+    enc = new(vif, seed, sb);
     max_cycles = 1000000;
   endfunction
 
@@ -44,6 +46,7 @@ class tb_top_env;
     vif.s_apb_pwdata = '0;
     vif.s_apb_pstrb = '0;
     vif.s_apb_pprot = '0;
+    enc.init(vif);
     reset_left = 1 << 30;
   endfunction
 
@@ -55,6 +58,8 @@ class tb_top_env;
       source.sample();
       sink.sample();
       sb.cycle = cycle;
+      enc.source.sample();
+      enc.sb.check_cycle(done, sb.regs, cycle);
       sb.check_cycle(done, source.current);
 
       @(posedge vif.clk);
@@ -76,6 +81,8 @@ class tb_top_env;
     source.drive(rst_next);
     sink.drive(rst_next);
     apb.drive(rst_next);
+    enc.source.drive(rst_next);
+    enc.sink.drive(rst_next);
   endfunction
 
   // Starts a reset of the given length at the next rising edge; the source is
@@ -83,6 +90,7 @@ class tb_top_env;
   function void reset_start(int cycles);
     reset_left = cycles;
     source.flush();
+    enc.source.flush();
   endfunction
 
   task wait_reset_done();
@@ -100,7 +108,7 @@ class tb_top_env;
   // Waits until every accepted frame has been delivered
   task wait_drained(longint timeout, string what);
     longint start = cycle;
-    while (!(source.idle() && sb.quiet() && apb.idle())) begin
+    while (!(source.idle() && sb.quiet() && apb.idle() && enc.idle())) begin
       @(posedge vif.clk);
       if (cycle - start > timeout) begin
         $display("FAILED seed %0d: %s not drained after %0d cycles (%0d accepted, %0d delivered)",

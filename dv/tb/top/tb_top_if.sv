@@ -33,4 +33,16 @@ interface tb_top_if (
   logic                  s_apb_pslverr;
 
   logic                  irq;
+
+  logic                  s_enc_axis_tvalid;
+  logic                  s_enc_axis_tready;
+  logic [          31:0] s_enc_axis_tdata;
+  logic                  s_enc_axis_tlast;
+  logic [           2:0] s_enc_axis_tuser;
+
+  logic                  m_enc_axis_tvalid;
+  logic                  m_enc_axis_tready;
+  logic [          31:0] m_enc_axis_tdata;
+  logic                  m_enc_axis_tlast;
+  logic                  m_enc_axis_tuser;
 endinterface
