@@ -70,6 +70,9 @@ UNITS = {
     "ekt_csr": ("csr", "top_regs"),
     "ekt_fifo": ("egress", "top_rand_profiles"),
     "ekt_top": ("egress", "top_rand_profiles"),
+    "ekt_encoder": ("encoder", "top_enc_random"),
+    "ekt_enc_columns": ("encoder", "top_enc_random"),
+    "ekt_enc_output": ("encoder", "top_enc_random"),
 }
 CONTROL_WORDS = re.compile(
     r"state|valid|ready|_en\b|enable|count|last|first|owner|slot|take|done|busy|start|"
