@@ -46,3 +46,7 @@ not built yet, with the reason for each.
      - top_rand_profiles holds ``test_en`` high on about a quarter of its
        seeds, but not at SEED = 11, so the CI run never simulates the
        forced-open gates.
+   * - idle encoder toggling not checked
+     - The encoder's data flops should load only when their stage advances,
+       so that an idle encoder does not toggle. No test or power run
+       measures this, so it is unverified.

@@ -207,13 +207,15 @@ parameters, and every variant runs the same test class.
      - Encoder frames name random profiles, with random lengths (15% length
        errors), input gaps and output backpressure with stalls of up to
        3,000 cycles. Profiles 1 to 3 hold the three codes, profile 1 with
-       s_r = s_c = 48 and profile 2 without shortening. The decoder runs its
-       own noisy frames at the same time, and profiles 4 to 7 are rewritten
-       and committed.
+       s_r = s_c = 48 and profile 2 without shortening. Some stretches have
+       input pauses of up to 800 cycles. The decoder runs its own noisy
+       frames at the same time, profiles 4 to 7 are rewritten and committed,
+       and ENGINE_EN is now and then zero for up to 1,500 cycles, which must
+       not hold up the encoder.
      - enc_code_0, enc_code_1, enc_code_2, enc_max_shortening,
        enc_no_shortening, enc_profile_switch, enc_input_gap,
-       enc_input_throttled, enc_output_stall_100, enc_frame_lenerr,
-       enc_beside_decoder
+       enc_input_pause_100, enc_input_throttled, enc_output_stall_100,
+       enc_frame_lenerr, enc_beside_decoder, enc_beat_engines_off
    * - top_enc_length_errors
      - Encoder frames with an early TLAST, a late TLAST, TLAST on the first
        beat, one beat short, one beat long and a tail of 700 beats (longer
@@ -292,6 +294,7 @@ enc_max_shortening             an encoder frame is accepted with s_r = s_c = 48
 enc_no_shortening              an encoder frame is accepted with s_r = s_c = 0
 enc_profile_switch             two encoder frames in a row name different profiles
 enc_input_gap                  an encoder input frame has an idle cycle between its beats
+enc_input_pause_100            an encoder input frame has 100 idle cycles in a row
 enc_input_throttled            s_enc TREADY is low for a beat inside a frame
 enc_output_stall_100           a coded beat waits 100 cycles
 enc_length_exact               an encoder frame ends on its expected beat
@@ -300,6 +303,7 @@ enc_length_late                an encoder frame ends after its expected beat
 enc_length_single              an encoder frame ends on its first beat
 enc_frame_lenerr               a coded frame is delivered with TUSER set
 enc_beside_decoder             an encoder beat and a decoder beat share an edge
+enc_beat_engines_off           an encoder input beat is accepted while ENGINE_EN is zero
 enc_first_cycle_beat           an encoder beat is accepted in the first cycle after a reset
 enc_reset_mid_frame            a reset starts with the encoder's input and output inside frames
 enc_commit_meets_first_beat    a commit and an encoder first beat naming its profile share an edge

@@ -9,12 +9,15 @@ class tb_top_enc_frame;
   int expected_beats;
   tb_top_length_e length_kind;
   int lead_gap;
+  int pause_beat;
+  int pause_cycles;
   bit [31:0] data[$];
   bit [2:0] user[$];
 
   function new(int profile_idx);
     this.profile_idx = profile_idx;
     lead_gap = 0;
+    pause_beat = -1;
   endfunction
 
   function int beats();
@@ -107,6 +110,7 @@ class tb_top_enc_source;
     if (fired && current != null) begin
       beat++;
       if (beat == current.beats()) current = null;
+      else if (beat == current.pause_beat) gap = current.pause_cycles;
       else if ($urandom_range(99, 0) < gap_pct) gap = $urandom_range(max_gap, 1);
     end
     fired = 0;
@@ -224,6 +228,7 @@ class tb_top_enc_scoreboard;
   int since_reset;
   int in_last_profile;
   bit in_gap;
+  int in_idle;
   int out_stall;
   longint last_first_beat[8];
   longint last_commit[8];
@@ -298,6 +303,12 @@ class tb_top_enc_scoreboard;
 
     if (vif.s_enc_axis_tvalid && vif.s_enc_axis_tready) input_beat(regs, commit_now);
     else if (in_record != null) in_gap = in_gap | !vif.s_enc_axis_tvalid;
+    if (in_record != null && !vif.s_enc_axis_tvalid) begin
+      in_idle++;
+      if (in_idle == 100) hit("enc_input_pause_100");
+    end else begin
+      in_idle = 0;
+    end
     if (in_record != null && vif.s_enc_axis_tvalid && !vif.s_enc_axis_tready)
       hit("enc_input_throttled");
 
@@ -312,6 +323,9 @@ class tb_top_enc_scoreboard;
     if ((vif.s_enc_axis_tvalid && vif.s_enc_axis_tready || vif.m_enc_axis_tvalid && vif.m_enc_axis_tready) &&
         (vif.s_axis_tvalid && vif.s_axis_tready || vif.m_axis_tvalid && vif.m_axis_tready))
       hit("enc_beside_decoder");
+    if (vif.s_enc_axis_tvalid && vif.s_enc_axis_tready &&
+        (regs.engine_en & ((1 << regs.neng) - 1)) == 0)
+      hit("enc_beat_engines_off");
 
     if (capture_decoder && vif.m_axis_tvalid && vif.m_axis_tready) begin
       if (dec_current == null) dec_current = new();

@@ -68,7 +68,9 @@ class tb_top_test_enc_random extends tb_top_enc_test;
         "enc_input_throttled",
         "enc_output_stall_100",
         "enc_frame_lenerr",
-        "enc_beside_decoder"
+        "enc_beside_decoder",
+        "enc_input_pause_100",
+        "enc_beat_engines_off"
     };
   endfunction
 
@@ -92,7 +94,7 @@ class tb_top_test_enc_random extends tb_top_enc_test;
     end
     commit(8'hFF);
     set_traffic(20, 5, 70, 2, 1000);
-    random_enc_traffic();
+    random_enc_traffic(1);
 
     enc_done = 0;
     fork
@@ -105,9 +107,15 @@ class tb_top_test_enc_random extends tb_top_enc_test;
     enc_report();
   endtask
 
-  function void random_enc_traffic();
-    env.enc.source.gap_pct = $urandom_range(40, 0);
-    env.enc.source.max_gap = $urandom_range(20, 1);
+  // Now and then long pauses inside input frames
+  function void random_enc_traffic(bit pauses);
+    if (pauses) begin
+      env.enc.source.gap_pct = $urandom_range(3, 1);
+      env.enc.source.max_gap = 800;
+    end else begin
+      env.enc.source.gap_pct = $urandom_range(40, 0);
+      env.enc.source.max_gap = $urandom_range(20, 1);
+    end
     env.enc.sink.ready_pct = $urandom_range(100, 20);
     env.enc.sink.stall_per_10k = 5;
     env.enc.sink.max_stall = 3000;
@@ -115,9 +123,14 @@ class tb_top_test_enc_random extends tb_top_enc_test;
 
   task enc_thread();
     for (int i = 0; i < frames; i++) begin
+      tb_top_enc_frame frame = make_enc_frame($urandom_range(7, 0), random_enc_length(15));
+      if (i == 1) begin
+        frame.pause_beat   = 1;
+        frame.pause_cycles = 400;
+      end
       while (!env.enc.source.idle()) @(posedge env.vif.clk);
-      enc_send(make_enc_frame($urandom_range(7, 0), random_enc_length(15)));
-      if ($urandom_range(3, 0) == 0) random_enc_traffic();
+      enc_send(frame);
+      if ($urandom_range(3, 0) == 0) random_enc_traffic($urandom_range(4, 0) == 0);
     end
     wait_enc_delivered(frames, longint'(frames) * 20000);
     enc_done = 1;
@@ -133,13 +146,21 @@ class tb_top_test_enc_random extends tb_top_enc_test;
     end
   endtask
 
-  // Profiles 4 to 7 are rewritten and committed beside the frames
+  // Profiles 4 to 7 are rewritten and committed beside the frames, and the
+  // engines are disabled for a while, which must not hold up the encoder
   task apb_thread();
     bit [31:0] value;
+    int round = 0;
     while (!enc_done) begin
+      int pick = (round == 0) ? 1 : $urandom_range(5, 0);
+      round++;
       env.wait_cycles($urandom_range(3000, 200));
-      if ($urandom_range(2, 0) == 0) begin
+      if (pick == 0) begin
         read(`EKT_REG_FRAMES, value);
+      end else if (pick == 1) begin
+        write(`EKT_REG_ENGINE_EN, 0);
+        env.wait_cycles($urandom_range(1500, 300));
+        write(`EKT_REG_ENGINE_EN, (1 << neng) - 1);
       end else begin
         int p = $urandom_range(7, 4);
         program_profile(p, random_profile(max_limit));
