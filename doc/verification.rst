@@ -341,7 +341,18 @@ run                                    seeds    result
 =====================================  =======  ==================
 every test of the list (26)            7 to 11  26 of 26 passed
 top_rand_resets                        1 to 8   8 of 8 passed
+the six encoder tests at MPAR=2        1 to 12  72 of 72 passed
+top_enc_loopback_m8                    1 to 5   5 of 5 passed
 =====================================  =======  ==================
+
+On every seed ``top_enc_throughput`` measured a mean and a worst interval of
+512 cycles between TLAST beats of the largest frames, against the limit of
+516, so the encoder left no idle cycle between them
+(``make test TEST=top_enc_throughput``).
+
+The four encoder rows of the mutant table (33 to 36, two of them control)
+were each killed by a data or TUSER mismatch in ``top_enc_random``
+(``python3 scripts/mutants.py run --unit encoder --jobs 2``).
 
 The longest test at MPAR=2 takes about 7 seconds and the longest of all
 (top_rand_profiles_e4) about 10 seconds, on a shared machine.

@@ -266,6 +266,7 @@ class tb_top_enc_scoreboard;
     in_record = null;
     in_last_profile = -1;
     out_stall = 0;
+    in_idle = 0;
     since_reset = -1;
     dec_current = null;
   endfunction
@@ -281,11 +282,9 @@ class tb_top_enc_scoreboard;
     end
     since_reset++;
 
-    if (apb_done != null && apb_done.write && apb_done.addr[11:2] == `EKT_REG_COMMIT >> 2 &&
-        !regs.expect_error(
-            apb_done
-        ))
-      commit_now = apb_done.wdata[7:0];
+    if (apb_done != null && apb_done.write && apb_done.addr[11:2] == `EKT_REG_COMMIT >> 2) begin
+      if (!regs.expect_error(apb_done)) commit_now = apb_done.wdata[7:0];
+    end
     for (int p = 0; p < 8; p++) begin
       if (commit_now[p]) begin
         last_commit[p] = cycle;
