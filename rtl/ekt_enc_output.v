@@ -5,16 +5,12 @@
 // bits from the next row, so rows are packed with no gap. Rows come from the
 // row queue, and after a frame's last information row from the column
 // snapshot, until the frame's overall parity row has left.
-module ekt_enc_output #(
-    parameter integer QUEUE_DEPTH = 4
-) (
+module ekt_enc_output (
     clk,
     rst_n,
     queue_empty,
-    queue_count,
     queue_row,
     queue_width,
-    queue_row_zero,
     queue_last,
     queue_pop,
     parity_row,
@@ -32,16 +28,13 @@ module ekt_enc_output #(
   `include "ekt_enc_code.vh"
 
   localparam integer BEAT_W = `EKT_OUT_W;
-  localparam integer QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
 
   input wire clk;
   input wire rst_n;
 
   input wire queue_empty;
-  input wire [QCOUNT_W-1:0] queue_count;
   input wire [ROW_W-1:0] queue_row;
   input wire [WIDTH_W-1:0] queue_width;
-  input wire queue_row_zero;
   input wire queue_last;
   output wire queue_pop;
 
@@ -58,13 +51,9 @@ module ekt_enc_output #(
   output wire m_enc_axis_tuser;
 
   // Next row
-  // A frame starts only once its second row is queued as well. Rows are
-  // shorter at the input than at the output, but only by 8 to 22 bits, so a
-  // frame started on its first row alone can run dry at the end of that row.
   reg source_parity_reg;
 
-  wire queue_ready = !queue_empty && (!queue_row_zero || (queue_count >= 2));
-  wire head_valid = source_parity_reg || queue_ready;
+  wire head_valid = source_parity_reg || !queue_empty;
   wire [ROW_W-1:0] head_row = source_parity_reg ? parity_row : queue_row;
   wire [WIDTH_W-1:0] head_width = source_parity_reg ? parity_width : queue_width;
   wire head_last = source_parity_reg && parity_final;
@@ -142,16 +131,22 @@ module ekt_enc_output #(
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg <= 1'b0;
-    end else if (out_free) begin
-      out_valid_reg <= send;
+      out_last_reg  <= 1'b0;
+      out_user_reg  <= 1'b0;
+    end else begin
+      if (out_free) begin
+        out_valid_reg <= send;
+      end
+      if (send) begin
+        out_last_reg <= beat_last;
+        out_user_reg <= beat_last && cur_lenerr_reg;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (send) begin
       out_data_reg <= beat;
-      out_last_reg <= beat_last;
-      out_user_reg <= beat_last && cur_lenerr_reg;
     end
   end
 

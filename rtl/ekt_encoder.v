@@ -49,7 +49,7 @@ module ekt_encoder #(
   input wire [`EKT_NPROF*PROFILE_W-1:0] profiles;
 
   localparam integer QUEUE_DEPTH = 4;
-  localparam integer QUEUE_W = ROW_W + WIDTH_W + 2;
+  localparam integer QUEUE_W = ROW_W + WIDTH_W + 1;
 
   // Input states
   localparam [1:0] ST_IDLE = 2'd0;
@@ -121,7 +121,8 @@ module ekt_encoder #(
         end
       end
 
-      // Early TLAST fills with zero beats, a missing TLAST drops beats until it
+      // Zero beats follow an early TLAST, and beats after beat E_i are dropped
+      // up to the TLAST
       if (accept_data) begin
         if (frame_ends) begin
           in_state_reg <= s_enc_axis_tlast ? ST_IDLE : ST_DROP;
@@ -322,14 +323,19 @@ module ekt_encoder #(
   // Row queue and column registers
   wire queue_full;
   wire queue_empty;
-  wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
   wire [QUEUE_W-1:0] queue_head;
   wire queue_pop;
+  // The count and the snapshot flag are watched by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
   wire snap_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // The last row of a frame waits until the previous frame's parity rows
-  // have left the snapshot.
-  wire row_accept = coded_valid_reg && !queue_full && !(coded_last_reg && snap_busy);
+  // A frame's last row never finds the snapshot busy. The queue holds 4 rows
+  // and a frame has at least 58, so most of them have left through the
+  // output gearbox, which takes them only after the previous frame's parity
+  // rows. The checker asserts it.
+  wire row_accept = coded_valid_reg && !queue_full;
   assign advance = !coded_valid_reg || row_accept;
 
   ekt_fifo #(
@@ -339,7 +345,7 @@ module ekt_encoder #(
       .clk(clk),
       .rst_n(rst_n),
       .push(row_accept),
-      .push_data({coded_last_reg, coded_row_zero_reg, coded_width_reg, coded_row_reg}),
+      .push_data({coded_last_reg, coded_width_reg, coded_row_reg}),
       .pop(queue_pop),
       .head_data(queue_head),
       .empty(queue_empty),
@@ -372,17 +378,13 @@ module ekt_encoder #(
   );
 
   // Output gearbox
-  ekt_enc_output #(
-      .QUEUE_DEPTH(QUEUE_DEPTH)
-  ) u_output (
+  ekt_enc_output u_output (
       .clk(clk),
       .rst_n(rst_n),
       .queue_empty(queue_empty),
-      .queue_count(queue_count),
       .queue_row(queue_head[ROW_W-1:0]),
       .queue_width(queue_head[ROW_W+:WIDTH_W]),
-      .queue_row_zero(queue_head[ROW_W+WIDTH_W]),
-      .queue_last(queue_head[ROW_W+WIDTH_W+1]),
+      .queue_last(queue_head[ROW_W+WIDTH_W]),
       .queue_pop(queue_pop),
       .parity_row(parity_row),
       .parity_width(parity_width),

@@ -20,6 +20,7 @@ module ekt_encoder_checker (
     input logic coded_last,
     input logic row_accept,
     input logic queue_full,
+    input logic [2:0] queue_count,
     input logic queue_empty,
     input logic queue_pop,
     input logic snap_busy,
@@ -64,6 +65,8 @@ module ekt_encoder_checker (
   // Row queue and snapshot
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) row_accept |-> !queue_full || queue_pop);
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'd4);
   a_queue_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_empty);
   a_snapshot_free_at_load :
@@ -114,6 +117,7 @@ bind ekt_encoder ekt_encoder_checker u_encoder_checker (
     .coded_last(coded_last_reg),
     .row_accept(row_accept),
     .queue_full(queue_full),
+    .queue_count(queue_count),
     .queue_empty(queue_empty),
     .queue_pop(queue_pop),
     .snap_busy(snap_busy),

@@ -34,6 +34,8 @@ package enc_tb_pkg;
     int max_stall = 1;
     int early_pct = 0;
     int late_pct = 0;
+    int lead_gap_pct = 0;
+    int max_lead_gap = 1;
     int change_pct = 0;
     int first_change_pct = 0;
     int reset_interval = 0;
@@ -53,6 +55,7 @@ package enc_tb_pkg;
     bit fired_first;
     bit presented;
     bit in_reset;
+    bit lead_delayed;
 
     function new(virtual enc_if vif, enc_settings cfg);
       this.vif = vif;
@@ -79,9 +82,42 @@ package enc_tb_pkg;
     // The length is chosen from the profile as it is now; a change before the
     // first beat is accepted only turns the frame into a length error, which
     // the scoreboard judges from the profile it sees at acceptance.
+    // Frames given in order, each with its profile and the idle cycles before
+    // its first beat
+    int plan_slot[$];
+    int plan_code[$];
+    int plan_srow[$];
+    int plan_scol[$];
+    int plan_gap[$];
+
+    function void add_plan(int slot, int code, int srow, int scol, int lead_gap);
+      plan_slot.push_back(slot);
+      plan_code.push_back(code);
+      plan_srow.push_back(srow);
+      plan_scol.push_back(scol);
+      plan_gap.push_back(lead_gap);
+    endfunction
+
+    function void start_planned();
+      profile = plan_slot.pop_front();
+      vif.code[profile] <= 2'(plan_code[0]);
+      vif.srow[profile] <= 6'(plan_srow[0]);
+      vif.scol[profile] <= 6'(plan_scol[0]);
+      nbeats = info_beats(plan_code.pop_front(), plan_srow.pop_front(), plan_scol.pop_front());
+      gap = plan_gap.pop_front();
+      lead_delayed = (gap != 0);
+      beat = 0;
+      active = 1;
+      frames_left--;
+    endfunction
+
     function void start_frame();
       int expected;
       int pick;
+      if (plan_slot.size() != 0) begin
+        start_planned();
+        return;
+      end
       profile = $urandom_range(7, 0);
       expected = info_beats(vif.code[profile], vif.srow[profile], vif.scol[profile]);
       pick = $urandom_range(99, 0);
@@ -95,6 +131,8 @@ package enc_tb_pkg;
       beat = 0;
       active = 1;
       frames_left--;
+      lead_delayed = !in_reset && ($urandom_range(99, 0) < cfg.lead_gap_pct);
+      if (lead_delayed) gap = $urandom_range(cfg.max_lead_gap, 1);
     endfunction
 
     function void drive(bit rst_next);
@@ -196,8 +234,13 @@ package enc_tb_pkg;
     logic held_last;
     logic held_user;
 
-    // Throughput rule, checked when the input is never held back
+    // Throughput rule, checked when the input is never held back. A frame
+    // whose first beat the source held back is exempt from the idle limit.
     bit rate_armed;
+    bit lead_flags[$];
+    bit out_exempt;
+    longint first_in_cycles[$];
+    longint least_latency = -1;
     int idle_cycles;
     longint last_tlast_cycle;
     bit last_was_max;
@@ -218,6 +261,7 @@ package enc_tb_pkg;
     int late;
     int first_beat_changes;
     int first_after_reset;
+    int delayed_starts;
 
     function new(virtual enc_if vif, enc_settings cfg);
       this.vif = vif;
@@ -243,6 +287,8 @@ package enc_tb_pkg;
       out_in_frame = 0;
       held_valid = 0;
       rate_armed = 0;
+      lead_flags.delete();
+      first_in_cycles.delete();
     endfunction
 
     function void finish_input();
@@ -300,7 +346,7 @@ package enc_tb_pkg;
     endfunction
 
     // Falling edge: what the next rising edge will transfer
-    function void sample(bit after_reset, bit change_named);
+    function void sample(bit after_reset, bit change_named, bit lead_delayed);
       bit in_fire = vif.s_tvalid && vif.s_tready;
       bit out_fire = vif.m_tvalid && vif.m_tready;
 
@@ -333,6 +379,10 @@ package enc_tb_pkg;
           in_srow = vif.srow[vif.s_tuser];
           in_scol = vif.scol[vif.s_tuser];
           if (change_named) first_beat_changes++;
+          if (cfg.rate) begin
+            lead_flags.push_back(lead_delayed);
+            first_in_cycles.push_back(vif.cycle);
+          end
         end
         in_words.push_back(vif.s_tdata);
         if (vif.s_tlast) begin
@@ -364,12 +414,19 @@ package enc_tb_pkg;
       if (out_in_frame && !out_fire) fail("output bubble inside a frame");
       if (!out_in_frame && !out_fire) idle_cycles++;
       if (out_fire && !out_in_frame && out_words.size() == 0) begin
-        if (rate_armed && idle_cycles > 4) fail($sformatf("%0d idle cycles between frames", idle_cycles));
-        if (rate_armed && idle_cycles > worst_idle) worst_idle = idle_cycles;
+        bit exempt = (lead_flags.size() != 0) && lead_flags.pop_front();
+        if (rate_armed && !exempt && idle_cycles > 4) fail($sformatf("%0d idle cycles between frames", idle_cycles));
+        if (rate_armed && !exempt && idle_cycles > worst_idle) worst_idle = idle_cycles;
+        if (exempt) delayed_starts++;
+        out_exempt = exempt;
+        if (first_in_cycles.size() != 0) begin
+          longint latency = vif.cycle - first_in_cycles.pop_front();
+          if (least_latency < 0 || latency < least_latency) least_latency = latency;
+        end
       end
       if (out_fire && vif.m_tlast) begin
         bit is_max = (out_words.size() + 1 == 512);
-        if (rate_armed && is_max && last_was_max && vif.cycle - last_tlast_cycle > worst_max_interval)
+        if (rate_armed && !out_exempt && is_max && last_was_max && vif.cycle - last_tlast_cycle > worst_max_interval)
           worst_max_interval = vif.cycle - last_tlast_cycle;
         last_was_max = is_max;
         last_tlast_cycle = vif.cycle;

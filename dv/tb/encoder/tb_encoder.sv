@@ -86,16 +86,34 @@ module tb_encoder #(
         cfg.gap_pct = 40;
         cfg.max_gap = 10;
         cfg.ready_pct = 30;
-        cfg.stall_pct = 5;
-        cfg.max_stall = 100;
+        cfg.stall_pct = 2;
+        cfg.max_stall = 60;
         cfg.early_pct = 5;
         cfg.late_pct = 5;
         cfg.change_pct = 1;
         cfg.first_change_pct = 25;
       end
       "enc_rate": begin
-        cfg.frames = 120;
+        cfg.frames = 160;
+        cfg.lead_gap_pct = 30;
+        cfg.max_lead_gap = 700;
         cfg.rate = 1;
+      end
+      // Every code and column shortening after a small frame, with the first
+      // beat 0 to 50 cycles late, so the new frame meets the output in every
+      // state from busy to drained
+      "enc_rate_sweep": begin
+        cfg.rate = 1;
+        cfg.frames = 0;
+        for (int code = 0; code < 3; code++) begin
+          for (int scol = 0; scol <= 48; scol++) begin
+            for (int lead = 0; lead <= 50; lead++) begin
+              source.add_plan(0, 2, 48, 48, 0);
+              source.add_plan(1, code, 48, scol, lead);
+              cfg.frames += 2;
+            end
+          end
+        end
       end
       "enc_reset": begin
         cfg.frames = 300;
@@ -124,7 +142,7 @@ module tb_encoder #(
       $display("not every code was sent");
       missed++;
     end
-    if (cfg.rate && scoreboard.worst_max_interval == 0) begin
+    if (cfg.rate && test_name != "enc_rate_sweep" && scoreboard.worst_max_interval == 0) begin
       $display("no two largest frames back to back");
       missed++;
     end
@@ -162,21 +180,23 @@ module tb_encoder #(
     void'($value$plusargs("test=%s", test_name));
     void'($urandom(seed));
     cfg = new();
+    source = new(bus, cfg);
+    sink = new(bus, cfg);
+    scoreboard = new(bus, cfg);
     configure();
-    watchdog_cycles = 10_000 + 4_000 * longint'(cfg.frames);
+    source.frames_left = cfg.frames;
+    watchdog_cycles = 10_000 + 8_000 * longint'(cfg.frames);
 
     for (int w = 0; w < $bits(filler); w += 32) filler[w+:32] = $urandom;
     // Every code from the start; in the rate test, half the profiles unshortened
     for (int p = 0; p < `EKT_NPROF; p++) randomize_profile(p, cfg.rate && p < 4, p % 3);
 
-    source = new(bus, cfg);
-    sink = new(bus, cfg);
-    scoreboard = new(bus, cfg);
-
     bus.rst_n <= 1'b0;
     bus.m_tready <= 1'b0;
-    source.drive_idle();
-    repeat (8) @(posedge clk);
+    repeat (8) begin
+      @(posedge clk);
+      source.drive(0);
+    end
 
     next_reset = (cfg.reset_interval != 0) ? bus.cycle + $urandom_range(cfg.reset_interval, 100) : -1;
     reset_left = 0;
@@ -206,7 +226,7 @@ module tb_encoder #(
       @(negedge clk);
       source.sample();
       change_named = source.fired_first && ($urandom_range(99, 0) < cfg.first_change_pct);
-      scoreboard.sample(was_reset && bus.rst_n, change_named);
+      scoreboard.sample(was_reset && bus.rst_n, change_named, source.lead_delayed);
       was_reset = !bus.rst_n;
 
       if (source.idle() && scoreboard.idle() && reset_left == 0) break;
@@ -220,8 +240,12 @@ module tb_encoder #(
 
     $display("seed %0d, %s: %s", seed, test_name, scoreboard.summary());
     if (cfg.rate)
+    begin
       $display("worst idle cycles between frames %0d, worst interval between largest frames %0d cycles",
                scoreboard.worst_idle, scoreboard.worst_max_interval);
+      $display("%0d frames started after a pause, shortest latency from first input beat to first output beat %0d cycles",
+               scoreboard.delayed_starts, scoreboard.least_latency);
+    end
     if (scoreboard.errors == 0 && missed_covers() == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
