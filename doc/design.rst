@@ -236,6 +236,100 @@ effect from the next frame that names it after the commit, and never tears.
 The fields are encoded so that no invalid value can be held, and every
 profile resets to a valid value.
 
+Encoder
+-------
+
+The encoder has its own pair of streams and shares only the profiles with
+the decoder. It takes one information beat and sends one coded beat a cycle,
+and it is a short pipeline with no per-frame state machine, so the parity
+rows of one frame leave while the next frame is being encoded.
+
+==================  =========================================  ==========================================
+stage               registers                                  work
+==================  =========================================  ==========================================
+input control       state, row offset, rows left, frame code   TREADY, placement of each beat, zero fill
+                    and s_c                                    and drop on length errors
+beat                one beat and its placement                 row assembly (shift and OR into the row)
+information row     128 bits at absolute columns               row checks, placement, shift down by s_c
+coded row           128 bits from column s_c                   column step, snapshot load, queue push
+row queue           4 rows                                     ordering between input and output
+output gearbox      current row, offset, bits left             32 bits from one row or two
+output              TDATA, TLAST, TUSER                        held while TREADY is low
+==================  =========================================  ==========================================
+
+Input control and row assembly
+  At a first beat the encoder reads the code, s_r and s_c of the named
+  profile's active copy, exactly as ingress does, and keeps them for the
+  frame. Two counters follow the input: the offset of the next beat within its
+  information row (0 to k - s_c - 1) and the rows left. They tell each beat
+  how many of its bits finish the current row, which column its first bit
+  goes to, and whether the row it finishes is the last one. A 128-bit
+  register holds the information row at its absolute columns. Each beat is
+  shifted to column s_c + offset and ORed in, and when the row ends inside
+  the beat the remaining bits start the next row at column s_c. A row has at
+  least 58 bits, so a beat never finishes two rows.
+
+Row checks
+  The check bits are linear in the information bits. Check bit i is the XOR
+  of the information columns j whose x^(126-j) mod g has bit i set. For
+  t = 1 (g = x^7 + x + 1), for example, column 126 feeds only check bit 0,
+  and column 119 feeds bits 0 and 1 because x^7 = x + 1 mod g. The masks of
+  the 42 check bits of the three codes and of the three overall parities are
+  constants that constant functions in ``ekt_enc_code.vh`` compute from the
+  generator polynomials. A finished row therefore gets every check in one
+  cycle, however its bits were split across beats, and rows of any length go
+  through at one beat a cycle. The checks are placed at columns k to 126,
+  highest degree first, the parity at column 127, and the coded row is
+  shifted down by s_c so that bit 0 is the first transmitted column.
+
+Column registers
+  Each of the 128 columns, counted from s_c, has a 21-bit check register and
+  a parity bit. The check state is kept left-aligned, so one register and one
+  shift serve the three codes, with the feedback constant of the frame's
+  code. As a coded row enters the row queue, every column steps by one bit:
+  the feedback is the row's bit XOR the register's top bit, and the register
+  shifts left and takes the feedback constant if the feedback is set. Row 0
+  of a frame steps from zero, so the registers are never cleared. The parity
+  columns step like every other column, so the checks on checks come from the
+  columns.
+
+Snapshot
+  The frame's last information row also loads the stepped registers into a
+  snapshot, with each column's overall parity (its information parity XOR
+  its check bits). The parity rows are read from the snapshot: row k + m is
+  the top bit of every column, after which the snapshot shifts left, and row
+  127 is the parity bits. The column registers meanwhile take the next frame.
+  The snapshot is always free when the next last row arrives, because a frame
+  has at least 58 information rows and the queue holds 4, so most of them
+  have already left through the output gearbox, which takes them only after
+  the parity rows before them. The bound checker asserts this.
+
+Output gearbox
+  The gearbox holds the current coded row and the offset of its next bit.
+  Each cycle it sends 32 bits, and a beat that crosses the row's end takes
+  its upper bits from the next row, which is the head of the row queue or,
+  after a frame's last information row, the snapshot. A frame's last row ends
+  with a TLAST beat padded with zeros, and the next frame's first row is taken
+  in that same cycle.
+
+The whole input side advances together and stops only while a coded row
+waits for a free queue entry, and TREADY is low then. An information row is
+shorter than its coded row by 8 to 22 bits, so the input side is the faster
+one, the queue fills, and the output sets the pace. With the input offered
+and the output ready, the output sends a beat in every cycle of a frame and
+in the cycle after its TLAST beat, so back-to-back frames leave with no idle
+cycle and the largest frames every 512 cycles (``make test TEST=enc_rate``).
+From an idle encoder the first output beat can be taken 6 cycles after the
+input beat that completes row 0, which is 7 cycles after the first beat for
+rows of up to 64 information bits.
+
+The column registers and the snapshot hold 2 x 128 x 22 flops, most of the
+encoder. Every data register loads only when its stage moves (the column
+registers only when a row enters the queue), so an idle encoder does not
+toggle. Control state, TLAST and TUSER are reset, and data registers are not.
+While ``rst_n`` is low TREADY and TVALID are low, and a frame in flight is
+lost.
+
 Reset
 -----
 

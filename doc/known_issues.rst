@@ -16,9 +16,6 @@ not built yet, with the reason for each.
        on most decoded bands stand alone. Two attempts were made: separate
        receive, process and emit gates with the skip threshold at 0 (42.6%),
        then a four-stage algebraic pipeline (41.4%).
-   * - encoder not built
-     - ``ekt_encoder`` and its ports are specified in the interface chapter
-       but are not in the RTL, so ``ekt_top`` has no encoder ports.
    * - formal proofs of slot ownership, ordering and the exit bound
      - Only the GF(2^7) inverse is proved (``make formal``). The ownership
        and ordering properties run as concurrent assertions in simulation
@@ -46,3 +43,16 @@ not built yet, with the reason for each.
      - top_rand_profiles holds ``test_en`` high on about a quarter of its
        seeds, but not at SEED = 11, so the CI run never simulates the
        forced-open gates.
+   * - encoder checker not bound at the top level
+     - ``ekt_encoder_checker`` (row queue, snapshot, gearbox position and
+       frame count) is in the file list of the encoder unit testbench only.
+       The top-level file list does not read it yet, so the top-level tests
+       check the encoder through the handshake assertions of
+       ``ekt_top_checker`` alone.
+   * - checks on checks computed by columns in both the RTL and the model
+     - The interface chapter says that the C model computes the checks on
+       checks by encoding the parity rows as rows, but ``ekt_encode_frame``
+       encodes every column, as the RTL does, so the encoder unit tests do
+       not compare two different computations of that corner. ``make galois``
+       still checks that every row and column of the model's frames is a
+       codeword.

@@ -212,6 +212,59 @@ apb_read_error                 a read ended with PSLVERR
 apb_write_error                a write ended with PSLVERR
 =============================  ==================================================================
 
+Encoder unit testbench
+----------------------
+
+``dv/tb/encoder`` drives ``ekt_encoder`` directly, with the profile vector
+driven by the testbench instead of the CSR, and compares every coded frame
+with the model's encoder (``ekt_dpi_enc_begin``, ``ekt_dpi_enc_bit``,
+``ekt_dpi_enc_end``). It uses the same cycle scheme as the top-level
+testbench. The scoreboard takes the frame's code and shortening from the
+profile vector in the cycle its first beat is accepted, feeds the model the
+bits of the first E_i beats (or of every beat of an early frame), and expects
+the length-error flag whenever the frame did not end exactly on beat E_i.
+The fields that the encoder must ignore hold random values, and so do the
+bits past the end of a last beat and the TUSER of later beats. The bound
+checker ``ekt_encoder_checker`` runs in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - test
+     - what it does
+     - cover points it must hit
+   * - enc_rand
+     - 300 frames over random profiles (a third of each shortening at 0 and
+       a third at 48), with input gaps, output backpressure and stalls of up
+       to 40 cycles, early and late TLAST, random profile changes, and a
+       change of the named profile in the cycle its first beat is taken.
+     - every code, s_r = 48, s_c = 48, early TLAST, TLAST on the first beat,
+       late TLAST, change at a first beat
+   * - enc_rand_backpressure
+     - 150 frames as above with long input gaps and the output ready 30% of
+       the time.
+     - as enc_rand
+   * - enc_reset
+     - 300 frames as enc_rand with a reset of 4 to 8 cycles every few
+       thousand cycles, a beat offered in the first cycle after each one, and
+       TREADY and TVALID checked low in reset.
+     - reset in traffic, beat in the first cycle after reset
+   * - enc_rate
+     - 160 frames with no input gap, no length error and the output always
+       ready, half of them unshortened. Checks the output beat in every cycle
+       of a frame and at most 4 idle cycles between back-to-back frames, and
+       prints the interval between back-to-back largest frames. A third of
+       the frames start after a random pause, which exempts them from the idle
+       limit only.
+     - two largest frames back to back
+   * - enc_rate_sweep
+     - For every code and every s_c, a small frame followed by the frame
+       under test with its first beat 0 to 50 cycles late, so that the new
+       frame meets the output gearbox busy, just finishing, and drained. Same
+       checks as enc_rate, 14,994 frames.
+     - every code
+
 Running the tests
 -----------------
 

@@ -3,9 +3,10 @@
 Elkford-TPC is a soft-in, soft-out turbo product-code decoder for the square
 of the extended BCH(128,106,8) code, with a per-frame switch to the
 (128,113,6) or (128,120,4) component code and shortening of up to 48 rows
-and columns. It decodes with the Chase-Pyndiah algorithm (five least reliable
-positions, 16 test patterns, a decision and three competitors) on 5-bit
-samples, in Verilog-2005 for one 450 MHz clock on ASAP7.
+and columns, together with the matching encoder. It decodes with the
+Chase-Pyndiah algorithm (five least reliable positions, 16 test patterns, a
+decision and three competitors) on 5-bit samples, in Verilog-2005 for one
+450 MHz clock on ASAP7.
 
 ```
  s_axis --> ingress ---- tile words ----> frame store e <--> engine e
@@ -16,6 +17,10 @@ samples, in Verilog-2005 for one 450 MHz clock on ASAP7.
                v                               v              select, emit
  m_axis <-- egress <---- D and R bits of the head slot
  s_apb <--> csr: eight profiles, engine mask, counters, histogram, irq
+               | profiles
+               v
+ s_enc_axis --> encoder: row gearbox, row checks, 128 column   --> m_enc_axis
+ 32 bits        registers and snapshot, output gearbox             32 bits
 ```
 
 ## Features
@@ -29,6 +34,10 @@ samples, in Verilog-2005 for one 450 MHz clock on ASAP7.
   that are already codewords, and reordering so that frames leave in the
   order they arrived, with status on the last output beat.
 - Per-lane clock gates (receive, process, emit) from one latch-based gate.
+- An encoder on its own pair of 32-bit streams, with the same profiles: rows
+  encoded at one beat a cycle, column checks accumulated as the rows pass,
+  and parity rows sent while the next frame is encoded, so back-to-back
+  frames leave with no idle cycle between them.
 
 The design is described in `doc/design.rst`, the number rules in
 `doc/algorithm.rst` and the ports and registers in `doc/interface.rst`. The
@@ -63,6 +72,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | frame interval, NENG=4, MPAR=8, four iterations, early termination off | mean 513.0 cycles, worst 741 | 560 or fewer | `make test TEST=perf_throughput SEED=1` |
 | Eb/N0 for BER 1e-5 after four iterations | float 3.41 dB, fixed 3.49 dB, distance 0.09 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000` |
 | BER, FER and iterations at 3.0 dB, 20,000 frames | fixed 4.66e-2, 0.957, 4.00; float 4.32e-2, 0.913, 4.00 | none | `make ber EBN0=3.0 FRAMES=20000` |
+| encoder frame interval, back-to-back largest frames, output always ready | 512 cycles, no idle cycle between frames | 516 or fewer | `make test TEST=enc_rate SEED=1` |
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 41.4% | 40% or less (missed) | `make power SEED=3` |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=3` |
 | C model against galois | 43,998 passed, 0 failed | all pass | `make galois` |
@@ -75,8 +85,9 @@ crossing to about 0.05 dB. The performance figures and their method are in
 
 Synthesis estimates of each unit at the ASAP7 slow corner (Yosys and
 OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. They show
-positive slack at 2,220 ps for every unit, but they are not a sign-off, and
-`make synth` and `make pnr` do not exist yet.
+positive slack at 2,220 ps for every unit (1,168 ps for `ekt_encoder`, with
+`make timing UNIT=ekt_encoder`), but they are not a sign-off, and `make synth`
+and `make pnr` do not exist yet.
 
 Open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
