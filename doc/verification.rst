@@ -246,8 +246,8 @@ checker ``ekt_encoder_checker`` runs in every test.
        the time.
      - as enc_rand
    * - enc_reset
-     - 300 frames as enc_rand with a reset of 4 to 8 cycles every few
-       thousand cycles, a beat offered in the first cycle after each one, and
+     - 300 frames as enc_rand with a reset of 4 to 8 cycles every 750 to
+       6,000 cycles, a beat offered in the first cycle after each one, and
        TREADY and TVALID checked low in reset.
      - reset in traffic, beat in the first cycle after reset
    * - enc_rate
