@@ -238,7 +238,9 @@ checker ``ekt_encoder_checker`` runs in every test.
      - 300 frames over random profiles (a third of each shortening at 0 and
        a third at 48), with input gaps, output backpressure and stalls of up
        to 40 cycles, early and late TLAST, random profile changes, and a
-       change of the named profile in the cycle its first beat is taken.
+       change of the named profile in the cycle its first beat is taken. It
+       runs again at LLR_WIDTH 4 and 6 (``enc_rand_q4``, ``enc_rand_q6``),
+       which change the stride of the profile vector.
      - every code, s_r = 48, s_c = 48, early TLAST, TLAST on the first beat,
        late TLAST, change at a first beat
    * - enc_rand_backpressure
@@ -246,8 +248,9 @@ checker ``ekt_encoder_checker`` runs in every test.
        the time.
      - as enc_rand
    * - enc_reset
-     - 300 frames as enc_rand with a reset of 4 to 8 cycles every 750 to
-       6,000 cycles, a beat offered in the first cycle after each one, and
+     - 300 frames with random profiles, lengths, length errors, input gaps,
+       backpressure and profile changes, and a reset of 4 to 8 cycles every
+       750 to 6,000 cycles, a beat offered in the first cycle after each one, and
        TREADY and TVALID checked low in reset.
      - reset in traffic, beat in the first cycle after reset
    * - enc_rate
