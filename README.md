@@ -77,7 +77,11 @@ cycles, because wall-clock timings on the development machines are noisy.
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=3` |
 | C model against galois | 43,998 passed, 0 failed | all pass | `make galois` |
 | unit and top-level tests | 60 passed, 0 failed | all pass | `make test SEED=11` |
+| encoder unit tests (seven, run one by one) | 7 passed, 0 failed | all pass | `make test TEST=enc_rand SEED=1` and the other six names of `dv/tb/encoder/tests.list` |
 | planted faults (30 rows of `dv/mutants/mutants.tsv`) | 24 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
+
+The `make test SEED=11` figure predates the encoder unit tests and was not
+measured again with them.
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
