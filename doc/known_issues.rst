@@ -43,12 +43,6 @@ not built yet, with the reason for each.
      - top_rand_profiles holds ``test_en`` high on about a quarter of its
        seeds, but not at SEED = 11, so the CI run never simulates the
        forced-open gates.
-   * - encoder checker not bound at the top level
-     - ``ekt_encoder_checker`` (row queue, snapshot, gearbox position and
-       frame count) is in the file list of the encoder unit testbench only.
-       The top-level file list does not read it yet, so the top-level tests
-       check the encoder through the handshake assertions of
-       ``ekt_top_checker`` alone.
    * - idle encoder toggling not checked
      - The encoder's data flops should load only when their stage advances,
        so that an idle encoder does not toggle. No test or power run

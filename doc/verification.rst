@@ -89,7 +89,8 @@ encoder order, loss, duplication       frames kept in acceptance order; a beat w
 encoder reset                          s_enc TREADY and m_enc TVALID low in every reset cycle, and
                                        a beat offered in the first cycle after a reset is accepted
 encoder handshakes                     concurrent assertions: coded beat held under backpressure,
-                                       TUSER zero without TLAST, the testbench's own input held
+                                       TUSER zero without TLAST, the testbench's own input held,
+                                       and the bound ``ekt_encoder_checker``
 watchdog                               a cycle limit in every test and a time-out on every wait
 cover points                           each test lists the cover points it must hit, and a miss
                                        fails it
