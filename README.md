@@ -75,10 +75,13 @@ cycles, because wall-clock timings on the development machines are noisy.
 | encoder frame interval, back-to-back largest frames, output always ready | 512 cycles, no idle cycle between frames | 516 or fewer | `make test TEST=enc_rate SEED=1` |
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 41.4% | 40% or less (missed) | `make power SEED=3` |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=3` |
-| C model against galois | 43,998 passed, 0 failed | all pass | `make galois` |
+| C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
 | unit and top-level tests | 60 passed, 0 failed | all pass | `make test SEED=11` |
 | encoder unit tests (seven, run one by one) | 7 passed, 0 failed | all pass | `make test TEST=enc_rand SEED=1` and the other six names of `dv/tb/encoder/tests.list` |
-| planted faults (30 rows of `dv/mutants/mutants.tsv`) | 24 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
+| top-level encoder tests (six at MPAR=2, seeds 1 to 12) | 72 passed, 0 failed | all pass | `make test TEST=top_enc_random SEED=1` and the other five `top_enc_` names at MPAR=2 in `dv/tb/top/tests.list` |
+| encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
+| planted faults (the 30 rows of `dv/mutants/mutants.tsv` drawn before the encoder) | 24 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
+| planted faults in the encoder (rows 33 to 36) | 4 killed by top_enc_random | every row killed | `python3 scripts/mutants.py run --unit encoder --jobs 2` |
 
 The `make test SEED=11` figure predates the encoder unit tests and was not
 measured again with them.
