@@ -33,10 +33,15 @@ elab:
 	bash scripts/elab.sh
 
 formal:
-	cd dv/formal && for proof in *.sby; do \
-	  TMPDIR=/tmp sby -f -d ../../build/formal/$${proof%.sby} $$proof > /dev/null || { echo "formal $$proof: FAILED"; exit 1; }; \
-	  grep -h "DONE" ../../build/formal/$${proof%.sby}/logfile.txt; \
-	done
+	@mkdir -p build/formal; failed=0; \
+	for proof in dv/formal/*.sby; do \
+	  name=$$(basename $$proof .sby); \
+	  (cd dv/formal && TMPDIR=/tmp sby -f -d ../../build/formal/$$name $$name.sby > /dev/null 2>&1); \
+	  result=$$(head -n 1 build/formal/$$name/status 2>/dev/null | cut -d ' ' -f 1); \
+	  echo "formal $$name: $${result:-ERROR}"; \
+	  [ "$$result" = PASS ] || failed=1; \
+	done; \
+	exit $$failed
 
 galois:
 	$(PYTHON) dv/py/check_galois.py

@@ -1,0 +1,22 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -I include frame_order_prop.sv ekt_frame_store.v ekt_fifo.v ekt_egress.v ram_blackbox.sv --top frame_order_prop
+hierarchy -top frame_order_prop
+cutpoint -blackbox
+prep -top frame_order_prop
+memory_map
+
+[files]
+frame_order_prop.sv
+ram_blackbox.sv
+../../rtl/ekt_frame_store.v
+../../rtl/ekt_fifo.v
+../../rtl/ekt_egress.v
+include/ekt_defs.vh ../../rtl/include/ekt_defs.vh
+include/ekt_params.vh ../../rtl/include/ekt_params.vh
