@@ -38,10 +38,22 @@ module ekt_engine_checker #(
     input logic [MPAR-1:0] merge_skip,
     input logic [MPAR-1:0] lane_out_valid,
     input logic [MPAR-1:0] lane_out_first,
-    input logic [MPAR-1:0] lane_out_last
+    input logic [MPAR-1:0] lane_out_last,
+    input logic band_last,
+    input logic band_ctx,
+    input logic [`EKT_HALF_W-1:0] band_half,
+    input logic [`EKT_LIMIT_W-1:0] band_limit,
+    input logic dec_stop,
+    input logic [`EKT_HALF_W-1:0] dec_half,
+    input logic [1:0] ctx_ready,
+    input logic start_now,
+    input logic start_ctx,
+    input logic take_now,
+    input logic take_ctx
 );
 
-  localparam int NWORDS = (128 / MPAR) * (128 / MPAR);
+  `include "ekt_params.vh"
+
   localparam int GATE_OFF_LIMIT = 16;
 
   function automatic logic [`EKT_SLOT_W-1:0] state_of(logic [1:0] slot);
@@ -129,18 +141,6 @@ module ekt_engine_checker #(
       && (lane_out_first == (merge_first ? ~merge_skip : '0))
       && (lane_out_last == (merge_final ? ~merge_skip : '0))) : (lane_out_valid == '0);
 
-  // Forms for the formal run
-  always @(posedge clk) begin
-    if (rst_n) begin
-      assert (requests_owned);
-      assert (contexts_apart);
-      assert (read_clean);
-      assert (write_matched);
-      assert (half_complete);
-      assert (gates_closed);
-    end
-  end
-
   // Concurrent forms for simulation
   a_owned :
   assert property (@(posedge clk) disable iff (!rst_n) requests_owned)
@@ -194,6 +194,73 @@ module ekt_engine_checker #(
         merge_skip
     );
 
+  // Decision time of a half-iteration. The exit-bound proof replaces the
+  // lanes by exactly this schedule, so a change of the engine's latencies
+  // must fail here before the proof is believed.
+  localparam int WRITEBACK_LAT = (`EKT_RAM_RD_LAT + 2) + TILES + WCHK_LAT + 6 + LANE_EMIT_OFS
+      + LANE_EMIT_LAT + TILES;
+  localparam int WAIT_LIMIT = (TILES + 1) * BAND_CYCLES - 1;
+  localparam int HALF_PERIOD = WAIT_LIMIT + (TILES - 1) * BAND_CYCLES + WRITEBACK_LAT + 3;
+
+  int since_final;
+  logic final_ctx;
+  logic [`EKT_HALF_W-1:0] final_half;
+  logic [`EKT_HALF_W-1:0] final_half_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) since_final <= WRITEBACK_LAT + 2;
+    else if (band_start && band_last) since_final <= 1;
+    else if (since_final <= WRITEBACK_LAT + 1) since_final <= since_final + 1;
+    if (band_start && band_last) begin
+      final_ctx <= band_ctx;
+      final_half <= band_half;
+      final_half_limit <= 5'((band_limit + 1) * 2);
+    end
+  end
+
+  logic decision_on_time;
+  assign decision_on_time = (dec_valid == (since_final == WRITEBACK_LAT + 1))
+      && (!dec_valid || (dec_ctx == final_ctx && dec_half == final_half));
+
+  // Half-iteration count and frame time of each context
+  int wait_cycles[2];
+  int elapsed[2];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (!rst_n || !ctx_ready[c] || (start_now && start_ctx == c)) wait_cycles[c] <= 0;
+      else wait_cycles[c] <= wait_cycles[c] + 1;
+      if (!rst_n) elapsed[c] <= 0;
+      else if (take_now && take_ctx == c) elapsed[c] <= 1;
+      else if (ctx_active[c]) elapsed[c] <= elapsed[c] + 1;
+    end
+  end
+
+  logic within_limit;
+  assign within_limit = !dec_valid || (dec_half != 0 && dec_half <= final_half_limit
+      && (dec_half != final_half_limit || dec_stop)
+      && (!dec_stop || elapsed[dec_ctx] <= int'(dec_half) * HALF_PERIOD));
+
+  a_decision_time :
+  assert property (@(posedge clk) disable iff (!rst_n) decision_on_time)
+  else
+    $error(
+        "engine: decision %0d cycles after the last band of a half-iteration started", since_final
+    );
+
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_cycles[0] <= WAIT_LIMIT && wait_cycles[1] <= WAIT_LIMIT);
+
+  a_frame_time :
+  assert property (@(posedge clk) disable iff (!rst_n) within_limit)
+  else
+    $error(
+        "engine: half-iteration %0d decided beyond the limit or after %0d cycles",
+        dec_half,
+        elapsed[dec_ctx]
+    );
+
   c_two_contexts :
   cover property (@(posedge clk) disable iff (!rst_n) ctx_active == 2'b11);
 
@@ -239,5 +306,16 @@ bind ekt_engine ekt_engine_checker #(
     .merge_skip    (merge_skip_reg),
     .lane_out_valid(lane_out_valid),
     .lane_out_first(lane_out_first),
-    .lane_out_last (lane_out_last)
+    .lane_out_last (lane_out_last),
+    .band_last     (band_last),
+    .band_ctx      (band_ctx),
+    .band_half     (band_half),
+    .band_limit    (band_limit),
+    .dec_stop      (dec_stop),
+    .dec_half      (dec_half),
+    .ctx_ready     (u_sequencer.ctx_ready_reg),
+    .start_now     (u_sequencer.start_now),
+    .start_ctx     (u_sequencer.start_ctx),
+    .take_now      (u_sequencer.take_now),
+    .take_ctx      (u_sequencer.take_ctx)
 );

@@ -3,7 +3,10 @@
 
 module ekt_frame_store_checker #(
     parameter int MPAR = 8,
-    parameter int LLR_WIDTH = 5
+    parameter int LLR_WIDTH = 5,
+    parameter int DESC_BITS = 1,
+    parameter int WORD_BITS = 1,
+    parameter int PROFILE_BITS = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -27,8 +30,26 @@ module ekt_frame_store_checker #(
     input logic [1:0] egr_rd_slot,
     input logic egr_free,
     input logic [1:0] egr_free_slot,
-    input logic [3*`EKT_SLOT_W-1:0] slot_state
+    input logic ing_ready_lenerr,
+    input logic [`EKT_SEQ_W-1:0] ing_claim_seq,
+    input logic [PROFILE_BITS-1:0] ing_claim_profile,
+    input logic [`EKT_PROF_W-1:0] ing_claim_pidx,
+    input logic [`EKT_HALF_W-1:0] eng_done_half,
+    input logic eng_done_fail,
+    input logic [3*`EKT_SLOT_W-1:0] slot_state,
+    input logic [3*DESC_BITS-1:0] slot_desc,
+    input logic [2:0] write_enable,
+    input logic [2:0] read_enable,
+    input logic [2:0] ingress_write,
+    input logic [2:0] engine_write,
+    input logic [2:0] engine_read,
+    input logic [2:0] egress_read,
+    input logic [3*WORD_BITS-1:0] read_bus,
+    input logic [WORD_BITS-1:0] eng_rd_data,
+    input logic [WORD_BITS-1:0] egr_rd_data
 );
+
+  `include "ekt_params.vh"
 
   localparam logic [2:0] FREE = `EKT_SLOT_FREE;
   localparam logic [2:0] LOADING = `EKT_SLOT_LOADING;
@@ -70,40 +91,120 @@ module ekt_frame_store_checker #(
       egr_free, egr_free_slot, DRAINING
   );
 
-  // Each slot holds one legal state and only steps to its successor
+  // Each slot holds one legal state and moves only on its owner's request
   logic [2:0] state_legal;
   logic [2:0] step_legal;
+  logic [2:0] desc_owned;
   logic [`EKT_SLOT_W-1:0] state_last[3];
+  logic [DESC_W-1:0] desc_last[3];
+  logic claim_last, ready_last, take_last, done_last, drain_last, free_last;
+  logic [1:0] claim_slot_last, ready_slot_last, take_slot_last, done_slot_last;
+  logic [1:0] drain_slot_last, free_slot_last;
+  logic [`EKT_SEQ_W-1:0] seq_last;
+  logic [PROFILE_W-1:0] profile_last;
+  logic [`EKT_PROF_W-1:0] pidx_last;
+  logic lenerr_last;
+  logic [`EKT_HALF_W-1:0] half_last;
+  logic fail_last;
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < 3; s++) state_last[s] <= slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W];
+    for (int s = 0; s < 3; s++) begin
+      state_last[s] <= slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W];
+      desc_last[s]  <= slot_desc[s*DESC_W+:DESC_W];
+    end
+    claim_last <= ing_claim;
+    claim_slot_last <= ing_claim_slot;
+    ready_last <= ing_ready;
+    ready_slot_last <= ing_ready_slot;
+    take_last <= eng_take;
+    take_slot_last <= eng_take_slot;
+    done_last <= eng_done;
+    done_slot_last <= eng_done_slot;
+    drain_last <= egr_take;
+    drain_slot_last <= egr_take_slot;
+    free_last <= egr_free;
+    free_slot_last <= egr_free_slot;
+    seq_last <= ing_claim_seq;
+    profile_last <= ing_claim_profile;
+    pidx_last <= ing_claim_pidx;
+    lenerr_last <= ing_ready_lenerr;
+    half_last <= eng_done_half;
+    fail_last <= eng_done_fail;
   end
 
   always_comb begin
     for (int s = 0; s < 3; s++) begin
-      logic [`EKT_SLOT_W-1:0] now, successor;
+      logic [`EKT_SLOT_W-1:0] now, last, expected;
+      logic [DESC_W-1:0] desc, changed, open_fields;
+      logic claimed, readied, finished;
       now = slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W];
-      successor = (state_last[s] == DRAINING) ? `EKT_SLOT_FREE : state_last[s] + 3'd1;
+      last = state_last[s];
+      desc = slot_desc[s*DESC_W+:DESC_W];
+      changed = desc ^ desc_last[s];
+      claimed = (last == FREE) && claim_last && (claim_slot_last == s);
+      readied = (last == LOADING) && ready_last && (ready_slot_last == s);
+      finished = (last == DECODING) && done_last && (done_slot_last == s);
+      expected = claimed ? LOADING : readied ? READY
+          : (last == READY && take_last && take_slot_last == s) ? DECODING
+          : finished ? DONE
+          : (last == DONE && drain_last && drain_slot_last == s) ? DRAINING
+          : (last == DRAINING && free_last && free_slot_last == s) ? FREE : last;
       state_legal[s] = (now <= DRAINING);
-      step_legal[s] = (now == state_last[s]) || (now == successor);
+      step_legal[s] = (now == expected);
+
+      // Descriptor fields change only at claim, ready and done
+      open_fields = '0;
+      if (readied) open_fields[DS_LENERR_BIT] = 1'b1;
+      if (finished) begin
+        open_fields[DS_HALF_LSB+:`EKT_HALF_W] = '1;
+        open_fields[DS_FAIL_BIT] = 1'b1;
+      end
+      desc_owned[s] = claimed ? (desc[DS_SEQ_LSB+:`EKT_SEQ_W] == seq_last && !desc[DS_LENERR_BIT]
+                                 && desc[DS_PROFILE_LSB+:PROFILE_W] == profile_last
+                                 && desc[DS_PIDX_LSB+:`EKT_PROF_W] == pidx_last
+                                 && desc[DS_HALF_LSB+:`EKT_HALF_W] == '0 && !desc[DS_FAIL_BIT])
+          : ((changed & ~open_fields) == '0
+             && (!readied || desc[DS_LENERR_BIT] == lenerr_last)
+             && (!finished || (desc[DS_HALF_LSB+:`EKT_HALF_W] == half_last && desc[DS_FAIL_BIT] == fail_last)));
     end
   end
+
+  // Ports of each RAM driven only by its owner
+  logic [2:0] ports_owned;
+
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      logic [`EKT_SLOT_W-1:0] now;
+      now = slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W];
+      ports_owned[s] = (ingress_write[s] == (ing_wr_en && ing_wr_slot == s && now == LOADING))
+          && (engine_write[s] == (eng_wr_en && eng_wr_slot == s && now == DECODING))
+          && (engine_read[s] == (eng_rd_en && eng_rd_slot == s && now == DECODING))
+          && (egress_read[s] == (egr_rd_en && egr_rd_slot == s && now == DRAINING))
+          && (write_enable[s] == (ingress_write[s] || engine_write[s]))
+          && (read_enable[s] == (engine_read[s] || egress_read[s]));
+    end
+  end
+
+  // Read data comes back from the slot named two cycles before
+  logic [1:0] eng_slot_pipe[2];
+  logic [1:0] egr_slot_pipe[2];
+  logic [1:0] since_reset;
+  logic read_routed;
+
+  always_ff @(posedge clk) begin
+    eng_slot_pipe <= '{eng_rd_slot, eng_slot_pipe[0]};
+    egr_slot_pipe <= '{egr_rd_slot, egr_slot_pipe[0]};
+    if (!rst_n) since_reset <= '0;
+    else if (since_reset != 2'd3) since_reset <= since_reset + 2'd1;
+  end
+
+  assign read_routed = (since_reset < 2'd2)
+      || ((eng_slot_pipe[1] > 2'd2 || eng_rd_data == read_bus[eng_slot_pipe[1]*WORD_W+:WORD_W])
+          && (egr_slot_pipe[1] > 2'd2 || egr_rd_data == read_bus[egr_slot_pipe[1]*WORD_W+:WORD_W]));
 
   logic was_reset;
   always_ff @(posedge clk) was_reset <= rst_n;
 
-  // Forms for the formal run
-  always @(posedge clk) begin
-    if (rst_n) begin
-      assert (requests_owned);
-      assert (&state_legal);
-    end
-    if (rst_n && was_reset) begin
-      assert (&step_legal);
-    end
-  end
-
-  // Concurrent forms for simulation
   a_request_owned :
   assert property (@(posedge clk) disable iff (!rst_n) requests_owned)
   else $error("frame store: request to a slot its requester does not own, states %h", slot_state);
@@ -113,7 +214,53 @@ module ekt_frame_store_checker #(
 
   a_state_step :
   assert property (@(posedge clk) disable iff (!rst_n) was_reset |-> &step_legal)
-  else $error("frame store: slot skipped a state, states %h", slot_state);
+  else $error("frame store: slot moved without its owner's request, states %h", slot_state);
+
+  a_desc_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) was_reset |-> &desc_owned)
+  else $error("frame store: descriptor changed outside claim, ready and done");
+
+  a_ports_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) &ports_owned)
+  else $error("frame store: RAM port driven by a unit that does not own the slot");
+
+  a_read_routed :
+  assert property (@(posedge clk) disable iff (!rst_n) read_routed);
+
+  // Exit bound: a frame is DECODING for at most 2L half-iteration periods,
+  // and READY for at most the 16 periods that the frames held by both
+  // contexts can still take.
+  localparam int WRITEBACK_LAT = (`EKT_RAM_RD_LAT + 2) + TILES + WCHK_LAT + 6 + LANE_EMIT_OFS
+      + LANE_EMIT_LAT + TILES;
+  localparam int HALF_PERIOD = (TILES + 1) * BAND_CYCLES - 1 + (TILES - 1) * BAND_CYCLES
+      + WRITEBACK_LAT + 3;
+  localparam int READY_LIMIT = `EKT_NHALF * HALF_PERIOD + 2;
+
+  int state_cycles[3];
+  logic [2:0] exit_in_time;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 3; s++) begin
+      if (!rst_n || slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W] != state_last[s]) state_cycles[s] <= 2;
+      else state_cycles[s] <= state_cycles[s] + 1;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      int halves, cycles;
+      logic [`EKT_SLOT_W-1:0] now;
+      now = slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W];
+      halves = 2 * (int'(slot_desc[s*DESC_W+DS_PROFILE_LSB+PF_LIMIT_LSB+:`EKT_LIMIT_W]) + 1);
+      cycles = (now != state_last[s]) ? 1 : state_cycles[s];
+      exit_in_time[s] = (now != READY || cycles <= READY_LIMIT)
+          && (now != DECODING || cycles <= halves * HALF_PERIOD + 1);
+    end
+  end
+
+  a_exit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) was_reset |-> &exit_in_time)
+  else $error("frame store: slot READY or DECODING past its bound, states %h", slot_state);
 
   c_drained :
   cover property (@(posedge clk) disable iff (!rst_n) egr_free);
@@ -122,29 +269,48 @@ endmodule
 
 bind ekt_frame_store ekt_frame_store_checker #(
     .MPAR(MPAR),
-    .LLR_WIDTH(LLR_WIDTH)
+    .LLR_WIDTH(LLR_WIDTH),
+    .DESC_BITS(DESC_W),
+    .WORD_BITS(WORD_W),
+    .PROFILE_BITS(PROFILE_W)
 ) u_frame_store_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .ing_claim     (ing_claim),
-    .ing_claim_slot(ing_claim_slot),
-    .ing_wr_en     (ing_wr_en),
-    .ing_wr_slot   (ing_wr_slot),
-    .ing_ready     (ing_ready),
-    .ing_ready_slot(ing_ready_slot),
-    .eng_take      (eng_take),
-    .eng_take_slot (eng_take_slot),
-    .eng_rd_en     (eng_rd_en),
-    .eng_rd_slot   (eng_rd_slot),
-    .eng_wr_en     (eng_wr_en),
-    .eng_wr_slot   (eng_wr_slot),
-    .eng_done      (eng_done),
-    .eng_done_slot (eng_done_slot),
-    .egr_take      (egr_take),
-    .egr_take_slot (egr_take_slot),
-    .egr_rd_en     (egr_rd_en),
-    .egr_rd_slot   (egr_rd_slot),
-    .egr_free      (egr_free),
-    .egr_free_slot (egr_free_slot),
-    .slot_state    (slot_state)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ing_claim        (ing_claim),
+    .ing_claim_slot   (ing_claim_slot),
+    .ing_wr_en        (ing_wr_en),
+    .ing_wr_slot      (ing_wr_slot),
+    .ing_ready        (ing_ready),
+    .ing_ready_slot   (ing_ready_slot),
+    .eng_take         (eng_take),
+    .eng_take_slot    (eng_take_slot),
+    .eng_rd_en        (eng_rd_en),
+    .eng_rd_slot      (eng_rd_slot),
+    .eng_wr_en        (eng_wr_en),
+    .eng_wr_slot      (eng_wr_slot),
+    .eng_done         (eng_done),
+    .eng_done_slot    (eng_done_slot),
+    .egr_take         (egr_take),
+    .egr_take_slot    (egr_take_slot),
+    .egr_rd_en        (egr_rd_en),
+    .egr_rd_slot      (egr_rd_slot),
+    .egr_free         (egr_free),
+    .egr_free_slot    (egr_free_slot),
+    .ing_ready_lenerr (ing_ready_lenerr),
+    .ing_claim_seq    (ing_claim_seq),
+    .ing_claim_profile(ing_claim_profile),
+    .ing_claim_pidx   (ing_claim_pidx),
+    .eng_done_half    (eng_done_half),
+    .eng_done_fail    (eng_done_fail),
+    .slot_state       (slot_state),
+    .slot_desc        (slot_desc),
+    .write_enable     ({g_slot[2].write_enable, g_slot[1].write_enable, g_slot[0].write_enable}),
+    .read_enable      ({g_slot[2].read_enable, g_slot[1].read_enable, g_slot[0].read_enable}),
+    .ingress_write    ({g_slot[2].ingress_write, g_slot[1].ingress_write, g_slot[0].ingress_write}),
+    .engine_write     ({g_slot[2].engine_write, g_slot[1].engine_write, g_slot[0].engine_write}),
+    .engine_read      ({g_slot[2].engine_read, g_slot[1].engine_read, g_slot[0].engine_read}),
+    .egress_read      ({g_slot[2].egress_read, g_slot[1].egress_read, g_slot[0].egress_read}),
+    .read_bus         (read_bus),
+    .eng_rd_data      (eng_rd_data),
+    .egr_rd_data      (egr_rd_data)
 );

@@ -25,7 +25,14 @@ module ekt_top_checker #(
     ing_claim_seq,
     egr_take,
     egr_take_slot,
-    slot_desc
+    slot_desc,
+    slot_state,
+    order_head,
+    order_empty,
+    order_push_data,
+    ing_claim_slot,
+    ing_claim_profile,
+    egress_idle
 );
 
   `include "ekt_params.vh"
@@ -53,6 +60,13 @@ module ekt_top_checker #(
   input wire [NENG-1:0] egr_take;
   input wire [`EKT_SLOT_IDX_W-1:0] egr_take_slot;
   input wire [NENG*3*DESC_W-1:0] slot_desc;
+  input wire [NENG*3*`EKT_SLOT_W-1:0] slot_state;
+  input wire [3:0] order_head;
+  input wire order_empty;
+  input wire [3:0] order_push_data;
+  input wire [`EKT_SLOT_IDX_W-1:0] ing_claim_slot;
+  input wire [PROFILE_W-1:0] ing_claim_profile;
+  input wire egress_idle;
 
   localparam integer ORDER_DEPTH = 3 * NENG;
 
@@ -88,12 +102,6 @@ module ekt_top_checker #(
   a_order_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       order_push && !order_pop |-> order_count < ORDER_DEPTH);
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      a_order_bound_imm : assert (order_count <= ORDER_DEPTH);
-    end
-  end
 
   // Frames are claimed with consecutive sequence numbers and taken by egress
   // in the same order.
@@ -136,11 +144,68 @@ module ekt_top_checker #(
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(egr_take));
 
-  always @(posedge clk) begin
-    if (rst_n && egr_take != {NENG{1'b0}}) begin
-      a_take_in_order_imm : assert (taken_seq == take_count);
+  // Ordering: every held frame has one order FIFO entry, the head is the
+  // oldest frame not yet taken, and egress takes only the head when it is DONE
+  reg [3:0] held_count;
+  reg [3:0] claim_eng;
+  wire [1:0] head_eng = order_head[3:2];
+  wire [1:0] head_slot = order_head[1:0];
+  wire head_valid = (head_eng < NENG) && (head_slot < 2'd3);
+  wire [`EKT_SLOT_W-1:0] head_state = head_valid ? slot_state[(head_eng*3+head_slot)*`EKT_SLOT_W+:`EKT_SLOT_W] : 3'd7;
+  wire [`EKT_SEQ_W-1:0] head_seq = head_valid ? slot_desc[(head_eng*3+head_slot)*DESC_W+DS_SEQ_LSB+:`EKT_SEQ_W] : 8'd0;
+  integer s;
+  integer engine;
+
+  always @(*) begin
+    held_count = 4'd0;
+    claim_eng  = 4'd0;
+    for (s = 0; s < 3 * NENG; s = s + 1) begin
+      if (slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W] >=
+          `EKT_SLOT_LOADING
+          && slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W] <= `EKT_SLOT_DONE) begin
+        held_count = held_count + 4'd1;
+      end
+    end
+    for (engine = 0; engine < NENG; engine = engine + 1) begin
+      if (ing_claim[engine]) claim_eng = engine[3:0];
     end
   end
+
+  a_order_held :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count == held_count)
+  else $error("top: %0d order FIFO entries for %0d held frames", order_count, held_count);
+  a_head_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !order_empty |-> head_state >= `EKT_SLOT_LOADING && head_state <=
+  `EKT_SLOT_DONE
+  && head_seq == take_count);
+  a_take_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_pop == (egr_take != {NENG{1'b0}})
+      && (!order_pop || (egr_take[head_eng] && egr_take_slot == head_slot
+                         && head_state == `EKT_SLOT_DONE)));
+
+  // An idle egress takes a DONE head in the next cycle
+  reg head_waiting;
+
+  always @(posedge clk)
+    head_waiting <= rst_n && egress_idle && !order_empty && !order_pop
+      && head_state == `EKT_SLOT_DONE;
+
+  a_take_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) head_waiting && egress_idle |-> order_pop);
+
+  // What the ordering proof assumes of ingress and the CSR
+  a_claim_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_push == (ing_claim != {NENG{1'b0}})
+      && (!order_push || order_push_data == {claim_eng[1:0], ing_claim_slot}));
+  a_claim_profile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_push |-> ing_claim_profile[PF_CODE_LSB+:`EKT_CODE_W] != 2'd3
+      && ing_claim_profile[PF_SROW_LSB+:`EKT_SHORT_W] <=
+  `EKT_SMAX
+  && ing_claim_profile[PF_SCOL_LSB+:`EKT_SHORT_W] <= `EKT_SMAX);
 
 endmodule
 
@@ -168,5 +233,12 @@ bind ekt_top ekt_top_checker #(
     .ing_claim_seq(ing_claim_seq),
     .egr_take(egr_take),
     .egr_take_slot(egr_take_slot),
-    .slot_desc(slot_desc)
+    .slot_desc(slot_desc),
+    .slot_state(slot_state),
+    .order_head(order_head),
+    .order_empty(order_empty),
+    .order_push_data(order_push_data),
+    .ing_claim_slot(ing_claim_slot),
+    .ing_claim_profile(ing_claim_profile),
+    .egress_idle(u_egress.state_reg == 2'd0)
 );

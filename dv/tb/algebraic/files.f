@@ -1,5 +1,6 @@
 -F ../../../rtl/ekt_lane.f
 ../../sva/ekt_algebraic_checker.sv
+../../sva/ekt_gf_inv_checker.sv
 bch_reference.sv
 alg_if.sv
 alg_classes.sv

@@ -4,6 +4,7 @@
 ../../sva/ekt_engine_checker.sv
 ../../sva/ekt_skip_path_checker.sv
 ../../sva/ekt_algebraic_checker.sv
+../../sva/ekt_gf_inv_checker.sv
 ../../sva/ekt_lane_checker.sv
 engine_if.sv
 engine_pkg.sv

@@ -1,6 +1,7 @@
 -F ../../../rtl/ekt_lane.f
 ../../sva/ekt_lane_checker.sv
 ../../sva/ekt_algebraic_checker.sv
+../../sva/ekt_gf_inv_checker.sv
 ../algebraic/bch_reference.sv
 lane_if.sv
 lane_classes.sv
