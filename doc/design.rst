@@ -226,6 +226,49 @@ bits of the frame's own profile, packs them 32 to a beat, and puts the status
 on TUSER of the TLAST beat. After reading the last word it frees the slot,
 which ingress may refill while the frame's last beats are still leaving.
 
+Exit bound
+----------
+
+A frame's time in its engine is bounded by its iteration limit L and the
+engine's fixed schedule. We measure it in half-iteration periods P, the
+longest time from a context being ready for a half-iteration to being ready
+for the next one:
+
+  P = W + (T - 1) B + D + 3
+
+Here T = 128/m is the number of bands of a half-iteration and B =
+``BAND_CYCLES`` the cycles between band starts. D is the write-back latency,
+from a band's start to the write of its last word. Iteration control decides
+one cycle after that write, and the context is ready again one cycle later,
+which with the band start register gives the 3. W = (T + 1) B - 1 is the
+longest wait of a ready context, because the other context may start one
+whole half-iteration just before it, and a band slot may have just begun.
+
+===  ===  ===  ===  =====  =====================  ===================
+m    T    B    D    W      P                      2LP + 1 at L = 4
+===  ===  ===  ===  =====  =====================  ===================
+8    16   16   93   271    607                    4,857
+4    32   32   141  1,055  2,191                  17,529
+2    64   64   237  4,159  8,431                  67,449
+===  ===  ===  ===  =====  =====================  ===================
+
+From these the following bounds hold for every frame.
+
+- A READY slot is taken in the first cycle in which a context is free.
+- A frame runs at most 2L half-iterations, because iteration control stops
+  it at half-iteration 2L, so its slot is DECODING for at most 2LP + 1
+  cycles.
+- A READY slot waits at most 16P + 2 cycles, the longest that a frame held
+  by a context can still run (L = 8).
+- An idle egress takes a DONE slot at the head of the order FIFO in the
+  cycle after it becomes DONE. While egress is still sending the previous
+  frame, the wait depends on that frame's output and is not bounded here.
+
+For example, at m = 8 a frame with L = 4 leaves DECODING at most 4,857
+cycles after it was taken, against 2,048 cycles of reads when the two
+contexts interleave perfectly. The verification chapter says which of these
+bounds are proved and which are checked in simulation.
+
 CSR
 ---
 

@@ -52,9 +52,12 @@ in ``dv/sva``. Rows 10 to 12 come from the second review.
      - data corruption, lost frame
      - Egress copies the descriptor and pops the order FIFO when it takes the
        slot, and uses only the copy.
-     - top_backpressure, top_backpressure_m8; a_order_bound and
-       a_take_in_order in the top checker (the formal proof is not written
-       yet)
+     - top_backpressure, top_backpressure_m8; the frame_order proof (the
+       order FIFO holds one entry per held frame, so it never exceeds the
+       slots, and egress takes only the DONE head) and the slot_owner proof
+       (a RAM's read port is driven by egress only while egress owns the
+       slot); a_order_held, a_take_head, a_order_bound in the top checker and
+       a_ports_owned in the frame store checker
    * - 5
      - With s_c = 48, a locator root in a shortened column makes row and
        column passes keep disagreeing.
@@ -73,7 +76,8 @@ in ``dv/sva``. Rows 10 to 12 come from the second review.
        first beat meeting a commit gets the old copy, and the encoder
        snapshots on its first beat.
      - top_reset, top_reset_m8, top_commit_first_beat, top_regs (the encoder
-       is not built yet)
+       is not built yet); the exit_bound proof shows that the limit stops
+       every frame
    * - 7
      - A single decoder gate held from process to the last emit write stays
        open at least half the time, so the 40% duty target is missed.

@@ -19,10 +19,30 @@ not built yet, with the reason for each.
    * - encoder not built
      - ``ekt_encoder`` and its ports are specified in the interface chapter
        but are not in the RTL, so ``ekt_top`` has no encoder ports.
-   * - formal proofs of slot ownership, ordering and the exit bound
-     - Only the GF(2^7) inverse is proved (``make formal``). The ownership
-       and ordering properties run as concurrent assertions in simulation
-       only.
+   * - egress requests not proved
+     - The proofs show that egress takes only the DONE head and that no RAM
+       port is driven by a unit that does not own its slot. That egress
+       itself only ever requests reads and the free of the slot it drains is
+       checked in simulation only (a_request_owned), because its induction
+       needs invariants over the band buffer extraction that were not
+       written. A wrong request would be dropped by the frame store.
+   * - egress drain time not bounded
+     - ``make formal`` proves that an idle egress takes a DONE head in the
+       next cycle, but not how long egress takes to send the previous frame,
+       so the wait of a DONE head behind a frame that is still leaving has no
+       proved bound.
+   * - parts of the exit bound argued, not proved
+     - The exit_bound proof replaces the lanes by their schedule (the last
+       band of a half-iteration written back 93 cycles after it starts at
+       m = 8), which a_decision_time checks in simulation only. The 16P + 2 cycles a READY slot may wait for
+       a context are argued from the proved per-frame bound and checked in
+       simulation (a_exit_bound). The proofs run at one size each (NENG = 2,
+       MPAR = 2 or 8, LLR_WIDTH = 4), and ingress is not in any proof.
+   * - proofs read internal names
+     - The helper invariants of the formal wrappers name registers inside
+       ``ekt_sequencer``, ``ekt_egress`` and ``ekt_fifo``, so a change of
+       those units needs the wrappers updated before ``make formal`` passes
+       again.
    * - coverage, synthesis and layout
      - ``make coverage``, ``make synth`` and ``make pnr`` are not written, so
        line and branch coverage, full-size synthesis, layout and the

@@ -212,6 +212,95 @@ apb_read_error                 a read ended with PSLVERR
 apb_write_error                a write ended with PSLVERR
 =============================  ==================================================================
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the wrappers in ``dv/formal`` and prints
+one line per proof, for example ``formal frame_order: PASS``. Any other
+result fails the target, whether a counterexample, an induction that does not
+close, a tool error or a missing tool. Every proof runs in prove mode, which
+with smtbmc is k-induction, at depth 4 (20 for gf_inv). The base case checks
+the first cycles after reset and the induction step closes the proof for
+every reachable state, so none of them is a bounded proof. The induction needs the
+helper invariants that each wrapper asserts beside its properties, and these
+are proved too. Reset is held in the first cycle and is free afterwards, so
+resets in mid-operation are covered.
+
+Each property is written twice. The wrapper states it as an immediate
+assertion, because Yosys reads no SVA sequences, and a bound checker in
+``dv/sva`` states it as a concurrent assertion that every Verilator test
+runs. The checkers also check what the proofs assume of the units that were
+left out, so an assumption that the real design breaks fails in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 27 35 25
+
+   * - proof
+     - design and size
+     - free inputs, assumptions and abstractions
+     - concurrent twins
+   * - gf_inv
+     - ``ekt_gf_inv`` and ``ekt_gf_mul``
+     - The input is free. Property: a x inv(a) = 1 for every nonzero a, and
+       inv(0) = 0.
+     - a_inverse (``ekt_gf_inv_checker``, bound in ``ekt_algebraic``)
+   * - slot_owner
+     - ``ekt_frame_store``, MPAR = 2, LLR_WIDTH = 4
+     - Every request of ingress, the engine and egress is free in every
+       cycle, with any slot number. The slot RAMs are black boxes whose read
+       data is free. Properties: each slot holds one legal state, it moves
+       only on its owner's request and only to the next state, an owner's
+       request is always carried out, the descriptor changes only at claim,
+       ready and done and takes the requester's values, every RAM's write and
+       read port is driven only by the slot's owner with the owner's address
+       and data, and read data comes from the slot named two cycles earlier.
+     - a_state_legal, a_state_step, a_desc_owned, a_ports_owned,
+       a_read_routed (frame store checker)
+   * - frame_order
+     - order FIFO (``ekt_fifo``, six entries), two ``ekt_frame_store``,
+       ``ekt_egress``, NENG = 2, MPAR = 2, LLR_WIDTH = 4
+     - Ingress is replaced by its interface: at most one claim a cycle, only
+       of a FREE slot, pushed into the order FIFO in the same cycle, with
+       consecutive sequence numbers and a profile the CSR can hold. The
+       engines' take and done requests and TREADY are free, so frames finish
+       in any order. The RAMs are black boxes. Properties: the order FIFO
+       holds exactly one entry per frame between claim and take, it is never
+       pushed when full, its head is the oldest frame not yet taken, egress
+       takes only the head, only when it is DONE, pops the FIFO exactly when
+       it takes, and an idle egress takes a DONE head in the next cycle.
+     - a_order_held, a_head_oldest, a_take_head, a_take_prompt (top
+       checker). The assumptions are checked by a_request_owned, a_one_claim,
+       a_claim_sequence, a_claim_pushed and a_claim_profile.
+   * - exit_bound
+     - ``ekt_sequencer``, ``ekt_iteration_control`` and one
+       ``ekt_frame_store``, MPAR = 8, LLR_WIDTH = 4
+     - Claims, the ingress ready request and egress's take and free are free.
+       The R' stage, band delays, lanes and write-back are replaced by their
+       schedule: the last band of each half-iteration reports its codeword,
+       changed and skip flags (free) exactly D = 93 cycles after it starts,
+       and earlier bands report nothing, so every decision of iteration
+       control stays possible. Properties: bands start exactly B cycles apart
+       within a half-iteration and never closer, a half-iteration is T bands
+       of one context in order, a ready context waits at most W cycles, a
+       READY slot is taken when a context is free, no frame is decided past
+       half-iteration 2L and 2L stops it, a stop reaches the slot as DONE two
+       cycles later, and a frame decides to stop within h x P cycles of its
+       take at half-iteration h.
+     - a_decision_time, a_wait_bound, a_frame_time (engine checker),
+       a_exit_bound (frame store checker)
+
+The solvers are yices for gf_inv, slot_owner and exit_bound and bitwuzla for
+frame_order. Wrappers read internal signals of the design by hierarchical
+name for their helper invariants, so a renamed register breaks the proof at
+elaboration, which fails the target.
+
+The exit bound of the design chapter is the proved per-frame bound (2LP + 1
+cycles DECODING) together with two steps that are argued, not proved: the
+16P + 2 cycles a READY slot can wait for a context, and the lane schedule D,
+which a_decision_time checks in every engine and top-level test at m = 2, 4
+and 8. The remaining gaps are listed in the known issues.
+
 Running the tests
 -----------------
 
@@ -239,6 +328,7 @@ run                                    seeds    result
 =====================================  =======  ==================
 every test of the list (26)            7 to 11  26 of 26 passed
 top_rand_resets                        1 to 8   8 of 8 passed
+make formal (four proofs)              none     4 of 4 PASS
 =====================================  =======  ==================
 
 The longest test at MPAR=2 takes about 7 seconds and the longest of all

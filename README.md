@@ -47,7 +47,7 @@ register header for software is `include/ekt_regs.h`.
 | `make ber EBN0=3.0 FRAMES=20000` | BER, FER and iterations of the C and floating-point models |
 | `make ber SWEEP=1 FRAMES=3000` | the Eb/N0 sweep for the 1e-5 points of both models |
 | `make power SEED=3` | 64 frames on one engine: clock-enable duty and skipped decodes |
-| `make formal` | SymbiYosys proof of the GF(2^7) inverse |
+| `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound and the GF(2^7) inverse |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
@@ -67,6 +67,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=3` |
 | C model against galois | 43,998 passed, 0 failed | all pass | `make galois` |
 | unit and top-level tests | 60 passed, 0 failed | all pass | `make test SEED=11` |
+| formal proofs (k-induction, unbounded) | 4 of 4 PASS: slot_owner, frame_order, exit_bound, gf_inv | all PASS | `make formal` |
 | planted faults (30 rows of `dv/mutants/mutants.tsv`) | 24 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
