@@ -36,6 +36,7 @@ formal:
 	@mkdir -p build/formal; failed=0; \
 	for proof in dv/formal/*.sby; do \
 	  name=$$(basename $$proof .sby); \
+	  rm -rf build/formal/$$name; \
 	  (cd dv/formal && TMPDIR=/tmp sby -f -d ../../build/formal/$$name $$name.sby > /dev/null 2>&1); \
 	  result=$$(head -n 1 build/formal/$$name/status 2>/dev/null | cut -d ' ' -f 1); \
 	  echo "formal $$name: $${result:-ERROR}"; \
