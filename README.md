@@ -56,7 +56,7 @@ register header for software is `include/ekt_regs.h`.
 | `make ber EBN0=3.0 FRAMES=20000` | BER, FER and iterations of the C and floating-point models |
 | `make ber SWEEP=1 FRAMES=3000` | the Eb/N0 sweep for the 1e-5 points of both models |
 | `make power SEED=3` | 64 frames on one engine: clock-enable duty and skipped decodes |
-| `make formal` | SymbiYosys proof of the GF(2^7) inverse |
+| `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound and the GF(2^7) inverse |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
@@ -80,6 +80,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | encoder unit tests (seven, run one by one) | 7 passed, 0 failed | all pass | `make test TEST=enc_rand SEED=1` and the other six names of `dv/tb/encoder/tests.list` |
 | top-level encoder tests (six at MPAR=2, seeds 1 to 12) | 72 passed, 0 failed | all pass | `make test TEST=top_enc_random SEED=1` and the other five `top_enc_` names at MPAR=2 in `dv/tb/top/tests.list` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
+| formal proofs (k-induction, unbounded) | 4 of 4 PASS: slot_owner, frame_order, exit_bound, gf_inv | all PASS | `make formal` |
 | planted faults (the 30 rows of `dv/mutants/mutants.tsv` drawn before the encoder) | 24 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 | planted faults in the encoder (rows 33 to 36) | 4 killed by top_enc_random | every row killed | `python3 scripts/mutants.py run --unit encoder --jobs 2` |
 
