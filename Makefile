@@ -12,19 +12,24 @@ PARAMS ?=
 SWEEP ?=
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
+COVERAGE ?= 1
 
 RUN_ARGS := --seed $(SEED) --jobs $(JOBS)
 RUN_ARGS += $(if $(TEST),--test $(TEST))
 RUN_ARGS += $(if $(NENG),-p NENG=$(NENG))
 RUN_ARGS += $(if $(MPAR),-p MPAR=$(MPAR))
 RUN_ARGS += $(if $(LLR_WIDTH),-p LLR_WIDTH=$(LLR_WIDTH))
+RUN_ARGS += $(if $(filter 1,$(COVERAGE)),--coverage)
 
-.PHONY: all test lint elab formal mutants mutants-draw galois ber power timing clean
+.PHONY: all test coverage lint elab formal mutants mutants-draw galois ber power timing clean
 
 all: lint elab test
 
 test:
 	$(PYTHON) dv/run_tests.py $(RUN_ARGS)
+
+coverage:
+	$(PYTHON) scripts/coverage.py --seed $(if $(filter command line,$(origin SEED)),$(SEED),11) --jobs $(JOBS)
 
 lint:
 	bash scripts/lint.sh

@@ -2,13 +2,14 @@
 """Build and run the Verilator testbenches listed in dv/tb/*/tests.list."""
 
 import argparse
-import concurrent.futures
 import glob
-import hashlib
+import heapq
+import json
 import os
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -53,7 +54,11 @@ def build_key(test):
     return f"{test['area']}-{test['top']}" + (f"-{params}" if params else "")
 
 
-def build(key, test, build_root, jobs, defines):
+# The model's run-once code holds every coverage point's registration, and
+# gcc takes many minutes over it at -O1 or above, so it is built at -O0. The
+# evaluation code at -O1 runs the tests about as fast as at -O2 and compiles
+# in about half the time.
+def build(key, test, build_root, jobs, defines, coverage):
     mdir = os.path.join(build_root, key)
     files_f = os.path.join(ROOT, "dv", "tb", test["area"], "files.f")
     cmd = ["verilator", "--binary", "--timing", "--assert", "-j", str(jobs),
@@ -61,22 +66,30 @@ def build(key, test, build_root, jobs, defines):
            "--x-assign", "unique", "--x-initial", "unique",
            "+incdir+" + os.path.join(ROOT, "rtl", "include"),
            "+incdir+" + os.path.join(ROOT, "dv", "tb", "common"),
-           "-CFLAGS", "-O2 -I" + os.path.join(ROOT, "dv", "model"),
+           "-CFLAGS", "-I" + os.path.join(ROOT, "dv", "model"),
+           "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2",
            "-Mdir", mdir, "-F", files_f, "--top-module", test["top"], "-o", "sim"]
     cmd += [f"-G{k}={v}" for k, v in sorted(test["params"].items())]
     cmd += [f"+define+{d}" for d in defines]
+    if coverage:
+        cmd += ["--coverage-line", "--coverage-user"]
     cmd += model_sources()
     os.makedirs(mdir, exist_ok=True)
+    start = time.time()
     with open(os.path.join(mdir, "build.log"), "w") as log:
         result = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=mdir)
-    return key, result.returncode == 0, os.path.join(mdir, "build.log")
+    return result.returncode == 0, os.path.join(mdir, "build.log"), time.time() - start
 
 
-def run(test, key, build_root, seed, timeout):
+def run(test, key, build_root, seed, timeout, coverage):
     mdir = os.path.join(build_root, key)
     log_path = os.path.join(mdir, f"{test['name']}-seed{seed}.log")
     cmd = [os.path.join(mdir, "sim"), "+verilator+rand+reset+2",
            f"+verilator+seed+{seed}", f"+seed={seed}"] + test["plusargs"] + [f"+test={test['name']}"]
+    if coverage:
+        cmd.append("+verilator+coverage+file+" + coverage)
+        if os.path.exists(coverage):
+            os.remove(coverage)
     start = time.time()
     try:
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -90,7 +103,54 @@ def run(test, key, build_root, seed, timeout):
         log.write(output)
     passed = (code == 0 and re.search(r"^TEST PASSED\s*$", output, re.M) is not None
               and "TEST FAILED" not in output and "%Error" not in output)
-    return test, passed, time.time() - start, log_path
+    return passed, log_path, time.time() - start
+
+
+class Scheduler:
+    """Runs builds and simulations on a fixed number of workers, longest first.
+
+    A build queues its own tests when it is done, so that simulations start
+    while the last models are still compiling. Durations of the previous run
+    give the order, and a new task counts as a long one."""
+
+    def __init__(self, workers, history):
+        self.workers = workers
+        self.history = history
+        self.heap = []
+        self.order = 0
+        self.active = 0
+        self.lock = threading.Condition()
+
+    def submit(self, name, action):
+        with self.lock:
+            estimate = self.history.get(name, 1e6)
+            heapq.heappush(self.heap, (-estimate, self.order, name, action))
+            self.order += 1
+            self.lock.notify()
+
+    def worker(self):
+        while True:
+            with self.lock:
+                while not self.heap and self.active:
+                    self.lock.wait()
+                if not self.heap:
+                    self.lock.notify_all()
+                    return
+                _, _, name, action = heapq.heappop(self.heap)
+                self.active += 1
+            try:
+                action()
+            finally:
+                with self.lock:
+                    self.active -= 1
+                    self.lock.notify_all()
+
+    def run(self):
+        threads = [threading.Thread(target=self.worker) for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
 
 
 def main():
@@ -104,6 +164,8 @@ def main():
     parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "sim"))
     parser.add_argument("--jobs", type=int, default=max(1, min(8, os.cpu_count() or 1)))
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and user coverage, one data file per test")
     parser.add_argument("--list", action="store_true", help="print the tests and exit")
     args = parser.parse_args()
 
@@ -127,41 +189,71 @@ def main():
         print("no tests found")
         return 1
 
+    # A coverage build lives apart, so that switching back and forth never
+    # runs a stale model
     build_root = os.path.abspath(args.build_root)
+    suffix = "-cov" if args.coverage else ""
+    coverage_dir = os.path.join(build_root, "coverage")
+    os.makedirs(coverage_dir, exist_ok=True)
+    history_path = os.path.join(build_root, "durations.json")
+    try:
+        with open(history_path) as handle:
+            history = json.load(handle)
+    except (OSError, ValueError):
+        history = {}
+
     builds = {}
     for test in tests:
-        builds.setdefault(build_key(test), test)
+        builds.setdefault(build_key(test) + suffix, []).append(test)
     per_build_jobs = max(1, args.jobs // max(1, min(len(builds), args.jobs)))
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=min(len(builds), args.jobs)) as pool:
-        futures = [pool.submit(build, key, test, build_root, per_build_jobs, args.define)
-                   for key, test in builds.items()]
-        for future in concurrent.futures.as_completed(futures):
-            key, ok, log = future.result()
-            built[key] = ok
-            print(f"build {key}: {'ok' if ok else 'FAILED, see ' + log}", flush=True)
+    scheduler = Scheduler(args.jobs, history)
+    results = []
+    print_lock = threading.Lock()
 
-    passed = failed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = []
-        for test in tests:
-            key = build_key(test)
-            if not built[key]:
-                print(f"FAIL {test['name']} ({key}): build failed")
-                failed += 1
-                continue
-            futures.append(pool.submit(run, test, key, build_root, args.seed, args.timeout))
-        for future in concurrent.futures.as_completed(futures):
-            test, ok, seconds, log = future.result()
-            label = f"{test['name']} ({build_key(test)}) seed {args.seed}"
-            if ok:
-                passed += 1
-                print(f"PASS {label} {seconds:.0f}s", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL {label} {seconds:.0f}s, see {log}", flush=True)
+    def report(line):
+        with print_lock:
+            print(line, flush=True)
+
+    def run_action(test, key):
+        def action():
+            data = os.path.join(coverage_dir, f"{test['name']}.dat") if args.coverage else None
+            ok, log, seconds = run(test, key, build_root, args.seed, args.timeout, data)
+            history["run " + test["name"]] = seconds
+            label = f"{test['name']} ({key}) seed {args.seed}"
+            report(f"PASS {label} {seconds:.0f}s" if ok else f"FAIL {label} {seconds:.0f}s, see {log}")
+            results.append({"name": test["name"], "build": key, "passed": ok, "log": log,
+                            "coverage": data})
+        return action
+
+    def build_action(key, members):
+        def action():
+            ok, log, seconds = build(key, members[0], build_root, per_build_jobs, args.define,
+                                     args.coverage)
+            history["build " + key] = seconds
+            report(f"build {key}: {'ok' if ok else 'FAILED, see ' + log}")
+            for test in members:
+                if ok:
+                    scheduler.submit("run " + test["name"], run_action(test, key))
+                else:
+                    report(f"FAIL {test['name']} ({key}): build failed")
+                    results.append({"name": test["name"], "build": key, "passed": False,
+                                    "log": log, "coverage": None})
+        return action
+
+    for key, members in builds.items():
+        scheduler.submit("build " + key, build_action(key, members))
+    scheduler.run()
+
+    with open(history_path, "w") as handle:
+        json.dump(history, handle, indent=1, sort_keys=True)
+    passed = sum(1 for r in results if r["passed"])
+    failed = len(results) - passed
+    full = not (args.test or args.area or args.param or args.define)
+    with open(os.path.join(build_root, "last_run.json"), "w") as handle:
+        json.dump({"seed": args.seed, "full": full, "coverage": args.coverage,
+                   "tests": sorted(results, key=lambda r: r["name"])}, handle, indent=1)
     print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    return 0 if failed == 0 and passed == len(tests) else 1
 
 
 if __name__ == "__main__":

@@ -8,8 +8,8 @@ export TMPDIR=/tmp TERM=${TERM:-xterm}
 latches='t:$dlatch t:$adlatch t:$dlatchsr t:$sr %u %u %u'
 gate_src='a:src=*ekt_clock_gate.v*'
 
-# NENG MPAR LLR_WIDTH
-builds=("4 8 5" "1 2 4")
+# NENG MPAR LLR_WIDTH: the default size only, because lint reads every shipped build
+builds=("4 8 5")
 status=0
 for build in "${builds[@]}"; do
   read -r neng mpar q <<<"$build"

@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import hashlib
+import json
 import os
 import re
 import shutil
@@ -271,10 +272,19 @@ def run(jobs, seed, only_ci):
         print("0 passed, 1 failed")
         print("no mutant rows to run")
         return 1
+    # Rows with the longest tests of the last test run start first
+    try:
+        with open(os.path.join(ROOT, "build", "sim", "durations.json")) as handle:
+            history = json.load(handle)
+    except (OSError, ValueError):
+        history = {}
+    rows.sort(key=lambda r: -history.get("run " + r["test"], 0))
     killed = failed = waived = 0
     workers = max(1, min(len(rows), jobs // 2))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        for row, outcome in pool.map(lambda r: run_row(r, 2, seed), rows):
+        futures = [pool.submit(run_row, row, 2, seed) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, outcome = future.result()
             print(f"mutant {row['id']:>3} {row['unit']:<18} {row['test']:<22} {outcome}", flush=True)
             if outcome == "killed" or outcome == "equivalent (eqy)":
                 killed += 1

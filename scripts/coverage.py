@@ -1,0 +1,245 @@
+#!/usr/bin/env python3
+"""Line, branch and cover point figures of the last full test run."""
+
+import argparse
+import json
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+RUN_DIR = os.path.join(ROOT, "build", "sim")
+OUT_DIR = os.path.join(ROOT, "build", "coverage")
+TARGET = 90.0
+
+# Scoreboard cover points of the test plan (doc/verification.rst)
+PLAN_POINTS = [
+    "frame_converged", "frame_failed", "frame_lenerr",
+    "code_0", "code_1", "code_2",
+    "max_shortening", "profile_switch",
+    "length_exact", "length_early", "length_late", "length_single",
+    "all_slots_held", "refill_during_drain", "output_stall_2000",
+    "first_cycle_beat", "apb_first_cycle", "reset_in_traffic",
+    "commit_meets_first_beat", "commit_one_before_first_beat", "commit_one_after_first_beat",
+    "read_meets_frame", "clear_meets_frame", "w1c_meets_cause",
+    "first_beat_held_by_mask", "engine_drained_while_disabled", "all_engines_busy",
+    "younger_done_early", "skip_decoded_word", "apb_read_error", "apb_write_error",
+] + [f"half_{n}" for n in range(2, 17)]
+
+# Bound-checker cover properties that named tests must hit in their own run
+TEST_COVERS = {
+    "c_younger_done_held": ["top_reorder", "top_reorder_e2", "top_reorder_m8"],
+    "c_gate_forced_open": ["top_gates_open", "top_gates_open_m8"],
+}
+
+# Lines left out of the figures, with the reason for each: (file, first, last, reason)
+EXCLUSIONS = []
+
+
+def fail(message):
+    print(f"coverage: FAILED, {message}")
+    sys.exit(1)
+
+
+def read_points(path):
+    """Coverage points of a Verilator data file as (fields, count)."""
+    points = []
+    with open(path, errors="replace") as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#") or not line.strip():
+                continue
+            match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
+            if not match:
+                fail(f"{path}:{number}: cannot parse '{line.strip()[:80]}'")
+            fields = {}
+            for part in match.group(1).split("\x01")[1:]:
+                key, _, value = part.partition("\x02")
+                fields[key] = value
+            points.append((fields, int(match.group(2))))
+    return points
+
+
+def user_covers(path):
+    """Hit counts of the bound checkers' cover properties, by name."""
+    hits = {}
+    for fields, count in read_points(path):
+        if not fields.get("page", "").startswith("v_user"):
+            continue
+        if "/dv/sva/" not in os.path.normpath(fields.get("f", "")).replace(os.sep, "/") + "/":
+            continue
+        name = fields.get("o", "").split(".")[-1] or f"{os.path.basename(fields['f'])}:{fields['l']}"
+        hits[name] = hits.get(name, 0) + count
+    return hits
+
+
+def excluded(path, line):
+    rel = os.path.relpath(path, ROOT)
+    return any(rel == e[0] and e[1] <= line <= e[2] for e in EXCLUSIONS)
+
+
+def line_branch_figures(info_path):
+    """Lines and branches of rtl/ from an lcov file, each counted once."""
+    lines, branches = {}, {}
+    source = None
+    with open(info_path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if text.startswith("SF:"):
+                path = os.path.normpath(text[3:])
+                source = path if path.startswith(os.path.join(ROOT, "rtl") + os.sep) else None
+            elif text.startswith("DA:") and source:
+                line, count = text[3:].split(",")[:2]
+                if not excluded(source, int(line)):
+                    key = (source, int(line))
+                    lines[key] = lines.get(key, 0) + int(count)
+            elif text.startswith("BRDA:") and source:
+                line, block, branch, count = text[5:].split(",")
+                if not excluded(source, int(line)):
+                    key = (source, int(line), block, branch)
+                    taken = 0 if count == "-" else int(count)
+                    branches[key] = branches.get(key, 0) + taken
+            elif not re.match(r"^(TN:|SF:|DA:|BRDA:|BRF:|BRH:|LF:|LH:|FN|end_of_record|$)", text):
+                fail(f"{info_path}:{number}: cannot parse '{text[:80]}'")
+    return lines, branches
+
+
+def scoreboard_hits(log_path):
+    """Cover points that a top-level test printed at its end."""
+    hits = {}
+    with open(log_path, errors="replace") as handle:
+        text = handle.read()
+    section = re.search(r"^cover points \(hits\):\n(.*?)^frames accepted", text, re.M | re.S)
+    if not section:
+        fail(f"{log_path}: no cover point report")
+    for line in section.group(1).splitlines():
+        match = re.match(r"^\s+(\w+)\s+(\d+)$", line)
+        if not match:
+            fail(f"{log_path}: cannot parse cover point line '{line}'")
+        hits[match.group(1)] = int(match.group(2))
+    return hits
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=11)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--files", action="store_true", help="print the figures of every file")
+    args = parser.parse_args()
+
+    # The data of the last full run with coverage, or a new run
+    manifest_path = os.path.join(RUN_DIR, "last_run.json")
+    manifest = None
+    if os.path.exists(manifest_path):
+        with open(manifest_path) as handle:
+            manifest = json.load(handle)
+    if not manifest or not manifest.get("full") or not manifest.get("coverage"):
+        print(f"coverage: no full test run with coverage in build/sim, running the tests at seed {args.seed}",
+              flush=True)
+        subprocess.run([sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--seed",
+                        str(args.seed), "--jobs", str(args.jobs), "--coverage"])
+        if not os.path.exists(manifest_path):
+            fail("the test run left no record")
+        with open(manifest_path) as handle:
+            manifest = json.load(handle)
+        if not manifest.get("full") or not manifest.get("coverage"):
+            fail("the test run was not a full run with coverage")
+
+    tests = manifest["tests"]
+    failed = [t["name"] for t in tests if not t["passed"]]
+    missing = [t["name"] for t in tests if t["passed"] and not (t["coverage"] and os.path.exists(t["coverage"]))]
+    print(f"coverage: {len(tests)} tests of the run at seed {manifest['seed']}")
+    if missing:
+        fail("no coverage data from " + ", ".join(missing))
+
+    # Merge every data file, then write lcov records for lines and branches
+    os.makedirs(OUT_DIR, exist_ok=True)
+    merged = os.path.join(OUT_DIR, "merged.dat")
+    info = os.path.join(OUT_DIR, "merged.info")
+    for path in (merged, info):
+        if os.path.exists(path):
+            os.remove(path)
+    data = [t["coverage"] for t in tests if t["passed"]]
+    for command in (["verilator_coverage", "--write", merged] + data,
+                    ["verilator_coverage", "--write-info", info, merged]):
+        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+        if result.returncode != 0:
+            fail(f"{command[0]} {command[1]}: " + result.stdout.decode(errors="replace")[-400:])
+    if not os.path.exists(info) or not os.path.exists(merged):
+        fail("verilator_coverage wrote no report")
+
+    lines, branches = line_branch_figures(info)
+    if not lines or not branches:
+        fail("the report holds no rtl/ lines or branches")
+    line_hit = sum(1 for count in lines.values() if count)
+    branch_hit = sum(1 for count in branches.values() if count)
+    line_pct = percent(line_hit, len(lines))
+    branch_pct = percent(branch_hit, len(branches))
+
+    if args.files:
+        print(f"{'file':<34} {'lines':>16} {'branches':>16}")
+        for path in sorted({key[0] for key in lines}):
+            file_lines = [c for k, c in lines.items() if k[0] == path]
+            file_branches = [c for k, c in branches.items() if k[0] == path]
+            lh = sum(1 for c in file_lines if c)
+            bh = sum(1 for c in file_branches if c)
+            print(f"{os.path.relpath(path, ROOT):<34} {lh:>6}/{len(file_lines):<5} "
+                  f"{percent(lh, len(file_lines)):5.1f}% {bh:>5}/{len(file_branches):<5} "
+                  f"{percent(bh, len(file_branches)):5.1f}%")
+
+    problems = list(f"test {name} failed" for name in failed)
+    print(f"lines     {line_hit:>6} of {len(lines):<6} {line_pct:5.1f}%  (target {TARGET:.0f}%)")
+    print(f"branches  {branch_hit:>6} of {len(branches):<6} {branch_pct:5.1f}%  (target {TARGET:.0f}%)")
+    print(f"excluded line ranges: {len(EXCLUSIONS)}")
+    if line_pct < TARGET:
+        problems.append(f"line coverage {line_pct:.1f}% is under {TARGET:.0f}%")
+    if branch_pct < TARGET:
+        problems.append(f"branch coverage {branch_pct:.1f}% is under {TARGET:.0f}%")
+
+    # Scoreboard cover points, summed over the top-level tests
+    totals = {}
+    top_tests = [t for t in tests if t["passed"] and t["build"].startswith("top-")]
+    if not top_tests:
+        problems.append("no top-level test passed")
+    for test in top_tests:
+        for name, count in scoreboard_hits(test["log"]).items():
+            totals[name] = totals.get(name, 0) + count
+    print("test plan cover points (hits)")
+    for name in PLAN_POINTS:
+        print(f"  {name:<32} {totals.get(name, 0)}")
+        if not totals.get(name):
+            problems.append(f"cover point {name} was never hit")
+
+    # Cover properties of the bound checkers, in total and per named test
+    covers = user_covers(merged)
+    if not covers:
+        problems.append("no cover property in the coverage data")
+    print("cover properties (hits)")
+    by_test = {t["name"]: t for t in tests}
+    for name in sorted(covers):
+        print(f"  {name:<32} {covers[name]}")
+        if not covers[name]:
+            problems.append(f"cover property {name} was never hit")
+    for name, required in TEST_COVERS.items():
+        if name not in covers:
+            problems.append(f"cover property {name} is not in the coverage data")
+            continue
+        for test_name in required:
+            test = by_test.get(test_name)
+            count = user_covers(test["coverage"]).get(name, 0) if test and test["passed"] else 0
+            print(f"  {name:<32} {count} in {test_name}")
+            if not count:
+                problems.append(f"cover property {name} was not hit by {test_name}")
+
+    for problem in problems:
+        print(f"coverage: {problem}")
+    print("coverage: " + ("FAILED" if problems else "passed"))
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
