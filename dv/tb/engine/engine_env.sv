@@ -51,6 +51,7 @@ class engine_env #(
   int skip_cols;
   bit gates_seen;
   int choices;
+  int takes[$];
   bit out_of_reset;
 
   function new(virtual engine_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif);
@@ -193,6 +194,7 @@ class engine_env #(
 
   // Ingress role
   task drive_idle();
+    vif.ready_hidden = 0;
     vif.test_en = 0;
     vif.ing_claim = 0;
     vif.ing_claim_slot = 0;
@@ -474,6 +476,7 @@ class engine_env #(
     if (vif.egr_take) note_request(REQ_DRAIN, vif.egr_take_slot, "egress");
     if (vif.egr_free) note_request(REQ_FREE, vif.egr_free_slot, "egress");
     if (vif.eng_take) begin
+      takes.push_back(int'(vif.eng_take_slot));
       note_request(REQ_TAKE, vif.eng_take_slot, "engine");
       check_oldest(vif.eng_take_slot);
       for (int a = 0; a < NWORDS; a++) begin
@@ -706,6 +709,11 @@ class engine_env #(
           add(profile, rough[$urandom_range(3)]);
         end
       end
+      "eng_oldest_ready": begin
+        p[1].limit = 2;
+        p[1].early_term = 0;
+        for (int n = 0; n < NSLOT; n++) add(p[1], "light");
+      end
       "eng_reset": begin
         add(p[0], "heavy");
         add(p[0], "random");
@@ -746,6 +754,7 @@ class engine_env #(
     vif.rst_n = 1;
 
     if (name == "eng_reset") run_reset();
+    else if (name == "eng_oldest_ready") run_oldest_ready();
     else
       fork
         ingress_run();
@@ -764,6 +773,38 @@ class engine_env #(
              frames_done, cycle, skip_rows, skip_cols, choices);
     $display("TEST PASSED");
     $finish;
+  endtask
+
+  // A free context takes a slot in the cycle it becomes READY, and two busy
+  // contexts leave one slot, so the frame store never offers a context two
+  // READY slots in normal operation. Here every slot is loaded and marked
+  // READY youngest first while the testbench shows the engine READY slots as
+  // LOADING, and then all three appear at once. The sequence numbers wrap
+  // (254, 255, 0) and the oldest frame sits in the highest slot, so neither
+  // the slot index nor the READY order names the oldest. By the oldest-READY
+  // rule the contexts must take 254 and then 255, and 0 only once a context
+  // is free again.
+  task run_oldest_ready();
+    engine_frame batch[$];
+    int slots[NSLOT] = '{2, 0, 1};
+    int expected[$];
+    vif.ready_hidden = 1;
+    seq_next = 254;
+    for (int i = 0; i < NSLOT; i++) begin
+      batch.push_back(load_queue.pop_front());
+      claim(batch[i], slots[i]);
+      write_words(batch[i]);
+    end
+    for (int i = NSLOT - 1; i >= 0; i--) mark_ready(batch[i]);
+    repeat (8) @(negedge vif.clk);
+    if (takes.size() != 0) fail("engine took a slot that it was shown as LOADING");
+    vif.ready_hidden = 0;
+
+    egress_run();
+    foreach (batch[i]) expected.push_back(batch[i].slot);
+    if (takes != expected)
+      fail($sformatf("engine took slots %p, expected %p (oldest READY first)", takes, expected));
+    if (choices < 3) fail($sformatf("only %0d other READY slots were passed over", choices));
   endtask
 
   // Reset with two frames decoding, then a claim in the first cycle after it

@@ -9,6 +9,7 @@ interface engine_if #(
 
   logic rst_n;
   logic test_en;
+  logic ready_hidden;
 
   // Ingress side
   logic ing_claim;

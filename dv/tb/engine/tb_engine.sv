@@ -60,6 +60,17 @@ module tb_engine #(
       .slot_desc(bus.slot_desc)
   );
 
+  // The testbench can show READY slots to the engine as LOADING for a while,
+  // so that several wait for its first choice
+  logic [3*`EKT_SLOT_W-1:0] engine_slot_state;
+
+  always_comb begin
+    engine_slot_state = bus.slot_state;
+    for (int s = 0; s < 3; s++)
+      if (bus.ready_hidden && bus.slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W] == `EKT_SLOT_READY)
+        engine_slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W] = `EKT_SLOT_LOADING;
+  end
+
   ekt_engine #(
       .MPAR(MPAR),
       .LLR_WIDTH(LLR_WIDTH)
@@ -67,7 +78,7 @@ module tb_engine #(
       .clk(clk),
       .rst_n(bus.rst_n),
       .test_en(bus.test_en),
-      .slot_state(bus.slot_state),
+      .slot_state(engine_slot_state),
       .slot_desc(bus.slot_desc),
       .eng_rd_data(bus.eng_rd_data),
       .eng_take(bus.eng_take),

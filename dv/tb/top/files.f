@@ -5,6 +5,7 @@
 ../../sva/ekt_skip_path_checker.sv
 ../../sva/ekt_lane_checker.sv
 ../../sva/ekt_algebraic_checker.sv
+../../sva/ekt_corner_checker.sv
 tb_top_if.sv
 tb_top_frame.sv
 tb_top_agents.sv
