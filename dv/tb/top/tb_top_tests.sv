@@ -222,6 +222,7 @@ class tb_top_test_rand_profiles extends tb_top_test;
 
   virtual task body();
     env.test_en = ($urandom_range(3, 0) == 0);
+    if ($test$plusargs("test_en")) env.test_en = 1;
     if (env.test_en) $display("test_en held high");
     // Profile 7 runs to the limit of eight iterations, where alpha[16] is used
     for (int p = 0; p < 7; p++) program_profile(p, random_profile(max_limit));
@@ -336,9 +337,13 @@ class tb_top_test_reorder extends tb_top_test;
     commit(8'h06);
     set_traffic(0, 1, 100, 0, 1);
 
-    // Older frame runs all eight half-iterations, the younger ones stop after two
+    // Older frame runs all eight half-iterations, the younger ones stop after
+    // two. A leading frame is held on its TLAST beat meanwhile, so that the
+    // output is stalled while the younger frames finish.
     for (int round = 0; round < frames; round++) begin
       int base = env.sb.delivered;
+      send(make_frame(2, NOISE_CLEAN));
+      wait_last_pending(40 * half_cycles);
       env.sink.mode = SINK_HOLD;
       send(make_frame(1, NOISE_MEDIUM));
       send(make_frame(2, NOISE_CLEAN));
@@ -354,7 +359,7 @@ class tb_top_test_reorder extends tb_top_test;
       end
       env.sink.mode = SINK_RANDOM;
       env.sink.ready_pct = 30;
-      wait_until_delivered(base + 3, 40 * half_cycles);
+      wait_until_delivered(base + 4, 40 * half_cycles);
     end
   endtask
 endclass
@@ -922,6 +927,56 @@ class tb_top_test_engine_balance extends tb_top_test;
   endtask
 endclass
 
+class tb_top_test_late_halves extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"half_11", "half_13", "half_15"};
+  endfunction
+
+  // Half-iterations that the model takes for a frame of the active profile
+  function int model_half(tb_top_frame frame);
+    int width = 128 - frame.s_cols;
+    ekt_dpi_matrix_begin(q, frame.profile_idx);
+    for (int index = 0; index < frame.samples; index++) begin
+      int code = int'(frame.data[index/32][(index%32)*q+:6]) & ((1 << q) - 1);
+      int magnitude = code & ((1 << (q - 1)) - 1);
+      ekt_dpi_matrix_r(frame.s_rows + index / width, frame.s_cols + index % width,
+                       ((code >> (q - 1)) & 1) ? -magnitude : magnitude);
+    end
+    ekt_dpi_matrix_decode();
+    return ekt_dpi_frame_half();
+  endfunction
+
+  // Frames that stop late at an odd half-iteration are rare, so the model
+  // picks them from many noisy candidates. It must do so before any frame is
+  // sent, because the prediction uses the model's frame that the scoreboard
+  // also fills from the input.
+  virtual task body();
+    tb_top_profile prof = new(q);
+    tb_top_frame chosen[$];
+    bit wanted[int];
+    int tries;
+    prof.limit = 8;
+    program_profile(1, prof);
+    commit(8'h02);
+    wanted[11] = 1;
+    wanted[13] = 1;
+    wanted[15] = 1;
+    for (tries = 0; tries < 3000 && wanted.num() != 0; tries++) begin
+      tb_top_frame frame = make_frame(1, NOISE_MEDIUM, $urandom_range(700, 150));
+      int half = model_half(frame);
+      if (wanted.exists(half)) begin
+        chosen.push_back(frame);
+        wanted.delete(half);
+      end
+    end
+    $display("%0d candidate frames for %0d late stops", tries, chosen.size());
+    if (wanted.num() != 0) fail_case("the model found no frame for some late half-iterations");
+    set_traffic(10, 3, 80, 0, 1);
+    foreach (chosen[i]) send_next(chosen[i]);
+  endtask
+endclass
+
 function automatic tb_top_test tb_top_select_test(tb_top_env env, string name);
   tb_top_test_smoke smoke;
   tb_top_test_rand_profiles rand_profiles;
@@ -936,6 +991,7 @@ function automatic tb_top_test tb_top_select_test(tb_top_env env, string name);
   tb_top_test_limit_one limit_one;
   tb_top_test_regs regs;
   tb_top_test_skip_small_alpha skip_small_alpha;
+  tb_top_test_late_halves late_halves;
   string base = name;
 
   // Variants such as top_reorder_e2 or top_smoke_m8 share their base test
@@ -949,7 +1005,7 @@ function automatic tb_top_test tb_top_select_test(tb_top_env env, string name);
       smoke = new(env, name);
       return smoke;
     end
-    "top_rand_profiles", "top_rand_resets": begin
+    "top_rand_profiles", "top_rand_resets", "top_gates_open": begin
       rand_profiles = new(env, name);
       return rand_profiles;
     end
@@ -996,6 +1052,10 @@ function automatic tb_top_test tb_top_select_test(tb_top_env env, string name);
     "top_regs": begin
       regs = new(env, name);
       return regs;
+    end
+    "top_late_halves": begin
+      late_halves = new(env, name);
+      return late_halves;
     end
     default: return null;
   endcase
