@@ -23,26 +23,17 @@ not built yet, with the reason for each.
      - Only the GF(2^7) inverse is proved (``make formal``). The ownership
        and ordering properties run as concurrent assertions in simulation
        only.
-   * - coverage, synthesis and layout
-     - ``make coverage``, ``make synth`` and ``make pnr`` are not written, so
-       line and branch coverage, full-size synthesis, layout and the
-       gate-level test were not run. Unit timing is an estimate without wire
-       load (``make timing``).
-   * - CI time above ten minutes
-     - ``.ci/run`` builds about twenty Verilator models, the full Yosys
-       elaboration at NENG = 4 takes about six minutes, and the mutant rows
-       build a copy of the design each. One run of ``.ci/run`` in a fresh
-       clone took about 25 minutes on an 8-core machine, well over the ten
-       minutes aimed at.
-   * - oldest-READY choice not exercised
-     - The engine testbench allows the choice to use the slot states of the
-       cycle before, and its stimulus never produced two READY slots of
-       different age at a choice, so the rule is not checked by any test.
-   * - early finish in top_reorder not observed
-     - At NENG = 1 the ports do not show whether the younger frame really
-       finished before the older one, so top_reorder checks order and data
-       only.
-   * - test_en not exercised in CI
-     - top_rand_profiles holds ``test_en`` high on about a quarter of its
-       seeds, but not at SEED = 11, so the CI run never simulates the
-       forced-open gates.
+   * - synthesis and layout
+     - ``make synth`` and ``make pnr`` are not written, so full-size
+       synthesis, layout and the gate-level test were not run. Unit timing is
+       an estimate without wire load (``make timing``).
+   * - CI time above the aim on two cores
+     - The stages timed at JOBS=4 on the shared machine (see "CI time" in
+       the verification chapter) need about 115 CPU-minutes from scratch: 69
+       for the test run with coverage, 44 for the mutants and 3 for elab.
+       Lint, galois and formal were not timed. On two free cores that is at
+       least an hour, not well inside one. On eight free cores we expect
+       about 20 to 25 minutes, which was not measured because the machine
+       was shared. Most of the cost is gcc on the coverage-instrumented
+       models (about half as much CPU again as without coverage) and the
+       mutant rows, each of which compiles a whole testbench.

@@ -108,17 +108,25 @@ parameters, and every variant runs the same test class.
        frames. Profile 7 runs to L = 8 with ET off, so the first frame uses
        alpha[16]. A quarter of the seeds hold test_en high.
      - profile_switch, frame_lenerr, apb_write_error, half_16
+   * - top_gates_open
+     - top_rand_profiles with ``+test_en``, which holds test_en high
+       throughout, so every clock gate is forced open and the outputs must
+       still match the model. It also runs at NENG=2 and MPAR=8 with 16
+       frames (``_m8``).
+     - profile_switch, frame_lenerr, apb_write_error, half_16,
+       c_gate_forced_open
    * - top_rand_resets
      - top_rand_profiles at NENG=2 with a reset now and then among the
        register traffic, and without the long first frame.
      - apb_write_error, reset_in_traffic, first_cycle_beat
    * - top_reorder
-     - An older frame with ET off and L = 4 is followed by two younger
-       frames that stop after two or three half-iterations, while the output
-       is held. At NENG=1 the frames share the two contexts, and at NENG=2
-       (``_e2``) they use two engines, whose STATUS bits are polled to see
-       the younger frame's engine go idle first.
-     - younger_done_early (NENG=2)
+     - A leading frame is stepped to its TLAST beat and held there. Behind
+       it an older frame with ET off and L = 4 is followed by two younger
+       frames that stop after two or three half-iterations. At NENG=1 the
+       frames share the two contexts, and at NENG=2 (``_e2``, ``_m8``) they
+       use two engines, whose STATUS bits are polled to see the younger
+       frame's engine go idle first.
+     - younger_done_early (NENG=2), c_younger_done_held
    * - top_max_shorten
      - Three profiles with s_r = s_c = 48 and different codes and tables
        alternate between frames, with noise up to random data.
@@ -166,6 +174,12 @@ parameters, and every variant runs the same test class.
        noisy frames have many codeword rows and columns skipped through the
        skip path while V is still small.
      - skip_decoded_word
+   * - top_late_halves
+     - L = 8 with ET on. The model decodes noisy candidate frames (medium
+       noise and 150 to 700 hard flips) until it has found one that stops
+       after 11, 13 and 15 half-iterations, and only those three are sent.
+       Random tests almost never reach these odd counts.
+     - half_11, half_13, half_15
    * - top_regs
      - Reset values of every register, the PSLVERR cases, reserved bits, a
        commit with a partial strobe, interrupts and W1C, STATUS inside input
@@ -184,7 +198,7 @@ cover point                    hit when
 =============================  ==================================================================
 frame_converged, frame_failed  a frame is delivered with FAIL clear or set
 frame_lenerr                   a frame is delivered with LENERR set
-half_N                         a frame is delivered with HALF = N
+half_N                         a frame is delivered with HALF = N (2 to 16)
 code_N                         a frame is accepted for component code N
 max_shortening                 a frame is accepted with s_r = s_c = 48
 profile_switch                 two frames in a row name different profiles
@@ -207,10 +221,44 @@ w1c_meets_cause                a W1C shares an edge with a cause it clears
 first_beat_held_by_mask        a first beat waits 100 cycles with ENGINE_EN zero
 engine_drained_while_disabled  a disabled engine went idle and stayed idle under traffic
 younger_done_early             an engine is idle while an older frame is still outstanding
+all_engines_busy               STATUS shows every engine decoding at once
 skip_decoded_word              the model skipped more words than the wholly shortened ones
 apb_read_error                 a read ended with PSLVERR
 apb_write_error                a write ended with PSLVERR
 =============================  ==================================================================
+
+Two cover properties of the bound checker ``ekt_corner_checker`` watch the
+design itself rather than the ports. The coverage target checks that each
+named test hits its property in its own run.
+
+======================  ===================================================  ======================
+cover property          hit when                                             tests
+======================  ===================================================  ======================
+c_younger_done_held     a slot is DONE while a slot with an older sequence   top_reorder,
+                        number is LOADING, READY or DECODING, and an output  top_reorder_e2,
+                        beat is held (TVALID high, TREADY low)               top_reorder_m8
+c_gate_forced_open      test_en is high, an engine is busy and at least one  top_gates_open,
+                        lane gate enable is low                              top_gates_open_m8
+======================  ===================================================  ======================
+
+The other bound checkers hold a few cover properties of their own (both
+contexts active, a skipped word merged, a slot freed), and every one of them
+must be hit somewhere in the run.
+
+Engine test of the oldest-READY rule
+------------------------------------
+
+A free context takes a slot in the cycle it becomes READY, and with two
+contexts and three slots at most one slot can wait while both contexts are
+busy. So the frame store never offers a context two READY slots in normal
+operation, and the random engine tests never check the rule. The directed
+test ``eng_oldest_ready`` (MPAR 2 and 8) makes the case. The testbench shows
+the engine its READY slots as LOADING while it loads all three slots and
+marks them READY youngest first, then lets the engine see all three in one
+cycle. The sequence numbers are 254, 255 and 0 in slots 2, 0 and 1, so
+neither the slot index nor the READY order points at the oldest. Following
+the design chapter, the contexts must take slots 2 and 0 at once, and slot 1
+only after a context is free again.
 
 Running the tests
 -----------------
@@ -228,6 +276,44 @@ runs short) and ``+max_cycles=N`` to move its watchdog. For debugging,
 ``+max_errors=N`` prints up to N mismatches before the test stops. The test
 still fails.
 
+The runner starts the simulations of a model as soon as that model is built,
+longest first by the durations of the previous run, so the last builds
+overlap the first tests. Every model is compiled with the evaluation code at
+-O1 and the run-once code at -O0 (see the comment in ``dv/run_tests.py``).
+
+Coverage
+--------
+
+Coverage is taken from the ordinary test run, so each model is built once.
+``make test`` builds every model with ``--coverage-line --coverage-user``
+(``COVERAGE=0`` turns it off), and each simulation writes its own data file
+to ``build/sim/coverage``. ``make coverage`` merges the data files of the
+last full run with ``verilator_coverage``, writes them as an lcov file, and
+counts only the files under ``rtl/``. When there is no full run with
+coverage in ``build/sim``, it runs the tests at SEED=11 first. A failed
+test, a missing data file, a line of the report it cannot parse or an empty
+report fails the target.
+
+We count as follows:
+
+* A line is a source line that carries a Verilator line coverage point (an
+  lcov ``DA`` record). It counts once, however many models, parameter sets
+  and instances compile it, and it is hit when any of them executed it.
+* A branch is one arm of an ``if``, ``else if`` or ``case``, or one side of a
+  ``?:``. It is read from the merged data file rather than the lcov file,
+  because lcov numbers every arm of a line as block 0 and so would merge two
+  arms of one kind on one line. An arm counts once by file, line, column and
+  kind, and it is hit when any instance took it.
+* Code that no test build compiles carries no coverage point and is in
+  neither count. This covers the ``EKT_ASAP7_MACROS`` branch of the RAM
+  wrapper and the generate branches of sizes that no test uses.
+
+The target is 90% of lines and 90% of branches, every scoreboard cover point
+of the table above hit in some top-level test, and every cover property of
+the bound checkers hit, the two above in each of their named tests. No line
+is excluded today. An exclusion would be listed in ``scripts/coverage.py``
+with its reason.
+
 Results
 -------
 
@@ -243,3 +329,44 @@ top_rand_resets                        1 to 8   8 of 8 passed
 
 The longest test at MPAR=2 takes about 7 seconds and the longest of all
 (top_rand_profiles_e4) about 10 seconds, on a shared machine.
+
+Coverage of ``rtl/`` over ``make test SEED=11``, read by ``make coverage``:
+
+=============================  ==============================  ========
+figure                         measured                        target
+=============================  ==============================  ========
+lines                          2,446 of 2,465 (99.2%)          90%
+branches                       1,420 of 1,428 (99.4%)          90%
+scoreboard cover points        46 of 46 hit                    all
+cover properties               5 of 5 hit                      all
+=============================  ==============================  ========
+
+CI time
+-------
+
+These times were taken with ``time`` at JOBS=4 on the shared 8-core machine
+while other work kept its load average between 8 and 16, so they are noisy
+and longer than on a machine of our own. The CPU column is user time and is
+the better guide to a machine with fewer cores.
+
+==========================================  ===========  ===========
+stage                                       wall         CPU
+==========================================  ===========  ===========
+``make test SEED=11`` without coverage      1,141 s      2,686 s
+(before this change, -O2)
+``make test SEED=11`` with coverage,        2,314 s      4,119 s
+every model built from scratch
+``make test SEED=11`` with coverage again,  957 s        2,579 s
+unchanged models not recompiled
+``make coverage`` on the data of that run   6 s          4 s
+``make mutants`` (30 rows, two workers)     1,363 s      2,611 s
+``make elab`` (default size only)           159 s        161 s
+==========================================  ===========  ===========
+
+Lint, galois and formal were not timed here. The first test run had 64
+tests, and ``top_late_halves`` was added before the second. The misses that
+remain are 13 lines of the register block, one line of the frame store, and
+the default arm of each generated GF table. The branch misses are one arm
+each in the algebraic unit, the register block, the frame store and the five
+GF tables.
+

@@ -78,30 +78,47 @@ def excluded(path, line):
     return any(rel == e[0] and e[1] <= line <= e[2] for e in EXCLUSIONS)
 
 
-def line_branch_figures(info_path):
-    """Lines and branches of rtl/ from an lcov file, each counted once."""
-    lines, branches = {}, {}
+def in_rtl(path):
+    return os.path.normpath(path).startswith(os.path.join(ROOT, "rtl") + os.sep)
+
+
+def branch_figures(data_path):
+    """Branch arms of rtl/ by file, line, column and kind, over every instance.
+
+    An arm is an if, else, else-if or case item, or either side of a ?:. The
+    lcov file numbers every arm of a line as block 0, so two arms of one kind
+    on one line would fall together there, and the data file keeps them apart."""
+    branches = {}
+    for fields, count in read_points(data_path):
+        page = fields.get("page", "")
+        arm = page.startswith("v_branch") or (page.startswith("v_line") and fields.get("o") != "block")
+        if not arm or not in_rtl(fields.get("f", "")):
+            continue
+        source = os.path.normpath(fields["f"])
+        if excluded(source, int(fields["l"])):
+            continue
+        key = (source, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+        branches[key] = branches.get(key, 0) + count
+    return branches
+
+
+def line_figures(info_path):
+    """Lines of rtl/ from an lcov file, each counted once."""
+    lines = {}
     source = None
     with open(info_path) as handle:
         for number, text in enumerate(handle, 1):
             text = text.strip()
             if text.startswith("SF:"):
-                path = os.path.normpath(text[3:])
-                source = path if path.startswith(os.path.join(ROOT, "rtl") + os.sep) else None
+                source = os.path.normpath(text[3:]) if in_rtl(text[3:]) else None
             elif text.startswith("DA:") and source:
                 line, count = text[3:].split(",")[:2]
                 if not excluded(source, int(line)):
                     key = (source, int(line))
                     lines[key] = lines.get(key, 0) + int(count)
-            elif text.startswith("BRDA:") and source:
-                line, block, branch, count = text[5:].split(",")
-                if not excluded(source, int(line)):
-                    key = (source, int(line), block, branch)
-                    taken = 0 if count == "-" else int(count)
-                    branches[key] = branches.get(key, 0) + taken
             elif not re.match(r"^(TN:|SF:|DA:|BRDA:|BRF:|BRH:|LF:|LH:|FN|end_of_record|$)", text):
                 fail(f"{info_path}:{number}: cannot parse '{text[:80]}'")
-    return lines, branches
+    return lines
 
 
 def scoreboard_hits(log_path):
@@ -172,7 +189,8 @@ def main():
     if not os.path.exists(info) or not os.path.exists(merged):
         fail("verilator_coverage wrote no report")
 
-    lines, branches = line_branch_figures(info)
+    lines = line_figures(info)
+    branches = branch_figures(merged)
     if not lines or not branches:
         fail("the report holds no rtl/ lines or branches")
     line_hit = sum(1 for count in lines.values() if count)

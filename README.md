@@ -38,7 +38,8 @@ register header for software is `include/ekt_regs.h`.
 
 | command | what it does |
 |---|---|
-| `make test SEED=11` | every unit and top-level test |
+| `make test SEED=11` | every unit and top-level test, built with line and branch coverage |
+| `make coverage` | line, branch and cover point figures of the last full test run |
 | `make test TEST=top_rand_profiles SEED=4 NENG=1 MPAR=2` | one test at a reduced build |
 | `make lint` | Verilator -Wall and slang on every shipped build |
 | `make elab` | Yosys elaboration checks (latches, loops, drivers) |
@@ -51,7 +52,8 @@ register header for software is `include/ekt_regs.h`.
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
-galois, `make test SEED=11` and the mutants.
+galois, `make test SEED=11`, coverage, formal and the mutants, and prints
+the time of each stage.
 
 ## Results
 
@@ -66,7 +68,9 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 41.4% | 40% or less (missed) | `make power SEED=3` |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=3` |
 | C model against galois | 43,998 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 60 passed, 0 failed | all pass | `make test SEED=11` |
+| unit and top-level tests | 65 passed, 0 failed | all pass | `make test SEED=11` |
+| line and branch coverage of `rtl/` | lines 99.2%, branches 99.4% | 90% each | `make coverage` |
+| test plan cover points and cover properties | 46 of 46 and 5 of 5 hit | all hit | `make coverage` |
 | planted faults (30 rows of `dv/mutants/mutants.tsv`) | 24 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
