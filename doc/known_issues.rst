@@ -29,9 +29,10 @@ not built yet, with the reason for each.
        an estimate without wire load (``make timing``).
    * - CI time above the aim on two cores
      - The stages timed at JOBS=4 on the shared machine (see "CI time" in
-       the verification chapter) need about 115 CPU-minutes from scratch: 69
-       for the test run with coverage, 44 for the mutants and 3 for elab.
-       Lint, galois and formal were not timed. On two free cores that is at
+       the verification chapter) need about 118 CPU-minutes from scratch: 69
+       for the test run with coverage, 44 for the mutants, 3 for elab and
+       about 2 for lint and galois. The formal proofs of ownership, ordering
+       and the exit bound were not timed. On two free cores that is at
        least an hour, not well inside one. On eight free cores we expect
        about 20 to 25 minutes, which was not measured because the machine
        was shared. Most of the cost is gcc on the coverage-instrumented

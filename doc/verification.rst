@@ -361,9 +361,13 @@ unchanged models not recompiled
 ``make coverage`` on the data of that run   6 s          4 s
 ``make mutants`` (30 rows, two workers)     1,363 s      2,611 s
 ``make elab`` (default size only)           159 s        161 s
+``make lint``                               54 s         53 s
+``make galois``                             64 s         63 s
+``make formal`` (GF(2^7) inverse only)      2 s          2 s
 ==========================================  ===========  ===========
 
-Lint, galois and formal were not timed here. The first test run had 64
+The formal time covers only the GF(2^7) inverse, the one proof that the
+target held when it was timed. The first test run had 64
 tests, and ``top_late_halves`` was added before the second. The misses that
 remain are 13 lines of the register block, one line of the frame store, and
 the default arm of each generated GF table. The branch misses are one arm
