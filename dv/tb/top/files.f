@@ -7,6 +7,7 @@
 ../../sva/ekt_algebraic_checker.sv
 ../../sva/ekt_encoder_checker.sv
 ../../sva/ekt_gf_inv_checker.sv
+../../sva/ekt_corner_checker.sv
 tb_top_if.sv
 tb_top_frame.sv
 tb_top_agents.sv

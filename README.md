@@ -47,7 +47,8 @@ register header for software is `include/ekt_regs.h`.
 
 | command | what it does |
 |---|---|
-| `make test SEED=11` | every unit and top-level test |
+| `make test SEED=11` | every unit and top-level test, built with line and branch coverage |
+| `make coverage` | line, branch and cover point figures of the last full test run |
 | `make test TEST=top_rand_profiles SEED=4 NENG=1 MPAR=2` | one test at a reduced build |
 | `make lint` | Verilator -Wall and slang on every shipped build |
 | `make elab` | Yosys elaboration checks (latches, loops, drivers) |
@@ -60,7 +61,8 @@ register header for software is `include/ekt_regs.h`.
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
-galois, `make test SEED=11` and the mutants.
+galois, `make test SEED=11`, coverage, formal and the mutants, and prints
+the time of each stage.
 
 ## Results
 
@@ -76,7 +78,9 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 41.4% | 40% or less (missed) | `make power SEED=3` |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=3` |
 | C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 60 passed, 0 failed | all pass | `make test SEED=11` |
+| unit and top-level tests | 65 passed, 0 failed | all pass | `make test SEED=11` |
+| line and branch coverage of `rtl/` | lines 99.2%, branches 99.4% | 90% each | `make coverage` |
+| test plan cover points and cover properties | 46 of 46 and 5 of 5 hit | all hit | `make coverage` |
 | encoder unit tests (seven, run one by one) | 7 passed, 0 failed | all pass | `make test TEST=enc_rand SEED=1` and the other six names of `dv/tb/encoder/tests.list` |
 | top-level encoder tests (six at MPAR=2, seeds 1 to 12) | 72 passed, 0 failed | all pass | `make test TEST=top_enc_random SEED=1` and the other five `top_enc_` names at MPAR=2 in `dv/tb/top/tests.list` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
@@ -84,8 +88,6 @@ cycles, because wall-clock timings on the development machines are noisy.
 | planted faults (the 30 rows of `dv/mutants/mutants.tsv` drawn before the encoder) | 24 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 | planted faults in the encoder (rows 33 to 36) | 4 killed by top_enc_random | every row killed | `python3 scripts/mutants.py run --unit encoder --jobs 2` |
 
-The `make test SEED=11` figure predates the encoder unit tests and was not
-measured again with them.
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
