@@ -25,7 +25,14 @@ PLAN_POINTS = [
     "read_meets_frame", "clear_meets_frame", "w1c_meets_cause",
     "first_beat_held_by_mask", "engine_drained_while_disabled", "all_engines_busy",
     "younger_done_early", "skip_decoded_word", "apb_read_error", "apb_write_error",
-] + [f"half_{n}" for n in range(2, 17)]
+] + [f"half_{n}" for n in range(2, 17)] + [
+    "enc_max_shortening", "enc_no_shortening", "enc_profile_switch",
+    "enc_input_gap", "enc_input_pause_100", "enc_input_throttled", "enc_output_stall_100",
+    "enc_length_exact", "enc_length_early", "enc_length_late", "enc_length_single", "enc_frame_lenerr",
+    "enc_beside_decoder", "enc_beat_engines_off", "enc_first_cycle_beat", "enc_reset_mid_frame",
+    "enc_commit_meets_first_beat", "enc_commit_before_first_beat", "enc_commit_after_first_beat",
+    "enc_commit_mid_frame", "loopback_flipped",
+] + [f"enc_code_{n}" for n in range(3)] + [f"loopback_code_{n}" for n in range(3)]
 
 # Bound-checker cover properties that named tests must hit in their own run
 TEST_COVERS = {
