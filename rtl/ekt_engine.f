@@ -3,7 +3,12 @@
 ekt_ram_1r1w.v
 ekt_band_delay.v
 ekt_sequencer.v
+ekt_stage_follower.v
+ekt_rprime_stage.v
 ekt_skip_path.v
 ekt_iteration_control.v
+ekt_receive_feed.v
+ekt_emit_feed.v
+ekt_write_back.v
 ekt_frame_store.v
 ekt_engine.v

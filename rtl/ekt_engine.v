@@ -46,11 +46,9 @@ module ekt_engine (
   localparam integer CODE_W = `EKT_CODE_W;
   localparam integer LIMIT_W = `EKT_LIMIT_W;
   localparam integer GF_W = `EKT_GF_W;
-  localparam integer LINE_W = `EKT_POS_W;
   localparam integer SAMPLES = MPAR * MPAR;
   localparam integer RP_WORD_W = SAMPLES * RP_W;
   localparam integer RD_LAT = `EKT_RAM_RD_LAT;
-  localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
 
   // Band schedule, in cycles after the band's first read request
   localparam integer FETCH_OFS = RD_LAT + 1;
@@ -66,12 +64,9 @@ module ekt_engine (
   localparam integer RING = 1 << RING_W;
   localparam integer RCV_DEPTH = 1 << $clog2(RCV_POP - CHECK_OFS + 2);
   localparam integer BAND_DEPTH = 1 << $clog2(EMIT_POP - CHECK_OFS + 2);
-  localparam integer RCV_HIT_VALUE = RCV_POP - 1;
-  localparam integer EMIT_HIT_VALUE = EMIT_POP - 1;
-  localparam integer MERGE_HIT_VALUE = MERGE_OFS - 1;
-  localparam [TIME_W-1:0] RCV_HIT = RCV_HIT_VALUE[TIME_W-1:0];
-  localparam [TIME_W-1:0] EMIT_HIT = EMIT_HIT_VALUE[TIME_W-1:0];
-  localparam [TIME_W-1:0] MERGE_HIT = MERGE_HIT_VALUE[TIME_W-1:0];
+  localparam integer RCV_HIT = RCV_POP - 1;
+  localparam integer EMIT_HIT = EMIT_POP - 1;
+  localparam integer MERGE_HIT = MERGE_OFS - 1;
 
   input wire clk;
   input wire rst_n;
@@ -219,130 +214,32 @@ module ekt_engine (
     end
   end
 
-  // Fetch and transpose
-  reg [ RD_LAT-1:0] read_valid_pipe;
-  reg [ RD_LAT-1:0] read_first_pipe;
-  reg [ RD_LAT-1:0] read_last_pipe;
-  reg [ RD_LAT-1:0] read_row_pipe;
-  reg [ TILE_W-1:0] read_word_pipe  [0:RD_LAT-1];
-  reg [SHORT_W-1:0] read_short_pipe [0:RD_LAT-1];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      read_valid_pipe <= {RD_LAT{1'b0}};
-    end else begin
-      read_valid_pipe <= {read_valid_pipe[RD_LAT-2:0], eng_rd_en};
-    end
-  end
-
-  always @(posedge clk) begin : read_shift
-    integer stage;
-    read_first_pipe    <= {read_first_pipe[RD_LAT-2:0], read_first};
-    read_last_pipe     <= {read_last_pipe[RD_LAT-2:0], read_last};
-    read_row_pipe      <= {read_row_pipe[RD_LAT-2:0], band_row};
-    read_word_pipe[0]  <= read_word;
-    read_short_pipe[0] <= band_short;
-    for (stage = 1; stage < RD_LAT; stage = stage + 1) begin
-      read_word_pipe[stage]  <= read_word_pipe[stage-1];
-      read_short_pipe[stage] <= read_short_pipe[stage-1];
-    end
-  end
-
-  wire [ WORD_W-1:0] lane_word;
-  reg                fetch_valid_reg;
-  reg                fetch_first_reg;
-  reg                fetch_last_reg;
-  reg  [ TILE_W-1:0] fetch_word_reg;
-  reg  [SHORT_W-1:0] fetch_short_reg;
-  reg  [ WORD_W-1:0] fetch_data_reg;
-
-  // Lane i takes tile row i in a row pass and tile column i in a column pass
-  genvar lane;
-  genvar k;
-  generate
-    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_transpose
-      for (k = 0; k < MPAR; k = k + 1) begin : g_sample
-        assign lane_word[(lane*MPAR+k)*SAMPLE_W+:SAMPLE_W] = read_row_pipe[RD_LAT-1]
-            ? eng_rd_data[(lane*MPAR+k)*SAMPLE_W+:SAMPLE_W]
-            : eng_rd_data[(k*MPAR+lane)*SAMPLE_W+:SAMPLE_W];
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      fetch_valid_reg <= 1'b0;
-    end else begin
-      fetch_valid_reg <= read_valid_pipe[RD_LAT-1];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (read_valid_pipe[RD_LAT-1]) begin
-      fetch_first_reg <= read_first_pipe[RD_LAT-1];
-      fetch_last_reg  <= read_last_pipe[RD_LAT-1];
-      fetch_word_reg  <= read_word_pipe[RD_LAT-1];
-      fetch_short_reg <= read_short_pipe[RD_LAT-1];
-      fetch_data_reg  <= lane_word;
-    end
-  end
-
-  // R' stage, stored as {D, R', R} so the band-delay FIFO keeps what emit
-  // and write-back need in the width of a sample
-  wire [   WORD_W-1:0] rp_word;
-  reg                  check_valid_reg;
-  reg                  check_first_reg;
-  reg                  check_last_reg;
-  reg  [   WORD_W-1:0] check_data_reg;
+  // Fetch, transpose and R'
+  wire                 check_valid;
+  wire                 check_first;
+  wire                 check_last;
+  wire [   WORD_W-1:0] check_data;
   wire [RP_WORD_W-1:0] check_rp;
 
-  generate
-    for (k = 0; k < MPAR; k = k + 1) begin : g_position
-      localparam integer SAMPLE = k;
-      wire [LINE_W-1:0] position;
-      wire              shortened;
-
-      assign position  = {fetch_word_reg, SAMPLE[LINE_W-TILE_W-1:0]};
-      assign shortened = ({1'b0, position} < {2'b00, fetch_short_reg});
-
-      for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_lane
-        localparam integer S = lane * MPAR + k;
-        wire [SAMPLE_W-1:0] sample;
-        wire signed [V_W:0] sum;
-        wire [RP_W-1:0] rp;
-
-        assign sample = fetch_data_reg[S*SAMPLE_W+:SAMPLE_W];
-        assign sum = $signed(
-            {{2{sample[SMP_R_LSB+R_W-1]}}, sample[SMP_R_LSB+:R_W]}
-        ) + $signed(
-            {sample[SMP_V_LSB+V_W-1], sample[SMP_V_LSB+:V_W]}
-        );
-        assign rp = shortened ? VMAX[RP_W-1:0] : (sum > $signed(
-            VMAX[V_W:0]
-        )) ? VMAX[RP_W-1:0] : (sum < -$signed(
-            VMAX[V_W:0]
-        )) ? -VMAX[RP_W-1:0] : sum[RP_W-1:0];
-        assign rp_word[S*SAMPLE_W+:SAMPLE_W] = {sample[SMP_D_BIT], rp, sample[SMP_R_LSB+:R_W]};
-        assign check_rp[S*RP_W+:RP_W] = check_data_reg[S*SAMPLE_W+R_W+:RP_W];
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      check_valid_reg <= 1'b0;
-    end else begin
-      check_valid_reg <= fetch_valid_reg;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (fetch_valid_reg) begin
-      check_first_reg <= fetch_first_reg;
-      check_last_reg  <= fetch_last_reg;
-      check_data_reg  <= rp_word;
-    end
-  end
+  ekt_rprime_stage #(
+      .MPAR     (MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_rprime_stage (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rd_en      (eng_rd_en),
+      .read_first (read_first),
+      .read_last  (read_last),
+      .read_word  (read_word),
+      .read_row   (band_row),
+      .read_short (band_short),
+      .rd_data    (eng_rd_data),
+      .check_valid(check_valid),
+      .check_first(check_first),
+      .check_last (check_last),
+      .check_data (check_data),
+      .check_rp   (check_rp)
+  );
 
   // Iteration control
   reg  [   RING_W-1:0] check_ptr_reg;
@@ -360,15 +257,15 @@ module ekt_engine (
   wire [MPAR*GF_W-1:0] word_s3;
   wire [MPAR*GF_W-1:0] word_s5;
   wire [     MPAR-1:0] word_parity;
-  reg                  flag_valid_reg;
-  reg                  flag_ctx_reg;
-  reg  [   HALF_W-1:0] flag_half_reg;
-  reg                  flag_last_reg;
-  reg  [  LIMIT_W-1:0] flag_limit_reg;
-  reg                  flag_et_reg;
-  reg  [     MPAR-1:0] flag_skip_reg;
-  reg  [     MPAR-1:0] flag_codeword_reg;
-  reg  [     MPAR-1:0] flag_changed_reg;
+  wire                 flag_valid;
+  wire                 flag_ctx;
+  wire [   HALF_W-1:0] flag_half;
+  wire                 flag_last;
+  wire [  LIMIT_W-1:0] flag_limit;
+  wire                 flag_et;
+  wire [     MPAR-1:0] flag_skip;
+  wire [     MPAR-1:0] flag_codeword;
+  wire [     MPAR-1:0] flag_changed;
 
   // The checked band's fields are held a band ahead of its word-check result
   always @(posedge clk) begin
@@ -402,9 +299,9 @@ module ekt_engine (
   ) u_iteration_control (
       .clk          (clk),
       .rst_n        (rst_n),
-      .check_valid  (check_valid_reg),
-      .check_first  (check_first_reg),
-      .check_last   (check_last_reg),
+      .check_valid  (check_valid),
+      .check_first  (check_first),
+      .check_last   (check_last),
       .check_rp     (check_rp),
       .check_code   (check_code_reg),
       .check_thr    (check_thr_reg),
@@ -422,15 +319,15 @@ module ekt_engine (
       .word_parity  (word_parity),
       .skip_row_inc (skip_row_inc),
       .skip_col_inc (skip_col_inc),
-      .flag_valid   (flag_valid_reg),
-      .flag_ctx     (flag_ctx_reg),
-      .flag_half    (flag_half_reg),
-      .flag_last    (flag_last_reg),
-      .flag_limit   (flag_limit_reg),
-      .flag_et      (flag_et_reg),
-      .flag_skip    (flag_skip_reg),
-      .flag_codeword(flag_codeword_reg),
-      .flag_changed (flag_changed_reg),
+      .flag_valid   (flag_valid),
+      .flag_ctx     (flag_ctx),
+      .flag_half    (flag_half),
+      .flag_last    (flag_last),
+      .flag_limit   (flag_limit),
+      .flag_et      (flag_et),
+      .flag_skip    (flag_skip),
+      .flag_codeword(flag_codeword),
+      .flag_changed (flag_changed),
       .dec_valid    (dec_valid),
       .dec_ctx      (dec_ctx),
       .dec_stop     (dec_stop),
@@ -438,238 +335,77 @@ module ekt_engine (
       .dec_fail     (dec_fail)
   );
 
-  // Receive delay and band-delay FIFO
-  wire [RP_WORD_W-1:0] rcv_fifo_data;
-  wire [   WORD_W-1:0] band_fifo_data;
-  reg                  rcv_active_reg;
-  reg                  emit_active_reg;
+  // Receive input
+  wire [          RING_W-1:0] rcv_ptr;
+  wire [            MPAR-1:0] lane_rcv_valid;
+  wire                        lane_rcv_first;
+  wire                        lane_rcv_last;
+  wire [       RP_WORD_W-1:0] lane_rcv_rp;
+  wire [MPAR*BAND_INFO_W-1:0] lane_rcv_info;
 
-  ekt_band_delay #(
-      .DEPTH(RCV_DEPTH),
-      .WIDTH(RP_WORD_W)
-  ) u_receive_delay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (check_valid_reg),
-      .push_data(check_rp),
-      .pop      (rcv_active_reg),
-      .pop_data (rcv_fifo_data)
+  ekt_receive_feed #(
+      .MPAR     (MPAR),
+      .LLR_WIDTH(LLR_WIDTH),
+      .RING_W   (RING_W),
+      .TIME_W   (TIME_W),
+      .RCV_HIT  (RCV_HIT),
+      .DEPTH    (RCV_DEPTH)
+  ) u_receive_feed (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .now           (now_reg),
+      .ring_wr_ptr   (ring_wr_ptr_reg),
+      .rcv_ptr       (rcv_ptr),
+      .entry_time    (ring_time[rcv_ptr]),
+      .entry_skip    (ring_skip[rcv_ptr]),
+      .entry_code    (ring_code[rcv_ptr]),
+      .entry_short   (ring_short[rcv_ptr]),
+      .entry_alpha   (ring_alpha[rcv_ptr]),
+      .entry_beta    (ring_beta[rcv_ptr]),
+      .push          (check_valid),
+      .push_rp       (check_rp),
+      .word_s1       (word_s1),
+      .word_s3       (word_s3),
+      .word_s5       (word_s5),
+      .word_parity   (word_parity),
+      .lane_rcv_valid(lane_rcv_valid),
+      .lane_rcv_first(lane_rcv_first),
+      .lane_rcv_last (lane_rcv_last),
+      .lane_rcv_rp   (lane_rcv_rp),
+      .lane_rcv_info (lane_rcv_info)
   );
 
-  ekt_band_delay #(
-      .DEPTH(BAND_DEPTH),
-      .WIDTH(WORD_W)
-  ) u_band_delay (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (check_valid_reg),
-      .push_data(check_data_reg),
-      .pop      (emit_active_reg),
-      .pop_data (band_fifo_data)
-  );
-
-  // Receive stage
-  reg  [ RING_W-1:0] rcv_ptr_reg;
-  reg  [ TILE_W-1:0] rcv_word_reg;
-  reg  [   MPAR-1:0] rcv_skip_reg;
-  reg  [ CODE_W-1:0] rcv_code_reg;
-  reg  [SHORT_W-1:0] rcv_short_reg;
-  reg  [ALPHA_W-1:0] rcv_alpha_reg;
-  reg  [ BETA_W-1:0] rcv_beta_reg;
-  reg  [ RD_LAT-1:0] rcv_valid_pipe;
-  reg  [ RD_LAT-1:0] rcv_first_pipe;
-  reg  [ RD_LAT-1:0] rcv_last_pipe;
-  reg  [   MPAR-1:0] rcv_skip_pipe  [0:RD_LAT-1];
-  wire               rcv_hit;
-
-  assign rcv_hit = (rcv_ptr_reg != ring_wr_ptr_reg) && ((now_reg - ring_time[rcv_ptr_reg]) == RCV_HIT);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rcv_ptr_reg    <= {RING_W{1'b0}};
-      rcv_active_reg <= 1'b0;
-      rcv_word_reg   <= {TILE_W{1'b0}};
-      rcv_valid_pipe <= {RD_LAT{1'b0}};
-    end else begin
-      rcv_valid_pipe <= {rcv_valid_pipe[RD_LAT-2:0], rcv_active_reg};
-      if (rcv_hit) begin
-        rcv_ptr_reg    <= rcv_ptr_reg + 1'b1;
-        rcv_active_reg <= 1'b1;
-        rcv_word_reg   <= {TILE_W{1'b0}};
-      end else if (rcv_active_reg) begin
-        rcv_active_reg <= (rcv_word_reg != LAST_TILE);
-        rcv_word_reg   <= rcv_word_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rcv_hit) begin
-      rcv_skip_reg  <= ring_skip[rcv_ptr_reg];
-      rcv_code_reg  <= ring_code[rcv_ptr_reg];
-      rcv_short_reg <= ring_short[rcv_ptr_reg];
-      rcv_alpha_reg <= ring_alpha[rcv_ptr_reg];
-      rcv_beta_reg  <= ring_beta[rcv_ptr_reg];
-    end
-  end
-
-  always @(posedge clk) begin : receive_shift
-    integer stage;
-    rcv_first_pipe   <= {rcv_first_pipe[RD_LAT-2:0], rcv_word_reg == {TILE_W{1'b0}}};
-    rcv_last_pipe    <= {rcv_last_pipe[RD_LAT-2:0], rcv_word_reg == LAST_TILE};
-    rcv_skip_pipe[0] <= rcv_skip_reg;
-    for (stage = 1; stage < RD_LAT; stage = stage + 1) begin
-      rcv_skip_pipe[stage] <= rcv_skip_pipe[stage-1];
-    end
-  end
-
-  wire                   rcv_in_valid;
-  wire                   rcv_in_first;
-  wire                   rcv_in_last;
-  wire [       MPAR-1:0] rcv_in_skip;
-  reg  [       MPAR-1:0] lane_rcv_valid_reg;
-  reg                    lane_rcv_first_reg;
-  reg                    lane_rcv_last_reg;
-  reg  [  RP_WORD_W-1:0] lane_rcv_rp_reg;
-  reg  [BAND_INFO_W-1:0] lane_rcv_info_reg  [0:MPAR-1];
-
-  assign rcv_in_valid = rcv_valid_pipe[RD_LAT-1];
-  assign rcv_in_first = rcv_first_pipe[RD_LAT-1];
-  assign rcv_in_last  = rcv_last_pipe[RD_LAT-1];
-  assign rcv_in_skip  = rcv_skip_pipe[RD_LAT-1];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lane_rcv_valid_reg <= {MPAR{1'b0}};
-    end else begin
-      lane_rcv_valid_reg <= rcv_in_valid ? ~rcv_in_skip : {MPAR{1'b0}};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rcv_in_valid) begin
-      lane_rcv_first_reg <= rcv_in_first;
-      lane_rcv_last_reg  <= rcv_in_last;
-      lane_rcv_rp_reg    <= rcv_fifo_data;
-    end
-  end
-
-  always @(posedge clk) begin : receive_info
-    integer i;
-    if (rcv_in_valid && rcv_in_first) begin
-      for (i = 0; i < MPAR; i = i + 1) begin
-        lane_rcv_info_reg[i]                        <= {BAND_INFO_W{1'b0}};
-        lane_rcv_info_reg[i][BI_S1_LSB+:GF_W]       <= word_s1[i*GF_W+:GF_W];
-        lane_rcv_info_reg[i][BI_S3_LSB+:GF_W]       <= word_s3[i*GF_W+:GF_W];
-        lane_rcv_info_reg[i][BI_S5_LSB+:GF_W]       <= word_s5[i*GF_W+:GF_W];
-        lane_rcv_info_reg[i][BI_PAR_BIT]            <= word_parity[i];
-        lane_rcv_info_reg[i][BI_CODE_LSB+:CODE_W]   <= rcv_code_reg;
-        lane_rcv_info_reg[i][BI_SHORT_LSB+:SHORT_W] <= rcv_short_reg;
-        lane_rcv_info_reg[i][BI_ALPHA_LSB+:ALPHA_W] <= rcv_alpha_reg;
-        lane_rcv_info_reg[i][BI_BETA_LSB+:BETA_W]   <= rcv_beta_reg;
-      end
-    end
-  end
-
-  // Emit stage
-  reg  [RING_W-1:0] emit_ptr_reg;
-  reg  [TILE_W-1:0] emit_word_reg;
-  reg  [  MPAR-1:0] emit_skip_reg;
-  reg  [RD_LAT-1:0] emit_valid_pipe;
-  reg  [  MPAR-1:0] emit_skip_pipe  [0:RD_LAT-1];
-  wire              emit_hit;
-
-  assign emit_hit = (emit_ptr_reg != ring_wr_ptr_reg) && ((now_reg - ring_time[emit_ptr_reg]) == EMIT_HIT);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      emit_ptr_reg    <= {RING_W{1'b0}};
-      emit_active_reg <= 1'b0;
-      emit_word_reg   <= {TILE_W{1'b0}};
-      emit_valid_pipe <= {RD_LAT{1'b0}};
-    end else begin
-      emit_valid_pipe <= {emit_valid_pipe[RD_LAT-2:0], emit_active_reg};
-      if (emit_hit) begin
-        emit_ptr_reg    <= emit_ptr_reg + 1'b1;
-        emit_active_reg <= 1'b1;
-        emit_word_reg   <= {TILE_W{1'b0}};
-      end else if (emit_active_reg) begin
-        emit_active_reg <= (emit_word_reg != LAST_TILE);
-        emit_word_reg   <= emit_word_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (emit_hit) begin
-      emit_skip_reg <= ring_skip[emit_ptr_reg];
-    end
-  end
-
-  always @(posedge clk) begin : emit_skip_shift
-    integer stage;
-    emit_skip_pipe[0] <= emit_skip_reg;
-    for (stage = 1; stage < RD_LAT; stage = stage + 1) begin
-      emit_skip_pipe[stage] <= emit_skip_pipe[stage-1];
-    end
-  end
-
-  // Emit inputs, then the same word's R, y and old D held for write-back
+  // Emit input
   localparam integer HOLD_W = SAMPLES * (R_W + 2);
 
-  wire                     emit_in_valid;
-  wire [       HOLD_W-1:0] hold_word;
-  reg  [         MPAR-1:0] lane_emit_valid_reg;
-  reg  [    RP_WORD_W-1:0] lane_emit_rp_reg;
-  reg  [      SAMPLES-1:0] lane_emit_dold_reg;
-  reg  [       HOLD_W-1:0] emit_hold_reg;
-  reg  [LANE_EMIT_LAT-1:0] hold_valid_pipe;
-  reg  [       HOLD_W-1:0] hold_pipe           [0:LANE_EMIT_LAT-1];
+  wire [   RING_W-1:0] emit_ptr;
+  wire [     MPAR-1:0] lane_emit_valid;
+  wire [RP_WORD_W-1:0] lane_emit_rp;
+  wire [  SAMPLES-1:0] lane_emit_dold;
+  wire [   HOLD_W-1:0] merge_hold;
 
-  assign emit_in_valid = emit_valid_pipe[RD_LAT-1];
-
-  generate
-    for (k = 0; k < SAMPLES; k = k + 1) begin : g_hold
-      wire [SAMPLE_W-1:0] entry;
-      assign entry = band_fifo_data[k*SAMPLE_W+:SAMPLE_W];
-      assign hold_word[k*(R_W+2)+:R_W+2] = {
-        entry[SMP_D_BIT], entry[SMP_V_LSB+RP_W-1], entry[SMP_R_LSB+:R_W]
-      };
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lane_emit_valid_reg <= {MPAR{1'b0}};
-      hold_valid_pipe     <= {LANE_EMIT_LAT{1'b0}};
-    end else begin
-      lane_emit_valid_reg <= emit_in_valid ? ~emit_skip_pipe[RD_LAT-1] : {MPAR{1'b0}};
-      hold_valid_pipe     <= {hold_valid_pipe[LANE_EMIT_LAT-2:0], emit_in_valid};
-    end
-  end
-
-  always @(posedge clk) begin : emit_capture
-    integer i;
-    if (emit_in_valid) begin
-      for (i = 0; i < SAMPLES; i = i + 1) begin
-        lane_emit_rp_reg[i*RP_W+:RP_W] <= band_fifo_data[i*SAMPLE_W+SMP_V_LSB+:RP_W];
-        lane_emit_dold_reg[i]          <= band_fifo_data[i*SAMPLE_W+SMP_D_BIT];
-      end
-      emit_hold_reg <= hold_word;
-    end
-  end
-
-  always @(posedge clk) begin : hold_shift
-    integer stage;
-    if (hold_valid_pipe[0]) begin
-      hold_pipe[0] <= emit_hold_reg;
-    end
-    for (stage = 1; stage < LANE_EMIT_LAT; stage = stage + 1) begin
-      if (hold_valid_pipe[stage]) begin
-        hold_pipe[stage] <= hold_pipe[stage-1];
-      end
-    end
-  end
+  ekt_emit_feed #(
+      .MPAR     (MPAR),
+      .LLR_WIDTH(LLR_WIDTH),
+      .RING_W   (RING_W),
+      .TIME_W   (TIME_W),
+      .EMIT_HIT (EMIT_HIT),
+      .DEPTH    (BAND_DEPTH)
+  ) u_emit_feed (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .now            (now_reg),
+      .ring_wr_ptr    (ring_wr_ptr_reg),
+      .emit_ptr       (emit_ptr),
+      .entry_time     (ring_time[emit_ptr]),
+      .entry_skip     (ring_skip[emit_ptr]),
+      .push           (check_valid),
+      .push_data      (check_data),
+      .lane_emit_valid(lane_emit_valid),
+      .lane_emit_rp   (lane_emit_rp),
+      .lane_emit_dold (lane_emit_dold),
+      .merge_hold     (merge_hold)
+  );
 
   // Lanes. Write-back runs on the fixed schedule, so the lanes' output
   // strobes are only checked by the bound checker, and W is for lane tests.
@@ -684,6 +420,7 @@ module ekt_engine (
   wire [       MPAR-1:0] lane_out_codeword;
   wire [       MPAR-1:0] lane_out_changed;
 
+  genvar lane;
   generate
     for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_lane
       ekt_lane #(
@@ -693,14 +430,14 @@ module ekt_engine (
           .clk         (clk),
           .rst_n       (rst_n),
           .test_en     (test_en),
-          .rcv_valid   (lane_rcv_valid_reg[lane]),
-          .rcv_first   (lane_rcv_first_reg & lane_rcv_valid_reg[lane]),
-          .rcv_last    (lane_rcv_last_reg & lane_rcv_valid_reg[lane]),
-          .rcv_rp      (lane_rcv_rp_reg[lane*MPAR*RP_W+:MPAR*RP_W]),
-          .rcv_info    (lane_rcv_info_reg[lane]),
-          .emit_valid  (lane_emit_valid_reg[lane]),
-          .emit_rp     (lane_emit_rp_reg[lane*MPAR*RP_W+:MPAR*RP_W]),
-          .emit_dold   (lane_emit_dold_reg[lane*MPAR+:MPAR]),
+          .rcv_valid   (lane_rcv_valid[lane]),
+          .rcv_first   (lane_rcv_first & lane_rcv_valid[lane]),
+          .rcv_last    (lane_rcv_last & lane_rcv_valid[lane]),
+          .rcv_rp      (lane_rcv_rp[lane*MPAR*RP_W+:MPAR*RP_W]),
+          .rcv_info    (lane_rcv_info[lane*BAND_INFO_W+:BAND_INFO_W]),
+          .emit_valid  (lane_emit_valid[lane]),
+          .emit_rp     (lane_emit_rp[lane*MPAR*RP_W+:MPAR*RP_W]),
+          .emit_dold   (lane_emit_dold[lane*MPAR+:MPAR]),
           .out_valid   (lane_out_valid[lane]),
           .out_first   (lane_out_first[lane]),
           .out_last    (lane_out_last[lane]),
@@ -716,180 +453,62 @@ module ekt_engine (
     end
   endgenerate
 
-  // Write-back stage
-  reg  [    RING_W-1:0] merge_ptr_reg;
-  reg                   merge_active_reg;
-  reg  [    TILE_W-1:0] merge_word_reg;
-  reg                   merge_ctx_reg;
-  reg  [SLOT_IDX_W-1:0] merge_slot_reg;
-  reg  [    HALF_W-1:0] merge_half_reg;
-  reg                   merge_row_reg;
-  reg  [    TILE_W-1:0] merge_index_reg;
-  reg                   merge_last_reg;
-  reg  [   SHORT_W-1:0] merge_short_reg;
-  reg  [   LIMIT_W-1:0] merge_limit_reg;
-  reg                   merge_et_reg;
-  reg  [      MPAR-1:0] merge_skip_reg;
-  reg  [      MPAR-1:0] merge_whole_reg;
-  reg  [       V_W-1:0] merge_mag_reg;
-  wire                  merge_hit;
-  wire [      MPAR-1:0] hit_whole;
+  // Write-back. Its word strobes are used by the bound checker only.
+  wire [RING_W-1:0] merge_ptr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              merge_active;
+  wire              merge_first;
+  wire              merge_final;
+  wire [  MPAR-1:0] merge_skip;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign merge_hit = (merge_ptr_reg != ring_wr_ptr_reg) && ((now_reg - ring_time[merge_ptr_reg]) == MERGE_HIT);
-
-  generate
-    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_whole
-      localparam integer LANE = lane;
-      wire [LINE_W-1:0] line;
-      assign line = {ring_index[merge_ptr_reg], LANE[LINE_W-TILE_W-1:0]};
-      assign hit_whole[lane] = ({1'b0, line} < {2'b00, ring_whole[merge_ptr_reg]});
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      merge_ptr_reg    <= {RING_W{1'b0}};
-      merge_active_reg <= 1'b0;
-      merge_word_reg   <= {TILE_W{1'b0}};
-    end else begin
-      if (merge_hit) begin
-        merge_ptr_reg    <= merge_ptr_reg + 1'b1;
-        merge_active_reg <= 1'b1;
-        merge_word_reg   <= {TILE_W{1'b0}};
-      end else if (merge_active_reg) begin
-        merge_active_reg <= (merge_word_reg != LAST_TILE);
-        merge_word_reg   <= merge_word_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (merge_hit) begin
-      merge_ctx_reg   <= ring_ctx[merge_ptr_reg];
-      merge_slot_reg  <= ring_slot[merge_ptr_reg];
-      merge_half_reg  <= ring_half[merge_ptr_reg];
-      merge_row_reg   <= ring_row[merge_ptr_reg];
-      merge_index_reg <= ring_index[merge_ptr_reg];
-      merge_last_reg  <= ring_last[merge_ptr_reg];
-      merge_short_reg <= ring_short[merge_ptr_reg];
-      merge_limit_reg <= ring_limit[merge_ptr_reg];
-      merge_et_reg    <= ring_et[merge_ptr_reg];
-      merge_skip_reg  <= ring_skip[merge_ptr_reg];
-      merge_whole_reg <= hit_whole;
-      merge_mag_reg   <= ring_mag[merge_ptr_reg];
-    end
-  end
-
-  // Skip path
-  wire [     HOLD_W-1:0] merge_hold;
-  wire [    SAMPLES-1:0] merge_y;
-  wire [    SAMPLES-1:0] merge_dold;
-  wire [       MPAR-1:0] merge_short_mask;
-  wire [SAMPLES*V_W-1:0] skip_v;
-  wire [    SAMPLES-1:0] skip_d;
-  wire [       MPAR-1:0] skip_changed;
-  wire                   merge_first;
-  wire                   merge_final;
-
-  assign merge_hold  = hold_pipe[LANE_EMIT_LAT-1];
-  assign merge_first = merge_active_reg && (merge_word_reg == {TILE_W{1'b0}});
-  assign merge_final = merge_active_reg && (merge_word_reg == LAST_TILE);
-
-  generate
-    for (k = 0; k < SAMPLES; k = k + 1) begin : g_merge_bits
-      assign merge_y[k]    = merge_hold[k*(R_W+2)+R_W];
-      assign merge_dold[k] = merge_hold[k*(R_W+2)+R_W+1];
-    end
-    for (k = 0; k < MPAR; k = k + 1) begin : g_merge_short
-      localparam integer SAMPLE = k;
-      wire [LINE_W-1:0] position;
-      assign position = {merge_word_reg, SAMPLE[LINE_W-TILE_W-1:0]};
-      assign merge_short_mask[k] = ({1'b0, position} < {2'b00, merge_short_reg});
-    end
-  endgenerate
-
-  ekt_skip_path #(
+  ekt_write_back #(
       .MPAR     (MPAR),
-      .LLR_WIDTH(LLR_WIDTH)
-  ) u_skip_path (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .word_valid  (merge_active_reg),
-      .word_first  (merge_first),
-      .skip_mask   (merge_skip_reg),
-      .whole_mask  (merge_whole_reg),
-      .short_mask  (merge_short_mask),
-      .skip_mag    (merge_mag_reg),
-      .word_y      (merge_y),
-      .word_dold   (merge_dold),
-      .skip_v      (skip_v),
-      .skip_d      (skip_d),
-      .skip_changed(skip_changed)
+      .LLR_WIDTH(LLR_WIDTH),
+      .RING_W   (RING_W),
+      .TIME_W   (TIME_W),
+      .MERGE_HIT(MERGE_HIT)
+  ) u_write_back (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .now              (now_reg),
+      .ring_wr_ptr      (ring_wr_ptr_reg),
+      .merge_ptr        (merge_ptr),
+      .entry_time       (ring_time[merge_ptr]),
+      .entry_ctx        (ring_ctx[merge_ptr]),
+      .entry_slot       (ring_slot[merge_ptr]),
+      .entry_half       (ring_half[merge_ptr]),
+      .entry_row        (ring_row[merge_ptr]),
+      .entry_index      (ring_index[merge_ptr]),
+      .entry_last       (ring_last[merge_ptr]),
+      .entry_short      (ring_short[merge_ptr]),
+      .entry_whole      (ring_whole[merge_ptr]),
+      .entry_limit      (ring_limit[merge_ptr]),
+      .entry_et         (ring_et[merge_ptr]),
+      .entry_skip       (ring_skip[merge_ptr]),
+      .entry_mag        (ring_mag[merge_ptr]),
+      .merge_hold       (merge_hold),
+      .lane_out_v       (lane_out_v),
+      .lane_out_d       (lane_out_d),
+      .lane_out_codeword(lane_out_codeword),
+      .lane_out_changed (lane_out_changed),
+      .merge_active     (merge_active),
+      .merge_first      (merge_first),
+      .merge_final      (merge_final),
+      .merge_skip       (merge_skip),
+      .eng_wr_en        (eng_wr_en),
+      .eng_wr_slot      (eng_wr_slot),
+      .eng_wr_addr      (eng_wr_addr),
+      .eng_wr_data      (eng_wr_data),
+      .flag_valid       (flag_valid),
+      .flag_ctx         (flag_ctx),
+      .flag_half        (flag_half),
+      .flag_last        (flag_last),
+      .flag_limit       (flag_limit),
+      .flag_et          (flag_et),
+      .flag_skip        (flag_skip),
+      .flag_codeword    (flag_codeword),
+      .flag_changed     (flag_changed)
   );
-
-  // Merge, transpose back and write
-  wire [WORD_W-1:0] merge_word;
-  wire [WORD_W-1:0] merge_word_column;
-
-  generate
-    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_merge_lane
-      for (k = 0; k < MPAR; k = k + 1) begin : g_merge_sample
-        localparam integer S = lane * MPAR + k;
-        localparam integer ROW_TILE = lane * MPAR + k;
-        localparam integer COL_TILE = k * MPAR + lane;
-        wire [     V_W-1:0] v_value;
-        wire                d_value;
-        wire [SAMPLE_W-1:0] sample;
-
-        assign v_value = merge_skip_reg[lane] ? skip_v[S*V_W+:V_W] : lane_out_v[S*V_W+:V_W];
-        assign d_value = merge_skip_reg[lane] ? skip_d[S] : lane_out_d[S];
-        assign sample = {d_value, v_value, merge_hold[S*(R_W+2)+:R_W]};
-        assign merge_word[ROW_TILE*SAMPLE_W+:SAMPLE_W] = merge_row_reg ? sample
-            : merge_word_column[ROW_TILE*SAMPLE_W+:SAMPLE_W];
-        assign merge_word_column[COL_TILE*SAMPLE_W+:SAMPLE_W] = sample;
-      end
-    end
-  endgenerate
-
-  reg                  write_valid_reg;
-  reg [SLOT_IDX_W-1:0] write_slot_reg;
-  reg [    ADDR_W-1:0] write_addr_reg;
-  reg [    WORD_W-1:0] write_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_valid_reg <= 1'b0;
-      flag_valid_reg  <= 1'b0;
-    end else begin
-      write_valid_reg <= merge_active_reg;
-      flag_valid_reg  <= merge_final;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (merge_active_reg) begin
-      write_slot_reg <= merge_slot_reg;
-      write_addr_reg <= merge_row_reg ? {merge_index_reg, merge_word_reg} : {merge_word_reg, merge_index_reg};
-      write_data_reg <= merge_word;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (merge_final) begin
-      flag_ctx_reg      <= merge_ctx_reg;
-      flag_half_reg     <= merge_half_reg;
-      flag_last_reg     <= merge_last_reg;
-      flag_limit_reg    <= merge_limit_reg;
-      flag_et_reg       <= merge_et_reg;
-      flag_skip_reg     <= merge_skip_reg;
-      flag_codeword_reg <= lane_out_codeword;
-      flag_changed_reg  <= (merge_skip_reg & skip_changed) | (~merge_skip_reg & lane_out_changed);
-    end
-  end
-
-  assign eng_wr_en   = write_valid_reg;
-  assign eng_wr_slot = write_slot_reg;
-  assign eng_wr_addr = write_addr_reg;
-  assign eng_wr_data = write_data_reg;
 
 endmodule

@@ -5,7 +5,8 @@
 ../../sva/ekt_algebraic_checker.sv
 ../../sva/ekt_lane_checker.sv
 ../../sva/ekt_top_checker.sv
-perf_if.sv
+../top/tb_top_if.sv
+perf_probe.sv
 perf_frame.sv
 perf_agents.sv
 perf_scoreboard.sv

@@ -4,13 +4,13 @@
 // rising edge and learn at the falling edge whether a transfer will happen.
 
 class perf_source;
-  virtual perf_if vif;
+  virtual tb_top_if vif;
   perf_frame queue[$];
   perf_frame current;
   int beat;
   bit fired;
 
-  function new(virtual perf_if vif);
+  function new(virtual tb_top_if vif);
     this.vif = vif;
   endfunction
 
@@ -49,9 +49,9 @@ class perf_source;
 endclass
 
 class perf_sink;
-  virtual perf_if vif;
+  virtual tb_top_if vif;
 
-  function new(virtual perf_if vif);
+  function new(virtual tb_top_if vif);
     this.vif = vif;
   endfunction
 
@@ -61,9 +61,9 @@ class perf_sink;
 endclass
 
 class perf_apb;
-  virtual perf_if vif;
+  virtual tb_top_if vif;
 
-  function new(virtual perf_if vif);
+  function new(virtual tb_top_if vif);
     this.vif = vif;
   endfunction
 

@@ -1,7 +1,8 @@
 // Clock-enable, skip and read-activity counters, and the idle-gate check
 
 class perf_counters;
-  virtual perf_if vif;
+  virtual tb_top_if vif;
+  virtual perf_probe_if probe;
   int neng;
   int mpar;
   int seed;
@@ -22,8 +23,9 @@ class perf_counters;
   int shortest_run[4];
   longint idle_checked;
 
-  function new(virtual perf_if vif, int neng, int mpar, int seed);
+  function new(virtual tb_top_if vif, virtual perf_probe_if probe, int neng, int mpar, int seed);
     this.vif = vif;
+    this.probe = probe;
     this.neng = neng;
     this.mpar = mpar;
     this.seed = seed;
@@ -56,7 +58,7 @@ class perf_counters;
     end
     cycles++;
     for (int e = 0; e < neng; e++) begin
-      bit [23:0] gates = 24'(vif.lane_gate_en >> (e * 3 * mpar)) & ((24'd1 << (3 * mpar)) - 1);
+      bit [23:0] gates = 24'(probe.lane_gate_en >> (e * 3 * mpar)) & ((24'd1 << (3 * mpar)) - 1);
       for (int lane = 0; lane < mpar; lane++) begin
         bit [2:0] lane_gates = gates[3*lane+:3];
         lane_on[e] += (lane_gates != 0);
@@ -73,13 +75,13 @@ class perf_counters;
           run_length[e][lane] = 0;
         end
       end
-      skip_rows[e] += vif.skip_row_inc[4*e+:4];
-      skip_cols[e] += vif.skip_col_inc[4*e+:4];
-      rd_cycles[e] += vif.engine_rd_en[e];
-      busy_cycles[e] += vif.engine_busy[e];
+      skip_rows[e] += probe.skip_row_inc[4*e+:4];
+      skip_cols[e] += probe.skip_col_inc[4*e+:4];
+      rd_cycles[e] += probe.engine_rd_en[e];
+      busy_cycles[e] += probe.engine_busy[e];
 
       // Gates of an engine with no frame must close within 16 cycles
-      if (vif.engine_busy[e]) idle_cycles[e] = 0;
+      if (probe.engine_busy[e]) idle_cycles[e] = 0;
       else idle_cycles[e]++;
       if (idle_cycles[e] > 16) begin
         idle_checked++;

@@ -10,7 +10,7 @@ class perf_expect;
 endclass
 
 class perf_scoreboard;
-  virtual perf_if vif;
+  virtual tb_top_if vif;
   int q;
   int seed;
   perf_source source;
@@ -34,7 +34,7 @@ class perf_scoreboard;
   longint info_errors;
   int info_frames;
 
-  function new(virtual perf_if vif, int q, int seed, perf_source source);
+  function new(virtual tb_top_if vif, int q, int seed, perf_source source);
     this.vif = vif;
     this.q = q;
     this.seed = seed;

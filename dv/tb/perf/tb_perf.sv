@@ -1,7 +1,8 @@
 // Throughput and clock-enable measurements on ekt_top
 
 class perf_env;
-  virtual perf_if vif;
+  virtual tb_top_if vif;
+  virtual perf_probe_if probe;
   int q;
   int neng;
   int mpar;
@@ -20,8 +21,9 @@ class perf_env;
   longint window_rd_from[4];
   longint window_rd_to[4];
 
-  function new(virtual perf_if vif, int q, int neng, int mpar, int seed);
+  function new(virtual tb_top_if vif, virtual perf_probe_if probe, int q, int neng, int mpar, int seed);
     this.vif = vif;
+    this.probe = probe;
     this.q = q;
     this.neng = neng;
     this.mpar = mpar;
@@ -30,7 +32,7 @@ class perf_env;
     sink = new(vif);
     apb = new(vif);
     scoreboard = new(vif, q, seed, source);
-    counters = new(vif, neng, mpar, seed);
+    counters = new(vif, probe, neng, mpar, seed);
     window_from = -1;
     window_to = -1;
   endfunction
@@ -103,16 +105,13 @@ module tb_perf #(
   localparam integer TARGET_INTERVAL = 560;
   localparam integer TARGET_DUTY_PCT = 40;
   localparam integer HALF_CYCLES = (128 / MPAR) * (128 / MPAR);
-  localparam integer PROBE_ENG = 4;
-  localparam integer PROBE_GATE_W = PROBE_ENG * 3 * 8;
-  localparam integer PROBE_SKIP_W = PROBE_ENG * 4;
 
   logic clk;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  perf_if bus (.clk(clk));
+  tb_top_if bus (.clk(clk));
 
   ekt_top #(
       .NENG(NENG),
@@ -144,24 +143,6 @@ module tb_perf #(
       .s_apb_pslverr(bus.s_apb_pslverr),
       .irq(bus.irq)
   );
-
-  // Hierarchical probes, used for the measurements only
-  assign bus.lane_gate_en = PROBE_GATE_W'(dut.lane_gate_en);
-  assign bus.skip_row_inc = PROBE_SKIP_W'(dut.skip_row_inc);
-  assign bus.skip_col_inc = PROBE_SKIP_W'(dut.skip_col_inc);
-
-  genvar ge;
-  generate
-    for (ge = 0; ge < PROBE_ENG; ge = ge + 1) begin : g_probe
-      if (ge < NENG) begin : g_used
-        assign bus.engine_busy[ge]  = dut.engine_busy[ge];
-        assign bus.engine_rd_en[ge] = dut.g_engine[ge].eng_rd_en;
-      end else begin : g_unused
-        assign bus.engine_busy[ge]  = 1'b0;
-        assign bus.engine_rd_en[ge] = 1'b0;
-      end
-    end
-  endgenerate
 
   perf_env env;
   int seed;
@@ -245,9 +226,9 @@ module tb_perf #(
 
   // With every frame delivered no engine may hold a frame or an open gate
   task automatic check_all_idle();
-    if (bus.engine_busy != 0 || bus.lane_gate_en != 0)
+    if (env.probe.engine_busy != 0 || env.probe.lane_gate_en != 0)
       $fatal(1, "seed %0d: all frames delivered but engine busy %b, gate enables %h", seed,
-             bus.engine_busy, bus.lane_gate_en);
+             env.probe.engine_busy, env.probe.lane_gate_en);
   endtask
 
   function automatic void check_skips(string pass);
@@ -382,7 +363,7 @@ module tb_perf #(
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
 
     ekt_dpi_profile_reset(LLR_WIDTH);
-    env = new(bus, LLR_WIDTH, NENG, MPAR, seed);
+    env = new(bus, dut.u_perf_probe, LLR_WIDTH, NENG, MPAR, seed);
     env.max_cycles = 100000;
     env.reset();
     fork

@@ -1,0 +1,176 @@
+// Emit input of the lanes of one engine
+`include "ekt_defs.vh"
+
+// EMIT_HIT cycles after a band's start we pop its words from the band-delay
+// FIFO and give each decoding lane its word's R' and old D. The R, y and old
+// D of every word are held for LANE_EMIT_LAT cycles more, until write-back.
+module ekt_emit_feed (
+    clk,
+    rst_n,
+    now,
+    ring_wr_ptr,
+    emit_ptr,
+    entry_time,
+    entry_skip,
+    push,
+    push_data,
+    lane_emit_valid,
+    lane_emit_rp,
+    lane_emit_dold,
+    merge_hold
+);
+
+  parameter integer MPAR = 8;
+  parameter integer LLR_WIDTH = 5;
+  parameter integer RING_W = 3;
+  parameter integer TIME_W = 7;
+  parameter integer EMIT_HIT = 1;
+  parameter integer DEPTH = 64;
+
+  `include "ekt_params.vh"
+
+  localparam integer RD_LAT = `EKT_RAM_RD_LAT;
+  localparam integer SAMPLES = MPAR * MPAR;
+  localparam integer RP_WORD_W = SAMPLES * RP_W;
+  localparam integer HOLD_W = SAMPLES * (R_W + 2);
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TIME_W-1:0] now;
+  input wire [RING_W-1:0] ring_wr_ptr;
+  output wire [RING_W-1:0] emit_ptr;
+  input wire [TIME_W-1:0] entry_time;
+  input wire [MPAR-1:0] entry_skip;
+  input wire push;
+  input wire [WORD_W-1:0] push_data;
+  output wire [MPAR-1:0] lane_emit_valid;
+  output wire [RP_WORD_W-1:0] lane_emit_rp;
+  output wire [SAMPLES-1:0] lane_emit_dold;
+  output wire [HOLD_W-1:0] merge_hold;
+
+  // Band walk
+  wire              emit_hit;
+  wire              emit_active;
+  wire              in_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TILE_W-1:0] emit_word;
+  wire              emit_first;
+  wire              emit_last;
+  wire              in_first;
+  wire              in_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ekt_stage_follower #(
+      .RING_W(RING_W),
+      .TIME_W(TIME_W),
+      .TILE_W(TILE_W),
+      .HIT   (EMIT_HIT),
+      .PIPE  (RD_LAT)
+  ) u_follower (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now),
+      .ring_wr_ptr(ring_wr_ptr),
+      .entry_time (entry_time),
+      .hit        (emit_hit),
+      .ptr        (emit_ptr),
+      .active     (emit_active),
+      .word       (emit_word),
+      .first      (emit_first),
+      .last       (emit_last),
+      .pipe_valid (in_valid),
+      .pipe_first (in_first),
+      .pipe_last  (in_last)
+  );
+
+  // Band-delay FIFO
+  wire [WORD_W-1:0] band_fifo_data;
+
+  ekt_band_delay #(
+      .DEPTH(DEPTH),
+      .WIDTH(WORD_W)
+  ) u_band_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(push_data),
+      .pop      (emit_active),
+      .pop_data (band_fifo_data)
+  );
+
+  reg [MPAR-1:0] skip_reg;
+  reg [MPAR-1:0] skip_pipe[0:RD_LAT-1];
+
+  always @(posedge clk) begin
+    if (emit_hit) begin
+      skip_reg <= entry_skip;
+    end
+  end
+
+  always @(posedge clk) begin : skip_shift
+    integer stage;
+    skip_pipe[0] <= skip_reg;
+    for (stage = 1; stage < RD_LAT; stage = stage + 1) begin
+      skip_pipe[stage] <= skip_pipe[stage-1];
+    end
+  end
+
+  // Emit inputs, then the same word's R, y and old D held for write-back
+  wire [       HOLD_W-1:0] hold_word;
+  reg  [         MPAR-1:0] valid_reg;
+  reg  [    RP_WORD_W-1:0] rp_reg;
+  reg  [      SAMPLES-1:0] dold_reg;
+  reg  [       HOLD_W-1:0] hold_reg;
+  reg  [LANE_EMIT_LAT-1:0] hold_valid_pipe;
+  reg  [       HOLD_W-1:0] hold_pipe       [0:LANE_EMIT_LAT-1];
+
+  genvar k;
+  generate
+    for (k = 0; k < SAMPLES; k = k + 1) begin : g_hold
+      wire [SAMPLE_W-1:0] entry;
+      assign entry = band_fifo_data[k*SAMPLE_W+:SAMPLE_W];
+      assign hold_word[k*(R_W+2)+:R_W+2] = {
+        entry[SMP_D_BIT], entry[SMP_V_LSB+RP_W-1], entry[SMP_R_LSB+:R_W]
+      };
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg       <= {MPAR{1'b0}};
+      hold_valid_pipe <= {LANE_EMIT_LAT{1'b0}};
+    end else begin
+      valid_reg       <= in_valid ? ~skip_pipe[RD_LAT-1] : {MPAR{1'b0}};
+      hold_valid_pipe <= {hold_valid_pipe[LANE_EMIT_LAT-2:0], in_valid};
+    end
+  end
+
+  always @(posedge clk) begin : emit_capture
+    integer i;
+    if (in_valid) begin
+      for (i = 0; i < SAMPLES; i = i + 1) begin
+        rp_reg[i*RP_W+:RP_W] <= band_fifo_data[i*SAMPLE_W+SMP_V_LSB+:RP_W];
+        dold_reg[i]          <= band_fifo_data[i*SAMPLE_W+SMP_D_BIT];
+      end
+      hold_reg <= hold_word;
+    end
+  end
+
+  always @(posedge clk) begin : hold_shift
+    integer stage;
+    if (hold_valid_pipe[0]) begin
+      hold_pipe[0] <= hold_reg;
+    end
+    for (stage = 1; stage < LANE_EMIT_LAT; stage = stage + 1) begin
+      if (hold_valid_pipe[stage]) begin
+        hold_pipe[stage] <= hold_pipe[stage-1];
+      end
+    end
+  end
+
+  assign lane_emit_valid = valid_reg;
+  assign lane_emit_rp    = rp_reg;
+  assign lane_emit_dold  = dold_reg;
+  assign merge_hold      = hold_pipe[LANE_EMIT_LAT-1];
+
+endmodule

@@ -1,0 +1,203 @@
+// Receive input of the lanes of one engine
+`include "ekt_defs.vh"
+
+// RCV_HIT cycles after a band's start we replay its R' words from the
+// receive delay, now that the band's skip mask is known, and hand each lane
+// that decodes a word of the band that word with its syndromes and the
+// band's code, shortening, alpha and beta.
+module ekt_receive_feed (
+    clk,
+    rst_n,
+    now,
+    ring_wr_ptr,
+    rcv_ptr,
+    entry_time,
+    entry_skip,
+    entry_code,
+    entry_short,
+    entry_alpha,
+    entry_beta,
+    push,
+    push_rp,
+    word_s1,
+    word_s3,
+    word_s5,
+    word_parity,
+    lane_rcv_valid,
+    lane_rcv_first,
+    lane_rcv_last,
+    lane_rcv_rp,
+    lane_rcv_info
+);
+
+  parameter integer MPAR = 8;
+  parameter integer LLR_WIDTH = 5;
+  parameter integer RING_W = 3;
+  parameter integer TIME_W = 7;
+  parameter integer RCV_HIT = 1;
+  parameter integer DEPTH = 64;
+
+  `include "ekt_params.vh"
+
+  localparam integer GF_W = `EKT_GF_W;
+  localparam integer CODE_W = `EKT_CODE_W;
+  localparam integer SHORT_W = `EKT_SHORT_W;
+  localparam integer ALPHA_W = `EKT_ALPHA_W;
+  localparam integer RD_LAT = `EKT_RAM_RD_LAT;
+  localparam integer RP_WORD_W = MPAR * MPAR * RP_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TIME_W-1:0] now;
+  input wire [RING_W-1:0] ring_wr_ptr;
+  output wire [RING_W-1:0] rcv_ptr;
+  input wire [TIME_W-1:0] entry_time;
+  input wire [MPAR-1:0] entry_skip;
+  input wire [CODE_W-1:0] entry_code;
+  input wire [SHORT_W-1:0] entry_short;
+  input wire [ALPHA_W-1:0] entry_alpha;
+  input wire [BETA_W-1:0] entry_beta;
+  input wire push;
+  input wire [RP_WORD_W-1:0] push_rp;
+  input wire [MPAR*GF_W-1:0] word_s1;
+  input wire [MPAR*GF_W-1:0] word_s3;
+  input wire [MPAR*GF_W-1:0] word_s5;
+  input wire [MPAR-1:0] word_parity;
+  output wire [MPAR-1:0] lane_rcv_valid;
+  output wire lane_rcv_first;
+  output wire lane_rcv_last;
+  output wire [RP_WORD_W-1:0] lane_rcv_rp;
+  output wire [MPAR*BAND_INFO_W-1:0] lane_rcv_info;
+
+  // Band walk
+  wire              rcv_hit;
+  wire              rcv_active;
+  wire              in_valid;
+  wire              in_first;
+  wire              in_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TILE_W-1:0] rcv_word;
+  wire              rcv_first;
+  wire              rcv_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ekt_stage_follower #(
+      .RING_W(RING_W),
+      .TIME_W(TIME_W),
+      .TILE_W(TILE_W),
+      .HIT   (RCV_HIT),
+      .PIPE  (RD_LAT)
+  ) u_follower (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now),
+      .ring_wr_ptr(ring_wr_ptr),
+      .entry_time (entry_time),
+      .hit        (rcv_hit),
+      .ptr        (rcv_ptr),
+      .active     (rcv_active),
+      .word       (rcv_word),
+      .first      (rcv_first),
+      .last       (rcv_last),
+      .pipe_valid (in_valid),
+      .pipe_first (in_first),
+      .pipe_last  (in_last)
+  );
+
+  // Receive delay
+  wire [RP_WORD_W-1:0] delay_rp;
+
+  ekt_band_delay #(
+      .DEPTH(DEPTH),
+      .WIDTH(RP_WORD_W)
+  ) u_receive_delay (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (push),
+      .push_data(push_rp),
+      .pop      (rcv_active),
+      .pop_data (delay_rp)
+  );
+
+  // Band fields
+  reg [   MPAR-1:0] skip_reg;
+  reg [ CODE_W-1:0] code_reg;
+  reg [SHORT_W-1:0] short_reg;
+  reg [ALPHA_W-1:0] alpha_reg;
+  reg [ BETA_W-1:0] beta_reg;
+  reg [   MPAR-1:0] skip_pipe [0:RD_LAT-1];
+
+  always @(posedge clk) begin
+    if (rcv_hit) begin
+      skip_reg  <= entry_skip;
+      code_reg  <= entry_code;
+      short_reg <= entry_short;
+      alpha_reg <= entry_alpha;
+      beta_reg  <= entry_beta;
+    end
+  end
+
+  always @(posedge clk) begin : skip_shift
+    integer stage;
+    skip_pipe[0] <= skip_reg;
+    for (stage = 1; stage < RD_LAT; stage = stage + 1) begin
+      skip_pipe[stage] <= skip_pipe[stage-1];
+    end
+  end
+
+  // Lane inputs
+  wire [       MPAR-1:0] in_skip;
+  reg  [       MPAR-1:0] valid_reg;
+  reg                    first_reg;
+  reg                    last_reg;
+  reg  [  RP_WORD_W-1:0] rp_reg;
+  reg  [BAND_INFO_W-1:0] info_reg  [0:MPAR-1];
+
+  assign in_skip = skip_pipe[RD_LAT-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {MPAR{1'b0}};
+    end else begin
+      valid_reg <= in_valid ? ~in_skip : {MPAR{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      first_reg <= in_first;
+      last_reg  <= in_last;
+      rp_reg    <= delay_rp;
+    end
+  end
+
+  always @(posedge clk) begin : band_info
+    integer i;
+    if (in_valid && in_first) begin
+      for (i = 0; i < MPAR; i = i + 1) begin
+        info_reg[i]                        <= {BAND_INFO_W{1'b0}};
+        info_reg[i][BI_S1_LSB+:GF_W]       <= word_s1[i*GF_W+:GF_W];
+        info_reg[i][BI_S3_LSB+:GF_W]       <= word_s3[i*GF_W+:GF_W];
+        info_reg[i][BI_S5_LSB+:GF_W]       <= word_s5[i*GF_W+:GF_W];
+        info_reg[i][BI_PAR_BIT]            <= word_parity[i];
+        info_reg[i][BI_CODE_LSB+:CODE_W]   <= code_reg;
+        info_reg[i][BI_SHORT_LSB+:SHORT_W] <= short_reg;
+        info_reg[i][BI_ALPHA_LSB+:ALPHA_W] <= alpha_reg;
+        info_reg[i][BI_BETA_LSB+:BETA_W]   <= beta_reg;
+      end
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_info
+      assign lane_rcv_info[lane*BAND_INFO_W+:BAND_INFO_W] = info_reg[lane];
+    end
+  endgenerate
+
+  assign lane_rcv_valid = valid_reg;
+  assign lane_rcv_first = first_reg;
+  assign lane_rcv_last  = last_reg;
+  assign lane_rcv_rp    = rp_reg;
+
+endmodule

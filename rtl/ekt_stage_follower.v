@@ -1,0 +1,111 @@
+// Follows the band ring for one engine stage
+`include "ekt_defs.vh"
+
+// A stage fires HIT cycles after a band's start time, walks the band's
+// 128/m words one a cycle, and delays its word strobes by PIPE cycles to
+// meet the data of a RAM read. The ring entry at ptr must be loaded by the
+// owner of the ring in the cycle of hit.
+module ekt_stage_follower (
+    clk,
+    rst_n,
+    now,
+    ring_wr_ptr,
+    entry_time,
+    hit,
+    ptr,
+    active,
+    word,
+    first,
+    last,
+    pipe_valid,
+    pipe_first,
+    pipe_last
+);
+
+  parameter integer RING_W = 3;
+  parameter integer TIME_W = 7;
+  parameter integer TILE_W = 4;
+  parameter integer HIT = 1;
+  parameter integer PIPE = 2;
+
+  localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
+  localparam [TIME_W-1:0] HIT_TIME = HIT[TIME_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TIME_W-1:0] now;
+  input wire [RING_W-1:0] ring_wr_ptr;
+  input wire [TIME_W-1:0] entry_time;
+  output wire hit;
+  output wire [RING_W-1:0] ptr;
+  output wire active;
+  output wire [TILE_W-1:0] word;
+  output wire first;
+  output wire last;
+  output wire pipe_valid;
+  output wire pipe_first;
+  output wire pipe_last;
+
+  reg [RING_W-1:0] ptr_reg;
+  reg              active_reg;
+  reg [TILE_W-1:0] word_reg;
+
+  assign hit = (ptr_reg != ring_wr_ptr) && ((now - entry_time) == HIT_TIME);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ptr_reg    <= {RING_W{1'b0}};
+      active_reg <= 1'b0;
+      word_reg   <= {TILE_W{1'b0}};
+    end else if (hit) begin
+      ptr_reg    <= ptr_reg + 1'b1;
+      active_reg <= 1'b1;
+      word_reg   <= {TILE_W{1'b0}};
+    end else if (active_reg) begin
+      active_reg <= (word_reg != LAST_TILE);
+      word_reg   <= word_reg + 1'b1;
+    end
+  end
+
+  assign ptr    = ptr_reg;
+  assign active = active_reg;
+  assign word   = word_reg;
+  assign first  = active_reg && (word_reg == {TILE_W{1'b0}});
+  assign last   = active_reg && (word_reg == LAST_TILE);
+
+  // Word strobes for the data of a read issued with active
+  generate
+    if (PIPE > 0) begin : g_pipe
+      reg [PIPE-1:0] valid_pipe_reg;
+      reg [PIPE-1:0] first_pipe_reg;
+      reg [PIPE-1:0] last_pipe_reg;
+
+      always @(posedge clk) begin : strobe_shift
+        integer stage;
+        if (!rst_n) begin
+          valid_pipe_reg <= {PIPE{1'b0}};
+          first_pipe_reg <= {PIPE{1'b0}};
+          last_pipe_reg  <= {PIPE{1'b0}};
+        end else begin
+          valid_pipe_reg[0] <= active_reg;
+          first_pipe_reg[0] <= first;
+          last_pipe_reg[0]  <= last;
+          for (stage = 1; stage < PIPE; stage = stage + 1) begin
+            valid_pipe_reg[stage] <= valid_pipe_reg[stage-1];
+            first_pipe_reg[stage] <= first_pipe_reg[stage-1];
+            last_pipe_reg[stage]  <= last_pipe_reg[stage-1];
+          end
+        end
+      end
+
+      assign pipe_valid = valid_pipe_reg[PIPE-1];
+      assign pipe_first = first_pipe_reg[PIPE-1];
+      assign pipe_last  = last_pipe_reg[PIPE-1];
+    end else begin : g_direct
+      assign pipe_valid = active_reg;
+      assign pipe_first = first;
+      assign pipe_last  = last;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,309 @@
+// Write-back merge of one engine
+`include "ekt_defs.vh"
+
+// MERGE_HIT cycles after a band's start we walk its words again, take each
+// word's V and D from its lane or from the skip path, put the word back in
+// tile order and write it to the address it was read from. With the band's
+// last word the codeword and changed flags of every word go to iteration
+// control.
+module ekt_write_back (
+    clk,
+    rst_n,
+    now,
+    ring_wr_ptr,
+    merge_ptr,
+    entry_time,
+    entry_ctx,
+    entry_slot,
+    entry_half,
+    entry_row,
+    entry_index,
+    entry_last,
+    entry_short,
+    entry_whole,
+    entry_limit,
+    entry_et,
+    entry_skip,
+    entry_mag,
+    merge_hold,
+    lane_out_v,
+    lane_out_d,
+    lane_out_codeword,
+    lane_out_changed,
+    merge_active,
+    merge_first,
+    merge_final,
+    merge_skip,
+    eng_wr_en,
+    eng_wr_slot,
+    eng_wr_addr,
+    eng_wr_data,
+    flag_valid,
+    flag_ctx,
+    flag_half,
+    flag_last,
+    flag_limit,
+    flag_et,
+    flag_skip,
+    flag_codeword,
+    flag_changed
+);
+
+  parameter integer MPAR = 8;
+  parameter integer LLR_WIDTH = 5;
+  parameter integer RING_W = 3;
+  parameter integer TIME_W = 7;
+  parameter integer MERGE_HIT = 1;
+
+  `include "ekt_params.vh"
+
+  localparam integer SLOT_IDX_W = `EKT_SLOT_IDX_W;
+  localparam integer HALF_W = `EKT_HALF_W;
+  localparam integer SHORT_W = `EKT_SHORT_W;
+  localparam integer LIMIT_W = `EKT_LIMIT_W;
+  localparam integer LINE_W = `EKT_POS_W;
+  localparam integer SAMPLES = MPAR * MPAR;
+  localparam integer HOLD_W = SAMPLES * (R_W + 2);
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TIME_W-1:0] now;
+  input wire [RING_W-1:0] ring_wr_ptr;
+  output wire [RING_W-1:0] merge_ptr;
+  input wire [TIME_W-1:0] entry_time;
+  input wire entry_ctx;
+  input wire [SLOT_IDX_W-1:0] entry_slot;
+  input wire [HALF_W-1:0] entry_half;
+  input wire entry_row;
+  input wire [TILE_W-1:0] entry_index;
+  input wire entry_last;
+  input wire [SHORT_W-1:0] entry_short;
+  input wire [SHORT_W-1:0] entry_whole;
+  input wire [LIMIT_W-1:0] entry_limit;
+  input wire entry_et;
+  input wire [MPAR-1:0] entry_skip;
+  input wire [V_W-1:0] entry_mag;
+  input wire [HOLD_W-1:0] merge_hold;
+  input wire [SAMPLES*V_W-1:0] lane_out_v;
+  input wire [SAMPLES-1:0] lane_out_d;
+  input wire [MPAR-1:0] lane_out_codeword;
+  input wire [MPAR-1:0] lane_out_changed;
+  output wire merge_active;
+  output wire merge_first;
+  output wire merge_final;
+  output wire [MPAR-1:0] merge_skip;
+  output wire eng_wr_en;
+  output wire [SLOT_IDX_W-1:0] eng_wr_slot;
+  output wire [ADDR_W-1:0] eng_wr_addr;
+  output wire [WORD_W-1:0] eng_wr_data;
+  output wire flag_valid;
+  output wire flag_ctx;
+  output wire [HALF_W-1:0] flag_half;
+  output wire flag_last;
+  output wire [LIMIT_W-1:0] flag_limit;
+  output wire flag_et;
+  output wire [MPAR-1:0] flag_skip;
+  output wire [MPAR-1:0] flag_codeword;
+  output wire [MPAR-1:0] flag_changed;
+
+  // Band fields at the merge
+  wire              merge_hit;
+  wire [TILE_W-1:0] merge_word;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              merge_pipe_valid;
+  wire              merge_pipe_first;
+  wire              merge_pipe_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ekt_stage_follower #(
+      .RING_W(RING_W),
+      .TIME_W(TIME_W),
+      .TILE_W(TILE_W),
+      .HIT   (MERGE_HIT),
+      .PIPE  (0)
+  ) u_merge_follower (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .now        (now),
+      .ring_wr_ptr(ring_wr_ptr),
+      .entry_time (entry_time),
+      .hit        (merge_hit),
+      .ptr        (merge_ptr),
+      .active     (merge_active),
+      .word       (merge_word),
+      .first      (merge_first),
+      .last       (merge_final),
+      .pipe_valid (merge_pipe_valid),
+      .pipe_first (merge_pipe_first),
+      .pipe_last  (merge_pipe_last)
+  );
+
+  reg                   merge_ctx_reg;
+  reg  [SLOT_IDX_W-1:0] merge_slot_reg;
+  reg  [    HALF_W-1:0] merge_half_reg;
+  reg                   merge_row_reg;
+  reg  [    TILE_W-1:0] merge_index_reg;
+  reg                   merge_last_reg;
+  reg  [   SHORT_W-1:0] merge_short_reg;
+  reg  [   LIMIT_W-1:0] merge_limit_reg;
+  reg                   merge_et_reg;
+  reg  [      MPAR-1:0] merge_skip_reg;
+  reg  [      MPAR-1:0] merge_whole_reg;
+  reg  [       V_W-1:0] merge_mag_reg;
+  wire [      MPAR-1:0] hit_whole;
+
+  genvar lane;
+  genvar k;
+  generate
+    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_whole
+      localparam integer LANE = lane;
+      wire [LINE_W-1:0] line;
+      assign line = {entry_index, LANE[LINE_W-TILE_W-1:0]};
+      assign hit_whole[lane] = ({1'b0, line} < {2'b00, entry_whole});
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (merge_hit) begin
+      merge_ctx_reg   <= entry_ctx;
+      merge_slot_reg  <= entry_slot;
+      merge_half_reg  <= entry_half;
+      merge_row_reg   <= entry_row;
+      merge_index_reg <= entry_index;
+      merge_last_reg  <= entry_last;
+      merge_short_reg <= entry_short;
+      merge_limit_reg <= entry_limit;
+      merge_et_reg    <= entry_et;
+      merge_skip_reg  <= entry_skip;
+      merge_whole_reg <= hit_whole;
+      merge_mag_reg   <= entry_mag;
+    end
+  end
+
+  // Skip path
+  wire [    SAMPLES-1:0] merge_y;
+  wire [    SAMPLES-1:0] merge_dold;
+  wire [       MPAR-1:0] merge_short_mask;
+  wire [SAMPLES*V_W-1:0] skip_v;
+  wire [    SAMPLES-1:0] skip_d;
+  wire [       MPAR-1:0] skip_changed;
+
+  generate
+    for (k = 0; k < SAMPLES; k = k + 1) begin : g_merge_bits
+      assign merge_y[k]    = merge_hold[k*(R_W+2)+R_W];
+      assign merge_dold[k] = merge_hold[k*(R_W+2)+R_W+1];
+    end
+    for (k = 0; k < MPAR; k = k + 1) begin : g_merge_short
+      localparam integer SAMPLE = k;
+      wire [LINE_W-1:0] position;
+      assign position = {merge_word, SAMPLE[LINE_W-TILE_W-1:0]};
+      assign merge_short_mask[k] = ({1'b0, position} < {2'b00, merge_short_reg});
+    end
+  endgenerate
+
+  ekt_skip_path #(
+      .MPAR     (MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_skip_path (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .word_valid  (merge_active),
+      .word_first  (merge_first),
+      .skip_mask   (merge_skip_reg),
+      .whole_mask  (merge_whole_reg),
+      .short_mask  (merge_short_mask),
+      .skip_mag    (merge_mag_reg),
+      .word_y      (merge_y),
+      .word_dold   (merge_dold),
+      .skip_v      (skip_v),
+      .skip_d      (skip_d),
+      .skip_changed(skip_changed)
+  );
+
+  // Merge, transpose back and write
+  wire [WORD_W-1:0] merge_data;
+  wire [WORD_W-1:0] merge_data_column;
+
+  generate
+    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_merge_lane
+      for (k = 0; k < MPAR; k = k + 1) begin : g_merge_sample
+        localparam integer S = lane * MPAR + k;
+        localparam integer ROW_TILE = lane * MPAR + k;
+        localparam integer COL_TILE = k * MPAR + lane;
+        wire [     V_W-1:0] v_value;
+        wire                d_value;
+        wire [SAMPLE_W-1:0] sample;
+
+        assign v_value = merge_skip_reg[lane] ? skip_v[S*V_W+:V_W] : lane_out_v[S*V_W+:V_W];
+        assign d_value = merge_skip_reg[lane] ? skip_d[S] : lane_out_d[S];
+        assign sample = {d_value, v_value, merge_hold[S*(R_W+2)+:R_W]};
+        assign merge_data[ROW_TILE*SAMPLE_W+:SAMPLE_W] = merge_row_reg ? sample
+            : merge_data_column[ROW_TILE*SAMPLE_W+:SAMPLE_W];
+        assign merge_data_column[COL_TILE*SAMPLE_W+:SAMPLE_W] = sample;
+      end
+    end
+  endgenerate
+
+  reg                  write_valid_reg;
+  reg [SLOT_IDX_W-1:0] write_slot_reg;
+  reg [    ADDR_W-1:0] write_addr_reg;
+  reg [    WORD_W-1:0] write_data_reg;
+  reg                  flag_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_reg <= 1'b0;
+      flag_valid_reg  <= 1'b0;
+    end else begin
+      write_valid_reg <= merge_active;
+      flag_valid_reg  <= merge_final;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (merge_active) begin
+      write_slot_reg <= merge_slot_reg;
+      write_addr_reg <= merge_row_reg ? {merge_index_reg, merge_word} : {merge_word, merge_index_reg};
+      write_data_reg <= merge_data;
+    end
+  end
+
+  // Band flags
+  reg               flag_ctx_reg;
+  reg [ HALF_W-1:0] flag_half_reg;
+  reg               flag_last_reg;
+  reg [LIMIT_W-1:0] flag_limit_reg;
+  reg               flag_et_reg;
+  reg [   MPAR-1:0] flag_skip_reg;
+  reg [   MPAR-1:0] flag_codeword_reg;
+  reg [   MPAR-1:0] flag_changed_reg;
+
+  always @(posedge clk) begin
+    if (merge_final) begin
+      flag_ctx_reg      <= merge_ctx_reg;
+      flag_half_reg     <= merge_half_reg;
+      flag_last_reg     <= merge_last_reg;
+      flag_limit_reg    <= merge_limit_reg;
+      flag_et_reg       <= merge_et_reg;
+      flag_skip_reg     <= merge_skip_reg;
+      flag_codeword_reg <= lane_out_codeword;
+      flag_changed_reg  <= (merge_skip_reg & skip_changed) | (~merge_skip_reg & lane_out_changed);
+    end
+  end
+
+  assign merge_skip    = merge_skip_reg;
+  assign eng_wr_en     = write_valid_reg;
+  assign eng_wr_slot   = write_slot_reg;
+  assign eng_wr_addr   = write_addr_reg;
+  assign eng_wr_data   = write_data_reg;
+  assign flag_valid    = flag_valid_reg;
+  assign flag_ctx      = flag_ctx_reg;
+  assign flag_half     = flag_half_reg;
+  assign flag_last     = flag_last_reg;
+  assign flag_limit    = flag_limit_reg;
+  assign flag_et       = flag_et_reg;
+  assign flag_skip     = flag_skip_reg;
+  assign flag_codeword = flag_codeword_reg;
+  assign flag_changed  = flag_changed_reg;
+
+endmodule
