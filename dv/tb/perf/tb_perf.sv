@@ -144,6 +144,29 @@ module tb_perf #(
       .irq(bus.irq)
   );
 
+  // Probes of each engine
+  perf_probe_if probe ();
+  logic [NENG*3*MPAR-1:0] gates;
+
+  genvar ge;
+  generate
+    for (ge = 0; ge < 4; ge = ge + 1) begin : g_probe
+      if (ge < NENG) begin : g_used
+        assign gates[ge*3*MPAR+:3*MPAR] = dut.g_engine[ge].u_engine.u_perf_probe.lane_gate_en;
+        assign probe.engine_busy[ge] = dut.g_engine[ge].u_engine.u_perf_probe.busy;
+        assign probe.engine_rd_en[ge] = dut.g_engine[ge].u_engine.u_perf_probe.rd_en;
+        assign probe.skip_row_inc[4*ge+:4] = dut.g_engine[ge].u_engine.u_perf_probe.skip_row_inc;
+        assign probe.skip_col_inc[4*ge+:4] = dut.g_engine[ge].u_engine.u_perf_probe.skip_col_inc;
+      end else begin : g_unused
+        assign probe.engine_busy[ge] = 1'b0;
+        assign probe.engine_rd_en[ge] = 1'b0;
+        assign probe.skip_row_inc[4*ge+:4] = 4'd0;
+        assign probe.skip_col_inc[4*ge+:4] = 4'd0;
+      end
+    end
+  endgenerate
+  assign probe.lane_gate_en = (4 * 3 * 8)'(gates);
+
   perf_env env;
   int seed;
 
@@ -363,7 +386,7 @@ module tb_perf #(
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
 
     ekt_dpi_profile_reset(LLR_WIDTH);
-    env = new(bus, dut.u_perf_probe, LLR_WIDTH, NENG, MPAR, seed);
+    env = new(bus, probe, LLR_WIDTH, NENG, MPAR, seed);
     env.max_cycles = 100000;
     env.reset();
     fork
