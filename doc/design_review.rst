@@ -6,7 +6,9 @@ requirements and the plan, and a second time later on the same terms. Each
 row is a failing case they showed, its severity, what was done about it, and
 the test or run that covers it. Test names are those of
 ``dv/tb/*/tests.list``, and assertion names are those of the bound checkers
-in ``dv/sva``. Rows 10 to 12 come from the second review.
+in ``dv/sva``. Rows 10 to 12 come from the second review, and rows 13 and
+14 from the review of the lane steering, which moves every band's decoded
+words onto the lowest lanes.
 
 .. list-table::
    :header-rows: 1
@@ -122,3 +124,21 @@ in ``dv/sva``. Rows 10 to 12 come from the second review.
        least four cycles.
      - a_gates_open_in_reset in the lane checker; every test starts from
        random initial state
+   * - 13
+     - Every word of a band is decoded. The count n of decoded words is 8 at
+       m = 8 and wraps to 0 in three bits, so no lane is used, and write-back
+       takes stale lane outputs and flags for all eight words. The same
+       happens at m = 2 and 4, in most bands of half-iterations 1 and 2, and
+       none of the proposed assertions sees it.
+     - data corruption
+     - No count is formed. A lane is used when some decoded word's prefix
+       count names it, and a steer-stage assertion checks the used lanes
+       against the skip mask itself.
+     - eng_steer_m2, eng_steer_m4, eng_steer_m8, every engine and top test;
+       a_steer_matches_skip in the engine checker
+   * - 14
+     - The steering test ran at m = 2 and 8 only, while the permutation fields
+       have other widths at m = 4.
+     - minor
+     - The test also runs at m = 4.
+     - eng_steer_m4

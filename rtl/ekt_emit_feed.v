@@ -2,8 +2,9 @@
 `include "ekt_defs.vh"
 
 // EMIT_HIT cycles after a band's start we pop its words from the band-delay
-// FIFO and give each decoding lane its word's R' and old D. The R, y and old
-// D of every word are held for LANE_EMIT_LAT cycles more, until write-back.
+// FIFO and give used lane j the R' and old D of word src[j], the word it
+// received. The R, y and old D of every word are held in word order for
+// LANE_EMIT_LAT cycles more, until write-back.
 module ekt_emit_feed (
     clk,
     rst_n,
@@ -11,7 +12,8 @@ module ekt_emit_feed (
     ring_wr_ptr,
     emit_ptr,
     entry_time,
-    entry_skip,
+    entry_used,
+    entry_src,
     push,
     push_data,
     lane_emit_valid,
@@ -33,6 +35,7 @@ module ekt_emit_feed (
   localparam integer SAMPLES = MPAR * MPAR;
   localparam integer RP_WORD_W = SAMPLES * RP_W;
   localparam integer HOLD_W = SAMPLES * (R_W + 2);
+  localparam integer LANE_W = $clog2(MPAR);
 
   input wire clk;
   input wire rst_n;
@@ -40,7 +43,8 @@ module ekt_emit_feed (
   input wire [RING_W-1:0] ring_wr_ptr;
   output wire [RING_W-1:0] emit_ptr;
   input wire [TIME_W-1:0] entry_time;
-  input wire [MPAR-1:0] entry_skip;
+  input wire [MPAR-1:0] entry_used;
+  input wire [MPAR*LANE_W-1:0] entry_src;
   input wire push;
   input wire [WORD_W-1:0] push_data;
   output wire [MPAR-1:0] lane_emit_valid;
@@ -98,20 +102,25 @@ module ekt_emit_feed (
       .pop_data (band_fifo_data)
   );
 
-  reg [MPAR-1:0] skip_reg;
-  reg [MPAR-1:0] skip_pipe[0:RD_LAT-1];
+  reg [       MPAR-1:0] used_reg;
+  reg [MPAR*LANE_W-1:0] src_reg;
+  reg [       MPAR-1:0] used_pipe[0:RD_LAT-1];
+  reg [MPAR*LANE_W-1:0] src_pipe [0:RD_LAT-1];
 
   always @(posedge clk) begin
     if (emit_hit) begin
-      skip_reg <= entry_skip;
+      used_reg <= entry_used;
+      src_reg  <= entry_src;
     end
   end
 
-  always @(posedge clk) begin : skip_shift
+  always @(posedge clk) begin : steer_shift
     integer stage;
-    skip_pipe[0] <= skip_reg;
+    used_pipe[0] <= used_reg;
+    src_pipe[0]  <= src_reg;
     for (stage = 1; stage < RD_LAT; stage = stage + 1) begin
-      skip_pipe[stage] <= skip_pipe[stage-1];
+      used_pipe[stage] <= used_pipe[stage-1];
+      src_pipe[stage]  <= src_pipe[stage-1];
     end
   end
 
@@ -140,17 +149,24 @@ module ekt_emit_feed (
       valid_reg       <= {MPAR{1'b0}};
       hold_valid_pipe <= {LANE_EMIT_LAT{1'b0}};
     end else begin
-      valid_reg       <= in_valid ? ~skip_pipe[RD_LAT-1] : {MPAR{1'b0}};
+      valid_reg       <= in_valid ? used_pipe[RD_LAT-1] : {MPAR{1'b0}};
       hold_valid_pipe <= {hold_valid_pipe[LANE_EMIT_LAT-2:0], in_valid};
     end
   end
 
+  // Lane j takes word src[j] through an MPAR-to-1 mux
   always @(posedge clk) begin : emit_capture
-    integer i;
+    integer lane;
+    integer sample;
+    reg [LANE_W-1:0] word;
     if (in_valid) begin
-      for (i = 0; i < SAMPLES; i = i + 1) begin
-        rp_reg[i*RP_W+:RP_W] <= band_fifo_data[i*SAMPLE_W+SMP_V_LSB+:RP_W];
-        dold_reg[i]          <= band_fifo_data[i*SAMPLE_W+SMP_D_BIT];
+      for (lane = 0; lane < MPAR; lane = lane + 1) begin
+        word = src_pipe[RD_LAT-1][lane*LANE_W+:LANE_W];
+        for (sample = 0; sample < MPAR; sample = sample + 1) begin
+          rp_reg[(lane*MPAR+sample)*RP_W+:RP_W] <=
+              band_fifo_data[(word*MPAR+sample)*SAMPLE_W+SMP_V_LSB+:RP_W];
+          dold_reg[lane*MPAR+sample] <= band_fifo_data[(word*MPAR+sample)*SAMPLE_W+SMP_D_BIT];
+        end
       end
       hold_reg <= hold_word;
     end

@@ -5,7 +5,9 @@
 // and each word goes to the word checks, a one-band receive delay and the
 // band-delay FIFO. Every band's record waits in a small ring with its start
 // time, and the receive, emit and write-back stages fire a fixed number of
-// cycles after that start, so nothing inside the engine ever stalls.
+// cycles after that start, so nothing inside the engine ever stalls. Once a
+// band's skip mask is known its decoded words are steered onto the lowest
+// lanes, and write-back puts them back in place.
 module ekt_engine (
     clk,
     rst_n,
@@ -46,6 +48,7 @@ module ekt_engine (
   localparam integer CODE_W = `EKT_CODE_W;
   localparam integer LIMIT_W = `EKT_LIMIT_W;
   localparam integer GF_W = `EKT_GF_W;
+  localparam integer LANE_W = $clog2(MPAR);
   localparam integer SAMPLES = MPAR * MPAR;
   localparam integer RP_WORD_W = SAMPLES * RP_W;
   localparam integer RD_LAT = `EKT_RAM_RD_LAT;
@@ -162,25 +165,28 @@ module ekt_engine (
   );
 
   // Band ring
-  reg [    TIME_W-1:0] now_reg;
-  reg [    RING_W-1:0] ring_wr_ptr_reg;
-  reg [    TIME_W-1:0] ring_time       [0:RING-1];
-  reg                  ring_ctx        [0:RING-1];
-  reg [SLOT_IDX_W-1:0] ring_slot       [0:RING-1];
-  reg [    HALF_W-1:0] ring_half       [0:RING-1];
-  reg                  ring_row        [0:RING-1];
-  reg [    TILE_W-1:0] ring_index      [0:RING-1];
-  reg                  ring_last       [0:RING-1];
-  reg [    CODE_W-1:0] ring_code       [0:RING-1];
-  reg [   SHORT_W-1:0] ring_short      [0:RING-1];
-  reg [   SHORT_W-1:0] ring_whole      [0:RING-1];
-  reg [     THR_W-1:0] ring_thr        [0:RING-1];
-  reg [   ALPHA_W-1:0] ring_alpha      [0:RING-1];
-  reg [    BETA_W-1:0] ring_beta       [0:RING-1];
-  reg [   LIMIT_W-1:0] ring_limit      [0:RING-1];
-  reg                  ring_et         [0:RING-1];
-  reg [      MPAR-1:0] ring_skip       [0:RING-1];
-  reg [       V_W-1:0] ring_mag        [0:RING-1];
+  reg [     TIME_W-1:0] now_reg;
+  reg [     RING_W-1:0] ring_wr_ptr_reg;
+  reg [     TIME_W-1:0] ring_time       [0:RING-1];
+  reg                   ring_ctx        [0:RING-1];
+  reg [ SLOT_IDX_W-1:0] ring_slot       [0:RING-1];
+  reg [     HALF_W-1:0] ring_half       [0:RING-1];
+  reg                   ring_row        [0:RING-1];
+  reg [     TILE_W-1:0] ring_index      [0:RING-1];
+  reg                   ring_last       [0:RING-1];
+  reg [     CODE_W-1:0] ring_code       [0:RING-1];
+  reg [    SHORT_W-1:0] ring_short      [0:RING-1];
+  reg [    SHORT_W-1:0] ring_whole      [0:RING-1];
+  reg [      THR_W-1:0] ring_thr        [0:RING-1];
+  reg [    ALPHA_W-1:0] ring_alpha      [0:RING-1];
+  reg [     BETA_W-1:0] ring_beta       [0:RING-1];
+  reg [    LIMIT_W-1:0] ring_limit      [0:RING-1];
+  reg                   ring_et         [0:RING-1];
+  reg [       MPAR-1:0] ring_skip       [0:RING-1];
+  reg [        V_W-1:0] ring_mag        [0:RING-1];
+  reg [       MPAR-1:0] ring_used       [0:RING-1];
+  reg [MPAR*LANE_W-1:0] ring_src        [0:RING-1];
+  reg [MPAR*LANE_W-1:0] ring_dst        [0:RING-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -293,6 +299,47 @@ module ekt_engine (
     end
   end
 
+  // Lane steering. The permutation is written a cycle after the skip mask,
+  // which leaves one cycle before the receive stage reads the entry.
+  reg                    steer_valid_reg;
+  reg  [     RING_W-1:0] steer_ptr_reg;
+  reg  [       MPAR-1:0] steer_mask_reg;
+  wire [       MPAR-1:0] steer_used;
+  wire [MPAR*LANE_W-1:0] steer_src;
+  wire [MPAR*LANE_W-1:0] steer_dst;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      steer_valid_reg <= 1'b0;
+    end else begin
+      steer_valid_reg <= skip_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (skip_valid) begin
+      steer_ptr_reg  <= check_ptr_reg;
+      steer_mask_reg <= skip_mask;
+    end
+  end
+
+  ekt_lane_steer #(
+      .MPAR(MPAR)
+  ) u_lane_steer (
+      .skip_mask(steer_mask_reg),
+      .used     (steer_used),
+      .src      (steer_src),
+      .dst      (steer_dst)
+  );
+
+  always @(posedge clk) begin
+    if (steer_valid_reg) begin
+      ring_used[steer_ptr_reg] <= steer_used;
+      ring_src[steer_ptr_reg]  <= steer_src;
+      ring_dst[steer_ptr_reg]  <= steer_dst;
+    end
+  end
+
   ekt_iteration_control #(
       .MPAR     (MPAR),
       .LLR_WIDTH(LLR_WIDTH)
@@ -357,7 +404,8 @@ module ekt_engine (
       .ring_wr_ptr   (ring_wr_ptr_reg),
       .rcv_ptr       (rcv_ptr),
       .entry_time    (ring_time[rcv_ptr]),
-      .entry_skip    (ring_skip[rcv_ptr]),
+      .entry_used    (ring_used[rcv_ptr]),
+      .entry_src     (ring_src[rcv_ptr]),
       .entry_code    (ring_code[rcv_ptr]),
       .entry_short   (ring_short[rcv_ptr]),
       .entry_alpha   (ring_alpha[rcv_ptr]),
@@ -398,7 +446,8 @@ module ekt_engine (
       .ring_wr_ptr    (ring_wr_ptr_reg),
       .emit_ptr       (emit_ptr),
       .entry_time     (ring_time[emit_ptr]),
-      .entry_skip     (ring_skip[emit_ptr]),
+      .entry_used     (ring_used[emit_ptr]),
+      .entry_src      (ring_src[emit_ptr]),
       .push           (check_valid),
       .push_data      (check_data),
       .lane_emit_valid(lane_emit_valid),
@@ -460,6 +509,7 @@ module ekt_engine (
   wire              merge_first;
   wire              merge_final;
   wire [  MPAR-1:0] merge_skip;
+  wire [  MPAR-1:0] merge_used;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ekt_write_back #(
@@ -486,6 +536,8 @@ module ekt_engine (
       .entry_limit      (ring_limit[merge_ptr]),
       .entry_et         (ring_et[merge_ptr]),
       .entry_skip       (ring_skip[merge_ptr]),
+      .entry_used       (ring_used[merge_ptr]),
+      .entry_dst        (ring_dst[merge_ptr]),
       .entry_mag        (ring_mag[merge_ptr]),
       .merge_hold       (merge_hold),
       .lane_out_v       (lane_out_v),
@@ -496,6 +548,7 @@ module ekt_engine (
       .merge_first      (merge_first),
       .merge_final      (merge_final),
       .merge_skip       (merge_skip),
+      .merge_used       (merge_used),
       .eng_wr_en        (eng_wr_en),
       .eng_wr_slot      (eng_wr_slot),
       .eng_wr_addr      (eng_wr_addr),

@@ -2,9 +2,9 @@
 `include "ekt_defs.vh"
 
 // RCV_HIT cycles after a band's start we replay its R' words from the
-// receive delay, now that the band's skip mask is known, and hand each lane
-// that decodes a word of the band that word with its syndromes and the
-// band's code, shortening, alpha and beta.
+// receive delay, now that the band's lane steering is known. Used lane j
+// takes word src[j] of the band with that word's syndromes and the band's
+// code, shortening, alpha and beta.
 module ekt_receive_feed (
     clk,
     rst_n,
@@ -12,7 +12,8 @@ module ekt_receive_feed (
     ring_wr_ptr,
     rcv_ptr,
     entry_time,
-    entry_skip,
+    entry_used,
+    entry_src,
     entry_code,
     entry_short,
     entry_alpha,
@@ -45,6 +46,8 @@ module ekt_receive_feed (
   localparam integer ALPHA_W = `EKT_ALPHA_W;
   localparam integer RD_LAT = `EKT_RAM_RD_LAT;
   localparam integer RP_WORD_W = MPAR * MPAR * RP_W;
+  localparam integer LANE_W = $clog2(MPAR);
+  localparam integer LANE_RP_W = MPAR * RP_W;
 
   input wire clk;
   input wire rst_n;
@@ -52,7 +55,8 @@ module ekt_receive_feed (
   input wire [RING_W-1:0] ring_wr_ptr;
   output wire [RING_W-1:0] rcv_ptr;
   input wire [TIME_W-1:0] entry_time;
-  input wire [MPAR-1:0] entry_skip;
+  input wire [MPAR-1:0] entry_used;
+  input wire [MPAR*LANE_W-1:0] entry_src;
   input wire [CODE_W-1:0] entry_code;
   input wire [SHORT_W-1:0] entry_short;
   input wire [ALPHA_W-1:0] entry_alpha;
@@ -120,16 +124,19 @@ module ekt_receive_feed (
   );
 
   // Band fields
-  reg [   MPAR-1:0] skip_reg;
-  reg [ CODE_W-1:0] code_reg;
-  reg [SHORT_W-1:0] short_reg;
-  reg [ALPHA_W-1:0] alpha_reg;
-  reg [ BETA_W-1:0] beta_reg;
-  reg [   MPAR-1:0] skip_pipe [0:RD_LAT-1];
+  reg [       MPAR-1:0] used_reg;
+  reg [MPAR*LANE_W-1:0] src_reg;
+  reg [     CODE_W-1:0] code_reg;
+  reg [    SHORT_W-1:0] short_reg;
+  reg [    ALPHA_W-1:0] alpha_reg;
+  reg [     BETA_W-1:0] beta_reg;
+  reg [       MPAR-1:0] used_pipe [0:RD_LAT-1];
+  reg [MPAR*LANE_W-1:0] src_pipe  [0:RD_LAT-1];
 
   always @(posedge clk) begin
     if (rcv_hit) begin
-      skip_reg  <= entry_skip;
+      used_reg  <= entry_used;
+      src_reg   <= entry_src;
       code_reg  <= entry_code;
       short_reg <= entry_short;
       alpha_reg <= entry_alpha;
@@ -137,49 +144,58 @@ module ekt_receive_feed (
     end
   end
 
-  always @(posedge clk) begin : skip_shift
+  always @(posedge clk) begin : steer_shift
     integer stage;
-    skip_pipe[0] <= skip_reg;
+    used_pipe[0] <= used_reg;
+    src_pipe[0]  <= src_reg;
     for (stage = 1; stage < RD_LAT; stage = stage + 1) begin
-      skip_pipe[stage] <= skip_pipe[stage-1];
+      used_pipe[stage] <= used_pipe[stage-1];
+      src_pipe[stage]  <= src_pipe[stage-1];
     end
   end
 
-  // Lane inputs
-  wire [       MPAR-1:0] in_skip;
+  // Lane inputs, each through an MPAR-to-1 word mux
+  wire [       MPAR-1:0] in_used;
+  wire [MPAR*LANE_W-1:0] in_src;
   reg  [       MPAR-1:0] valid_reg;
   reg                    first_reg;
   reg                    last_reg;
   reg  [  RP_WORD_W-1:0] rp_reg;
   reg  [BAND_INFO_W-1:0] info_reg  [0:MPAR-1];
 
-  assign in_skip = skip_pipe[RD_LAT-1];
+  assign in_used = used_pipe[RD_LAT-1];
+  assign in_src  = src_pipe[RD_LAT-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {MPAR{1'b0}};
     end else begin
-      valid_reg <= in_valid ? ~in_skip : {MPAR{1'b0}};
+      valid_reg <= in_valid ? in_used : {MPAR{1'b0}};
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : word_mux
+    integer i;
     if (in_valid) begin
       first_reg <= in_first;
       last_reg  <= in_last;
-      rp_reg    <= delay_rp;
+      for (i = 0; i < MPAR; i = i + 1) begin
+        rp_reg[i*LANE_RP_W+:LANE_RP_W] <= delay_rp[in_src[i*LANE_W+:LANE_W]*LANE_RP_W+:LANE_RP_W];
+      end
     end
   end
 
   always @(posedge clk) begin : band_info
     integer i;
+    reg [LANE_W-1:0] word;
     if (in_valid && in_first) begin
       for (i = 0; i < MPAR; i = i + 1) begin
+        word = in_src[i*LANE_W+:LANE_W];
         info_reg[i]                        <= {BAND_INFO_W{1'b0}};
-        info_reg[i][BI_S1_LSB+:GF_W]       <= word_s1[i*GF_W+:GF_W];
-        info_reg[i][BI_S3_LSB+:GF_W]       <= word_s3[i*GF_W+:GF_W];
-        info_reg[i][BI_S5_LSB+:GF_W]       <= word_s5[i*GF_W+:GF_W];
-        info_reg[i][BI_PAR_BIT]            <= word_parity[i];
+        info_reg[i][BI_S1_LSB+:GF_W]       <= word_s1[word*GF_W+:GF_W];
+        info_reg[i][BI_S3_LSB+:GF_W]       <= word_s3[word*GF_W+:GF_W];
+        info_reg[i][BI_S5_LSB+:GF_W]       <= word_s5[word*GF_W+:GF_W];
+        info_reg[i][BI_PAR_BIT]            <= word_parity[word];
         info_reg[i][BI_CODE_LSB+:CODE_W]   <= code_reg;
         info_reg[i][BI_SHORT_LSB+:SHORT_W] <= short_reg;
         info_reg[i][BI_ALPHA_LSB+:ALPHA_W] <= alpha_reg;

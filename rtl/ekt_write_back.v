@@ -2,10 +2,10 @@
 `include "ekt_defs.vh"
 
 // MERGE_HIT cycles after a band's start we walk its words again, take each
-// word's V and D from its lane or from the skip path, put the word back in
-// tile order and write it to the address it was read from. With the band's
-// last word the codeword and changed flags of every word go to iteration
-// control.
+// word's V and D from the skip path or, when it was decoded, from lane
+// dst[i] that it was steered to, put the word back in tile order and write
+// it to the address it was read from. With the band's last word the codeword
+// and changed flags of every word go to iteration control in word order.
 module ekt_write_back (
     clk,
     rst_n,
@@ -24,6 +24,8 @@ module ekt_write_back (
     entry_limit,
     entry_et,
     entry_skip,
+    entry_used,
+    entry_dst,
     entry_mag,
     merge_hold,
     lane_out_v,
@@ -34,6 +36,7 @@ module ekt_write_back (
     merge_first,
     merge_final,
     merge_skip,
+    merge_used,
     eng_wr_en,
     eng_wr_slot,
     eng_wr_addr,
@@ -64,6 +67,7 @@ module ekt_write_back (
   localparam integer LINE_W = `EKT_POS_W;
   localparam integer SAMPLES = MPAR * MPAR;
   localparam integer HOLD_W = SAMPLES * (R_W + 2);
+  localparam integer LANE_W = $clog2(MPAR);
 
   input wire clk;
   input wire rst_n;
@@ -82,6 +86,8 @@ module ekt_write_back (
   input wire [LIMIT_W-1:0] entry_limit;
   input wire entry_et;
   input wire [MPAR-1:0] entry_skip;
+  input wire [MPAR-1:0] entry_used;
+  input wire [MPAR*LANE_W-1:0] entry_dst;
   input wire [V_W-1:0] entry_mag;
   input wire [HOLD_W-1:0] merge_hold;
   input wire [SAMPLES*V_W-1:0] lane_out_v;
@@ -92,6 +98,7 @@ module ekt_write_back (
   output wire merge_first;
   output wire merge_final;
   output wire [MPAR-1:0] merge_skip;
+  output wire [MPAR-1:0] merge_used;
   output wire eng_wr_en;
   output wire [SLOT_IDX_W-1:0] eng_wr_slot;
   output wire [ADDR_W-1:0] eng_wr_addr;
@@ -138,19 +145,21 @@ module ekt_write_back (
       .pipe_last  (merge_pipe_last)
   );
 
-  reg                   merge_ctx_reg;
-  reg  [SLOT_IDX_W-1:0] merge_slot_reg;
-  reg  [    HALF_W-1:0] merge_half_reg;
-  reg                   merge_row_reg;
-  reg  [    TILE_W-1:0] merge_index_reg;
-  reg                   merge_last_reg;
-  reg  [   SHORT_W-1:0] merge_short_reg;
-  reg  [   LIMIT_W-1:0] merge_limit_reg;
-  reg                   merge_et_reg;
-  reg  [      MPAR-1:0] merge_skip_reg;
-  reg  [      MPAR-1:0] merge_whole_reg;
-  reg  [       V_W-1:0] merge_mag_reg;
-  wire [      MPAR-1:0] hit_whole;
+  reg                    merge_ctx_reg;
+  reg  [ SLOT_IDX_W-1:0] merge_slot_reg;
+  reg  [     HALF_W-1:0] merge_half_reg;
+  reg                    merge_row_reg;
+  reg  [     TILE_W-1:0] merge_index_reg;
+  reg                    merge_last_reg;
+  reg  [    SHORT_W-1:0] merge_short_reg;
+  reg  [    LIMIT_W-1:0] merge_limit_reg;
+  reg                    merge_et_reg;
+  reg  [       MPAR-1:0] merge_skip_reg;
+  reg  [       MPAR-1:0] merge_used_reg;
+  reg  [MPAR*LANE_W-1:0] merge_dst_reg;
+  reg  [       MPAR-1:0] merge_whole_reg;
+  reg  [        V_W-1:0] merge_mag_reg;
+  wire [       MPAR-1:0] hit_whole;
 
   genvar lane;
   genvar k;
@@ -175,6 +184,8 @@ module ekt_write_back (
       merge_limit_reg <= entry_limit;
       merge_et_reg    <= entry_et;
       merge_skip_reg  <= entry_skip;
+      merge_used_reg  <= entry_used;
+      merge_dst_reg   <= entry_dst;
       merge_whole_reg <= hit_whole;
       merge_mag_reg   <= entry_mag;
     end
@@ -220,12 +231,20 @@ module ekt_write_back (
       .skip_changed(skip_changed)
   );
 
-  // Merge, transpose back and write
+  // Merge, transpose back and write. Word i of the band comes back from lane
+  // dst[i] through an MPAR-to-1 mux.
   wire [WORD_W-1:0] merge_data;
   wire [WORD_W-1:0] merge_data_column;
+  wire [  MPAR-1:0] lane_codeword;
+  wire [  MPAR-1:0] lane_changed;
 
   generate
     for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_merge_lane
+      wire [LANE_W-1:0] from;
+      assign from = merge_dst_reg[lane*LANE_W+:LANE_W];
+      assign lane_codeword[lane] = lane_out_codeword[from];
+      assign lane_changed[lane] = lane_out_changed[from];
+
       for (k = 0; k < MPAR; k = k + 1) begin : g_merge_sample
         localparam integer S = lane * MPAR + k;
         localparam integer ROW_TILE = lane * MPAR + k;
@@ -234,8 +253,8 @@ module ekt_write_back (
         wire                d_value;
         wire [SAMPLE_W-1:0] sample;
 
-        assign v_value = merge_skip_reg[lane] ? skip_v[S*V_W+:V_W] : lane_out_v[S*V_W+:V_W];
-        assign d_value = merge_skip_reg[lane] ? skip_d[S] : lane_out_d[S];
+        assign v_value = merge_skip_reg[lane] ? skip_v[S*V_W+:V_W] : lane_out_v[(from*MPAR+k)*V_W+:V_W];
+        assign d_value = merge_skip_reg[lane] ? skip_d[S] : lane_out_d[from*MPAR+k];
         assign sample = {d_value, v_value, merge_hold[S*(R_W+2)+:R_W]};
         assign merge_data[ROW_TILE*SAMPLE_W+:SAMPLE_W] = merge_row_reg ? sample
             : merge_data_column[ROW_TILE*SAMPLE_W+:SAMPLE_W];
@@ -286,12 +305,13 @@ module ekt_write_back (
       flag_limit_reg    <= merge_limit_reg;
       flag_et_reg       <= merge_et_reg;
       flag_skip_reg     <= merge_skip_reg;
-      flag_codeword_reg <= lane_out_codeword;
-      flag_changed_reg  <= (merge_skip_reg & skip_changed) | (~merge_skip_reg & lane_out_changed);
+      flag_codeword_reg <= lane_codeword;
+      flag_changed_reg  <= (merge_skip_reg & skip_changed) | (~merge_skip_reg & lane_changed);
     end
   end
 
   assign merge_skip    = merge_skip_reg;
+  assign merge_used    = merge_used_reg;
   assign eng_wr_en     = write_valid_reg;
   assign eng_wr_slot   = write_slot_reg;
   assign eng_wr_addr   = write_addr_reg;

@@ -34,7 +34,9 @@ static void usage(void)
             "  --first N         first frame to decode (default 0)\n"
             "  --count N         frames to decode (default all)\n"
             "  --no-float        skip the floating-point model in ber mode\n"
-            "  --words           print the output words in decode mode\n");
+            "  --words           print the output words in decode mode\n"
+            "  --mpar M          lanes of the duty prediction, 2, 4 or 8 (default 8)\n"
+            "  --span S          lone-band gate span in cycles (default that of the RTL at M)\n");
     exit(2);
 }
 
@@ -97,6 +99,8 @@ int main(int argc, char **argv)
     long count = -1;
     int use_float = 1;
     int print_words = 0;
+    int mpar = 8;
+    int span = -1;
 
     if (argc < 3) {
         usage();
@@ -136,12 +140,25 @@ int main(int argc, char **argv)
         } else if (strcmp(option, "--first") == 0) {
             first = atol(value);
             i++;
+        } else if (strcmp(option, "--mpar") == 0) {
+            mpar = atoi(value);
+            i++;
+        } else if (strcmp(option, "--span") == 0) {
+            span = atoi(value);
+            i++;
         } else if (strcmp(option, "--count") == 0) {
             count = atol(value);
             i++;
         } else {
             usage();
         }
+    }
+
+    if (mpar != 2 && mpar != 4 && mpar != 8) {
+        usage();
+    }
+    if (span < 0) {
+        span = ekt_lane_span(mpar, 4);
     }
 
     FILE *file = fopen(path, "rb");
@@ -260,7 +277,7 @@ int main(int argc, char **argv)
         for (int h = 1; h <= EKT_NHALF; h++) {
             printf(" %d", h <= frame.half ? frame.skipped[h] : -1);
         }
-        printf("\n");
+        printf(" %ld %ld\n", ekt_frame_lane_cycles(&frame, mpar, span), ekt_frame_reference_cycles(limit, mpar) * mpar);
     }
 
     fclose(file);

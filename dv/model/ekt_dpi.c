@@ -172,6 +172,22 @@ int ekt_dpi_frame_skipped(int h)
     return frame.skipped[h];
 }
 
+int ekt_dpi_frame_word_skipped(int h, int index)
+{
+    if (h < 1 || h > EKT_NHALF) {
+        return 1;
+    }
+    return frame.word_skipped[h][index & (EKT_N - 1)];
+}
+
+int ekt_dpi_frame_word_w(int h, int index, int pos)
+{
+    if (h < 1 || h > EKT_NHALF) {
+        return 0;
+    }
+    return frame.word_w[h][index & (EKT_N - 1)][pos & (EKT_N - 1)];
+}
+
 /* One word */
 
 void ekt_dpi_word_rprime(int pos, int value)

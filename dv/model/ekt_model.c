@@ -720,6 +720,7 @@ void ekt_frame_decode(ekt_frame_t *frame)
     memset(frame->chg, 0, sizeof(frame->chg));
     memset(frame->skipped, 0, sizeof(frame->skipped));
     memset(frame->decoded, 0, sizeof(frame->decoded));
+    memset(frame->word_skipped, 0, sizeof(frame->word_skipped));
     frame->converged = 0;
 
     word.q = frame->q;
@@ -748,6 +749,7 @@ void ekt_frame_decode(ekt_frame_t *frame)
                     *v = 0;
                 }
                 frame->skipped[h]++;
+                frame->word_skipped[h][index] = 1;
                 continue;
             }
 
@@ -763,9 +765,13 @@ void ekt_frame_decode(ekt_frame_t *frame)
                 word.minmag > prof->threshold) {
                 word_skip_checked(&word);
                 frame->skipped[h]++;
+                frame->word_skipped[h][index] = 1;
             } else {
                 word_decode_checked(&word);
                 frame->decoded[h]++;
+                for (int j = 0; j < EKT_N; j++) {
+                    frame->word_w[h][index][j] = (int16_t)word.w[j];
+                }
             }
 
             for (int j = 0; j < EKT_N; j++) {
@@ -913,4 +919,49 @@ void ekt_encode_frame(int code, int s_rows, int s_cols, const uint8_t *info, lon
             coded[n++] = matrix[i][j];
         }
     }
+}
+
+/* Lane clock-enable prediction. Word i of a band is tile row or column i, and
+ * the decoded words of a band go to lanes 0, 1, ... in order of i. A lane that
+ * takes a band keeps a gate open from the band's first receive word to its last
+ * emit output, span cycles, and bands start every max(128/m, 16) cycles. The
+ * frame's half-iterations follow each other with no gap, as they do when the
+ * other context's half-iterations fill the gaps between them. */
+int ekt_lane_span(int mpar, int alg_lat)
+{
+    return 2 * (EKT_N / mpar) + alg_lat + 27;
+}
+
+long ekt_frame_lane_cycles(const ekt_frame_t *frame, int mpar, int span)
+{
+    int tiles = EKT_N / mpar;
+    int band_cycles = tiles > 16 ? tiles : 16;
+    long total = 0;
+
+    for (int lane = 0; lane < mpar; lane++) {
+        long open_until = -1;
+        for (int h = 1; h <= frame->half; h++) {
+            for (int band = 0; band < tiles; band++) {
+                int decoded = 0;
+                for (int i = 0; i < mpar; i++) {
+                    decoded += !frame->word_skipped[h][band * mpar + i];
+                }
+                if (lane >= decoded) {
+                    continue;
+                }
+                long start = ((long)(h - 1) * tiles + band) * band_cycles;
+                long end = start + span;
+                total += end - (start > open_until ? start : open_until);
+                open_until = end;
+            }
+        }
+    }
+    return total;
+}
+
+long ekt_frame_reference_cycles(int limit, int mpar)
+{
+    int tiles = EKT_N / mpar;
+    int band_cycles = tiles > 16 ? tiles : 16;
+    return 2L * limit * tiles * band_cycles;
 }

@@ -84,6 +84,8 @@ typedef struct {
     int chg[EKT_NHALF + 1];
     int skipped[EKT_NHALF + 1];
     int decoded[EKT_NHALF + 1];
+    uint8_t word_skipped[EKT_NHALF + 1][EKT_N];
+    int16_t word_w[EKT_NHALF + 1][EKT_N][EKT_N]; /* W of decoded words only */
 } ekt_frame_t;
 
 /* GF(2^7) on x^7 + x + 1 */
@@ -130,6 +132,11 @@ int ekt_frame_info_bit(const ekt_frame_t *frame, int n);
 int ekt_frame_out_beats(const ekt_frame_t *frame);
 uint32_t ekt_frame_out_word(const ekt_frame_t *frame, int beat);
 int ekt_sample_to_r(int sample_code, int q);
+
+/* clock-enabled lane-cycles of a decoded frame with decoded words steered onto the lowest lanes */
+int ekt_lane_span(int mpar, int alg_lat);
+long ekt_frame_lane_cycles(const ekt_frame_t *frame, int mpar, int span);
+long ekt_frame_reference_cycles(int limit, int mpar);
 
 /* encoder: info bits in output order, coded bits in input order */
 int ekt_info_count(int code, int s_rows, int s_cols);

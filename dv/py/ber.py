@@ -47,7 +47,8 @@ class Totals:
         self.halves = [0, 0]
         self.skipped = np.zeros(17, dtype=np.int64)
         self.reached = np.zeros(17, dtype=np.int64)
-        self.lane_busy = 0.0
+        self.lane_cycles = 0
+        self.lane_reference = 0
 
     def add(self, other):
         self.frames += other.frames
@@ -58,7 +59,8 @@ class Totals:
             self.halves[i] += other.halves[i]
         self.skipped += other.skipped
         self.reached += other.reached
-        self.lane_busy += other.lane_busy
+        self.lane_cycles += other.lane_cycles
+        self.lane_reference += other.lane_reference
 
 
 def run_chunk(job):
@@ -82,6 +84,8 @@ def run_chunk(job):
         fields = [int(x) for x in line.split()]
         _, fixed_errors, fixed_half, fixed_fail, float_errors, float_half, float_fail = fields[:7]
         skipped = fields[7:23]
+        totals.lane_cycles += fields[23]
+        totals.lane_reference += fields[24]
         totals.frames += 1
         for i, (errors, half, fail) in enumerate(((fixed_errors, fixed_half, fixed_fail),
                                                   (float_errors, float_half, float_fail))):
@@ -89,13 +93,9 @@ def run_chunk(job):
             totals.frame_errors[i] += errors > 0
             totals.failures[i] += fail
             totals.halves[i] += half
-
-        # a decoded band holds the process gate and then the emit gate for one band slot each
         for h in range(1, fixed_half + 1):
-            decoded = (128 - skipped[h - 1]) / 128.0
             totals.skipped[h] += skipped[h - 1]
             totals.reached[h] += 1
-            totals.lane_busy += 1.0 - (1.0 - decoded) ** 2
     if totals.frames != frames:
         raise RuntimeError(f"model printed {totals.frames} frames of {frames}")
     return totals
@@ -119,7 +119,7 @@ def measure(args, cli, point, frames, model_args, pool):
 
 
 def model_arguments(args, threshold=None):
-    result = ["--iter", str(args.iter), "--et", str(args.et)]
+    result = ["--iter", str(args.iter), "--et", str(args.et), "--mpar", str(args.mpar)]
     if threshold is not None:
         result += ["--thr", str(threshold)]
     elif args.thr is not None:
@@ -161,7 +161,7 @@ def print_skips(args, totals):
 
 
 def duty(args, totals):
-    return totals.lane_busy / (totals.frames * 2 * args.iter)
+    return totals.lane_cycles / totals.lane_reference
 
 
 def crossing(points, bers, bits):
@@ -233,6 +233,7 @@ def main():
     parser.add_argument("--q", type=int, choices=(4, 5, 6), default=5)
     parser.add_argument("--scale", type=float, default=None, help="quantizer scale, R units per unit amplitude")
     parser.add_argument("--iter", type=int, default=4, help="iteration limit L")
+    parser.add_argument("--mpar", type=int, choices=(2, 4, 8), default=8, help="lanes of the duty prediction")
     parser.add_argument("--et", type=int, choices=(0, 1), default=1)
     parser.add_argument("--thr", type=int, default=None, help="skip threshold (default VMAX)")
     parser.add_argument("--alpha", help="alpha[1..] as a comma list, 1/16 units")

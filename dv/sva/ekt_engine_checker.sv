@@ -36,6 +36,15 @@ module ekt_engine_checker #(
     input logic merge_first,
     input logic merge_final,
     input logic [MPAR-1:0] merge_skip,
+    input logic [MPAR-1:0] merge_used,
+    input logic steer_valid,
+    input logic [RING_W-1:0] steer_ptr,
+    input logic [MPAR-1:0] steer_mask,
+    input logic [MPAR-1:0] steer_used,
+    input logic [MPAR*$clog2(MPAR)-1:0] steer_src,
+    input logic [MPAR*$clog2(MPAR)-1:0] steer_dst,
+    input logic [MPAR-1:0] lane_rcv_valid,
+    input logic [MPAR-1:0] lane_emit_valid,
     input logic [MPAR-1:0] lane_out_valid,
     input logic [MPAR-1:0] lane_out_first,
     input logic [MPAR-1:0] lane_out_last
@@ -43,6 +52,7 @@ module ekt_engine_checker #(
 
   localparam int NWORDS = (128 / MPAR) * (128 / MPAR);
   localparam int GATE_OFF_LIMIT = 16;
+  localparam int LANE_W = $clog2(MPAR);
 
   function automatic logic [`EKT_SLOT_W-1:0] state_of(logic [1:0] slot);
     return (slot < 2'd3) ? slot_state[slot*`EKT_SLOT_W+:`EKT_SLOT_W] : 3'd7;
@@ -119,15 +129,38 @@ module ekt_engine_checker #(
   logic skip_decided;
   assign skip_decided = !rcv_hit || (check_ptr != rcv_ptr);
 
+  // The steer stage writes an entry before the receive stage reads it
+  logic steer_written;
+  assign steer_written = !rcv_hit || !(steer_valid && (steer_ptr == rcv_ptr));
+
+  // The used lanes are the lowest ones, one for every decoded word, and each
+  // decoded word's lane takes exactly that word
+  logic steer_matches_skip;
+  always_comb begin
+    steer_matches_skip = ($countones(steer_used) == $countones(~steer_mask))
+        && ((steer_used & (steer_used + 1'b1)) == '0);
+    for (int i = 0; i < MPAR; i++) begin
+      int lane;
+      lane = int'(steer_dst[i*LANE_W+:LANE_W]);
+      if (!steer_mask[i] && !(steer_used[lane] && (int'(steer_src[lane*LANE_W+:LANE_W]) == i)))
+        steer_matches_skip = 1'b0;
+    end
+  end
+
+  // A lane is used in a band only when every lane below it is used too
+  logic lanes_low;
+  assign lanes_low = ((lane_rcv_valid & (lane_rcv_valid + 1'b1)) == '0)
+      && ((lane_emit_valid & (lane_emit_valid + 1'b1)) == '0);
+
   // The band ring never laps its oldest entry
   logic ring_room;
   assign ring_room = !band_start || (RING_W'(ring_wr_ptr + 1'b1) != merge_ptr);
 
   // Decoded lanes deliver exactly in the write-back slots
   logic lanes_on_time;
-  assign lanes_on_time = merge_active ? ((lane_out_valid == ~merge_skip)
-      && (lane_out_first == (merge_first ? ~merge_skip : '0))
-      && (lane_out_last == (merge_final ? ~merge_skip : '0))) : (lane_out_valid == '0);
+  assign lanes_on_time = merge_active ? ((lane_out_valid == merge_used)
+      && (lane_out_first == (merge_first ? merge_used : '0))
+      && (lane_out_last == (merge_final ? merge_used : '0))) : (lane_out_valid == '0);
 
   // Forms for the formal run
   always @(posedge clk) begin
@@ -138,6 +171,9 @@ module ekt_engine_checker #(
       assert (write_matched);
       assert (half_complete);
       assert (gates_closed);
+      assert (steer_written);
+      assert (!steer_valid || steer_matches_skip);
+      assert (lanes_low);
     end
   end
 
@@ -180,6 +216,17 @@ module ekt_engine_checker #(
   a_skip_decided :
   assert property (@(posedge clk) disable iff (!rst_n) skip_decided);
 
+  a_steer_written :
+  assert property (@(posedge clk) disable iff (!rst_n) steer_written);
+
+  a_steer_matches_skip :
+  assert property (@(posedge clk) disable iff (!rst_n) steer_valid |-> steer_matches_skip)
+  else $error("engine: skip mask %b steered to lanes %b, src %h, dst %h", steer_mask, steer_used, steer_src, steer_dst);
+
+  a_lanes_low :
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_low)
+  else $error("engine: lanes %b receive and %b emit, a lane above an idle one", lane_rcv_valid, lane_emit_valid);
+
   a_ring_room :
   assert property (@(posedge clk) disable iff (!rst_n) ring_room);
 
@@ -199,6 +246,9 @@ module ekt_engine_checker #(
 
   c_skipped_lane :
   cover property (@(posedge clk) disable iff (!rst_n) merge_first && (merge_skip != '0));
+
+  c_steered_lane :
+  cover property (@(posedge clk) disable iff (!rst_n) steer_valid && (steer_used != ~steer_mask));
 
 endmodule
 
@@ -237,6 +287,15 @@ bind ekt_engine ekt_engine_checker #(
     .merge_first   (merge_first),
     .merge_final   (merge_final),
     .merge_skip    (merge_skip),
+    .merge_used    (merge_used),
+    .steer_valid   (steer_valid_reg),
+    .steer_ptr     (steer_ptr_reg),
+    .steer_mask    (steer_mask_reg),
+    .steer_used    (steer_used),
+    .steer_src     (steer_src),
+    .steer_dst     (steer_dst),
+    .lane_rcv_valid(lane_rcv_valid),
+    .lane_emit_valid(lane_emit_valid),
     .lane_out_valid(lane_out_valid),
     .lane_out_first(lane_out_first),
     .lane_out_last (lane_out_last)

@@ -26,6 +26,8 @@ import "DPI-C" function int ekt_dpi_frame_half();
 import "DPI-C" function int ekt_dpi_frame_failure();
 import "DPI-C" function int ekt_dpi_frame_corrected();
 import "DPI-C" function int ekt_dpi_frame_skipped(input int h);
+import "DPI-C" function int ekt_dpi_frame_word_skipped(input int h, input int index);
+import "DPI-C" function int ekt_dpi_frame_word_w(input int h, input int index, input int pos);
 
 // One word, for the lane tests
 import "DPI-C" function void ekt_dpi_word_rprime(input int pos, input int value);

@@ -1,5 +1,13 @@
 // Ingress and egress roles, slot monitor and scenarios of the engine testbench
 
+// A band as the engine reads it, with the words the model decodes
+class engine_band;
+  engine_frame f;
+  int h;
+  int band;
+  int words[$];
+endclass
+
 class engine_env #(
     int MPAR = 8,
     int LLR_WIDTH = 5
@@ -52,6 +60,14 @@ class engine_env #(
   bit gates_seen;
   int choices;
   bit out_of_reset;
+
+  // W check
+  int read_count[NSLOT];
+  engine_band band_queue[$];
+  engine_band band_out;
+  int band_word;
+  int w_bands;
+  longint w_words;
 
   function new(virtual engine_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif);
     this.vif = vif;
@@ -390,6 +406,9 @@ class engine_env #(
     skip_rows = 0;
     skip_cols = 0;
     out_of_reset = 0;
+    for (int s = 0; s < NSLOT; s++) read_count[s] = 0;
+    band_queue.delete();
+    band_out = null;
   endfunction
 
   function string request_name(int kind);
@@ -476,6 +495,7 @@ class engine_env #(
     if (vif.eng_take) begin
       note_request(REQ_TAKE, vif.eng_take_slot, "engine");
       check_oldest(vif.eng_take_slot);
+      read_count[vif.eng_take_slot] = 0;
       for (int a = 0; a < NWORDS; a++) begin
         reads[vif.eng_take_slot][a] = 0;
         writes[vif.eng_take_slot][a] = 0;
@@ -498,7 +518,9 @@ class engine_env #(
         fail($sformatf("engine read of slot %0d in state %s", vif.eng_rd_slot,
                        state_name(state_of(vif.eng_rd_slot))));
       reads[vif.eng_rd_slot][vif.eng_rd_addr]++;
+      note_band_read(vif.eng_rd_slot);
     end
+    check_lane_outputs();
     if (vif.eng_wr_en) begin
       if (vif.eng_wr_slot >= NSLOT || state_of(vif.eng_wr_slot) != `EKT_SLOT_DECODING)
         fail($sformatf("engine write to slot %0d in state %s", vif.eng_wr_slot,
@@ -527,6 +549,63 @@ class engine_env #(
 
     if (cycle - last_change > stall_limit)
       fail($sformatf("no slot changed state for %0d cycles", stall_limit));
+  endfunction
+
+  // Decoded words of a band go to lanes 0, 1, ... in the order of their index
+  function void note_band_read(int slot);
+    int n = read_count[slot]++;
+    engine_band b;
+    if (n % TILES != 0) return;
+    b = new();
+    b.f = slot_frame[slot];
+    b.h = n / NWORDS + 1;
+    b.band = (n % NWORDS) / TILES;
+    if (b.f == null) fail($sformatf("engine reads slot %0d, which holds no frame", slot));
+    if (b.h <= b.f.exp_half)
+      for (int i = 0; i < MPAR; i++)
+        if (!b.f.word_skipped[b.h][b.band*MPAR+i]) b.words.push_back(b.band * MPAR + i);
+    band_queue.push_back(b);
+  endfunction
+
+  // Each band's lane outputs come in read order, on lanes 0 to n-1 for n decoded words
+  function void check_lane_outputs();
+    logic [MPAR-1:0] used;
+    if (vif.lane_out_first != '0) begin
+      if (band_out != null)
+        fail($sformatf("lanes %b start a band while %s half %0d band %0d is at word %0d", vif.lane_out_first,
+                       band_out.f.describe(), band_out.h, band_out.band, band_word));
+      while (band_queue.size() > 0 && band_queue[0].words.size() == 0) void'(band_queue.pop_front());
+      if (band_queue.size() == 0) fail($sformatf("lanes %b give a band that the model does not decode", vif.lane_out_first));
+      band_out = band_queue.pop_front();
+      band_word = 0;
+      used = MPAR'((1 << band_out.words.size()) - 1);
+      if (vif.lane_out_first !== used)
+        fail($sformatf("%s half %0d band %0d: lanes %b start, expected %b for words %p", band_out.f.describe(),
+                       band_out.h, band_out.band, vif.lane_out_first, used, band_out.words));
+    end
+    if (band_out == null) begin
+      if (vif.lane_out_valid !== '0) fail($sformatf("lanes %b give output outside a band", vif.lane_out_valid));
+      return;
+    end
+    used = MPAR'((1 << band_out.words.size()) - 1);
+    if (vif.lane_out_valid !== used)
+      fail($sformatf("%s half %0d band %0d word %0d: lanes %b valid, expected %b", band_out.f.describe(), band_out.h,
+                     band_out.band, band_word, vif.lane_out_valid, used));
+    foreach (band_out.words[lane])
+      for (int k = 0; k < MPAR; k++) begin
+        int position = band_word * MPAR + k;
+        int expected = band_out.f.word_w[band_out.h*128+band_out.words[lane]][position];
+        int got = to_signed(int'(vif.lane_out_w[(lane*MPAR+k)*W_W+:W_W]), W_W);
+        if (got != expected)
+          fail($sformatf("%s half %0d %s %0d position %0d on lane %0d: expected W %0d, got %0d",
+                         band_out.f.describe(), band_out.h, (band_out.h % 2) ? "row" : "column",
+                         band_out.words[lane], position, lane, expected, got));
+      end
+    w_words += band_out.words.size();
+    if (++band_word == TILES) begin
+      band_out = null;
+      w_bands++;
+    end
   endfunction
 
   // The choice may be made on the slot states of the cycle before the take,
@@ -580,6 +659,7 @@ class engine_env #(
       "random": f.fill_random();
       "one_flip": f.fill_flips(1);
       "skip_sign": f.fill_skip_sign();
+      "steer": f.fill_steer(MPAR, p.threshold);
       default: $fatal(1, "unknown frame kind %s", kind);
     endcase
     f.lenerr = ($urandom_range(7) == 0);
@@ -706,6 +786,22 @@ class engine_env #(
           add(profile, rough[$urandom_range(3)]);
         end
       end
+      "eng_steer": begin
+        for (int i = 0; i < 4; i++) begin
+          int short_choice[4] = '{0, 13, 20, 48};
+          p[i] = random_profile(i, Q);
+          p[i].s_rows = short_choice[$urandom_range(3)];
+          p[i].s_cols = short_choice[$urandom_range(3)];
+          p[i].threshold = (Q == 4) ? $urandom_range(6, 2) : $urandom_range(10, 3);
+          p[i].alpha[2] = 0;
+          p[i].limit = 2;
+        end
+        p[0].s_rows = 20;
+        p[0].s_cols = 13;
+        p[1].s_rows = 0;
+        p[1].s_cols = 0;
+        for (int n = 0; n < frames(8); n++) add(p[n%4], "steer");
+      end
       "eng_reset": begin
         add(p[0], "heavy");
         add(p[0], "random");
@@ -760,6 +856,12 @@ class engine_env #(
     if (name == "eng_two_contexts" && max_decoding < 2)
       fail("the two contexts were never active together");
     if (!gates_seen) fail("no lane clock gate ever opened");
+    foreach (band_queue[i])
+      if (band_queue[i].words.size() != 0)
+        fail($sformatf("%s half %0d band %0d decoded by the model never left the lanes", band_queue[i].f.describe(),
+                       band_queue[i].h, band_queue[i].band));
+    if (w_bands == 0) fail("no lane W value was checked");
+    $display("W checked on %0d bands, %0d lane words", w_bands, w_words);
     $display("%0d frames, %0d cycles, skipped rows %0d columns %0d, %0d takes with a choice of slot",
              frames_done, cycle, skip_rows, skip_cols, choices);
     $display("TEST PASSED");

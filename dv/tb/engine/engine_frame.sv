@@ -87,6 +87,9 @@ class engine_frame;
   int exp_fail;
   int exp_skip_rows;
   int exp_skip_cols;
+  // Model skip decision of every word and W of every decoded word, per half-iteration
+  bit word_skipped[17][128];
+  shortint word_w[int][];
 
   function new(engine_profile prof, string kind);
     this.prof = prof.copy();
@@ -239,5 +242,58 @@ class engine_frame;
     for (int h = 1; h <= exp_half; h++)
       if (h % 2 == 1) exp_skip_rows += ekt_dpi_frame_skipped(h);
       else exp_skip_cols += ekt_dpi_frame_skipped(h);
+    for (int h = 1; h <= exp_half; h++)
+      for (int index = 0; index < 128; index++) begin
+        word_skipped[h][index] = ekt_dpi_frame_word_skipped(h, index) != 0;
+        if (!word_skipped[h][index]) begin
+          word_w[h*128+index] = new[128];
+          for (int pos = 0; pos < 128; pos++) word_w[h*128+index][pos] = shortint'(ekt_dpi_frame_word_w(h, index, pos));
+        end
+      end
+  endfunction
+
+  // Weak samples put chosen rows and columns below the skip threshold. Each
+  // band of either pass gets no decoded word, one, some or all of its words,
+  // next to each other, and a weak sample is wrong in sign now and then.
+  function void fill_steer(int mpar, int weak_limit);
+    int rows[$];
+    int cols[$];
+    encode();
+    for (int row = prof.s_rows; row < 128; row++)
+      for (int col = prof.s_cols; col < 128; col++)
+        r[row][col] = bits[row][col] ? -prof.rmax() : prof.rmax();
+    pick_lines(mpar, prof.s_rows, rows);
+    pick_lines(mpar, prof.s_cols, cols);
+    if (rows.size() == 0 || cols.size() == 0) begin
+      rows.push_back(127);
+      cols.push_back(127);
+    end
+    foreach (rows[i]) weaken(rows[i], cols[i%cols.size()], weak_limit);
+    foreach (cols[i]) weaken(rows[i%rows.size()], cols[i], weak_limit);
+  endfunction
+
+  function void weaken(int row, int col, int weak_limit);
+    int magnitude = $urandom_range(weak_limit, 1);
+    bit wrong = $urandom_range(3) == 0;
+    r[row][col] = (bits[row][col] ^ wrong) ? -magnitude : magnitude;
+  endfunction
+
+  // Lines of one pass to decode: band patterns none, all, one and some in turn
+  function void pick_lines(int mpar, int shortened, ref int lines[$]);
+    int kind = $urandom_range(3);
+    for (int band = 0; band < 128 / mpar; band++) begin
+      int open[$];
+      for (int line = band * mpar; line < band * mpar + mpar; line++)
+        if (line >= shortened) open.push_back(line);
+      if (open.size() == 0) continue;
+      open.shuffle();
+      case (kind)
+        1: foreach (open[i]) lines.push_back(open[i]);
+        2: lines.push_back(open[0]);
+        3: for (int i = 0; i < ((open.size() > 2) ? $urandom_range(open.size() - 1, 2) : 1); i++) lines.push_back(open[i]);
+        default: ;
+      endcase
+      kind = (kind + 1) % 4;
+    end
   endfunction
 endclass

@@ -57,4 +57,9 @@ interface engine_if #(
   logic [3:0] skip_row_inc;
   logic [3:0] skip_col_inc;
   logic [3*MPAR-1:0] lane_gate_en;
+
+  // Lane outputs inside the engine, for the W check
+  logic [MPAR-1:0] lane_out_valid;
+  logic [MPAR-1:0] lane_out_first;
+  logic [MPAR*MPAR*W_W-1:0] lane_out_w;
 endinterface

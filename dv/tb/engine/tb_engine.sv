@@ -89,6 +89,11 @@ module tb_engine #(
       .lane_gate_en(bus.lane_gate_en)
   );
 
+  // Lane outputs for the W check
+  assign bus.lane_out_valid = u_engine.lane_out_valid;
+  assign bus.lane_out_first = u_engine.lane_out_first;
+  assign bus.lane_out_w     = u_engine.lane_out_w;
+
   initial begin
     engine_env #(MPAR, LLR_WIDTH) env;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
