@@ -35,10 +35,10 @@ module ekt_lane (
 
   `include "ekt_params.vh"
 
-  // Receive writes a band's bank from 2 cycles after its first word, and
+  // Receive writes a band's bank from 1 cycle after its first word, and
   // select reads it until the last pattern, RCV_LAST_LOOKUP cycles after it.
-  localparam integer RCV_FIRST_WRITE = 2;
-  localparam integer RCV_LAST_LOOKUP = TILES + 4 + ALG_LAT + `EKT_NPAT - 1;
+  localparam integer RCV_FIRST_WRITE = 1;
+  localparam integer RCV_LAST_LOOKUP = TILES + 3 + ALG_LAT + `EKT_NPAT - 1;
   localparam integer NBANK = (RCV_LAST_LOOKUP - RCV_FIRST_WRITE + BAND_CYCLES) / BAND_CYCLES;
   localparam integer BANK_W = (NBANK > 2) ? $clog2(NBANK) : 1;
 

@@ -51,7 +51,7 @@ module ekt_receive (
   localparam integer NSORT = (MPAR < NLEAST) ? MPAR : NLEAST;
   localparam integer NPAIR = MPAR * (MPAR - 1) / 2;
   localparam integer RANK_W = SUB_W + 1;
-  localparam integer STAGES = 4;
+  localparam integer STAGES = 3;
   localparam [KEY_W-1:0] KEY_NONE = {KEY_W{1'b1}};
   localparam [BANK_W-1:0] LAST_BANK = NBANK[BANK_W-1:0] - 1'b1;
 
@@ -129,15 +129,11 @@ module ekt_receive (
 
   assign gate_en = rcv_valid | (|stage_valid_reg) | start_reg;
 
-  // Input word and band fields
-  reg [  MPAR*RP_W-1:0] rp_reg;
+  // Band fields
   reg [BAND_INFO_W-1:0] info_reg[0:STAGES];
 
   always @(posedge clk_gated) begin : info_shift
     integer k;
-    if (rcv_valid) begin
-      rp_reg <= rcv_rp;
-    end
     if (rcv_valid && rcv_first) begin
       info_reg[0] <= rcv_info;
     end
@@ -148,21 +144,25 @@ module ekt_receive (
     end
   end
 
-  // Sort keys
+  // Sort keys, formed from the input word itself to save a stage of the
+  // lane span
   wire [`EKT_SHORT_W-1:0] word_shortening;
+  wire [TILE_W-1:0] word_index;
   reg [MPAR*KEY_W-1:0] key_next;
   reg [RP_W-1:0] sample;
   reg [MAG_W-1:0] magnitude;
   reg [POS_W-1:0] position;
 
-  assign word_shortening = info_reg[0][BI_SHORT_LSB+:`EKT_SHORT_W];
+  assign word_shortening = rcv_first ? rcv_info[BI_SHORT_LSB+:`EKT_SHORT_W]
+                                     : info_reg[0][BI_SHORT_LSB+:`EKT_SHORT_W];
+  assign word_index = rcv_first ? {TILE_W{1'b0}} : word_reg + 1'b1;
 
   always @(*) begin : key_form
     integer i;
     for (i = 0; i < MPAR; i = i + 1) begin
-      sample = rp_reg[i*RP_W+:RP_W];
+      sample = rcv_rp[i*RP_W+:RP_W];
       magnitude = sample[RP_W-1] ? (~sample[MAG_W-1:0] + 1'b1) : sample[MAG_W-1:0];
-      position = {word_reg, i[SUB_W-1:0]};
+      position = {word_index, i[SUB_W-1:0]};
       key_next[i*KEY_W+:KEY_W] = {position < {1'b0, word_shortening}, magnitude, position};
     end
   end
@@ -170,7 +170,7 @@ module ekt_receive (
   reg [MPAR*KEY_W-1:0] key_reg;
 
   always @(posedge clk_gated) begin
-    if (stage_valid_reg[0]) begin
+    if (rcv_valid) begin
       key_reg <= key_next;
     end
   end
@@ -182,8 +182,8 @@ module ekt_receive (
   wire [BANK_W-1:0] mag_wr_bank;
   wire [TILE_W-1:0] mag_wr_word;
 
-  assign mag_wr_en   = stage_valid_reg[1];
-  assign mag_wr_bank = stage_bank_reg[1];
+  assign mag_wr_en   = stage_valid_reg[0];
+  assign mag_wr_bank = stage_bank_reg[0];
   assign mag_wr_word = key_reg[POS_W-1:SUB_W];
 
   always @(*) begin : magnitude_write
@@ -228,7 +228,7 @@ module ekt_receive (
   endgenerate
 
   always @(posedge clk_gated) begin
-    if (stage_valid_reg[1]) begin
+    if (stage_valid_reg[0]) begin
       lower_reg   <= lower_next;
       key_cmp_reg <= key_reg;
     end
@@ -278,7 +278,7 @@ module ekt_receive (
   end
 
   always @(posedge clk_gated) begin
-    if (stage_valid_reg[2]) begin
+    if (stage_valid_reg[1]) begin
       sorted_reg <= sorted_next;
     end
   end
@@ -307,7 +307,7 @@ module ekt_receive (
     integer j;
     integer k;
     for (i = 0; i < NLEAST; i = i + 1) begin
-      list_old[i] = stage_first_reg[3] ? KEY_NONE : list_reg[i];
+      list_old[i] = stage_first_reg[2] ? KEY_NONE : list_reg[i];
       list_new[i] = sorted_padded[i*KEY_W+:KEY_W];
     end
     for (i = 0; i < NLEAST; i = i + 1) begin
@@ -345,7 +345,7 @@ module ekt_receive (
 
   always @(posedge clk_gated) begin : list_update
     integer k;
-    if (stage_valid_reg[3]) begin
+    if (stage_valid_reg[2]) begin
       for (k = 0; k < NLEAST; k = k + 1) begin
         list_reg[k] <= list_next[k];
       end

@@ -50,7 +50,7 @@ module ekt_select (
   localparam integer NCOMP = `EKT_NCOMP;
   localparam integer NKEEP = NCOMP + 1;
   localparam integer SUM_W = MAG_W + 1;
-  localparam integer HOLD = ALG_LAT + 19;
+  localparam integer HOLD = ALG_LAT + 18;
   localparam integer HOLD_W = $clog2(HOLD + 1);
   localparam [POS_W-1:0] PARITY_POS = {POS_W{1'b1}};
   localparam [`EKT_PAT_W-1:0] LAST_PATTERN = {`EKT_PAT_W{1'b1}};
@@ -111,9 +111,9 @@ module ekt_select (
   assign ctx_rd_bank = line_bank_reg[(LINE-1)*BANK_W+:BANK_W];
 
   // Stage flags and the process gate, ungated
-  reg [2:0] stage_valid_reg;
-  reg [2:0] stage_first_reg;
-  reg [2:0] stage_last_reg;
+  reg [1:0] stage_valid_reg;
+  reg [1:0] stage_first_reg;
+  reg [1:0] stage_last_reg;
   reg handoff_reg;
   reg write_sel_reg;
   reg [HOLD_W-1:0] hold_reg;
@@ -125,17 +125,17 @@ module ekt_select (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid_reg <= 3'b000;
-      stage_first_reg <= 3'b000;
-      stage_last_reg <= 3'b000;
+      stage_valid_reg <= 2'b00;
+      stage_first_reg <= 2'b00;
+      stage_last_reg <= 2'b00;
       handoff_reg <= 1'b0;
       write_sel_reg <= 1'b0;
       hold_reg <= {HOLD_W{1'b0}};
     end else begin
-      stage_valid_reg <= {stage_valid_reg[1:0], cand_valid};
-      stage_first_reg <= {stage_first_reg[1:0], cand_first};
-      stage_last_reg <= {stage_last_reg[1:0], cand_last};
-      handoff_reg <= stage_valid_reg[2] & stage_last_reg[2];
+      stage_valid_reg <= {stage_valid_reg[0], cand_valid};
+      stage_first_reg <= {stage_first_reg[0], cand_first};
+      stage_last_reg <= {stage_last_reg[0], cand_last};
+      handoff_reg <= stage_valid_reg[1] & stage_last_reg[1];
       if (handoff_reg) begin
         write_sel_reg <= ~write_sel_reg;
       end
@@ -286,38 +286,39 @@ module ekt_select (
     end
   end
 
-  // Metric pipeline
+  // Metric pipeline. The six Q-bit terms are added in one stage, as three
+  // pair sums and a three-input add, to keep the lane span short.
   reg [6*MAG_W-1:0] terms_reg;
   reg [N-1:0] mask1_reg;
   reg ok1_reg;
-  reg [3*SUM_W-1:0] sums_reg;
-  reg [N-1:0] mask2_reg;
-  reg ok2_reg;
+  reg [MET_W-1:0] metric_sum;
   reg [MET_W-1:0] metric_reg;
   reg [N-1:0] mask3_reg;
   reg ok3_reg;
 
-  always @(posedge clk_gated) begin : metric_pipe
+  reg [3*SUM_W-1:0] pair_sums;
+
+  always @(*) begin : metric_add
     integer k;
+    for (k = 0; k < 3; k = k + 1) begin
+      pair_sums[k*SUM_W+:SUM_W] = {1'b0, terms_reg[2*k*MAG_W+:MAG_W]} +
+          {1'b0, terms_reg[(2*k+1)*MAG_W+:MAG_W]};
+    end
+    metric_sum = {{(MET_W - SUM_W) {1'b0}}, pair_sums[0+:SUM_W]} +
+        {{(MET_W - SUM_W) {1'b0}}, pair_sums[SUM_W+:SUM_W]} +
+        {{(MET_W - SUM_W) {1'b0}}, pair_sums[2*SUM_W+:SUM_W]};
+  end
+
+  always @(posedge clk_gated) begin : metric_pipe
     if (cand_valid) begin
       terms_reg <= terms;
       mask1_reg <= mask;
       ok1_reg   <= cand_ok;
     end
     if (stage_valid_reg[0]) begin
-      for (k = 0; k < 3; k = k + 1) begin
-        sums_reg[k*SUM_W+:SUM_W] <= {1'b0, terms_reg[2*k*MAG_W+:MAG_W]} +
-            {1'b0, terms_reg[(2*k+1)*MAG_W+:MAG_W]};
-      end
-      mask2_reg <= mask1_reg;
-      ok2_reg   <= ok1_reg;
-    end
-    if (stage_valid_reg[1]) begin
-      metric_reg <= {{(MET_W - SUM_W) {1'b0}}, sums_reg[0+:SUM_W]} +
-          {{(MET_W - SUM_W) {1'b0}}, sums_reg[SUM_W+:SUM_W]} +
-          {{(MET_W - SUM_W) {1'b0}}, sums_reg[2*SUM_W+:SUM_W]};
-      mask3_reg <= mask2_reg;
-      ok3_reg <= ok2_reg;
+      metric_reg <= metric_sum;
+      mask3_reg  <= mask1_reg;
+      ok3_reg    <= ok1_reg;
     end
   end
 
@@ -333,7 +334,7 @@ module ekt_select (
   always @(*) begin : keep_compare
     integer i;
     for (i = 0; i < NKEEP; i = i + 1) begin
-      old_valid[i] = keep_valid_reg[i] & ~stage_first_reg[2];
+      old_valid[i] = keep_valid_reg[i] & ~stage_first_reg[1];
       duplicate[i] = old_valid[i] && (keep_mask_reg[i] == mask3_reg);
       better[i] = !old_valid[i] || (metric_reg < keep_metric_reg[i]);
     end
@@ -346,7 +347,7 @@ module ekt_select (
     integer k;
     if (!rst_n) begin
       keep_valid_reg <= {NKEEP{1'b0}};
-    end else if (stage_valid_reg[2]) begin
+    end else if (stage_valid_reg[1]) begin
       if (take && better[0]) begin
         keep_valid_reg[0]  <= 1'b1;
         keep_metric_reg[0] <= metric_reg;

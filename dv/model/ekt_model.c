@@ -929,7 +929,7 @@ void ekt_encode_frame(int code, int s_rows, int s_cols, const uint8_t *info, lon
  * other context's half-iterations fill the gaps between them. */
 int ekt_lane_span(int mpar, int alg_lat)
 {
-    return 2 * (EKT_N / mpar) + alg_lat + 27;
+    return 2 * (EKT_N / mpar) + alg_lat + 25;
 }
 
 long ekt_frame_lane_cycles(const ekt_frame_t *frame, int mpar, int span)

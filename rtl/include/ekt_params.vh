@@ -62,6 +62,6 @@ localparam integer WCHK_LAT = 3;
 localparam integer ALG_LAT = 4;
 
 // Lane schedule, owned by the lane units
-localparam integer LANE_EMIT_OFS = TILES + ALG_LAT + 23;
+localparam integer LANE_EMIT_OFS = TILES + ALG_LAT + 21;
 localparam integer LANE_EMIT_LAT = 5;
 /* verilator lint_on UNUSEDPARAM */
