@@ -62,6 +62,12 @@ UNITS = {
     "ekt_sequencer": ("engine", "eng_two_contexts_m8"),
     "ekt_skip_path": ("engine", "eng_two_contexts_m8"),
     "ekt_band_delay": ("engine", "eng_two_contexts_m8"),
+    "ekt_stage_follower": ("engine", "eng_two_contexts_m8"),
+    "ekt_rprime_stage": ("engine", "eng_two_contexts_m8"),
+    "ekt_lane_steer": ("engine", "eng_steer_m8"),
+    "ekt_receive_feed": ("engine", "eng_two_contexts_m8"),
+    "ekt_emit_feed": ("engine", "eng_two_contexts_m8"),
+    "ekt_write_back": ("engine", "eng_two_contexts_m8"),
     "ekt_iteration_control": ("iteration_control", "eng_two_contexts_m8"),
     "ekt_ingress": ("ingress", "top_rand_profiles"),
     "ekt_gearbox": ("ingress", "top_rand_profiles"),
@@ -162,10 +168,12 @@ def mutate(text, tag):
     return None, None
 
 
-def draw(count):
+def draw(count, unit=None):
     rows = read_table()
     taken = {(r["file"], r["old"]) for r in rows}
     pool = [c for c in candidates() if (c[0], c[3]) not in taken]
+    if unit:
+        pool = [c for c in pool if UNITS[os.path.basename(c[0])[:-2]][0] == unit]
     per_kind = {"control": count // 2, "data": count - count // 2}
     next_id = max([int(r["id"]) for r in rows] + [0]) + 1
     added = 0
@@ -265,8 +273,10 @@ def run_row(row, jobs, seed):
         shutil.rmtree(work, ignore_errors=True)
 
 
-def run(jobs, seed, only_ci):
+def run(jobs, seed, only_ci, ids=None):
     rows = [r for r in read_table() if r["ci"] == "yes" or not only_ci]
+    if ids:
+        rows = [r for r in rows if r["id"] in ids]
     if not rows:
         print("0 passed, 1 failed")
         print("no mutant rows to run")
@@ -295,15 +305,17 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--unit", help="draw only lines of this unit, to replace rows whose lines are gone")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--seed", type=int, default=1)
     run_parser.add_argument("--all", action="store_true", help="also rows not yet in CI")
+    run_parser.add_argument("--ids", help="run only these rows, a comma list of ids")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count)
+        draw(args.count, args.unit)
         return 0
-    return run(args.jobs, args.seed, not args.all)
+    return run(args.jobs, args.seed, not args.all, args.ids.split(",") if args.ids else None)
 
 
 if __name__ == "__main__":
