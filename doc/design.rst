@@ -109,8 +109,8 @@ decoding starts.
 Engine
 ------
 
-An engine has m lanes, an R' stage, iteration control with one word check per
-lane, a skip path, a band-delay FIFO and a sequencer with two contexts, A and
+An engine has m lanes, an R' stage, iteration control with one word check for
+each word of a band, a skip path, a band-delay FIFO and a sequencer with two contexts, A and
 B. A context holds one DECODING frame. A free context takes the engine's
 oldest READY slot (lowest sequence number modulo 2^8), judged from the slot
 states registered at the start of the cycle, so a slot that becomes READY in
@@ -131,30 +131,89 @@ the engine. For each band, in order:
 1. Read. The words are read from the slot and R' is formed for each sample
    (the algorithm's step 1). Every word also enters the band-delay FIFO, a
    1R1W RAM behind the wrapper, which holds R, V and old D until write-back.
-2. Word check. Each lane's word check, part of iteration control and never
-   clock-gated, accumulates S1, S3, S5, the parity and the smallest ``|R'|`` of
-   its word, and at the band's end iteration control decides whether the
-   lane's word is skipped.
+2. Word check. There is one word check for each of the band's m words,
+   part of iteration control and never clock-gated. It accumulates S1, S3,
+   S5, the parity and the smallest ``|R'|`` of its word, and at the band's
+   end iteration control decides whether the word is skipped.
 3. Receive. Once the skip decision is known, a fixed delay after the read
    (the band's 128/m words plus the word check latency and a few cycles of
    read and decision pipeline), the band's R' values are presented a second
-   time, from a delay RAM, to the receive stage of each lane that decodes its
-   word. Receive finds the five least reliable positions and fills one bank
-   of the magnitude array. A skipped band never reaches its lane, so the
-   lane's receive gate stays closed for it.
+   time, from a delay RAM, to the lanes. The band's decoded words are steered
+   onto the lowest lanes (see below), so a band with n decoded words uses
+   lanes 0 to n-1. Receive finds the five least reliable positions and fills
+   one bank of the magnitude array. A skipped word never reaches a lane, and
+   a lane that gets no word of the band keeps its gates closed.
 4. Process. Algebraic decoding takes one test pattern a cycle, 16 cycles a
    band, and select scores one candidate a cycle.
 5. Emit. Emit takes the band's R' and old D again from the band-delay FIFO,
-   m positions a cycle, and forms W, V and D.
+   m positions a cycle, each lane those of the word it received, and forms
+   W, V and D.
 6. Write-back. Each word is written back to its own address at a fixed
-   latency after it was read. The samples of a skipped lane come from the skip
-   path, which computes D = y and V from alpha and beta without any lane
-   logic, so skipping a word leaves the lane's gates closed while every
-   sample is still written exactly once.
+   latency after it was read, with V and D taken from the lane it was
+   steered to. The samples of a skipped word come from the skip path, which
+   computes D = y and V from alpha and beta without any lane logic, so
+   skipping a word leaves the lanes' gates closed while every sample is
+   still written exactly once.
 
 Each band carries its context, half-iteration number and profile fields down
 the pipeline, so two frames with different profiles can share the pipeline
-with no flush between them.
+with no flush between them. The fields wait in the band ring, a small array
+of band records written when the band starts. The receive, emit and
+write-back stages each follow the ring with a stage follower
+(``ekt_stage_follower``), which fires a fixed number of cycles after the
+band's start time, reads the band's record and walks its 128/m words.
+
+=========================  ==================================================
+module                     contents
+=========================  ==================================================
+``ekt_engine``             band ring, steer stage, lanes and the units below
+``ekt_sequencer``          contexts, slot take, band issue and read addresses
+``ekt_rprime_stage``       read data, transpose and R'
+``ekt_iteration_control``  word checks, skip rule, stopping rule, skip counts
+``ekt_lane_steer``         lane permutation of one band's skip mask
+``ekt_receive_feed``       receive delay and the lanes' receive inputs
+``ekt_emit_feed``          band-delay FIFO, the lanes' emit inputs, held R
+``ekt_write_back``         skip path, merge, transpose back and write
+``ekt_stage_follower``     ring walk of the receive, emit and merge stages
+=========================  ==================================================
+
+Lane steering
+-------------
+
+Word i of a band (tile row i in a row pass, tile column i in a column pass)
+is decoded when its skip bit is clear. The decoded words of a band go to
+lanes 0, 1, 2 and so on in order of i, and the lanes above them stay idle.
+Lane j takes word src[j], and decoded word i goes to lane dst[i], the number
+of decoded words below i. For example, at m = 8 a band whose words 0, 2, 4
+and 7 are decoded uses lanes 0 to 3 with src = 0, 2, 4, 7, and a band with
+only word 5 decoded uses lane 0. Consecutive bands then keep the same low
+lanes busy, so their receive, process and emit stages overlap and a lane
+costs 16 cycles a band instead of the whole lone-band span.
+
+``ekt_lane_steer`` forms the permutation from the skip mask. A lane is used
+when some decoded word names it, so the count of decoded words, which runs
+to m, is never held in log2(m) bits. The skip mask arrives 22 cycles after
+the band's first read at m = 8. It is registered, the permutation is formed
+in the next cycle and written into the band's ring record (used lanes, src
+and dst), and the receive stage reads the record one cycle later, at cycle
+25, as before. Steering therefore adds no cycle to the band schedule and
+leaves the drain and the throughput budget as they were. Three m-to-1 muxes
+apply it in front of existing registers. The receive feed gives lane j the
+R' words, syndromes and parity of word src[j], the emit feed gives it the R'
+and old D of the same word, and write-back takes word i's V and D from lane
+dst[i] and puts the band's codeword and changed flags back in word order for
+iteration control.
+
+Shortening inside a word is the same for every word of a band and travels in
+the band information, so a lane's result does not depend on which word it is
+given. Wholly shortened words are always skipped and never steered, so a
+band of them uses no lane. A band with every word decoded gets the identity,
+which is the assignment that the engine would have without steering. Each band's record carries its own
+permutation and each stage reads the record of the band it serves, so the
+last band of one context's half-iteration and the first band of the other's
+can follow each other with different passes and profiles. The permutation
+fields are not reset. A stage reads only records written since reset,
+because its pointer must trail the ring's write pointer.
 
 Lanes
 -----
@@ -183,6 +242,25 @@ The lane's timing is fixed by two constants in ``ekt_params.vh``:
 emit input word, and ``LANE_EMIT_LAT``, the cycles from an emit input word to
 the matching output word. Both depend only on MPAR.
 
+A lone band, one that its lane does not share with the bands before and
+after it, keeps the lane enabled from its first receive word to its last
+emit write, which is 2 x (128/m) + ALG_LAT + 25 cycles, 61 at m = 8. Receive
+forms its sort keys in the stage that takes the input word, and select adds
+a candidate's six metric terms in one stage, which saves two cycles against
+the first design.
+
+==============================  ==========================
+step (m = 8)                    cycles after the first word
+==============================  ==========================
+receive words                   0 to 15
+five least final, band start    19
+algebraic results               23 to 38
+select list final               40
+handoff to emit                 41
+emit input words                41 to 56
+last emit write                 60
+==============================  ==========================
+
 Clock gating
 ------------
 
@@ -207,7 +285,7 @@ Iteration control
 -----------------
 
 Iteration control is one unit per engine. It makes the skip decision for
-each lane and band, collects the codeword and changed flags of each
+each word of a band, collects the codeword and changed flags of each
 half-iteration per context, decides after each half-iteration's last
 write-back whether the frame continues or stops (the algorithm's stopping
 rule), and writes the half-iterations used and the failure flag into the

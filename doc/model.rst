@@ -146,19 +146,24 @@ taken as half an error, so a crossing next to it is an upper bound. With
 prints the skip rates and the lane duty for several skip thresholds
 (``--thresholds``). ``--power-point`` does the same at a given Eb/N0.
 
-The predicted lane duty assumes that a decoded band holds a lane's process
-gate for one band slot and its emit gate for the next, and that the lane's
-bands are decoded independently with the half-iteration's decode fraction f.
-A lane is then clock-enabled for 1 - (1 - f)^2 of a half-iteration, and the
-duty is the sum over the half-iterations a frame runs, divided by the 2L
-half-iterations of a fixed run.
+The predicted lane duty follows the lanes' own assignment. The model records
+every word's skip decision, and in each band the n decoded words use lanes 0
+to n-1. A lane that takes a band is counted as enabled for the lone-band span
+from the band's start (61 cycles at m = 8, the figure of the design chapter),
+bands start every max(128/m, 16) cycles, and a frame's half-iterations follow
+each other without a gap, as they do when the other context's half-iterations
+fill the gaps between them. Overlapping spans of one lane count once. The
+duty is the enabled lane-cycles of all frames over m times 2L x (128/m)
+band slots of max(128/m, 16) cycles a frame. ``--mpar`` sets m (8 by
+default).
 
 The command-line program can also be used on its own. ``ekt_cli decode
 FILE`` prints each frame's status word and bit errors (``--words`` adds the
 output words), and ``ekt_cli ber FILE`` prints one line a frame: frame
 number, fixed-point bit errors, half-iterations and failure, the same three
-for the floating-point model, and the words skipped in half-iterations 1 to
-16 (-1 past the last one run). ``awgn.py --out FILE`` writes such a file.
+for the floating-point model, the words skipped in half-iterations 1 to 16
+(-1 past the last one run), and the predicted enabled lane-cycles and lane-cycles
+of the fixed reference run. ``awgn.py --out FILE`` writes such a file.
 
 Measured results
 ----------------
@@ -190,21 +195,24 @@ average. A threshold of 6 or more skips almost nothing before half-iteration
 =========  ======  ======  ======  ======  ======  ===========
 THR        h = 2   h = 3   h = 4   h = 5   h = 6   lane duty
 =========  ======  ======  ======  ======  ======  ===========
-31         0.000   0.000   0.000   0.000   0.000   0.639
-8          0.000   0.000   0.000   0.356   0.986   0.608
-6          0.000   0.000   0.046   0.767   0.998   0.551
-4          0.000   0.011   0.389   0.945   0.999   0.494
-2          0.010   0.192   0.789   0.990   1.000   0.420
-0          0.065   0.517   0.945   0.998   1.000   0.354
+31         0.000   0.000   0.000   0.000   0.000   0.661
+8          0.000   0.000   0.000   0.356   0.986   0.621
+6          0.000   0.000   0.046   0.767   0.998   0.567
+4          0.000   0.011   0.389   0.945   0.999   0.507
+2          0.010   0.192   0.789   0.990   1.000   0.434
+0          0.065   0.517   0.945   0.998   1.000   0.367
 =========  ======  ======  ======  ======  ======  ===========
 
-Only THR = 0 meets the 40% duty target with the reset tables. Skipping a word
-whose y is already a codeword never changes its decision, because pattern 0
-then gives y itself with metric 0, so the threshold only trades the
-competitors' soft output for beta. The sweep with THR = 0 in the first table
-shows no measurable loss. A steeper table (alpha 0, 6, 10, 12, 14, 16 and
-beta 8 to 50 in steps of 6) reached a duty of 0.39 at THR = 8 but moved the
-fixed-point 1e-5 point above 3.60 dB, so we do not recommend it.
+Only THR = 0 meets the 40% duty target with the reset tables. The duties
+above follow the lane steering and the 61-cycle lone-band span of the design
+chapter. Skipping a word whose y is already a codeword never changes its
+decision, because pattern 0 then gives y itself with metric 0, so the
+threshold only trades the competitors' soft output for beta. The sweep with
+THR = 0 in the first table shows no measurable loss. A steeper table (alpha
+0, 6, 10, 12, 14, 16 and beta 8 to 50 in steps of 6) reached a duty of 0.39
+at THR = 8 under an earlier duty prediction, which took two band slots for
+every decoded band, but it moved the fixed-point 1e-5 point above 3.60 dB,
+so we do not recommend it.
 
 Checks
 ------

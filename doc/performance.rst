@@ -4,11 +4,12 @@ Performance
 Two targets are measured in clock cycles on ``ekt_top``: the frame interval
 at four full iterations, and the share of cycles in which the elementary
 decoders are clock-enabled at the power operating point. Both come from the
-testbench in ``dv/tb/perf``, which drives frames at the ports, checks every
-output beat and status word against the C model over DPI-C, and reads the
-lane gate enables, the engine busy flags, the skip counts and the engine read
-enables through hierarchical probes. The probes are used for these
-measurements only and never decide what the design should output.
+testbench in ``dv/tb/perf``, which drives frames through the top-level
+testbench's interface, checks every output beat and status word against the
+C model over DPI-C, and reads the lane gate enables, the engine busy flags,
+the skip counts and the engine read enables through a probe interface bound
+into every engine. The probes are used for these measurements only and never
+decide what the design should output.
 
 Throughput
 ----------
@@ -30,12 +31,12 @@ It is run with ``make test TEST=perf_throughput SEED=1``.
 seed   mean interval               worst interval  target
 =====  ==========================  ==============  ======
 1      513.0 cycles                741 cycles      560
-2      513.0 cycles                741 cycles      560
-3      513.0 cycles                741 cycles      560
 =====  ==========================  ==============  ======
 
-With early termination off the timing does not depend on the data, so every
-seed gives the same figures. Each engine reads a tile word in 32,768 of the
+It was run at seed 1 on the present design. With early termination off the
+timing does not depend on the data, and seeds 2 and 3 gave the same figures
+on the design before the lane steering, which leaves the schedule as it
+was. Each engine reads a tile word in 32,768 of the
 32,832 cycles of the window, which is 0.5 idle read cycles a half-iteration
 against the 24 allowed by the budget. The engines are therefore the limit,
 at 2,052 cycles a frame each, and the input port at 512 cycles a frame is
@@ -73,37 +74,52 @@ engine may be busy or have a gate open. The script prints one closing line
 and exits nonzero when the duty is above 40% or any check did not run to the
 end.
 
-The figures below were measured after the algebraic pipeline was shortened
-from 13 to 4 cycles, which took the span of a lone decoded band from 72 to
-63 cycles. The first design measured 42.6% at seed 3.
+The lanes steer every band's decoded words onto the lowest lanes (see the
+lane steering section of the design chapter), and a lone band keeps its lane
+enabled for 61 cycles at MPAR = 8. The table gives ``make power`` at seeds 1
+to 3 on that design.
 
-======================  ==========
-figure                  seed 3
-======================  ==========
-duty (any gate)         41.4%
-receive                 31.8%
-process                 32.9%
-emit                    31.5%
-process or emit         38.0%
-skipped row decodes     12,480
-skipped column decodes  8,584
-half-iterations/frame   5.03
-power run cycles        84,808
-reference run cycles    133,827
-======================  ==========
+======================  ==========  ==========  ==========
+figure                  seed 1      seed 2      seed 3
+======================  ==========  ==========  ==========
+duty (any gate)         37.5%       37.6%       37.7%
+receive                 30.9%       30.8%       31.0%
+process                 31.5%       31.5%       31.6%
+emit                    30.9%       30.8%       31.0%
+process or emit         35.0%       35.0%       35.1%
+skipped row decodes     12,627      12,560      12,480
+skipped column decodes  9,042       9,137       8,584
+half-iterations/frame   5.09        5.09        5.03
+power run cycles        85,186      85,985      84,758
+reference run cycles    133,759     133,759     133,759
+======================  ==========  ==========  ==========
 
-Every frame decoded without error and matched the C model in both runs. The
-target of 40% is missed by 1.4 points, and it is listed as a known issue.
+Every frame decoded without error and matched the C model in both runs of
+every seed, and every idle-gate check passed. The target of 40% is met at
+each seed with more than two points to spare.
 
-What limits the duty is the span of one decoded band rather than the number
-of decoded words. A band that a lane decodes keeps one of its gates open
-from its first receive word to its last emit output, which is 63 cycles at
-MPAR = 8 (the shortest stretch of open gates seen in the run), or about four
-band slots. When a lane decodes bands back to back the stages overlap and a
-band costs 16 cycles, but from half-iteration 3 on most bands are skipped
-and the few decoded ones stand alone. Over the seed 3 run the lanes decoded
-20,152 words and skipped 21,064, at 22.0 enabled lane-cycles per decoded word
-(16.9 receive, 17.5 process, 16.7 emit). At 16 cycles a decoded word the same
-run would give 30%, so a shorter receive-to-emit span is the way to the
-target. The duty that the reference model predicts (0.354 at THR = 0)
-assumes two band slots for a lone band, so it sits below what the lanes do.
+Each step was measured at seed 3. The first design, with one gate per
+decoder stage and a fixed lane for every word, gave 42.6%. A four-stage
+algebraic pipeline brought the lone-band span from 72 to 63 cycles and the
+duty to 41.4%. Steering alone gave 38.0%, and the two-cycle cut of the span
+to 61 cycles gave 37.7%.
+
+What costs lane-cycles is the span of a decoded band that stands alone. A
+lane that decodes bands back to back overlaps their receive, process and emit
+stages and pays 16 cycles a band, while a lone band pays the whole span.
+From half-iteration 3 on most words are skipped. With a fixed lane for each
+word the few decoded words were spread over all the lanes and mostly stood
+alone, at 22.0 enabled lane-cycles a decoded word. Steering puts them on
+lanes 0, 1 and so on, so lane 0 takes almost every band that has a decoded
+word and the upper lanes stay closed. At seed 3 the lanes decoded 20,152
+words and skipped 21,064, at 20.0 enabled lane-cycles a decoded word (16.5
+receive, 16.8 process, 16.5 emit), in 1,393 stretches of open gates
+averaging 290 cycles. At 16 cycles a decoded word the same run would give
+30%.
+
+The C model predicts the duty with the same steering rule and the 61-cycle
+span, taking a frame's half-iterations back to back (see the reference model
+chapter). For 256 frames at 3.90 dB and THR = 0 it gives 0.367, a little
+below the measured figures. The model does not follow the alternation of the
+two contexts or the drain gaps while only one context is active, which we
+take to be the difference, but we have not measured that.

@@ -212,6 +212,39 @@ apb_read_error                 a read ended with PSLVERR
 apb_write_error                a write ended with PSLVERR
 =============================  ==================================================================
 
+Engine tests
+------------
+
+The engine testbench in ``dv/tb/engine`` puts one frame store and one engine
+under test and plays the ingress and egress roles itself. Every word that it
+reads back after a frame is compared with the C model, and slot states, port
+ownership, busy and the gate enables are checked in every cycle. It also
+checks each lane's W values. For every band that the engine reads, the
+testbench takes the model's skip decision for each word of that frame,
+half-iteration and band, hands the decoded words to lanes 0, 1, 2 and so on
+in word order (its own copy of the steering rule), and compares each used
+lane's W outputs with the model's W for its word. A lane that should be idle
+must give no output. This check runs in every engine test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - test
+     - what it does
+     - checks it relies on
+   * - eng_steer
+     - Runs at MPAR = 2, 4 and 8 (``_m2``, ``_m4``, ``_m8``). Strong
+       codeword frames get weak samples, some of them wrong in sign, at
+       crossings of chosen rows and columns, with the skip threshold between
+       the weak and strong magnitudes and alpha[2] = 0. In both passes the
+       bands then follow the pattern no decoded word, every word, one word,
+       some words, in turn from a random start. Profiles mix the three codes
+       with shortening of 0, 13, 20 or 48 rows and columns, so that some
+       bands are partly or wholly shortened.
+     - the lane W check; a_steer_matches_skip, a_lanes_low and
+       a_steer_written in the engine checker; cover c_steered_lane
+
 Running the tests
 -----------------
 
@@ -239,7 +272,11 @@ run                                    seeds    result
 =====================================  =======  ==================
 every test of the list (26)            7 to 11  26 of 26 passed
 top_rand_resets                        1 to 8   8 of 8 passed
+every test of the list (28)            11       28 of 28 passed
 =====================================  =======  ==================
+
+The last row was run with ``python3 dv/run_tests.py --area top --seed 11``
+on the design with lane steering. The rows above it were run before it.
 
 The longest test at MPAR=2 takes about 7 seconds and the longest of all
 (top_rand_profiles_e4) about 10 seconds, on a shared machine.

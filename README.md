@@ -28,7 +28,9 @@ samples, in Verilog-2005 for one 450 MHz clock on ASAP7.
 - Two frames interleaved per engine, early termination, skipping of words
   that are already codewords, and reordering so that frames leave in the
   order they arrived, with status on the last output beat.
-- Per-lane clock gates (receive, process, emit) from one latch-based gate.
+- Per-lane clock gates (receive, process, emit) from one latch-based gate,
+  with every band's decoded words steered onto the lowest lanes so that the
+  upper lanes stay closed.
 
 The design is described in `doc/design.rst`, the number rules in
 `doc/algorithm.rst` and the ports and registers in `doc/interface.rst`. The
@@ -63,20 +65,23 @@ cycles, because wall-clock timings on the development machines are noisy.
 | frame interval, NENG=4, MPAR=8, four iterations, early termination off | mean 513.0 cycles, worst 741 | 560 or fewer | `make test TEST=perf_throughput SEED=1` |
 | Eb/N0 for BER 1e-5 after four iterations | float 3.41 dB, fixed 3.49 dB, distance 0.09 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000` |
 | BER, FER and iterations at 3.0 dB, 20,000 frames | fixed 4.66e-2, 0.957, 4.00; float 4.32e-2, 0.913, 4.00 | none | `make ber EBN0=3.0 FRAMES=20000` |
-| lane clock-enable duty at 3.90 dB, 64 frames, one engine | 41.4% | 40% or less (missed) | `make power SEED=3` |
-| gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=3` |
+| lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
+| gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois | 43,998 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 60 passed, 0 failed | all pass | `make test SEED=11` |
-| planted faults (30 rows of `dv/mutants/mutants.tsv`) | 24 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
+| unit and top-level tests, before the lane steering | 60 passed, 0 failed | all pass | `make test SEED=11` |
+| engine and lane tests, with the lane steering | 25 and 6 passed, 0 failed | all pass | `python3 dv/run_tests.py --area engine --seed 1` (and `--area lane`) |
+| top-level tests, with the lane steering | 28 passed, 0 failed | all pass | `python3 dv/run_tests.py --area top --seed 11` |
+| planted faults (30 rows of `dv/mutants/mutants.tsv`, 15 control, 15 data) | on the present RTL rows 1, 2, 4, 9, 15, 27, 33 to 37 and 40 killed by their test, row 41 proved equivalent by eqy, row 38 waived after a confirmed wall-clock hang; the other 16 rows (row 18 waived among them) last ran before the engine split, when every row of the table passed | every row killed or proved, at most two waived | `python3 scripts/mutants.py run --ids 1,2,4,9,15,27,33,34,35,36,37,40,41` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
 `doc/performance.rst`, and the model figures in `doc/model.rst`.
 
 Synthesis estimates of each unit at the ASAP7 slow corner (Yosys and
-OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. They show
-positive slack at 2,220 ps for every unit, but they are not a sign-off, and
-`make synth` and `make pnr` do not exist yet.
+OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. They showed
+positive slack at 2,220 ps for every unit before the lane steering and were
+not rerun after it. They are not a sign-off, and `make synth` and
+`make pnr` do not exist yet.
 
 Open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
