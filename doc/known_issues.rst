@@ -14,13 +14,6 @@ not built yet, with the reason for each.
      - Met. With the lane steering and the 61-cycle lone-band span the
        duty is 37.5%, 37.6% and 37.7% at seeds 1 to 3 against the 40%
        target. It was 41.4% at seed 3 before the steering.
-   * - unit timing of the lane steering and the shorter lane span
-     - ``make timing`` was not run after the steering muxes were added to
-       the receive feed, the emit feed and write-back, nor after receive and
-       select each lost a register stage. The logic added to each stage is
-       small (an m-to-1 mux, a magnitude and compare moved ahead of a
-       register, a six-term add of Q-bit values), but no slack figure backs
-       it.
    * - encoder not built
      - ``ekt_encoder`` and its ports are specified in the interface chapter
        but are not in the RTL, so ``ekt_top`` has no encoder ports.

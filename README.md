@@ -79,9 +79,12 @@ crossing to about 0.05 dB. The performance figures and their method are in
 
 Synthesis estimates of each unit at the ASAP7 slow corner (Yosys and
 OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. They showed
-positive slack at 2,220 ps for every unit before the lane steering and were
-not rerun after it. They are not a sign-off, and `make synth` and
-`make pnr` do not exist yet.
+positive slack at 2,220 ps for every unit before the lane steering. After it
+only the lane (worst slack 471 ps, `make timing UNIT=ekt_lane`) and the
+engine with its lanes as black boxes (797 ps,
+`syn/unit_timing.sh ekt_engine -D EKT_ASAP7_MACROS -b ekt_lane`) were run
+again. They are not a sign-off, and `make synth` and `make pnr` do not exist
+yet.
 
 Open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
