@@ -10,12 +10,6 @@ not built yet, with the reason for each.
 
    * - item
      - reason
-   * - lane clock-enable duty 41.4% against 40% (``make power SEED=3``)
-     - A lone decoded band keeps its lane enabled for 63 cycles from its
-       first receive word to its last emit output, and from half-iteration 3
-       on most decoded bands stand alone. Two attempts were made: separate
-       receive, process and emit gates with the skip threshold at 0 (42.6%),
-       then a four-stage algebraic pipeline (41.4%).
    * - egress requests not proved
      - The proofs show that egress takes only the DONE head and that no RAM
        port is driven by a unit that does not own its slot. That egress

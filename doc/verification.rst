@@ -479,7 +479,28 @@ Two cover properties of the bound checker ``ekt_corner_checker`` watch the
 design itself rather than the ports. The coverage target checks that each
 named test hits its property in its own run.
 
-======================  ===================================================  ======================
+======================  ===================================================  ===============
+
+Engine tests
+------------
+
+The engine testbench in ``dv/tb/engine`` puts one frame store and one engine
+under test and plays the ingress and egress roles itself. Every word that it
+reads back after a frame is compared with the C model, and slot states, port
+ownership, busy and the gate enables are checked in every cycle. It also
+checks each lane's W values. For every band that the engine reads, the
+testbench takes the model's skip decision for each word of that frame,
+half-iteration and band, hands the decoded words to lanes 0, 1, 2 and so on
+in word order (its own copy of the steering rule), and compares each used
+lane's W outputs with the model's W for its word. A lane that should be idle
+must give no output. This check runs in every engine test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - test
+     - what it does
 cover property          hit when                                             tests
 ======================  ===================================================  ======================
 c_younger_done_held     a slot is DONE while a slot with an older sequence   top_reorder,
@@ -507,6 +528,19 @@ cycle. The sequence numbers are 254, 255 and 0 in slots 2, 0 and 1, so
 neither the slot index nor the READY order points at the oldest. Following
 the design chapter, the contexts must take slots 2 and 0 at once, and slot 1
 only after a context is free again.
+=======
+     - checks it relies on
+   * - eng_steer
+     - Runs at MPAR = 2, 4 and 8 (``_m2``, ``_m4``, ``_m8``). Strong
+       codeword frames get weak samples, some of them wrong in sign, at
+       crossings of chosen rows and columns, with the skip threshold between
+       the weak and strong magnitudes and alpha[2] = 0. In both passes the
+       bands then follow the pattern no decoded word, every word, one word,
+       some words, in turn from a random start. Profiles mix the three codes
+       with shortening of 0, 13, 20 or 48 rows and columns, so that some
+       bands are partly or wholly shortened.
+     - the lane W check; a_steer_matches_skip, a_lanes_low and
+       a_steer_written in the engine checker; cover c_steered_lane
 
 Running the tests
 -----------------
@@ -583,7 +617,7 @@ On every seed ``top_enc_throughput`` measured a mean and a worst interval of
 516, so the encoder left no idle cycle between them
 (``make test TEST=top_enc_throughput``).
 
-The four encoder rows of the mutant table (33 to 36, two of them control)
+The four encoder rows of the mutant table (42 to 45, two of them control)
 were each killed by a data or TUSER mismatch in ``top_enc_random``
 (``python3 scripts/mutants.py run --unit encoder --jobs 2``).
 

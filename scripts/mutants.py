@@ -63,6 +63,12 @@ UNITS = {
     "ekt_sequencer": ("engine", "eng_two_contexts_m8"),
     "ekt_skip_path": ("engine", "eng_two_contexts_m8"),
     "ekt_band_delay": ("engine", "eng_two_contexts_m8"),
+    "ekt_stage_follower": ("engine", "eng_two_contexts_m8"),
+    "ekt_rprime_stage": ("engine", "eng_two_contexts_m8"),
+    "ekt_lane_steer": ("engine", "eng_steer_m8"),
+    "ekt_receive_feed": ("engine", "eng_two_contexts_m8"),
+    "ekt_emit_feed": ("engine", "eng_two_contexts_m8"),
+    "ekt_write_back": ("engine", "eng_two_contexts_m8"),
     "ekt_iteration_control": ("iteration_control", "eng_two_contexts_m8"),
     "ekt_ingress": ("ingress", "top_rand_profiles"),
     "ekt_gearbox": ("ingress", "top_rand_profiles"),
@@ -271,8 +277,10 @@ def run_row(row, jobs, seed):
         shutil.rmtree(work, ignore_errors=True)
 
 
-def run(jobs, seed, only_ci, units):
+def run(jobs, seed, only_ci, units, ids=None):
     rows = [r for r in read_table() if (r["ci"] == "yes" or not only_ci) and (not units or r["unit"] in units)]
+    if ids:
+        rows = [r for r in rows if r["id"] in ids]
     if not rows:
         print("0 passed, 1 failed")
         print("no mutant rows to run")
@@ -316,11 +324,12 @@ def main():
     run_parser.add_argument("--seed", type=int, default=1)
     run_parser.add_argument("--all", action="store_true", help="also rows not yet in CI")
     run_parser.add_argument("--unit", action="append", default=[], help="run only this unit's rows")
+    run_parser.add_argument("--ids", help="run only these rows, a comma list of ids")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.unit)
         return 0
-    return run(args.jobs, args.seed, not args.all, args.unit)
+    return run(args.jobs, args.seed, not args.all, args.unit, args.ids.split(",") if args.ids else None)
 
 
 if __name__ == "__main__":

@@ -33,7 +33,9 @@ decision and three competitors) on 5-bit samples, in Verilog-2005 for one
 - Two frames interleaved per engine, early termination, skipping of words
   that are already codewords, and reordering so that frames leave in the
   order they arrived, with status on the last output beat.
-- Per-lane clock gates (receive, process, emit) from one latch-based gate.
+- Per-lane clock gates (receive, process, emit) from one latch-based gate,
+  with every band's decoded words steered onto the lowest lanes so that the
+  upper lanes stay closed.
 - An encoder on its own pair of 32-bit streams, with the same profiles: rows
   encoded at one beat a cycle, column checks accumulated as the rows pass,
   and parity rows sent while the next frame is encoded, so back-to-back
@@ -75,8 +77,8 @@ cycles, because wall-clock timings on the development machines are noisy.
 | Eb/N0 for BER 1e-5 after four iterations | float 3.41 dB, fixed 3.49 dB, distance 0.09 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000` |
 | BER, FER and iterations at 3.0 dB, 20,000 frames | fixed 4.66e-2, 0.957, 4.00; float 4.32e-2, 0.913, 4.00 | none | `make ber EBN0=3.0 FRAMES=20000` |
 | encoder frame interval, back-to-back largest frames, output always ready | 512 cycles, no idle cycle between frames | 516 or fewer | `make test TEST=enc_rate SEED=1` |
-| lane clock-enable duty at 3.90 dB, 64 frames, one engine | 41.4% | 40% or less (missed) | `make power SEED=3` |
-| gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=3` |
+| lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
+| gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
 | unit and top-level tests | 65 passed, 0 failed | all pass | `make test SEED=11` |
 | line and branch coverage of `rtl/` | lines 99.2%, branches 99.4% | 90% each | `make coverage` |
@@ -85,8 +87,8 @@ cycles, because wall-clock timings on the development machines are noisy.
 | top-level encoder tests (six at MPAR=2, seeds 1 to 12) | 72 passed, 0 failed | all pass | `make test TEST=top_enc_random SEED=1` and the other five `top_enc_` names at MPAR=2 in `dv/tb/top/tests.list` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 4 of 4 PASS: slot_owner, frame_order, exit_bound, gf_inv | all PASS | `make formal` |
-| planted faults (the 30 rows of `dv/mutants/mutants.tsv` drawn before the encoder) | 24 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
-| planted faults in the encoder (rows 33 to 36) | 4 killed by top_enc_random | every row killed | `python3 scripts/mutants.py run --unit encoder --jobs 2` |
+| planted faults (30 rows of `dv/mutants/mutants.tsv`, 15 control, 15 data) | on the present RTL rows 1, 2, 4, 9, 15, 27, 33 to 37 and 40 killed by their test, row 41 proved equivalent by eqy, row 38 waived after a confirmed wall-clock hang; the other 16 rows (row 18 waived among them) last ran before the engine split, when every row of the table passed | every row killed or proved, at most two waived | `python3 scripts/mutants.py run --ids 1,2,4,9,15,27,33,34,35,36,37,40,41` |
+| planted faults in the encoder (rows 42 to 45) | 4 killed by top_enc_random | every row killed | `python3 scripts/mutants.py run --unit encoder --jobs 2` |
 
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
@@ -94,10 +96,13 @@ crossing to about 0.05 dB. The performance figures and their method are in
 `doc/performance.rst`, and the model figures in `doc/model.rst`.
 
 Synthesis estimates of each unit at the ASAP7 slow corner (Yosys and
-OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. They show
-positive slack at 2,220 ps for every unit (1,168 ps for `ekt_encoder`, with
-`make timing UNIT=ekt_encoder`), but they are not a sign-off, and `make synth`
-and `make pnr` do not exist yet.
+OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. They showed
+positive slack at 2,220 ps for every unit before the lane steering. After it
+only the lane (worst slack 471 ps, `make timing UNIT=ekt_lane`) and the
+engine with its lanes as black boxes (797 ps,
+`syn/unit_timing.sh ekt_engine -D EKT_ASAP7_MACROS -b ekt_lane`) were run
+again, and `make timing UNIT=ekt_encoder` gave 1,168 ps for the encoder. They are not a sign-off, and `make synth` and `make pnr` do not exist
+yet.
 
 Open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
