@@ -325,9 +325,9 @@ whole half-iteration just before it, and a band slot may have just begun.
 ===  ===  ===  ===  =====  =====================  ===================
 m    T    B    D    W      P                      2LP + 1 at L = 4
 ===  ===  ===  ===  =====  =====================  ===================
-8    16   16   93   271    607                    4,857
-4    32   32   141  1,055  2,191                  17,529
-2    64   64   237  4,159  8,431                  67,449
+8    16   16   91   271    605                    4,841
+4    32   32   139  1,055  2,189                  17,513
+2    64   64   235  4,159  8,429                  67,433
 ===  ===  ===  ===  =====  =====================  ===================
 
 From these the following bounds hold for every frame.
@@ -342,7 +342,7 @@ From these the following bounds hold for every frame.
   cycle after it becomes DONE. While egress is still sending the previous
   frame, the wait depends on that frame's output and is not bounded here.
 
-For example, at m = 8 a frame with L = 4 leaves DECODING at most 4,857
+For example, at m = 8 a frame with L = 4 leaves DECODING at most 4,841
 cycles after it was taken, against 2,048 cycles of reads when the two
 contexts interleave perfectly. The verification chapter says which of these
 bounds are proved and which are checked in simulation.

@@ -24,7 +24,7 @@ not built yet, with the reason for each.
        proved bound.
    * - parts of the exit bound argued, not proved
      - The exit_bound proof replaces the lanes by their schedule (the last
-       band of a half-iteration written back 93 cycles after it starts at
+       band of a half-iteration written back 91 cycles after it starts at
        m = 8), which a_decision_time checks in simulation only. The 16P + 2 cycles a READY slot may wait for
        a context are argued from the proved per-frame bound and checked in
        simulation (a_exit_bound). The proofs run at one size each (NENG = 2,

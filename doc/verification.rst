@@ -452,7 +452,7 @@ left out, so an assumption that the real design breaks fails in simulation.
      - Claims, the ingress ready request and egress's take and free are free.
        The R' stage, band delays, lanes and write-back are replaced by their
        schedule: the last band of each half-iteration reports its codeword,
-       changed and skip flags (free) exactly D = 93 cycles after it starts,
+       changed and skip flags (free) exactly D = 91 cycles after it starts,
        and earlier bands report nothing, so every decision of iteration
        control stays possible. Properties: bands start exactly B cycles apart
        within a half-iteration and never closer, a half-iteration is T bands
