@@ -188,6 +188,7 @@ module ekt_csr #(
 
   // Setup-phase decode
   reg setup_valid_reg;
+  reg setup_read_reg;
   reg setup_error_reg;
   reg [4:0] setup_index_reg;
   reg [2:0] setup_prof_reg;
@@ -348,6 +349,7 @@ module ekt_csr #(
   // normally in the first cycle after reset.
   always @(posedge clk) begin
     setup_valid_reg <= setup_phase;
+    setup_read_reg  <= setup_phase && !s_apb_pwrite;
     if (setup_phase) begin
       setup_index_reg <= decode_index;
       setup_prof_reg <= decode_prof;
@@ -359,7 +361,9 @@ module ekt_csr #(
   end
 
   assign s_apb_pready  = rst_n;
-  assign s_apb_prdata  = (access_done && !s_apb_pwrite && !setup_error_reg) ? read_value : 32'd0;
+  // The read data is qualified by the setup-phase registers only, to keep
+  // PENABLE and PWRITE off the path from the ports to PRDATA.
+  assign s_apb_prdata  = (setup_read_reg && !setup_error_reg) ? read_value : 32'd0;
   assign s_apb_pslverr = access_done && setup_error_reg;
 
   // Write strobes
