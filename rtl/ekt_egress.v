@@ -594,7 +594,9 @@ module ekt_egress #(
 
   assign m_axis_tvalid = !out_empty && rst_n;
   assign m_axis_tdata = out_head[OUT_W-1:0];
-  assign m_axis_tlast = out_head[OUT_W];
+  // The FIFO storage is not reset, so TLAST is masked while it is empty to
+  // keep the port known from the first cycle after reset.
+  assign m_axis_tlast = out_head[OUT_W] && !out_empty;
   assign m_axis_tuser = out_head[FIFO_W-1:OUT_W+1];
 
   assign frame_event = out_pop && m_axis_tlast;
