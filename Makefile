@@ -19,7 +19,7 @@ RUN_ARGS += $(if $(NENG),-p NENG=$(NENG))
 RUN_ARGS += $(if $(MPAR),-p MPAR=$(MPAR))
 RUN_ARGS += $(if $(LLR_WIDTH),-p LLR_WIDTH=$(LLR_WIDTH))
 
-.PHONY: all test lint elab formal mutants mutants-draw galois ber power timing clean
+.PHONY: all test lint elab formal mutants mutants-draw galois ber power timing synth gates clean
 
 all: lint elab test
 
@@ -52,6 +52,12 @@ power:
 
 timing:
 	bash syn/unit_timing.sh $(UNIT) $(PARAMS)
+
+synth:
+	bash syn/synth.sh $(or $(NENG),4) $(or $(MPAR),8) $(or $(LLR_WIDTH),5)
+
+gates:
+	SEED=$(SEED) JOBS=$(JOBS) bash syn/gates.sh
 
 ber:
 	$(PYTHON) dv/py/ber.py $(if $(SWEEP),--sweep,--ebn0 $(EBN0)) --frames $(FRAMES)

@@ -1,0 +1,44 @@
+# OpenROAD flow configuration of ekt_top on ASAP7, shared by make synth and make pnr
+
+NENG ?= 4
+MPAR ?= 8
+LLR_WIDTH ?= 5
+
+export DESIGN_NAME = ekt_top
+export DESIGN_NICKNAME = ekt_top
+export PLATFORM = asap7
+export FLOW_VARIANT = n$(NENG)_m$(MPAR)_q$(LLR_WIDTH)
+
+EKT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+EKT_RTL := $(EKT_ROOT)/rtl
+
+export VERILOG_FILES = $(addprefix $(EKT_RTL)/,$(shell cd $(EKT_RTL) && grep -h '\.v$$' ekt_lane.f ekt_engine.f ekt_top.f))
+export VERILOG_INCLUDE_DIRS = $(EKT_RTL)/include
+export VERILOG_DEFINES = -D EKT_ASAP7_MACROS
+export VERILOG_TOP_PARAMS = NENG $(NENG) MPAR $(MPAR) LLR_WIDTH $(LLR_WIDTH)
+export SDC_FILE = $(EKT_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# Modules above the platform's keep size are mapped one at a time rather than
+# as one flat netlist, which keeps each abc run small at the full size.
+export SYNTH_HIERARCHICAL = 1
+
+# Frame store slots and band delays are tiled from the 1R1W register file macro
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow corner for synthesis, both corners for layout
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The platform's adder map gives slower ripple adders than abc finds alone
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,31 @@
+# ekt_top constraints, one 450 MHz clock, times in ps
+
+set clk_period 2222
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# We assume the neighbouring blocks launch and capture on registers close to
+# the ports, leaving 40% of the cycle outside for the maximum and 5% for the
+# minimum, so each port keeps 60% of the cycle for its own logic.
+set in_max [expr {0.40 * $clk_period}]
+set in_min [expr {0.05 * $clk_period}]
+set out_max [expr {0.40 * $clk_period}]
+set out_min [expr {0.05 * $clk_period}]
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $in_max -clock clk $data_inputs
+set_input_delay -min $in_min -clock clk $data_inputs
+set_output_delay -max $out_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.9 [all_outputs]
+
+# test_en is a static scan-mode pin and never toggles in functional mode.
+set_false_path -from [get_ports test_en]
+
+# Before placement rst_n drives thousands of flops through no buffer tree,
+# so its pins are left untimed until clock tree synthesis has buffered it.
+if {![info exists ::env(EKT_TIME_RESET)] || !$::env(EKT_TIME_RESET)} {
+  set_false_path -from [get_ports rst_n]
+}

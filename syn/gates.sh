@@ -1,0 +1,89 @@
+#!/usr/bin/env bash
+# Gate-level tests of the NENG=1 MPAR=2 netlist: top_smoke in Verilator and reset from X in Icarus
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+neng=1
+mpar=2
+llr_width=5
+seed=${SEED:-1}
+jobs=${JOBS:-2}
+variant=n${neng}_m${mpar}_q${llr_width}
+netlist=$root/build/orfs/results/asap7/ekt_top/$variant/1_2_yosys.v
+out=$root/build/gates
+stdcell=$FLOW_HOME/platforms/asap7/verilog/stdcell
+mkdir -p "$out"
+export TMPDIR=/tmp TERM=xterm
+start=$(date +%s)
+
+# Synthesis and timing of the reduced size; a timing miss is reported there
+# and does not stop the functional tests.
+status=0
+"$root/syn/synth.sh" $neng $mpar $llr_width || status=$?
+if [ $status -ne 0 ] && [ $status -ne 3 ]; then
+  echo "gates: synthesis failed" >&2
+  exit 1
+fi
+synth_done=$(date +%s)
+
+defines="-DEKT_NETLIST_NENG=$neng -DEKT_NETLIST_MPAR=$mpar -DEKT_NETLIST_LLR_WIDTH=$llr_width"
+
+# Verilator cannot run the sequential primitives of the cell models, so we
+# rebuild each cell from its Liberty function and flatten the netlist.
+libs=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_2*.lib.gz \
+  "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_2*.lib)
+reads=$(for lib in $libs; do printf 'read_liberty -ignore_miss_func %s; ' "$lib"; done)
+yosys -q -l "$out/flatten.log" -p "
+  $reads
+  read_liberty -lib $FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+  read_verilog $netlist
+  hierarchy -top ekt_top
+  rename ekt_top ekt_top_netlist
+  flatten
+  opt_clean
+  write_verilog -noattr $out/ekt_top_functional.v
+"
+
+# top_smoke against the flattened netlist. The C++ of a flat netlist takes
+# hours to compile with optimization, and the test is short, so we build at -O0.
+sources=$(sed -n 's|^\.\./\.\./\.\./||p; /^[a-z_]*\.sv$/p' "$root/dv/tb/top/files.f" | grep -v '^rtl/' | grep -v '\.f$' | sed "s|^|$root/dv/tb/top/|")
+model=$(ls "$root"/dv/model/*.c | grep -v '_main\.c$')
+verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
+  --x-assign unique --x-initial unique $defines \
+  +incdir+"$root/rtl/include" +incdir+"$root/dv/tb/common" \
+  -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+  -Mdir "$out/verilator" --top-module tb_top -o sim \
+  -GNENG=$neng -GMPAR=$mpar -GLLR_WIDTH=$llr_width \
+  "$out/ekt_top_functional.v" "$root/dv/models/fakeregfile_128x64.v" \
+  "$root/dv/tb/gates/ekt_top_netlist_shell.sv" $sources $model >"$out/verilator_build.log" 2>&1 || {
+  echo "gates: Verilator build failed, see $out/verilator_build.log" >&2
+  exit 1
+}
+(cd "$out/verilator" && ./sim +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +test=top_smoke) \
+  >"$out/top_smoke.log" 2>&1 || true
+smoke=FAIL
+if grep -q '^TEST PASSED' "$out/top_smoke.log" && ! grep -q 'TEST FAILED\|%Error' "$out/top_smoke.log"; then
+  smoke=PASS
+fi
+echo "top_smoke on the netlist, seed $seed: $smoke ($out/top_smoke.log)"
+smoke_done=$(date +%s)
+
+# Reset from X with the ASAP7 cell models and our macro model
+sed 's/^module ekt_top(/module ekt_top_netlist(/' "$netlist" >"$out/ekt_top_netlist.v"
+iverilog -g2005 -o "$out/reset_x.vvp" $defines -s tb_gates_reset \
+  "$root/dv/tb/gates/tb_gates_reset.v" "$out/ekt_top_netlist.v" \
+  "$root/dv/models/fakeregfile_128x64.v" "$stdcell"/*RVT*.v "$stdcell/empty.v" >"$out/iverilog.log" 2>&1 || {
+  echo "gates: Icarus build failed, see $out/iverilog.log" >&2
+  exit 1
+}
+vvp -n "$out/reset_x.vvp" >"$out/reset_x.log" 2>&1 || true
+grep '^checked output' "$out/reset_x.log" || true
+reset_x=FAIL
+if grep -q '^TEST PASSED' "$out/reset_x.log"; then
+  reset_x=PASS
+fi
+echo "reset from X in Icarus: $reset_x ($out/reset_x.log)"
+done=$(date +%s)
+
+echo "run time: synthesis $((synth_done - start)) s, top_smoke $((smoke_done - synth_done)) s, reset from X $((done - smoke_done)) s"
+[ $smoke = PASS ] && [ $reset_x = PASS ]
