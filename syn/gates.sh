@@ -29,7 +29,8 @@ synth_done=$(date +%s)
 defines="-DEKT_NETLIST_NENG=$neng -DEKT_NETLIST_MPAR=$mpar -DEKT_NETLIST_LLR_WIDTH=$llr_width"
 
 # Verilator cannot run the sequential primitives of the cell models, so we
-# rebuild each cell from its Liberty function and flatten the netlist.
+# rebuild each cell from its Liberty function and flatten the netlist. Only
+# the clock-gate cells have no function, and the netlist must not use them.
 libs=$(ls "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_2*.lib.gz \
   "$FLOW_HOME"/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_2*.lib)
 reads=$(for lib in $libs; do printf 'read_liberty -ignore_miss_func %s; ' "$lib"; done)
@@ -38,6 +39,7 @@ yosys -q -l "$out/flatten.log" -p "
   read_liberty -lib $FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
   read_verilog $netlist
   hierarchy -top ekt_top
+  select -assert-none t:ICG*
   rename ekt_top ekt_top_netlist
   flatten
   opt_clean
