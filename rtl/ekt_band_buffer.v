@@ -34,7 +34,7 @@ module ekt_band_buffer #(
   localparam integer LOG2M = $clog2(MPAR);
   localparam integer SEGMENTS = 4;
   localparam integer SEG_ADDR_W = $clog2(2 * SEGMENTS);
-  localparam integer SLICE_W = TILE_W - $clog2(SEGMENTS);
+  localparam integer SLICE_W = TILE_W - 2;
 
   input wire clk;
   input wire rst_n;
