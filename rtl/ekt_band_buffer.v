@@ -2,10 +2,8 @@
 
 // Band transpose buffer of ingress and its tile-word writer. The gearbox fills
 // one half (m rows of 128 samples) while the writer turns the other half into
-// 128/m tile words, one a cycle. Each row is a small RAM of input segments, so
-// a tile word reads the segment holding its m columns from every row at once.
-// Bands above the first unshortened row need no input, and shortened
-// positions are forced as the words are formed.
+// 128/m tile words, one a cycle. Bands above the first unshortened row need no
+// input, and shortened positions are forced as the words are formed.
 module ekt_band_buffer #(
     parameter integer MPAR = 8,
     parameter integer LLR_WIDTH = 5
@@ -32,9 +30,6 @@ module ekt_band_buffer #(
   `include "ekt_params.vh"
 
   localparam integer LOG2M = $clog2(MPAR);
-  localparam integer SEGMENTS = 4;
-  localparam integer SEG_ADDR_W = $clog2(2 * SEGMENTS);
-  localparam integer SLICE_W = TILE_W - 2;
 
   input wire clk;
   input wire rst_n;
@@ -57,6 +52,7 @@ module ekt_band_buffer #(
   output wire [ADDR_W-1:0] wr_addr;
   output wire [WORD_W-1:0] wr_data;
 
+  localparam integer ROW_BITS = `EKT_N * Q;
   localparam integer SEG_BITS = `EKT_IN_SAMPLES * Q;
   localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
   localparam integer RMAX_VALUE = RMAX;
@@ -67,7 +63,15 @@ module ekt_band_buffer #(
   localparam [1:0] ST_DRAIN = 2'd2;
   localparam [1:0] ST_READY = 2'd3;
 
+  // Storage, one register per row of each half
+  reg [ROW_BITS-1:0] row_reg[0:2*MPAR-1];
   reg [1:0] full_reg;
+
+  always @(posedge clk) begin
+    if (seg_valid) begin
+      row_reg[{seg_half, seg_row}][seg_index*SEG_BITS+:SEG_BITS] <= seg_data;
+    end
+  end
 
   // Writer state
   reg [1:0] state_reg;
@@ -123,13 +127,13 @@ module ekt_band_buffer #(
               end
               if (band_reg == LAST_TILE) begin
                 state_reg <= ST_DRAIN;
-                drain_reg <= 2'd3;
+                drain_reg <= 2'd2;
               end
             end
           end
         end
         ST_DRAIN: begin
-          // Let the last word leave the RAM read and the output stage first.
+          // Let the last word leave the two output stages first.
           drain_reg <= drain_reg - 1'b1;
           if (drain_reg == 2'd0) begin
             state_reg <= ST_READY;
@@ -147,41 +151,18 @@ module ekt_band_buffer #(
   assign half_full  = full_reg;
   assign frame_done = (state_reg == ST_READY) && frame_tlast;
 
-  // Row storage, two halves of four input segments per row
-  wire [MPAR*SEG_BITS-1:0] segment_data;
-  wire [SEG_ADDR_W-1:0] read_addr;
-
-  assign read_addr = {half_reg, word_reg[TILE_W-1:SLICE_W]};
-
-  genvar gr;
-  generate
-    for (gr = 0; gr < MPAR; gr = gr + 1) begin : g_row
-      localparam [LOG2M-1:0] ROW = gr;
-
-      ekt_ram_1r1w #(
-          .DEPTH(2 * SEGMENTS),
-          .WIDTH(SEG_BITS)
-      ) u_row_ram (
-          .clk(clk),
-          .rst_n(rst_n),
-          .wr_en(seg_valid && (seg_row == ROW)),
-          .wr_addr({seg_half, seg_index}),
-          .wr_data(seg_data),
-          .rd_en(issue && !band_shortened),
-          .rd_addr(read_addr),
-          .rd_data(segment_data[gr*SEG_BITS+:SEG_BITS])
-      );
-    end
-  endgenerate
-
-  // Shortening flags and address beside the RAM read
+  // Tile read and shortening flags
+  reg [MPAR*MPAR*Q-1:0] tile_next;
   reg [MPAR-1:0] row_short_next;
   reg [MPAR-1:0] col_short_next;
+  reg [ROW_BITS-1:0] source_row;
 
-  always @(*) begin : short_flags
+  always @(*) begin : tile_read
     integer r;
     integer c;
     for (r = 0; r < MPAR; r = r + 1) begin
+      source_row = row_reg[{half_reg, r[LOG2M-1:0]}];
+      tile_next[r*MPAR*Q+:MPAR*Q] = source_row[word_reg*MPAR*Q+:MPAR*Q];
       row_short_next[r] = ({1'b0, band_reg, r[LOG2M-1:0]} < {2'b00, frame_srow});
     end
     for (c = 0; c < MPAR; c = c + 1) begin
@@ -189,39 +170,18 @@ module ekt_band_buffer #(
     end
   end
 
-  reg [ADDR_W-1:0] read1_addr_reg;
-  reg [SLICE_W-1:0] read1_slice_reg;
-  reg [MPAR-1:0] read1_row_short_reg;
-  reg [MPAR-1:0] read1_col_short_reg;
-  reg read1_valid_reg;
+  reg stage1_valid_reg;
   reg [ADDR_W-1:0] stage1_addr_reg;
-  reg [SLICE_W-1:0] stage1_slice_reg;
+  reg [MPAR*MPAR*Q-1:0] stage1_tile_reg;
   reg [MPAR-1:0] stage1_row_short_reg;
   reg [MPAR-1:0] stage1_col_short_reg;
-  reg stage1_valid_reg;
 
   always @(posedge clk) begin
     if (issue) begin
-      read1_addr_reg <= {band_reg, word_reg};
-      read1_slice_reg <= word_reg[SLICE_W-1:0];
-      read1_row_short_reg <= row_short_next;
-      read1_col_short_reg <= col_short_next;
-    end
-    if (read1_valid_reg) begin
-      stage1_addr_reg <= read1_addr_reg;
-      stage1_slice_reg <= read1_slice_reg;
-      stage1_row_short_reg <= read1_row_short_reg;
-      stage1_col_short_reg <= read1_col_short_reg;
-    end
-  end
-
-  // Tile columns of every row
-  reg [MPAR*MPAR*Q-1:0] stage1_tile;
-
-  always @(*) begin : tile_select
-    integer r;
-    for (r = 0; r < MPAR; r = r + 1) begin
-      stage1_tile[r*MPAR*Q+:MPAR*Q] = segment_data[r*SEG_BITS+stage1_slice_reg*MPAR*Q+:MPAR*Q];
+      stage1_addr_reg <= {band_reg, word_reg};
+      stage1_tile_reg <= tile_next;
+      stage1_row_short_reg <= row_short_next;
+      stage1_col_short_reg <= col_short_next;
     end
   end
 
@@ -233,7 +193,7 @@ module ekt_band_buffer #(
     integer c;
     for (r = 0; r < MPAR; r = r + 1) begin
       for (c = 0; c < MPAR; c = c + 1) begin
-        sample_r = stage1_tile[(r*MPAR+c)*Q+:Q];
+        sample_r = stage1_tile_reg[(r*MPAR+c)*Q+:Q];
         if (stage1_row_short_reg[r] || stage1_col_short_reg[c]) begin
           sample_r = R_SHORT;
         end
@@ -248,12 +208,10 @@ module ekt_band_buffer #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      read1_valid_reg  <= 1'b0;
       stage1_valid_reg <= 1'b0;
       stage2_valid_reg <= 1'b0;
     end else begin
-      read1_valid_reg  <= issue;
-      stage1_valid_reg <= read1_valid_reg;
+      stage1_valid_reg <= issue;
       stage2_valid_reg <= stage1_valid_reg;
     end
   end

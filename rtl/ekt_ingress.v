@@ -363,8 +363,6 @@ module ekt_ingress #(
   // Slot write and ready, steered to the frame's engine
   reg [ENG_W-1:0] wr_eng_reg;
   reg [SIDX_W-1:0] wr_slot_reg;
-  reg [ENG_W-1:0] wr_eng_read_reg;
-  reg [SIDX_W-1:0] wr_slot_read_reg;
   reg [ENG_W-1:0] wr_eng_next_reg;
   reg [SIDX_W-1:0] wr_slot_next_reg;
   reg ready_valid_reg;
@@ -372,13 +370,11 @@ module ekt_ingress #(
   reg [SIDX_W-1:0] ready_slot_reg;
   reg ready_lenerr_reg;
 
-  // The writer output is three stages behind its issue, and the record it
+  // The writer output is two stages behind its issue, and the record it
   // belongs to is still at the head of the queue until the frame is ready.
   always @(posedge clk) begin
-    wr_eng_read_reg <= rec_eng_reg[rec_pop_ptr_reg];
-    wr_slot_read_reg <= rec_slot_reg[rec_pop_ptr_reg];
-    wr_eng_next_reg <= wr_eng_read_reg;
-    wr_slot_next_reg <= wr_slot_read_reg;
+    wr_eng_next_reg <= rec_eng_reg[rec_pop_ptr_reg];
+    wr_slot_next_reg <= rec_slot_reg[rec_pop_ptr_reg];
     wr_eng_reg <= wr_eng_next_reg;
     wr_slot_reg <= wr_slot_next_reg;
   end
