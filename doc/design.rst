@@ -96,10 +96,7 @@ it cannot overflow.
 A gearbox places the samples of each row, packed row-major across beats,
 into a double-buffered band buffer of m rows by 128 samples, filling the
 shortened columns with R = +RMAX. A full band is written to the slot as 128/m
-tile words, one a cycle. Each row of the band buffer is a small RAM behind
-the RAM wrapper that holds the row's four 32-sample input segments for both
-halves, so a tile word reads the segment holding its m columns from all m
-rows at once and picks its columns out of it. Bands that are wholly shortened are generated
+tile words, one a cycle. Bands that are wholly shortened are generated
 without input. A frame expects (128 - s_r)(128 - s_c) samples, which is
 E = ceil((128 - s_r)(128 - s_c) / 32) beats; unused samples of the last beat
 are ignored. When TLAST comes before beat E, ingress fills the rest of the

@@ -107,3 +107,110 @@ and the few decoded ones stand alone. Over the seed 3 run the lanes decoded
 run would give 30%, so a shorter receive-to-emit span is the way to the
 target. The duty that the reference model predicts (0.354 at THR = 0)
 assumes two band slots for a lone band, so it sits below what the lanes do.
+
+Synthesis and timing
+--------------------
+
+``make synth`` runs the synthesis step of the OpenROAD flow on ``ekt_top``
+(Yosys with the slang front end) from ``syn/config.mk`` and
+``syn/constraint.sdc``, the same two files that layout will use. The size is
+NENG = 4, MPAR = 8, LLR_WIDTH = 5 unless ``NENG``, ``MPAR`` or ``LLR_WIDTH``
+are given, and it reaches the flow as top-level parameters. The macro branch
+of the RAM wrapper is selected by ``EKT_ASAP7_MACROS``, so the frame store
+slots and the band delays are tiled from ``fakeregfile_128x64`` macros, and
+every smaller array (the receive magnitude banks, FIFOs, the profile
+registers) is built from flops. The flow keeps the larger modules as their
+own hierarchy and maps them one at a time. OpenSTA then times the netlist at
+the slow corner (RVT cells, SS, 0.63 V, 100 C) and the script prints the cell
+count, macro count, area, worst setup slack and the ten worst paths. It fails
+when a report section is missing or cannot be parsed, and when the setup
+slack is negative.
+
+The constraints are one 2,222 ps clock on ``clk`` with 50 ps of uncertainty.
+We assume that the blocks around the decoder launch and capture close to
+their registers, so every data input has a maximum input delay of 40% of the
+period and a minimum of 5%, and every output the same as output delay. A path
+from an input straight to an output therefore has 20% of the cycle, and a
+path through a register 60% on each side. There are two exceptions. The
+``test_en`` pin is static in functional mode, so paths from it are false.
+``rst_n`` drives every control register through no buffer tree before
+placement, so its paths are left untimed until clock tree synthesis has
+buffered it (set ``EKT_TIME_RESET=1`` to time them). Hold slack is printed
+but means nothing before the clock tree exists.
+
+================================  ===============  ===============
+figure                            NENG=1, MPAR=2   NENG=1, MPAR=8
+================================  ===============  ===============
+cells, macros included            174,640          572,052
+fakeregfile_128x64 macros         98               90
+registers (OpenSTA count)         23,922           77,434
+area (um^2, macros included)      49,773           99,148
+worst setup slack                 +264 ps          +257 ps
+total negative slack              0                0
+mapping step, wall time           16 min           60 min
+mapping step, peak memory         0.6 GB           2.2 GB
+================================  ===============  ===============
+
+Both columns were measured with ``make synth NENG=1 MPAR=2`` and ``make
+synth NENG=1 MPAR=8``. The MPAR = 8 column was synthesized flat, before the
+configuration kept the hierarchy, and the NENG = 1, MPAR = 2 column with
+the hierarchy kept. At both sizes the worst path runs from PSEL to PSLVERR,
+an input-to-output path that has only 20% of the cycle. At MPAR = 8 the
+worst paths into registers, one for each group of endpoints, are these:
+
+================================================  =========
+path                                              slack
+================================================  =========
+TREADY of the output port to the CSR histogram    +459 ps
+receive band start to the lane process gate       +481 ps
+CSR failure, length-error and frame counters      +574 ps
+TUSER to the ingress row and column counters      +706 ps
+algebraic first stage, up to half the inverse     +725 ps
+algebraic normalization into the root tables     +728 ps
+================================================  =========
+
+The full size has not been timed yet, see the known issues.
+
+At MPAR = 2 a slot is 4,096 words of 48 bits, which takes 32 macros, so the
+reduced size has more macros than the default one.
+
+The figures above, and the gate-level results below, were measured on a
+revision in which each row of the ingress band buffer was a 1,280-bit RAM
+behind the RAM wrapper. That change made ``top_rand_resets`` fail at seed 11
+(2 of 30 frames delivered), so it was withdrawn. With the band buffer back
+to one array of 2 x MPAR rows, the flow refuses MPAR = 8, where the array is
+10,240 bits (see the known issues), and the reduced-size figures have not
+been measured again on the current RTL. The first run at NENG = 1, MPAR = 2
+had PENABLE on the path to PRDATA with +59 ps, and the read data is now
+qualified by the setup-phase registers alone.
+
+Gate-level test
+---------------
+
+``make gates JOBS=2`` synthesizes NENG = 1, MPAR = 2 with ``make synth`` and
+runs two tests on the netlist. For ``top_smoke`` in Verilator, Yosys rebuilds
+every ASAP7 cell from its Liberty function and flattens the netlist, because
+Verilator cannot run the sequential primitives of the cell models, and our
+own ``fakeregfile_128x64`` model stands in for the macro. A small shell named
+``ekt_top`` gives the netlist the parameters that the testbench sets, and the
+bound checkers are left out because their signals no longer exist. The second
+test runs the netlist in Icarus with the ASAP7 cell models, starting from X
+in every register. It holds reset for eight cycles and then checks for 300
+cycles that every control output is 0 or 1, that TREADY, TVALID and PREADY
+are low in reset, and that an APB read in the first cycle after reset
+completes. The outputs it checks are ``s_axis_tready``, ``m_axis_tvalid``,
+``m_axis_tlast``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``, and the
+test prints them. The list is one task in ``dv/tb/gates/tb_gates_reset.v``,
+and the encoder's handshakes belong in it once the encoder is built.
+
+=========================================  ==========
+step (NENG = 1, MPAR = 2, seed 1)          result
+=========================================  ==========
+``top_smoke`` on the flattened netlist     passed
+reset from X in Icarus, 1,848 checks       passed
+synthesis and timing                       about 18 min
+netlist flattening, Verilator build, run   about 17 min
+Icarus build and run                       about 1 min
+=========================================  ==========
+
+The times are wall-clock times on a shared 8-core machine.

@@ -49,9 +49,12 @@ register header for software is `include/ekt_regs.h`.
 | `make power SEED=3` | 64 frames on one engine: clock-enable duty and skipped decodes |
 | `make formal` | SymbiYosys proof of the GF(2^7) inverse |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
+| `make synth` | OpenROAD flow synthesis of `ekt_top` and OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given) |
+| `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 35 minutes) |
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
-galois, `make test SEED=11` and the mutants.
+galois, `make test SEED=11` and the mutants. `make synth` and `make gates`
+run outside CI.
 
 ## Results
 
@@ -68,15 +71,24 @@ cycles, because wall-clock timings on the development machines are noisy.
 | C model against galois | 43,998 passed, 0 failed | all pass | `make galois` |
 | unit and top-level tests | 60 passed, 0 failed | all pass | `make test SEED=11` |
 | planted faults (30 rows of `dv/mutants/mutants.tsv`) | 24 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
+| worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=8 (earlier revision, see below) | +257 ps, 572,052 cells, 90 macros | 0 or more | `make synth NENG=1 MPAR=8` |
+| worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=2 (earlier revision) | +264 ps, 174,640 cells, 98 macros | 0 or more | `make synth NENG=1 MPAR=2` |
+| worst setup slack, full size (NENG=4, MPAR=8) | not measured, the flow refuses the band buffer array | 0 or more | `make synth` |
+| netlist simulation, NENG=1, MPAR=2 (earlier revision) | `top_smoke` passed, control outputs known after reset from X | pass | `make gates JOBS=2` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
 `doc/performance.rst`, and the model figures in `doc/model.rst`.
 
 Synthesis estimates of each unit at the ASAP7 slow corner (Yosys and
-OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. They show
-positive slack at 2,220 ps for every unit, but they are not a sign-off, and
-`make synth` and `make pnr` do not exist yet.
+OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. The
+synthesis figures above come from the OpenROAD flow's synthesis step and
+OpenSTA before placement, so they carry no wire delay and are not a
+sign-off. They were measured on a revision whose ingress band buffer was
+split into row RAMs, a change that was withdrawn because it broke
+`top_rand_resets`, and the current RTL is refused by the flow at MPAR=8.
+The method, the constraints and the worst paths are in the synthesis section
+of `doc/performance.rst`. `make pnr` does not exist yet.
 
 Open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
