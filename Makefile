@@ -21,7 +21,7 @@ RUN_ARGS += $(if $(MPAR),-p MPAR=$(MPAR))
 RUN_ARGS += $(if $(LLR_WIDTH),-p LLR_WIDTH=$(LLR_WIDTH))
 RUN_ARGS += $(if $(filter 1,$(COVERAGE)),--coverage)
 
-.PHONY: all test coverage lint elab formal mutants mutants-draw galois ber power timing clean
+.PHONY: all test coverage lint elab formal mutants mutants-draw galois ber power timing synth gates clean
 
 all: lint elab test
 
@@ -63,6 +63,12 @@ power:
 
 timing:
 	bash syn/unit_timing.sh $(UNIT) $(PARAMS)
+
+synth:
+	bash syn/synth.sh $(or $(NENG),4) $(or $(MPAR),8) $(or $(LLR_WIDTH),5)
+
+gates:
+	SEED=$(SEED) JOBS=$(JOBS) bash syn/gates.sh
 
 ber:
 	$(PYTHON) dv/py/ber.py $(if $(SWEEP),--sweep,--ebn0 $(EBN0)) --frames $(FRAMES)

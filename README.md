@@ -61,10 +61,13 @@ register header for software is `include/ekt_regs.h`.
 | `make power SEED=3` | 64 frames on one engine: clock-enable duty and skipped decodes |
 | `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound and the GF(2^7) inverse |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
+| `make synth` | OpenROAD flow synthesis of `ekt_top` and OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given) |
+| `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 35 minutes) |
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
 galois, `make test SEED=11`, coverage, formal and the mutants, and prints
-the time of each stage.
+the time of each stage. `make synth` and `make gates`
+run outside CI.
 
 ## Results
 
@@ -87,6 +90,10 @@ cycles, because wall-clock timings on the development machines are noisy.
 | top-level encoder tests (six at MPAR=2, seeds 1 to 12) | 72 passed, 0 failed | all pass | `make test TEST=top_enc_random SEED=1` and the other five `top_enc_` names at MPAR=2 in `dv/tb/top/tests.list` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 4 of 4 PASS: slot_owner, frame_order, exit_bound, gf_inv | all PASS | `make formal` |
+| worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=8 (earlier revision, see below) | +257 ps, 572,052 cells, 90 macros | 0 or more | `make synth NENG=1 MPAR=8` |
+| worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=2 (earlier revision) | +264 ps, 174,640 cells, 98 macros | 0 or more | `make synth NENG=1 MPAR=2` |
+| worst setup slack, full size (NENG=4, MPAR=8) | not measured, the flow refuses the band buffer array | 0 or more | `make synth` |
+| netlist simulation, NENG=1, MPAR=2 (earlier revision) | `top_smoke` passed, control outputs known after reset from X | pass | `make gates JOBS=2` |
 | planted faults (30 rows of `dv/mutants/mutants.tsv`, 15 control, 15 data) | on the present RTL rows 1, 2, 4, 9, 15, 27, 33 to 37 and 40 killed by their test, row 41 proved equivalent by eqy, row 38 waived after a confirmed wall-clock hang; the other 16 rows (row 18 waived among them) last ran before the engine split, when every row of the table passed | every row killed or proved, at most two waived | `python3 scripts/mutants.py run --ids 1,2,4,9,15,27,33,34,35,36,37,40,41` |
 | planted faults in the encoder (rows 42 to 45) | 4 killed by top_enc_random | every row killed | `python3 scripts/mutants.py run --unit encoder --jobs 2` |
 
@@ -96,13 +103,14 @@ crossing to about 0.05 dB. The performance figures and their method are in
 `doc/performance.rst`, and the model figures in `doc/model.rst`.
 
 Synthesis estimates of each unit at the ASAP7 slow corner (Yosys and
-OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. They showed
-positive slack at 2,220 ps for every unit before the lane steering. After it
-only the lane (worst slack 471 ps, `make timing UNIT=ekt_lane`) and the
-engine with its lanes as black boxes (797 ps,
-`syn/unit_timing.sh ekt_engine -D EKT_ASAP7_MACROS -b ekt_lane`) were run
-again, and `make timing UNIT=ekt_encoder` gave 1,168 ps for the encoder. They are not a sign-off, and `make synth` and `make pnr` do not exist
-yet.
+OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. The
+synthesis figures above come from the OpenROAD flow's synthesis step and
+OpenSTA before placement, so they carry no wire delay and are not a
+sign-off. They were measured on a revision whose ingress band buffer was
+split into row RAMs, a change that was withdrawn because it broke
+`top_rand_resets`, and the current RTL is refused by the flow at MPAR=8.
+The method, the constraints and the worst paths are in the synthesis section
+of `doc/performance.rst`. `make pnr` does not exist yet.
 
 Open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
