@@ -208,9 +208,9 @@ parameters, and every variant runs the same test class.
    * - top_late_halves
      - L = 8 with ET on. The model decodes noisy candidate frames (medium
        noise and 150 to 700 hard flips) until it has found one that stops
-       after 11, 13 and 15 half-iterations, and only those three are sent.
-       Random tests almost never reach these odd counts.
-     - half_11, half_13, half_15
+       after each of 9 to 15 half-iterations, and only those seven are sent.
+       Random tests reach these counts only now and then.
+     - half_9 to half_15
    * - top_regs
      - Reset values of every register, the PSLVERR cases, reserved bits, a
        commit with a partial strobe, interrupts and W1C, STATUS inside input

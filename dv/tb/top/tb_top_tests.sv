@@ -930,7 +930,7 @@ endclass
 class tb_top_test_late_halves extends tb_top_test;
   function new(tb_top_env env, string name);
     super.new(env, name);
-    required = '{"half_11", "half_13", "half_15"};
+    required = '{"half_9", "half_10", "half_11", "half_12", "half_13", "half_14", "half_15"};
   endfunction
 
   // Half-iterations that the model takes for a frame of the active profile
@@ -947,7 +947,7 @@ class tb_top_test_late_halves extends tb_top_test;
     return ekt_dpi_frame_half();
   endfunction
 
-  // Frames that stop late at an odd half-iteration are rare, so the model
+  // Frames that stop late before the limit are rare, so the model
   // picks them from many noisy candidates. It must do so before any frame is
   // sent, because the prediction uses the model's frame that the scoreboard
   // also fills from the input.
@@ -959,10 +959,8 @@ class tb_top_test_late_halves extends tb_top_test;
     prof.limit = 8;
     program_profile(1, prof);
     commit(8'h02);
-    wanted[11] = 1;
-    wanted[13] = 1;
-    wanted[15] = 1;
-    for (tries = 0; tries < 3000 && wanted.num() != 0; tries++) begin
+    for (int half = 9; half <= 15; half++) wanted[half] = 1;
+    for (tries = 0; tries < 8000 && wanted.num() != 0; tries++) begin
       tb_top_frame frame = make_frame(1, NOISE_MEDIUM, $urandom_range(700, 150));
       int half = model_half(frame);
       if (wanted.exists(half)) begin
