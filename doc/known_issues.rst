@@ -84,3 +84,25 @@ not built yet, with the reason for each.
        1. The Verilator run uses cells rebuilt from their Liberty functions,
        and only the Icarus run uses the ASAP7 cell models. The reset test
        holds every input at a known idle value.
+   * - encoder snapshot guarded by an assertion
+     - The column snapshot of the encoder is reloaded by a frame's last
+       information row. It cannot be reloaded while the previous frame's
+       parity rows still leave, because the row queue (4 rows) is shorter
+       than the smallest frame (58 rows). ``ekt_encoder_checker`` asserts
+       this, but no logic enforces it, so a row queue deeper than 57 rows
+       would break it.
+   * - engine take request in reset
+     - The engine's request to take a READY slot is not gated by ``rst_n``.
+       Every unit shares one reset, so the frame store is in reset in the
+       same cycles and no slot moves, but an engine reset on its own would
+       need the gate.
+   * - oldest-READY rule reached only through the testbench
+     - In normal operation a free context takes a slot in the cycle it
+       becomes READY, so two READY slots are never offered together.
+       ``eng_oldest_ready`` makes the case by showing the engine its READY
+       slots as LOADING until all three are loaded, so the rule is checked on
+       a slot view that the frame store itself never produces.
+   * - cover point names kept twice
+     - The scoreboard cover points that ``make coverage`` requires are listed
+       in ``scripts/coverage.py`` and in the test plan of the verification
+       chapter, and the two lists must be kept in step by hand.
