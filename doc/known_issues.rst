@@ -39,16 +39,12 @@ not built yet, with the reason for each.
        so that an idle encoder does not toggle. No test or power run
        measures this, so it is unverified.
    * - CI time above the aim on two cores
-     - The stages timed at JOBS=4 on the shared machine (see "CI time" in
-       the verification chapter) need about 118 CPU-minutes from scratch: 69
-       for the test run with coverage, 44 for the mutants, 3 for elab and
-       about 2 for lint and galois. The formal proofs of ownership, ordering
-       and the exit bound were not timed. On two free cores that is at
-       least an hour, not well inside one. On eight free cores we expect
-       about 20 to 25 minutes, which was not measured because the machine
-       was shared. Most of the cost is gcc on the coverage-instrumented
-       models (about half as much CPU again as without coverage) and the
-       mutant rows, each of which compiles a whole testbench.
+     - ``.ci/run`` took 30 minutes 51 seconds on an 8-core machine in a clean
+       clone, which meets the aim of about half an hour, but it used 130
+       CPU-minutes, so a 2-core machine would need over an hour against the
+       aim of well inside one. Most of the cost is gcc on the
+       coverage-instrumented models and the mutant rows, each of which
+       compiles a whole testbench.
    * - layout
      - ``make pnr`` is not written, so layout was not run, and no timing with wires,
        clock tree or hold has been measured.

@@ -638,33 +638,31 @@ cover properties               5 of 5 hit                      all
 CI time
 -------
 
-These times were taken with ``time`` at JOBS=4 on the shared 8-core machine
-while other work kept its load average between 8 and 16, so they are noisy
-and longer than on a machine of our own. The CPU column is user time and is
-the better guide to a machine with fewer cores.
+These are the stage times that ``.ci/run`` printed in a clean clone with an
+empty HOME, on an 8-core machine with no other load. The whole run took 30
+minutes 51 seconds of wall time and 130 minutes of user CPU time, so a
+2-core machine would need over an hour (see the known issues).
 
-==========================================  ===========  ===========
-stage                                       wall         CPU
-==========================================  ===========  ===========
-``make test SEED=11`` without coverage      1,141 s      2,686 s
-(before this change, -O2)
-``make test SEED=11`` with coverage,        2,314 s      4,119 s
-every model built from scratch
-``make test SEED=11`` with coverage again,  957 s        2,579 s
-unchanged models not recompiled
-``make coverage`` on the data of that run   6 s          4 s
-``make mutants`` (30 rows, two workers)     1,363 s      2,611 s
-``make elab`` (default size only)           159 s        161 s
-``make lint``                               54 s         53 s
-``make galois``                             64 s         63 s
-``make formal`` (GF(2^7) inverse only)      2 s          2 s
-==========================================  ===========  ===========
+==========================================  ===========
+stage                                       wall
+==========================================  ===========
+``make lint`` (six builds)                  62 s
+``make elab`` (default size only)           150 s
+``make galois``                             77 s
+``make test SEED=11`` (82 tests, coverage)  730 s
+``make coverage``                           5 s
+``make formal`` (four proofs)               91 s
+``make mutants`` (34 rows)                  733 s
+==========================================  ===========
 
-The formal time covers only the GF(2^7) inverse, the one proof that the
-target held when it was timed. The first test run had 64
-tests, and ``top_late_halves`` was added before the second. The misses that
-remain are 13 lines of the register block, one line of the frame store, and
-the default arm of each generated GF table. The branch misses are one arm
-each in the algebraic unit, the register block, the frame store and the five
-GF tables.
+Most of the test time is gcc on the coverage-instrumented models, and each
+mutant row compiles a whole testbench of its own.
 
+Of the 59 lines that the CI run missed, 40 are in the encoder's constant
+functions (``rtl/include/ekt_enc_code.vh``), which run only at elaboration
+and so are never counted as executed, 13 are in the register block, one is
+in the frame store and five are the default arms of the generated GF tables.
+The 22 branch misses are 14 arms of the same constant functions and single
+arms in the algebraic unit, the register block, the frame store and the GF
+tables. ``python3 scripts/coverage.py --files`` lists them by file. They are
+counted as misses, not excluded.

@@ -66,8 +66,9 @@ register header for software is `include/ekt_regs.h`.
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
 galois, `make test SEED=11`, coverage, formal and the mutants, and prints
-the time of each stage. `make synth` and `make gates`
-run outside CI.
+the time of each stage. In a clean clone with an empty HOME it passed in 31
+minutes on an 8-core machine (130 CPU-minutes). `make synth` and
+`make gates` run outside CI.
 
 ## Results
 
@@ -83,20 +84,16 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 65 passed, 0 failed | all pass | `make test SEED=11` |
-| line and branch coverage of `rtl/` | lines 99.2%, branches 99.4% | 90% each | `make coverage` |
-| test plan cover points and cover properties | 46 of 46 and 5 of 5 hit | all hit | `make coverage` |
-| encoder unit tests (seven, run one by one) | 7 passed, 0 failed | all pass | `make test TEST=enc_rand SEED=1` and the other six names of `dv/tb/encoder/tests.list` |
-| top-level encoder tests (six at MPAR=2, seeds 1 to 12) | 72 passed, 0 failed | all pass | `make test TEST=top_enc_random SEED=1` and the other five `top_enc_` names at MPAR=2 in `dv/tb/top/tests.list` |
+| unit and top-level tests | 82 passed, 0 failed | all pass | `make test SEED=11` |
+| line and branch coverage of `rtl/` | lines 97.8% (2,670 of 2,729), branches 98.6% (1,515 of 1,537) | 90% each | `make coverage` |
+| test plan cover points and checker cover properties | 73 of 73 and 6 of 6 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 4 of 4 PASS: slot_owner, frame_order, exit_bound, gf_inv | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=8 (earlier revision, see below) | +257 ps, 572,052 cells, 90 macros | 0 or more | `make synth NENG=1 MPAR=8` |
 | worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=2 (earlier revision) | +264 ps, 174,640 cells, 98 macros | 0 or more | `make synth NENG=1 MPAR=2` |
 | worst setup slack, full size (NENG=4, MPAR=8) | not measured, the flow refuses the band buffer array | 0 or more | `make synth` |
 | netlist simulation, NENG=1, MPAR=2 (earlier revision) | `top_smoke` passed, control outputs known after reset from X | pass | `make gates JOBS=2` |
-| planted faults (30 rows of `dv/mutants/mutants.tsv`, 15 control, 15 data) | on the present RTL rows 1, 2, 4, 9, 15, 27, 33 to 37 and 40 killed by their test, row 41 proved equivalent by eqy, row 38 waived after a confirmed wall-clock hang; the other 16 rows (row 18 waived among them) last ran before the engine split, when every row of the table passed | every row killed or proved, at most two waived | `python3 scripts/mutants.py run --ids 1,2,4,9,15,27,33,34,35,36,37,40,41` |
-| planted faults in the encoder (rows 42 to 45) | 4 killed by top_enc_random | every row killed | `python3 scripts/mutants.py run --unit encoder --jobs 2` |
-
+| planted faults (34 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 28 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
