@@ -63,15 +63,32 @@ module ekt_band_buffer #(
   localparam [1:0] ST_DRAIN = 2'd2;
   localparam [1:0] ST_READY = 2'd3;
 
-  // Storage, one register per row of each half
-  reg [ROW_BITS-1:0] row_reg[0:2*MPAR-1];
-  reg [1:0] full_reg;
+  // Row registers of both halves
+  //
+  // A tile word reads one slice of every row of a half in the same cycle, so
+  // the rows are separate registers rather than one array. As an array the
+  // flow would have to map 10,240 bits at MPAR = 8 to a RAM it cannot read
+  // that way.
+  wire [2*MPAR*ROW_BITS-1:0] rows;
 
-  always @(posedge clk) begin
-    if (seg_valid) begin
-      row_reg[{seg_half, seg_row}][seg_index*SEG_BITS+:SEG_BITS] <= seg_data;
+  genvar row;
+  generate
+    for (row = 0; row < 2 * MPAR; row = row + 1) begin : g_row
+      localparam [LOG2M:0] ROW_INDEX = row;
+      reg [ROW_BITS-1:0] data_reg;
+      wire row_hit = seg_valid && ({seg_half, seg_row} == ROW_INDEX);
+
+      always @(posedge clk) begin
+        if (row_hit) begin
+          data_reg[seg_index*SEG_BITS+:SEG_BITS] <= seg_data;
+        end
+      end
+
+      assign rows[row*ROW_BITS+:ROW_BITS] = data_reg;
     end
-  end
+  endgenerate
+
+  reg [1:0] full_reg;
 
   // Writer state
   reg [1:0] state_reg;
@@ -161,7 +178,7 @@ module ekt_band_buffer #(
     integer r;
     integer c;
     for (r = 0; r < MPAR; r = r + 1) begin
-      source_row = row_reg[{half_reg, r[LOG2M-1:0]}];
+      source_row = rows[(half_reg*MPAR+r)*ROW_BITS+:ROW_BITS];
       tile_next[r*MPAR*Q+:MPAR*Q] = source_row[word_reg*MPAR*Q+:MPAR*Q];
       row_short_next[r] = ({1'b0, band_reg, r[LOG2M-1:0]} < {2'b00, frame_srow});
     end
