@@ -31,7 +31,19 @@ module ekt_top #(
     output wire [31:0] s_apb_prdata,
     output wire        s_apb_pslverr,
 
-    output wire irq
+    output wire irq,
+
+    input  wire        s_enc_axis_tvalid,
+    output wire        s_enc_axis_tready,
+    input  wire [31:0] s_enc_axis_tdata,
+    input  wire        s_enc_axis_tlast,
+    input  wire [ 2:0] s_enc_axis_tuser,
+
+    output wire        m_enc_axis_tvalid,
+    input  wire        m_enc_axis_tready,
+    output wire [31:0] m_enc_axis_tdata,
+    output wire        m_enc_axis_tlast,
+    output wire        m_enc_axis_tuser
 );
 
   // The netlist is synthesized at one size only
@@ -70,7 +82,17 @@ module ekt_top #(
       .s_apb_pready(s_apb_pready),
       .s_apb_prdata(s_apb_prdata),
       .s_apb_pslverr(s_apb_pslverr),
-      .irq(irq)
+      .irq(irq),
+      .s_enc_axis_tvalid(s_enc_axis_tvalid),
+      .s_enc_axis_tready(s_enc_axis_tready),
+      .s_enc_axis_tdata(s_enc_axis_tdata),
+      .s_enc_axis_tlast(s_enc_axis_tlast),
+      .s_enc_axis_tuser(s_enc_axis_tuser),
+      .m_enc_axis_tvalid(m_enc_axis_tvalid),
+      .m_enc_axis_tready(m_enc_axis_tready),
+      .m_enc_axis_tdata(m_enc_axis_tdata),
+      .m_enc_axis_tlast(m_enc_axis_tlast),
+      .m_enc_axis_tuser(m_enc_axis_tuser)
   );
 
 endmodule

@@ -23,6 +23,11 @@ module tb_gates_reset;
   reg [31:0] s_apb_pwdata;
   reg [3:0] s_apb_pstrb;
   reg [2:0] s_apb_pprot;
+  reg s_enc_axis_tvalid;
+  reg [31:0] s_enc_axis_tdata;
+  reg s_enc_axis_tlast;
+  reg [2:0] s_enc_axis_tuser;
+  reg m_enc_axis_tready;
 
   wire s_axis_tready;
   wire m_axis_tvalid;
@@ -33,6 +38,11 @@ module tb_gates_reset;
   wire [31:0] s_apb_prdata;
   wire s_apb_pslverr;
   wire irq;
+  wire s_enc_axis_tready;
+  wire m_enc_axis_tvalid;
+  wire [31:0] m_enc_axis_tdata;
+  wire m_enc_axis_tlast;
+  wire m_enc_axis_tuser;
 
   ekt_top_netlist dut (
       .clk(clk),
@@ -58,7 +68,17 @@ module tb_gates_reset;
       .s_apb_pready(s_apb_pready),
       .s_apb_prdata(s_apb_prdata),
       .s_apb_pslverr(s_apb_pslverr),
-      .irq(irq)
+      .irq(irq),
+      .s_enc_axis_tvalid(s_enc_axis_tvalid),
+      .s_enc_axis_tready(s_enc_axis_tready),
+      .s_enc_axis_tdata(s_enc_axis_tdata),
+      .s_enc_axis_tlast(s_enc_axis_tlast),
+      .s_enc_axis_tuser(s_enc_axis_tuser),
+      .m_enc_axis_tvalid(m_enc_axis_tvalid),
+      .m_enc_axis_tready(m_enc_axis_tready),
+      .m_enc_axis_tdata(m_enc_axis_tdata),
+      .m_enc_axis_tlast(m_enc_axis_tlast),
+      .m_enc_axis_tuser(m_enc_axis_tuser)
   );
 
   initial clk = 1'b0;
@@ -74,7 +94,7 @@ module tb_gates_reset;
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
-  // One line per control output; the encoder's handshakes join this list
+  // One line per control output
   task check_all;
     begin
       check_known("s_axis_tready", s_axis_tready, 1'b1);
@@ -83,6 +103,10 @@ module tb_gates_reset;
       check_known("s_apb_pready", s_apb_pready, 1'b1);
       check_known("s_apb_pslverr", s_apb_pslverr, 1'b0);
       check_known("irq", irq, 1'b0);
+      check_known("s_enc_axis_tready", s_enc_axis_tready, 1'b1);
+      check_known("m_enc_axis_tvalid", m_enc_axis_tvalid, 1'b1);
+      check_known("m_enc_axis_tlast", m_enc_axis_tlast, 1'b0);
+      check_known("m_enc_axis_tuser", m_enc_axis_tuser, 1'b0);
     end
   endtask
 
@@ -126,6 +150,11 @@ module tb_gates_reset;
     s_apb_pwdata = 32'd0;
     s_apb_pstrb = 4'd0;
     s_apb_pprot = 3'd0;
+    s_enc_axis_tvalid = 1'b0;
+    s_enc_axis_tdata = 32'd0;
+    s_enc_axis_tlast = 1'b0;
+    s_enc_axis_tuser = 3'd0;
+    m_enc_axis_tready = 1'b1;
 
     // The first edge loads the reset values, so checks begin after it
     @(posedge clk);
