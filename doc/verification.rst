@@ -113,13 +113,17 @@ after a reset must be accepted in that cycle.
 Tests
 -----
 
-Each test runs at NENG=1 and MPAR=2 unless the table says otherwise. The
-heavier ones run again at MPAR=8 with the suffix ``_m8``, because some faults
-(the magnitude banks, the band schedule) appear only at the default tile size.
+The tests list is ``dv/tb/top/tests.list``. Each test runs at NENG=1 and
+MPAR=2 unless the table says otherwise. Some faults (the magnitude banks, the
+band schedule) appear only at the default tile size, so seven tests run
+again at MPAR=8 with the suffix ``_m8``: top_rand_profiles (60 frames with
+limits up to 8), top_reorder (at NENG=2), top_max_shorten,
+top_backpressure, top_length_errors, top_reset and top_skip_small_alpha.
 ``top_rand_profiles`` also runs at NENG=2 with MPAR=4 (``_m4``), at NENG=4
-with MPAR=8 (``_e4``) and at LLR_WIDTH 4 and 6 (``_q4``, ``_q6``), and
-``top_engine_mask`` runs at NENG=4 with MPAR=4. The suffix only selects the
-parameters, and every variant runs the same test class.
+with MPAR=8 (``_e4``, 80 frames with limits up to 8) and at LLR_WIDTH 4 and
+6 (``_q4``, ``_q6``), and ``top_engine_mask`` runs again at NENG=4 with
+MPAR=4 (``_e4``). The suffix only selects the parameters, and every variant
+runs the same test class.
 
 .. list-table::
    :header-rows: 1
@@ -185,8 +189,8 @@ parameters, and every variant runs the same test class.
      - commit_meets_first_beat, commit_one_before_first_beat,
        commit_one_after_first_beat
    * - top_engine_mask
-     - At NENG=2, one engine is disabled while it holds frames, then the
-       other. STATUS is polled to make sure a disabled engine never takes a
+     - At NENG=2 (and 4), one engine is disabled while it holds frames, then
+       the other. STATUS is polled to make sure a disabled engine never takes a
        new frame. A mask of zero then holds a first beat for 400 cycles.
      - first_beat_held_by_mask, engine_drained_while_disabled
    * - top_engine_balance
@@ -386,6 +390,145 @@ checker ``ekt_encoder_checker`` runs in every test.
        checks as enc_rate, 14,994 frames.
      - every code
 
+Engine tests
+------------
+
+The engine testbench in ``dv/tb/engine`` puts one frame store and one engine
+under test and plays the ingress and egress roles itself. Every word that it
+reads back after a frame is compared with the C model (``ekt_dpi_matrix_*``),
+and so are the descriptor's half-iterations, failure and length-error flag and
+the skipped row and column counts. Slot states, port ownership, busy and the
+gate enables are checked in every cycle. It also checks each lane's W values.
+For every band that the engine reads, the testbench takes the model's skip
+decision for each word of that frame, half-iteration and band, hands the
+decoded words to lanes 0, 1, 2 and so on in word order (its own copy of the
+steering rule), and compares each used lane's W outputs with the model's W for
+its word. A lane that should be idle must give no output. This check runs in
+every engine test. Each test runs at MPAR = 2 and 8 (``_m2``, ``_m8``), most
+of them with three times as many frames above MPAR = 2, and the table names
+the other sizes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - what it does
+   * - eng_one_context
+     - One frame at a time, so that every half-iteration pays the drain.
+       Frames of the reset profile and of a random profile with L = 3 carry
+       light to heavy noise or random data.
+   * - eng_two_contexts
+     - Two profiles take turns, one of them (128,113) with s_r = 10,
+       s_c = 20, L = 3 and a skip threshold of 6. The frames arrive in a
+       burst, egress sometimes waits, and the test fails if the two contexts
+       were never active together. Also at MPAR = 4 with LLR_WIDTH = 6
+       (``eng_two_contexts_m4_q6``).
+   * - eng_et_off
+     - Early termination off at L = 1 and at L = 2 or 3 with random code and
+       shortening. The model must give 2L half-iterations.
+   * - eng_limits
+     - L = 1 and L = 8 with early termination on, and L = 8 with it off, so
+       that half-iteration 16 writes V with alpha[16].
+   * - eng_codes
+     - The three codes with random shortening, L = 3 and thresholds of VMAX
+       or 2 to 8. Also at MPAR = 4 with LLR_WIDTH = 4
+       (``eng_codes_m4_q4``).
+   * - eng_max_shorten
+     - s_r = s_c = 48 with the three codes, small alpha in one profile and
+       early termination off in another.
+   * - eng_skip_sign
+     - Codeword frames at full reliability, except one row that carries
+       another codeword's pattern less three bits, so that the row pass
+       decides a wrong codeword and the column pass skips words whose D
+       changes. alpha[2] and alpha[3] are 1 and 2 sixteenths and the
+       threshold 3. A third of the frames carry medium noise instead.
+   * - eng_limit_one_late_fix
+     - L = 1 with early termination on and off, and frames with one wrong
+       bit. The model must give HALF = 2 with FAIL clear.
+   * - eng_random_profiles
+     - Random profiles with limits of 1 to 8, early termination, threshold,
+       and alpha and beta tables that often sit at their extremes.
+   * - eng_oldest_ready
+     - The oldest-READY rule, described below.
+   * - eng_steer
+     - Also at MPAR = 4 (``_m4``). Strong codeword frames get weak samples,
+       some of them wrong in sign, at crossings of chosen rows and columns,
+       with the skip threshold between the weak and strong magnitudes and
+       alpha[2] = 0. In both passes the bands then follow the pattern no
+       decoded word, every word, one word, some words, in turn from a random
+       start. Profiles mix the three codes with shortening of 0, 13, 20 or
+       48 rows and columns, so that some bands are partly or wholly
+       shortened. Besides the lane W check it relies on
+       a_steer_matches_skip, a_lanes_low and a_steer_written in the engine
+       checker and on the cover property c_steered_lane.
+   * - eng_reset
+     - A reset while two frames are decoding, then a claim in the first
+       cycle after it, whose frame must decode normally.
+
+A free context takes a slot in the cycle it becomes READY, and with two
+contexts and three slots at most one slot can wait while both contexts are
+busy. So the frame store never offers a context two READY slots in normal
+operation, and the random engine tests never check the oldest-READY rule.
+``eng_oldest_ready`` makes the case. The testbench shows the engine its
+READY slots as LOADING while it loads all three slots and marks them READY
+youngest first, then lets the engine see all three in one cycle. The
+sequence numbers are 254, 255 and 0 in slots 2, 0 and 1, so neither the
+slot index nor the READY order points at the oldest. Following the design
+chapter, the contexts must take slot 2 and then slot 0, and slot 1 only
+after a context is free again.
+
+Lane and algebraic tests
+------------------------
+
+The lane testbench in ``dv/tb/lane`` drives one ``ekt_lane`` on its band
+interface. The expected W, V, D, codeword and changed flags of every band come
+from the model's ``ekt_dpi_word_decode``, which the testbench first checks
+against its own implementation of the algorithm (least reliable positions,
+every pattern's candidate, W, V and D). Every output word, the output strobes,
+the gate enables in reset and the closing of every gate once no band is in the
+lane are checked.
+
+==================  ==========================================================
+test                what it does
+==================  ==========================================================
+lane_rand_m2        2,000 bands of mixed kinds at MPAR = 2, with random idle
+                    gaps, test_en now and then and the odd reset
+lane_rand_m8        the same with 4,000 bands at MPAR = 8
+lane_q4, lane_q6    the same with 2,000 bands at MPAR = 4 and LLR_WIDTH 4 or 6
+lane_directed_m8    every kind of band for every code (noise levels, ties,
+                    clean, saturating, parity errors, a root in a shortened
+                    position, located errors at low positions in patterns 12
+                    to 15, no candidate), bands with test_en, and a reset
+                    while bands are in the lane. It fails unless some band
+                    had no candidate, some used beta only, some decided late
+                    and some met a reset.
+lane_backtoback_m8  3,000 bands at one band every 16 cycles, half of them with
+                    located errors at low positions in patterns 12 to 15
+==================  ==========================================================
+
+The algebraic testbench in ``dv/tb/algebraic`` drives ``ekt_algebraic``
+with syndromes and five positions and checks every pattern's result against
+the model's ``ekt_dpi_alg``, which is itself checked against the
+testbench's own decoder (``bch_reference.sv``). ``alg_rand`` runs 60,000
+random cases of 0 to 6 errors with random shortening, starts 16 to 60 cycles
+apart, and noise in the syndromes that the code does not use.
+``alg_singular`` runs the singular syndrome cases of the design review,
+roots in and next to shortened positions and flips of position 127, with
+results worked out by hand. They run once back to back and once between
+random cases, followed by 2,000 random cases.
+
+Register header and performance tests
+-------------------------------------
+
+``regs_header`` compares the addresses of every register of
+``include/ekt_regs.h``, the ID value and the interrupt bits with the RTL's
+register map in ``ekt_defs.vh``. It does not compare the field positions,
+a gap listed in the known issues. ``perf_throughput`` is described in
+the performance chapter. ``perf_power`` needs the AWGN frames that
+``make power`` writes, so it runs from that target only and is not in the
+tests list.
+
 Formal proofs
 -------------
 
@@ -479,28 +622,7 @@ Two cover properties of the bound checker ``ekt_corner_checker`` watch the
 design itself rather than the ports. The coverage target checks that each
 named test hits its property in its own run.
 
-======================  ===================================================  ===============
-
-Engine tests
-------------
-
-The engine testbench in ``dv/tb/engine`` puts one frame store and one engine
-under test and plays the ingress and egress roles itself. Every word that it
-reads back after a frame is compared with the C model, and slot states, port
-ownership, busy and the gate enables are checked in every cycle. It also
-checks each lane's W values. For every band that the engine reads, the
-testbench takes the model's skip decision for each word of that frame,
-half-iteration and band, hands the decoded words to lanes 0, 1, 2 and so on
-in word order (its own copy of the steering rule), and compares each used
-lane's W outputs with the model's W for its word. A lane that should be idle
-must give no output. This check runs in every engine test.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 56 22
-
-   * - test
-     - what it does
+======================  ===================================================  ======================
 cover property          hit when                                             tests
 ======================  ===================================================  ======================
 c_younger_done_held     a slot is DONE while a slot with an older sequence   top_reorder,
@@ -510,37 +632,11 @@ c_gate_forced_open      test_en is high, an engine is busy and at least one  top
                         lane gate enable is low                              top_gates_open_m8
 ======================  ===================================================  ======================
 
-The other bound checkers hold a few cover properties of their own (both
-contexts active, a skipped word merged, a slot freed), and every one of them
-must be hit somewhere in the run.
-
-Engine test of the oldest-READY rule
-------------------------------------
-
-A free context takes a slot in the cycle it becomes READY, and with two
-contexts and three slots at most one slot can wait while both contexts are
-busy. So the frame store never offers a context two READY slots in normal
-operation, and the random engine tests never check the rule. The directed
-test ``eng_oldest_ready`` (MPAR 2 and 8) makes the case. The testbench shows
-the engine its READY slots as LOADING while it loads all three slots and
-marks them READY youngest first, then lets the engine see all three in one
-cycle. The sequence numbers are 254, 255 and 0 in slots 2, 0 and 1, so
-neither the slot index nor the READY order points at the oldest. Following
-the design chapter, the contexts must take slots 2 and 0 at once, and slot 1
-only after a context is free again.
-=======
-     - checks it relies on
-   * - eng_steer
-     - Runs at MPAR = 2, 4 and 8 (``_m2``, ``_m4``, ``_m8``). Strong
-       codeword frames get weak samples, some of them wrong in sign, at
-       crossings of chosen rows and columns, with the skip threshold between
-       the weak and strong magnitudes and alpha[2] = 0. In both passes the
-       bands then follow the pattern no decoded word, every word, one word,
-       some words, in turn from a random start. Profiles mix the three codes
-       with shortening of 0, 13, 20 or 48 rows and columns, so that some
-       bands are partly or wholly shortened.
-     - the lane W check; a_steer_matches_skip, a_lanes_low and
-       a_steer_written in the engine checker; cover c_steered_lane
+The other bound checkers hold four cover properties of their own, and every
+one of them must be hit somewhere in the run: both contexts active
+(c_two_contexts), a band merged with a skipped word (c_skipped_lane), a band
+whose decoded words moved to other lanes (c_steered_lane) and a slot freed
+by egress (c_drained).
 
 Running the tests
 -----------------
@@ -596,44 +692,55 @@ the bound checkers hit, the two above in each of their named tests. No line
 is excluded today. An exclusion would be listed in ``scripts/coverage.py``
 with its reason.
 
+Lint, elaboration and planted faults
+------------------------------------
+
+``make lint`` runs Verilator -Wall and slang on six builds, given as NENG,
+MPAR and LLR_WIDTH: 4 8 5, 1 2 5, 2 4 4, 3 8 6, 1 8 4 and 4 2 6. Any warning
+fails it, so every waiver is a ``lint_off`` comment in the RTL. ``make
+elab`` reads the default size into Yosys and fails on a latch outside
+``ekt_clock_gate``, on a clock gate without its latch, and on anything that
+Yosys's ``check`` reports (combinational loops, undriven and multiply driven
+nets).
+
+``make mutants`` runs the rows of ``dv/mutants/mutants.tsv`` that have
+joined CI. Each row is a one-line fault that ``scripts/mutants.py`` applies
+to a copy of the RTL, and its named test must then fail by a mismatch, an
+assertion or its cycle watchdog. A build error or a wall-clock time-out is
+not a kill. A row whose test is ``eqy`` must instead be proved equivalent to
+the original by eqy, and a waived row carries its reason in the table. The
+script finds each row's line by its old text, nearest to the recorded line
+number, so rows survive edits above them.
+
 Results
 -------
 
-These runs used the final testbench against the RTL as it stood at the time
-of each run, and none of them failed.
+The clean-clone run of ``.ci/run`` described under CI time passed every
+stage with these figures. It ran on the RTL as it stood before the ingress
+band buffer rows became separate registers, and no run on the current RTL is
+recorded (see the known issues).
 
-=====================================  =======  ==================
-run                                    seeds    result
-=====================================  =======  ==================
-every test of the list (26)            7 to 11  26 of 26 passed
-top_rand_resets                        1 to 8   8 of 8 passed
-the six encoder tests at MPAR=2        1 to 12  72 of 72 passed
-top_enc_loopback_m8                    1 to 5   5 of 5 passed
-make formal (four proofs)              none     4 of 4 PASS
-=====================================  =======  ==================
+=====================================  ===================================================
+target                                 result
+=====================================  ===================================================
+``make lint``                          six builds clean in Verilator and slang
+``make elab``                          default size clean
+``make galois``                        0 failed
+``make test SEED=11``                  82 of 82 passed
+``make coverage``                      lines 2,670 of 2,729 (97.8%), branches 1,515 of
+                                       1,537 (98.6%), scoreboard cover points 73 of 73,
+                                       cover properties 6 of 6
+``make formal``                        4 of 4 PASS
+``make mutants``                       34 rows: 28 killed by their test, 4 proved
+                                       equivalent by eqy (rows 7, 22, 24 and 41), 2 waived
+                                       (rows 18 and 38, each a loop that hangs the
+                                       simulator inside one evaluation)
+=====================================  ===================================================
 
-On every seed ``top_enc_throughput`` measured a mean and a worst interval of
-512 cycles between TLAST beats of the largest frames, against the limit of
-516, so the encoder left no idle cycle between them
-(``make test TEST=top_enc_throughput``).
-
-The four encoder rows of the mutant table (42 to 45, two of them control)
-were each killed by a data or TUSER mismatch in ``top_enc_random``
-(``python3 scripts/mutants.py run --unit encoder --jobs 2``).
-
-The longest test at MPAR=2 takes about 7 seconds and the longest of all
-(top_rand_profiles_e4) about 10 seconds, on a shared machine.
-
-Coverage of ``rtl/`` over ``make test SEED=11``, read by ``make coverage``:
-
-=============================  ==============================  ========
-figure                         measured                        target
-=============================  ==============================  ========
-lines                          2,446 of 2,465 (99.2%)          90%
-branches                       1,420 of 1,428 (99.4%)          90%
-scoreboard cover points        46 of 46 hit                    all
-cover properties               5 of 5 hit                      all
-=============================  ==============================  ========
+``top_enc_throughput`` measured a mean and a worst interval of 512 cycles
+between TLAST beats of the largest frames against the limit of 516, so the
+encoder left no idle cycle between them
+(``make test TEST=top_enc_throughput SEED=1``).
 
 CI time
 -------
