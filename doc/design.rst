@@ -85,36 +85,40 @@ Ingress
 -------
 
 Ingress takes 32 samples a beat. The first beat of a frame (the first beat
-after reset or after a TLAST) names its profile on TUSER. On that beat
-ingress picks the engine, claims a FREE slot in it, snapshots the profile's
-active copy into the descriptor, and pushes the engine and slot into the
-order FIFO. The engine is an enabled engine with a FREE slot holding the
-fewest frames (slots not FREE), with ties broken round robin. With no such
-engine TREADY is low. The order FIFO has one entry per slot of the block, so
-it cannot overflow.
+after reset or after a TLAST) names its profile on TUSER. The engine and slot
+for the next frame are chosen every cycle from the slot states of the cycle
+before: an enabled engine with a FREE slot holding the fewest frames (slots
+not FREE), with ties broken round robin from the engine after the last one
+chosen, and its lowest FREE slot. With no such engine TREADY is low at a
+first beat. The first beat snapshots the profile's active copy, and in the
+next cycle ingress claims the slot, writes the descriptor and pushes the
+engine and slot into the order FIFO. The order FIFO has one entry per slot
+of the block, so it cannot overflow.
 
 A gearbox places the samples of each row, packed row-major across beats,
-into a double-buffered band buffer of m rows by 128 samples, filling the
-shortened columns with R = +RMAX. A full band is written to the slot as 128/m
-tile words, one a cycle. Bands that are wholly shortened are generated
-without input. A frame expects (128 - s_r)(128 - s_c) samples, which is
-E = ceil((128 - s_r)(128 - s_c) / 32) beats; unused samples of the last beat
-are ignored. When TLAST comes before beat E, ingress fills the rest of the
-frame with erasures. When beat E is not the TLAST, the following beats up to
-the TLAST are dropped. Both set the length-error flag, and the frame is still
-decoded. The slot passes to its engine as READY only after its TLAST beat has
-been accepted and its last word written, so the flag is settled before
-decoding starts.
+into a double-buffered band buffer of m rows by 128 samples. A full band is
+written to the slot as 128/m tile words, one a cycle, and shortened
+positions are forced to R = +RMAX as the words are formed. Bands that are
+wholly shortened are generated without input. A frame expects
+(128 - s_r)(128 - s_c) samples, which is
+E = ceil((128 - s_r)(128 - s_c) / 32) beats, and unused samples of the last
+beat are ignored. When TLAST comes before beat E, ingress fills the rest of
+the frame with erasures. When beat E is not the TLAST, the following beats up
+to the TLAST are dropped. Both set the length-error flag, and the frame is
+still decoded. A new first beat is accepted only once the gearbox has passed
+on the whole previous frame. The slot passes to its engine as READY only
+after its TLAST beat has been accepted and its last word written, so the
+flag is settled before decoding starts.
 
 Engine
 ------
 
 An engine has m lanes, an R' stage, iteration control with one word check for
-each word of a band, a skip path, a band-delay FIFO and a sequencer with two contexts, A and
-B. A context holds one DECODING frame. A free context takes the engine's
-oldest READY slot (lowest sequence number modulo 2^8), judged from the slot
-states registered at the start of the cycle, so a slot that becomes READY in
-that cycle waits for the next choice.
+each word of a band, a skip path, a band-delay FIFO and a sequencer with two
+contexts, A and B. A context holds one DECODING frame. A free context takes
+the engine's oldest READY slot (lowest sequence number modulo 2^8), judged
+from the slot states registered at the start of the cycle, so a slot that
+becomes READY in that cycle waits for the next choice.
 
 The sequencer issues one half-iteration at a time, reading one tile word a
 cycle, and issues a band every ``BAND_CYCLES`` = max(128/m, 16) cycles. After
@@ -130,7 +134,8 @@ the engine. For each band, in order:
 
 1. Read. The words are read from the slot and R' is formed for each sample
    (the algorithm's step 1). Every word also enters the band-delay FIFO, a
-   1R1W RAM behind the wrapper, which holds R, V and old D until write-back.
+   1R1W RAM behind the wrapper, which holds R, R' and old D until
+   write-back.
 2. Word check. There is one word check for each of the band's m words,
    part of iteration control and never clock-gated. It accumulates S1, S3,
    S5, the parity and the smallest ``|R'|`` of its word, and at the band's
@@ -191,29 +196,27 @@ lanes busy, so their receive, process and emit stages overlap and a lane
 costs 16 cycles a band instead of the whole lone-band span.
 
 ``ekt_lane_steer`` forms the permutation from the skip mask. A lane is used
-when some decoded word names it, so the count of decoded words, which runs
-to m, is never held in log2(m) bits. The skip mask arrives 22 cycles after
-the band's first read at m = 8. It is registered, the permutation is formed
-in the next cycle and written into the band's ring record (used lanes, src
-and dst), and the receive stage reads the record one cycle later, at cycle
-25, as before. Steering therefore adds no cycle to the band schedule and
-leaves the drain and the throughput budget as they were. Three m-to-1 muxes
-apply it in front of existing registers. The receive feed gives lane j the
-R' words, syndromes and parity of word src[j], the emit feed gives it the R'
-and old D of the same word, and write-back takes word i's V and D from lane
-dst[i] and puts the band's codeword and changed flags back in word order for
-iteration control.
+when some decoded word names it, so the count of decoded words, which runs to
+m, is never held in log2(m) bits. The skip mask arrives 22 cycles after the
+band's first read at m = 8. It is registered, the permutation is formed in the
+next cycle and written into the band's ring record (used lanes, src and dst),
+and the receive stage reads the record at cycle 25. Steering therefore adds no
+cycle to the band schedule. Three m-to-1 muxes apply it in front of registers
+that the lanes need anyway. The receive feed gives lane j the R' words,
+syndromes and parity of word src[j], the emit feed gives it the R' and old D
+of the same word, and write-back takes word i's V and D from lane dst[i] and
+puts the band's codeword and changed flags back in word order for iteration
+control.
 
 Shortening inside a word is the same for every word of a band and travels in
 the band information, so a lane's result does not depend on which word it is
-given. Wholly shortened words are always skipped and never steered, so a
-band of them uses no lane. A band with every word decoded gets the identity,
-which is the assignment that the engine would have without steering. Each band's record carries its own
-permutation and each stage reads the record of the band it serves, so the
-last band of one context's half-iteration and the first band of the other's
-can follow each other with different passes and profiles. The permutation
-fields are not reset. A stage reads only records written since reset,
-because its pointer must trail the ring's write pointer.
+given. Wholly shortened words are always skipped and never steered, so a band
+of them uses no lane. A band with every word decoded gets the identity. Each
+band's record carries its own permutation and each stage reads the record of
+the band it serves, so the last band of one context's half-iteration and the
+first band of the other's can follow each other with different passes and
+profiles. The permutation fields are not reset. A stage reads only records
+written since reset, because its pointer must trail the ring's write pointer.
 
 Lanes
 -----
@@ -244,10 +247,9 @@ the matching output word. Both depend only on MPAR.
 
 A lone band, one that its lane does not share with the bands before and
 after it, keeps the lane enabled from its first receive word to its last
-emit write, which is 2 x (128/m) + ALG_LAT + 25 cycles, 61 at m = 8. Receive
-forms its sort keys in the stage that takes the input word, and select adds
-a candidate's six metric terms in one stage, which saves two cycles against
-the first design.
+emit write, which is 2 x (128/m) + ALG_LAT + 25 cycles, 61 at m = 8. To
+keep it short, receive forms its sort keys in the stage that takes the input
+word, and select adds a candidate's six metric terms in one stage.
 
 ==============================  ==========================
 step (m = 8)                    cycles after the first word
@@ -361,8 +363,9 @@ Encoder
 -------
 
 The encoder has its own pair of streams and shares only the profiles with
-the decoder. It takes one information beat and sends one coded beat a cycle,
-and it is a short pipeline with no per-frame state machine, so the parity
+the decoder. It takes one information beat and sends one coded beat a cycle.
+It is a short pipeline whose only state machine is the input control (IDLE,
+DATA, FILL after an early TLAST, DROP after a missing one), so the parity
 rows of one frame leave while the next frame is being encoded.
 
 ==================  =========================================  ==========================================
@@ -417,9 +420,10 @@ Column registers
 Snapshot
   The frame's last information row also loads the stepped registers into a
   snapshot, with each column's overall parity (its information parity XOR
-  its check bits). The parity rows are read from the snapshot: row k + m is
-  the top bit of every column, after which the snapshot shifts left, and row
-  127 is the parity bits. The column registers meanwhile take the next frame.
+  its check bits). The parity rows are read from the snapshot. Row k + i
+  (i from 0) is the top bit of every column after i left shifts of the
+  snapshot, and row 127 is the parity bits. The column registers meanwhile
+  take the next frame.
   The snapshot is always free when the next last row arrives, because a frame
   has at least 58 information rows and the queue holds 4, so most of them
   have already left through the output gearbox, which takes them only after
@@ -490,8 +494,10 @@ Lane
   ``rcv_first`` the engine presents the same band's R' and old D on
   ``emit_rp`` and ``emit_dold`` for 128/m cycles with ``emit_valid``, and
   ``LANE_EMIT_LAT`` cycles after each of those the lane gives ``out_v``,
-  ``out_d`` and ``out_w`` with ``out_valid``, and the band's codeword and
-  changed flags with ``out_last``.
+  ``out_d`` and ``out_w`` with ``out_valid`` (``out_first`` and ``out_last``
+  mark the band's first and last word), and the band's ``out_codeword`` and
+  ``out_changed`` flags with ``out_last``. The three gate enables come out
+  as ``gate_rcv_en``, ``gate_proc_en`` and ``gate_emit_en``.
 
 Algebraic
   ``ekt_algebraic`` takes, with a ``start`` pulse, the code, the shortening

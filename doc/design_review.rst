@@ -77,9 +77,10 @@ words onto the lowest lanes.
      - Profiles reset to valid values, fields cannot hold invalid values, a
        first beat meeting a commit gets the old copy, and the encoder
        snapshots on its first beat.
-     - top_reset, top_reset_m8, top_commit_first_beat, top_regs (the encoder
-       is not built yet); the exit_bound proof shows that the limit stops
-       every frame
+     - top_reset, top_reset_m8, top_commit_first_beat, top_regs,
+       top_enc_reset, top_enc_commit_first_beat (also a commit in the middle
+       of an encoder frame), enc_rand; the exit_bound proof shows that the
+       limit stops every frame
    * - 7
      - A single decoder gate held from process to the last emit write stays
        open at least half the time, so the 40% duty target is missed.

@@ -129,8 +129,9 @@ address     name           access  contents
 0x020       FRAMES         RO      frames delivered (TLAST beats accepted)
 0x024       FAILURES       RO      frames delivered with FAIL
 0x028       LENERRS        RO      frames delivered with LENERR
-0x02C       SKIP_ROWS      RO      row decodes skipped
-0x030       SKIP_COLS      RO      column decodes skipped
+0x02C       SKIP_ROWS      RO      row decodes skipped, wholly shortened rows included
+0x030       SKIP_COLS      RO      column decodes skipped, wholly shortened columns
+                                   included
 0x040+4n    HIST[n]        RO      frames delivered with HALF = n + 1, n = 0 to 15
 0x100+64p   PROF[p].CTRL   RW      profile p, p = 0 to 7, fields below
 0x104+64p   PROF[p].SHORT  RW
@@ -194,8 +195,8 @@ requests that meet                                       outcome
 =======================================================  =============================================
 a commit of profile p and the first beat of a frame      the frame gets the old active copy
 naming p, in one cycle (decoder or encoder input)
-a staging write to profile p while frames that named p   no effect on those frames until a commit
-are in flight
+a staging write to profile p while frames that named p   no effect on those frames, even after a
+are in flight                                            commit. Later frames see it once committed.
 an APB read of a counter in the cycle it increments      the read returns the value before the increment
 a COUNT_CLEAR write in the cycle a counter increments    the clear wins, so that event is not counted
 a W1C write to IRQ_STATUS in the cycle a cause is set    the cause stays set

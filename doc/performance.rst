@@ -33,15 +33,12 @@ seed   mean interval               worst interval  target
 1      513.0 cycles                741 cycles      560
 =====  ==========================  ==============  ======
 
-It was run at seed 1 on the present design. With early termination off the
-timing does not depend on the data, and seeds 2 and 3 gave the same figures
-on the design before the lane steering, which leaves the schedule as it
-was. Each engine reads a tile word in 32,768 of the
-32,832 cycles of the window, which is 0.5 idle read cycles a half-iteration
-against the 24 allowed by the budget. The engines are therefore the limit,
-at 2,052 cycles a frame each, and the input port at 512 cycles a frame is
-almost as close. Single intervals vary from frame to frame, and the target is
-set on the mean.
+With early termination off the timing does not depend on the data. Each engine
+reads a tile word in 32,768 of the 32,832 cycles of the window, which is 0.5
+idle read cycles a half-iteration against the 24 allowed by the budget. The
+engines are therefore the limit, at 2,052 cycles a frame each, and the input
+port at 512 cycles a frame is almost as close. Single intervals vary from
+frame to frame, and the target is set on the mean.
 
 Clock-enable duty
 -----------------
@@ -77,7 +74,7 @@ end.
 The lanes steer every band's decoded words onto the lowest lanes (see the
 lane steering section of the design chapter), and a lone band keeps its lane
 enabled for 61 cycles at MPAR = 8. The table gives ``make power`` at seeds 1
-to 3 on that design.
+to 3.
 
 ======================  ==========  ==========  ==========
 figure                  seed 1      seed 2      seed 3
@@ -98,31 +95,24 @@ Every frame decoded without error and matched the C model in both runs of
 every seed, and every idle-gate check passed. The target of 40% is met at
 each seed with more than two points to spare.
 
-Each step was measured at seed 3. The first design, with one gate per
-decoder stage and a fixed lane for every word, gave 42.6%. A four-stage
-algebraic pipeline brought the lone-band span from 72 to 63 cycles and the
-duty to 41.4%. Steering alone gave 38.0%, and the two-cycle cut of the span
-to 61 cycles gave 37.7%.
-
-What costs lane-cycles is the span of a decoded band that stands alone. A
-lane that decodes bands back to back overlaps their receive, process and emit
-stages and pays 16 cycles a band, while a lone band pays the whole span.
-From half-iteration 3 on most words are skipped. With a fixed lane for each
-word the few decoded words were spread over all the lanes and mostly stood
-alone, at 22.0 enabled lane-cycles a decoded word. Steering puts them on
-lanes 0, 1 and so on, so lane 0 takes almost every band that has a decoded
-word and the upper lanes stay closed. At seed 3 the lanes decoded 20,152
-words and skipped 21,064, at 20.0 enabled lane-cycles a decoded word (16.5
-receive, 16.8 process, 16.5 emit), in 1,393 stretches of open gates
-averaging 290 cycles. At 16 cycles a decoded word the same run would give
-30%.
+What costs lane-cycles is the span of a decoded band that stands alone. A lane
+that decodes bands back to back overlaps their receive, process and emit
+stages and pays 16 cycles a band, while a lone band pays the whole span. From
+half-iteration 3 on most words are skipped. With a fixed lane for each word
+the few decoded words would be spread over all the lanes and mostly stand
+alone. Steering puts them on lanes 0, 1 and so on, so lane 0 takes almost
+every band that has a decoded word and the upper lanes stay closed. At seed 3
+the lanes decoded 20,152 words and skipped 21,064, at 20.0 enabled lane-cycles
+a decoded word (16.5 receive, 16.8 process, 16.5 emit), in 1,393 stretches of
+open gates averaging 290 cycles. At 16 cycles a decoded word the same run
+would give 30%.
 
 The C model predicts the duty with the same steering rule and the 61-cycle
-span, taking a frame's half-iterations back to back (see the reference model
-chapter). For 256 frames at 3.90 dB and THR = 0 it gives 0.367, a little
-below the measured figures. The model does not follow the alternation of the
-two contexts or the drain gaps while only one context is active, which we
-take to be the difference, but we have not measured that.
+span, taking a frame's half-iterations back to back (see the measured results
+of the reference model chapter). For 256 frames at 3.90 dB and THR = 0 it
+gives 0.367, a little below the measured figures. The model does not follow
+the alternation of the two contexts or the drain gaps while only one context
+is active, which we take to be the difference, but we have not measured that.
 
 Synthesis and timing
 --------------------
