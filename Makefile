@@ -10,6 +10,7 @@ FRAMES ?= 20000
 UNIT ?= ekt_lane
 PARAMS ?=
 SWEEP ?=
+BER_ARGS ?=
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 COVERAGE ?= 1
@@ -71,7 +72,7 @@ gates:
 	SEED=$(SEED) JOBS=$(JOBS) bash syn/gates.sh
 
 ber:
-	$(PYTHON) dv/py/ber.py $(if $(SWEEP),--sweep,--ebn0 $(EBN0)) --frames $(FRAMES)
+	$(PYTHON) dv/py/ber.py $(if $(SWEEP),--sweep,--ebn0 $(EBN0)) --frames $(FRAMES) $(BER_ARGS)
 
 clean:
 	rm -rf build

@@ -17,6 +17,7 @@ ekt_model.h, .c          GF(2^7), the algebraic decoder, one word, one frame,
                          the input stream rules, the output packing and the encoder
 ekt_float.c              the floating-point model
 ekt_dpi.c                the functions imported by ``ekt_dpi.svh``
+ekt_regs_dpi.c           the register header's values, for ``regs_header``
 ekt_cli_main.c           command-line program, also the engine of ``ber.py``
 awgn.py                  AWGN frames with NumPy, and the frame file writer
 ber.py                   BER, FER and iterations of both models, sweeps, skip rates
@@ -62,6 +63,8 @@ matrix_decode()               decode the matrix
 matrix_d, matrix_v            final D and V, including the V of the last pass
 frame_half, _failure,         status fields of the last frame, from either
 _corrected, _skipped(h)       entry; skipped counts wholly shortened words
+frame_word_skipped(h, i),     skip decision and W of word i of half-iteration
+frame_word_w(h, i, j)         h of the last frame, for the engine's lane check
 word_rprime, word_dold        R' and old D of one word
 word_decode(q, code, s,       decode as a lane does, with beta[h] and the alpha
 beta, alpha)                  of the V it writes, and no skip decision
@@ -175,21 +178,25 @@ duty is the enabled lane-cycles of all frames over m times 2L x (128/m)
 band slots of max(128/m, 16) cycles a frame. ``--mpar`` sets m (8 by
 default).
 
-The command-line program can also be used on its own. ``ekt_cli decode
-FILE`` prints each frame's status word and bit errors (``--words`` adds the
-output words), and ``ekt_cli ber FILE`` prints one line a frame: frame
-number, fixed-point bit errors, half-iterations and failure, the same three
-for the floating-point model, the words skipped in half-iterations 1 to 16
-(-1 past the last one run), and the predicted enabled lane-cycles and lane-cycles
-of the fixed reference run. ``awgn.py --out FILE`` writes such a file.
+The command-line program can also be used on its own. ``ekt_cli decode FILE``
+prints each frame's status word and bit errors (``--words`` adds the output
+words), and ``ekt_cli ber FILE`` prints one line a frame: frame number,
+fixed-point bit errors, half-iterations and failure, the same three for the
+floating-point model, the words skipped in half-iterations 1 to 16 (-1 past
+the last one run), and the predicted enabled lane-cycles and lane-cycles of
+the fixed reference run. ``awgn.py --out FILE`` writes such a file.
 
 Measured results
 ----------------
 
-These figures come from ``ber.py --sweep`` at Q = 5 with the reset profile,
-seed 1, Eb/N0 from 3.30 to 3.75 dB in steps of 0.05 dB and 3000 frames a
-point (2000 for the last row). Near 1e-5 a single failed frame moves the BER
-of a point by about 1e-5, so the crossings are good to about 0.05 dB.
+These figures come from sweeps at Q = 5 with the reset profile, seed 1 and
+Eb/N0 from 3.30 to 3.75 dB in steps of 0.05 dB. Each row is
+``make ber SWEEP=1 FRAMES=3000 BER_ARGS="--start 3.3 --stop 3.75 --step 0.05 --scale S"``
+with its scale S, and the last row takes ``FRAMES=2000`` and adds
+``--thr 0`` to ``BER_ARGS``. Near 1e-5 a single failed frame
+moves the BER of a point by about 1e-5, so the crossings are good to about
+0.05 dB. The coarser default sweep, ``make ber SWEEP=1 FRAMES=3000`` (3.0 to
+3.8 dB in steps of 0.1 dB), gives 3.41 dB and 3.49 dB.
 
 =======================  ===========  ===========  ==========
 quantizer scale, skip    float 1e-5   fixed 1e-5   distance
@@ -205,10 +212,12 @@ We took the scale of 8 as the default because it gives the best fixed-point
 point. Larger scales were not tried.
 
 At 3.90 dB, 0.5 dB above the floating-point point, 256 frames with the reset
-tables give these skip rates and predicted lane duties. Every threshold
-decodes all frames without error, and the frames run 2.55 iterations on
-average. A threshold of 6 or more skips almost nothing before half-iteration
-5, because nearly every word holds some position whose R' is still small.
+tables give these skip rates and predicted lane duties (``make ber
+BER_ARGS="--power-point 3.9 --power-frames 256 --thresholds 31,8,6,4,2,0"``).
+Every threshold decodes all frames without error, and the frames run 2.55
+iterations on average. A threshold of 6 or more skips almost nothing before
+half-iteration 5, because nearly every word holds some position whose R' is
+still small.
 
 =========  ======  ======  ======  ======  ======  ===========
 THR        h = 2   h = 3   h = 4   h = 5   h = 6   lane duty
@@ -226,18 +235,15 @@ above follow the lane steering and the 61-cycle lone-band span of the design
 chapter. Skipping a word whose y is already a codeword never changes its
 decision, because pattern 0 then gives y itself with metric 0, so the
 threshold only trades the competitors' soft output for beta. The sweep with
-THR = 0 in the first table shows no measurable loss. A steeper table (alpha
-0, 6, 10, 12, 14, 16 and beta 8 to 50 in steps of 6) reached a duty of 0.39
-at THR = 8 under an earlier duty prediction, which took two band slots for
-every decoded band, but it moved the fixed-point 1e-5 point above 3.60 dB,
-so we do not recommend it.
+THR = 0 in the first table shows no measurable loss.
 
 Checks
 ------
 
-``python3 dv/py/check_galois.py`` builds the model as a shared library and
-compares it with the galois package over GF(2^7) on x^7 + x + 1, which must
-be given explicitly because galois takes x^7 + x^3 + 1 by default. It checks
+``make galois`` runs ``dv/py/check_galois.py``, which builds the model as a
+shared library and compares it with the galois package over GF(2^7) on
+x^7 + x + 1. The field is passed to galois's BCH codes explicitly, because
+they take x^7 + x^3 + 1 by default. It checks
 every product and inverse of the field and the position syndromes, the word
 encoder of each code against BCH(127, k) with an even parity bit, whole
 frames from the encoder calls, and every pattern's algebraic result against
@@ -249,8 +255,8 @@ rows gives the same corner. The model's coded bits must equal that frame bit
 for bit. Each code runs with shortening (0, 0), (48, 48), (0, 48), (48, 0)
 and eight random pairs, and with early, single-beat and late frames, which
 must set ``enc_user`` and give zeros for the missing bits. The bits past the
-end of the coded frame must be zero. The words have 0 to 6 errors on random codewords with random
-shortening, plus words built to hit each singular syndrome case for t = 2 and
-t = 3. A pattern whose galois correction touches a shortened position must
-fail. It ends with a line ``N passed, N failed`` and exits nonzero on any
-failure.
+end of the coded frame must be zero. The words have 0 to 6 errors on random
+codewords with random shortening, plus words built to hit each singular
+syndrome case for t = 2 and t = 3. A pattern whose galois correction touches
+a shortened position must fail. It ends with a line ``N passed, N failed``
+and exits nonzero on any failure.

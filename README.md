@@ -57,7 +57,7 @@ register header for software is `include/ekt_regs.h`.
 | `make galois` | C model against the galois package |
 | `make mutants` | the planted-fault rows that have joined CI |
 | `make ber EBN0=3.0 FRAMES=20000` | BER, FER and iterations of the C and floating-point models |
-| `make ber SWEEP=1 FRAMES=3000` | the Eb/N0 sweep for the 1e-5 points of both models |
+| `make ber SWEEP=1 FRAMES=3000` | the Eb/N0 sweep for the 1e-5 points of both models (`BER_ARGS` passes further options to `dv/py/ber.py`) |
 | `make power SEED=3` | 64 frames on one engine: clock-enable duty and skipped decodes |
 | `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound and the GF(2^7) inverse |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
