@@ -25,15 +25,17 @@ not built yet, with the reason for each.
    * - parts of the exit bound argued, not proved
      - The exit_bound proof replaces the lanes by their schedule (the last
        band of a half-iteration written back 91 cycles after it starts at
-       m = 8), which a_decision_time checks in simulation only. The 16P + 2 cycles a READY slot may wait for
-       a context are argued from the proved per-frame bound and checked in
-       simulation (a_exit_bound). The proofs run at one size each (NENG = 2,
-       MPAR = 2 or 8, LLR_WIDTH = 4), and ingress is not in any proof.
+       m = 8), which a_decision_time checks in simulation only. The 16P + 2
+       cycles a READY slot may wait for a context are argued from the proved
+       per-frame bound and checked in simulation (a_exit_bound). The proofs
+       run at one size each, all at LLR_WIDTH = 4 (slot_owner at MPAR = 2,
+       frame_order at MPAR = 2 with two engines, exit_bound at MPAR = 8 with
+       one engine), and ingress is not in any proof.
    * - proofs read internal names
-     - The helper invariants of the formal wrappers name registers inside
-       ``ekt_sequencer``, ``ekt_egress`` and ``ekt_fifo``, so a change of
-       those units needs the wrappers updated before ``make formal`` passes
-       again.
+     - The helper invariants of the formal wrappers name signals inside
+       ``ekt_sequencer``, ``ekt_iteration_control``, ``ekt_frame_store``,
+       ``ekt_egress`` and ``ekt_fifo``, so a change of those units needs the
+       wrappers updated before ``make formal`` passes again.
    * - idle encoder toggling not checked
      - The encoder's data flops should load only when their stage advances,
        so that an idle encoder does not toggle. No test or power run
@@ -102,3 +104,21 @@ not built yet, with the reason for each.
      - The scoreboard cover points that ``make coverage`` requires are listed
        in ``scripts/coverage.py`` and in the test plan of the verification
        chapter, and the two lists must be kept in step by hand.
+   * - test, coverage, mutant and performance figures not from the current RTL
+     - The figures of the verification chapter's results, of the performance
+       chapter's throughput and duty sections, and the matching rows of the
+       README were measured before the ingress band buffer rows became
+       separate registers. That change is meant to keep timing and behaviour,
+       but no run of the CI stages or of ``make power`` on it is recorded.
+       The proofs and the unit tests do not contain ingress, so their
+       results still hold.
+   * - register header fields not compared
+     - ``regs_header`` compares the register addresses, the ID value and the
+       interrupt bits of ``include/ekt_regs.h`` with the RTL. The field
+       positions and widths of CONFIG, STATUS, the profile registers and the
+       output status word, and the reset-value macros, were compared with
+       ``ekt_csr`` and the interface chapter by reading only, and matched.
+   * - three lint waivers without a reason
+     - The ``lint_off UNUSEDSIGNAL`` waivers over the unused stage-follower
+       outputs in ``ekt_receive_feed``, ``ekt_emit_feed`` and
+       ``ekt_write_back`` carry no comment giving their reason.
