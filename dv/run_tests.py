@@ -13,7 +13,7 @@ import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-PARAM_NAMES = ("NENG", "MPAR", "LLR_WIDTH")
+PARAM_NAMES = ("NENG", "MPAR", "LLR_WIDTH", "QUEUE_DEPTH")
 
 
 def parse_lists(area_filter):

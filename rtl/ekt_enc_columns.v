@@ -93,39 +93,51 @@ module ekt_enc_columns (
   // Column registers and snapshot
   // Row 0 of a frame steps from a zero state, so the registers need no clear
   // between frames.
+  localparam integer COLUMNS_W = ROW_W * CHECK_MAX;
+
+  reg [COLUMNS_W-1:0] check_reg;
+  reg [ROW_W-1:0] parity_reg;
+  reg [COLUMNS_W-1:0] snap_check_reg;
+  reg [ROW_W-1:0] snap_parity_reg;
+
+  wire [COLUMNS_W-1:0] check_next;
+  wire [ROW_W-1:0] parity_next;
+  wire [ROW_W-1:0] snap_parity_next;
+  wire [COLUMNS_W-1:0] snap_shifted;
+
   genvar gj;
   generate
     for (gj = 0; gj < ROW_W; gj = gj + 1) begin : g_column
-      reg [CHECK_MAX-1:0] check_reg;
-      reg parity_reg;
-      reg [CHECK_MAX-1:0] snap_check_reg;
-      reg snap_parity_reg;
-
-      wire [CHECK_MAX-1:0] check_base = row_zero ? {CHECK_MAX{1'b0}} : check_reg;
-      wire parity_base = !row_zero && parity_reg;
+      wire [CHECK_MAX-1:0] check = check_reg[gj*CHECK_MAX+:CHECK_MAX];
+      wire [CHECK_MAX-1:0] snap_check = snap_check_reg[gj*CHECK_MAX+:CHECK_MAX];
+      wire [CHECK_MAX-1:0] check_base = row_zero ? {CHECK_MAX{1'b0}} : check;
+      wire parity_base = !row_zero && parity_reg[gj];
       wire feed = row_data[gj] ^ check_base[CHECK_MAX-1];
-      wire [CHECK_MAX-1:0] check_next = {check_base[CHECK_MAX-2:0], 1'b0} ^ (feed ? feedback : {CHECK_MAX{1'b0}});
-      wire parity_next = parity_base ^ row_data[gj];
+      wire [CHECK_MAX-1:0] stepped = {check_base[CHECK_MAX-2:0], 1'b0} ^ (feed ? feedback : {CHECK_MAX{1'b0}});
 
-      always @(posedge clk) begin
-        if (row_valid) begin
-          check_reg  <= check_next;
-          parity_reg <= parity_next;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (snap_load) begin
-          snap_check_reg  <= check_next;
-          snap_parity_reg <= parity_next ^ (^check_next);
-        end else if (parity_pop && !parity_final) begin
-          snap_check_reg <= {snap_check_reg[CHECK_MAX-2:0], 1'b0};
-        end
-      end
-
-      assign parity_row[gj] = parity_final ? snap_parity_reg : snap_check_reg[CHECK_MAX-1];
+      assign check_next[gj*CHECK_MAX+:CHECK_MAX] = stepped;
+      assign parity_next[gj] = parity_base ^ row_data[gj];
+      assign snap_parity_next[gj] = parity_next[gj] ^ (^stepped);
+      assign snap_shifted[gj*CHECK_MAX+:CHECK_MAX] = {snap_check[CHECK_MAX-2:0], 1'b0};
+      assign parity_row[gj] = parity_final ? snap_parity_reg[gj] : snap_check[CHECK_MAX-1];
     end
   endgenerate
+
+  always @(posedge clk) begin
+    if (row_valid) begin
+      check_reg  <= check_next;
+      parity_reg <= parity_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (snap_load) begin
+      snap_check_reg  <= check_next;
+      snap_parity_reg <= snap_parity_next;
+    end else if (parity_pop && !parity_final) begin
+      snap_check_reg <= snap_shifted;
+    end
+  end
 
   assign snap_busy = (left_reg != {LEFT_W{1'b0}});
   assign parity_final = (left_reg == {{(LEFT_W - 1) {1'b0}}, 1'b1});

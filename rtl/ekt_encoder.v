@@ -9,7 +9,8 @@
 // snapshot after its last information row.
 module ekt_encoder #(
     parameter integer MPAR = 8,
-    parameter integer LLR_WIDTH = 5
+    parameter integer LLR_WIDTH = 5,
+    parameter integer QUEUE_DEPTH = 4
 ) (
     clk,
     rst_n,
@@ -48,7 +49,6 @@ module ekt_encoder #(
 
   input wire [`EKT_NPROF*PROFILE_W-1:0] profiles;
 
-  localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_W = ROW_W + WIDTH_W + 1;
 
   // Input states
@@ -325,17 +325,19 @@ module ekt_encoder #(
   wire queue_empty;
   wire [QUEUE_W-1:0] queue_head;
   wire queue_pop;
-  // The count and the snapshot flag are watched by the bound checker only.
+  wire snap_busy;
+  // The count is watched by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
-  wire snap_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A frame's last row never finds the snapshot busy. The queue holds 4 rows
-  // and a frame has at least 58, so most of them have left through the
-  // output gearbox, which takes them only after the previous frame's parity
-  // rows. The checker asserts it.
-  wire row_accept = coded_valid_reg && !queue_full;
+  // A frame's last row waits here while the snapshot still holds the previous
+  // frame's parity rows. The default 4-row queue never makes it wait, so the
+  // wait costs no throughput. A frame has at least 57 rows before its last,
+  // so some have left through the gearbox, which takes them only after those
+  // parity rows.
+  wire snap_wait = coded_last_reg && snap_busy;
+  wire row_accept = coded_valid_reg && !queue_full && !snap_wait;
   assign advance = !coded_valid_reg || row_accept;
 
   ekt_fifo #(

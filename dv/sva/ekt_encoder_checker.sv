@@ -1,7 +1,21 @@
-// Stream handshakes, row queue, snapshot and frame count of ekt_encoder
+// Stream handshakes, row queue, snapshot, idle registers and frame count of ekt_encoder
 `include "ekt_defs.vh"
 
-module ekt_encoder_checker (
+module ekt_encoder_checker #(
+    parameter int QUEUE_DEPTH = 4,
+    // Register groups, in the order the bind concatenates them
+    localparam int ROW_W = `EKT_N,
+    localparam int CHECK_MAX = 21,
+    localparam int QUEUE_W = ROW_W + 8 + 1,
+    localparam int INPUT_STATE_W = `EKT_CODE_W + `EKT_SHORT_W + 3 * 7 + 1,
+    localparam int BEAT_STATE_W = `EKT_OUT_W + 2 + 6 + 7 + 3 + `EKT_CODE_W + `EKT_SHORT_W,
+    localparam int INFO_STATE_W = ROW_W + 3 + `EKT_CODE_W + `EKT_SHORT_W,
+    localparam int CODED_STATE_W = ROW_W + 3 + `EKT_CODE_W + 8,
+    localparam int COLUMN_STATE_W = ROW_W * (CHECK_MAX + 1),
+    localparam int SNAPSHOT_STATE_W = COLUMN_STATE_W + 8 + 1,
+    localparam int GEARBOX_STATE_W = ROW_W + 1 + 7 + 8 + 1,
+    localparam int OUTPUT_STATE_W = `EKT_OUT_W + 2
+) (
     input logic clk,
     input logic rst_n,
     input logic s_tvalid,
@@ -20,16 +34,33 @@ module ekt_encoder_checker (
     input logic coded_last,
     input logic row_accept,
     input logic queue_full,
-    input logic [2:0] queue_count,
+    input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input logic queue_empty,
     input logic queue_pop,
     input logic snap_busy,
     input logic parity_pop,
-    input logic source_parity
+    input logic source_parity,
+    input logic beat_valid,
+    input logic beat_end,
+    input logic info_valid,
+    input logic cur_valid,
+    input logic [INPUT_STATE_W-1:0] input_state,
+    input logic [BEAT_STATE_W-1:0] beat_state,
+    input logic [ROW_W-1:0] row_state,
+    input logic [INFO_STATE_W-1:0] info_state,
+    input logic [CODED_STATE_W-1:0] coded_state,
+    input logic [QUEUE_W-1:0] queue_storage[QUEUE_DEPTH],
+    input logic [COLUMN_STATE_W-1:0] column_state,
+    input logic [SNAPSHOT_STATE_W-1:0] snapshot_state,
+    input logic [GEARBOX_STATE_W-1:0] gearbox_state,
+    input logic [OUTPUT_STATE_W-1:0] output_state
 );
 
   localparam logic [1:0] ST_IDLE = 2'd0;
+  localparam logic [1:0] ST_FILL = 2'd2;
   localparam logic [1:0] ST_DROP = 2'd3;
+  // Rows of the smallest frame before its last one
+  localparam int MIN_ROWS_BEFORE_LAST = 57;
   // The frame leaving, the frame whose last row waits for the snapshot, and
   // one more in the input pipeline
   localparam int MAX_IN_FLIGHT = 3;
@@ -66,15 +97,68 @@ module ekt_encoder_checker (
   a_queue_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) row_accept |-> !queue_full || queue_pop);
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) <= QUEUE_DEPTH);
   a_queue_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_empty);
   a_snapshot_free_at_load :
   assert property (@(posedge clk) disable iff (!rst_n) row_accept && coded_last |-> !snap_busy);
+  // A queue too short to hold a frame's earlier rows never makes the last row wait
+  a_no_snapshot_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      QUEUE_DEPTH < MIN_ROWS_BEFORE_LAST && coded_valid && coded_last |-> !snap_busy);
   a_parity_from_snapshot :
   assert property (@(posedge clk) disable iff (!rst_n) source_parity |-> snap_busy);
   a_parity_pop_busy :
   assert property (@(posedge clk) disable iff (!rst_n) parity_pop |-> snap_busy);
+
+  // Data registers hold while their stage is idle. Together these mean that
+  // an encoder with no frame inside and no input beat toggles none of them.
+  logic input_transfer;
+  logic fill_beat;
+  logic beat_moves;
+  logic snap_moves;
+  logic gearbox_moves;
+  logic [QUEUE_DEPTH*QUEUE_W-1:0] queue_flat;
+
+  assign input_transfer = s_tvalid && s_tready;
+  assign fill_beat = (in_state == ST_FILL) && advance;
+  assign beat_moves = beat_valid && advance;
+  assign snap_moves = (row_accept && coded_last) || parity_pop;
+  assign gearbox_moves = queue_pop || parity_pop || (cur_valid && (!m_tvalid || m_tready));
+
+  for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_queue_flat
+    assign queue_flat[entry*QUEUE_W+:QUEUE_W] = queue_storage[entry];
+  end
+
+  a_input_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !input_transfer && !fill_beat |=> $stable(
+      input_state
+  ) && $stable(
+      beat_state
+  ));
+  a_row_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !beat_moves |=> $stable(row_state));
+  a_info_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !(beat_moves && beat_end) |=> $stable(
+      info_state
+  ));
+  a_coded_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !(info_valid && advance) |=> $stable(
+      coded_state
+  ));
+  a_queue_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !row_accept |=> $stable(queue_flat));
+  a_column_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !row_accept |=> $stable(column_state));
+  a_snapshot_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !snap_moves |=> $stable(snapshot_state));
+  a_gearbox_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !gearbox_moves |=> $stable(gearbox_state));
+  a_output_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cur_valid && (!m_tvalid || m_tready)) |=> $stable(
+      output_state
+  ));
 
   // Frames leave no faster than they came, and only a few are held
   int frames_in;
@@ -98,7 +182,9 @@ module ekt_encoder_checker (
 
 endmodule
 
-bind ekt_encoder ekt_encoder_checker u_encoder_checker (
+bind ekt_encoder ekt_encoder_checker #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_encoder_checker (
     .clk(clk),
     .rst_n(rst_n),
     .s_tvalid(s_enc_axis_tvalid),
@@ -122,5 +208,52 @@ bind ekt_encoder ekt_encoder_checker u_encoder_checker (
     .queue_pop(queue_pop),
     .snap_busy(snap_busy),
     .parity_pop(parity_pop),
-    .source_parity(u_output.source_parity_reg)
+    .source_parity(u_output.source_parity_reg),
+    .beat_valid(beat_valid_reg),
+    .beat_end(beat_end_reg),
+    .info_valid(info_valid_reg),
+    .cur_valid(u_output.cur_valid_reg),
+    .input_state({
+      frame_code_reg, frame_scol_reg, frame_width_reg, offset_reg, rows_left_reg, row_zero_reg
+    }),
+    .beat_state({
+      beat_data_reg,
+      beat_start_reg,
+      beat_end_reg,
+      beat_bits_reg,
+      beat_place_reg,
+      beat_row_zero_reg,
+      beat_last_reg,
+      beat_lenerr_reg,
+      beat_code_reg,
+      beat_scol_reg
+    }),
+    .row_state(row_reg),
+    .info_state({
+      info_row_reg, info_row_zero_reg, info_last_reg, info_lenerr_reg, info_code_reg, info_scol_reg
+    }),
+    .coded_state({
+      coded_row_reg,
+      coded_row_zero_reg,
+      coded_last_reg,
+      coded_lenerr_reg,
+      coded_code_reg,
+      coded_width_reg
+    }),
+    .queue_storage(u_row_queue.mem_reg),
+    .column_state({u_columns.check_reg, u_columns.parity_reg}),
+    .snapshot_state({
+      u_columns.snap_check_reg,
+      u_columns.snap_parity_reg,
+      u_columns.snap_width_reg,
+      u_columns.snap_lenerr_reg
+    }),
+    .gearbox_state({
+      u_output.cur_row_reg,
+      u_output.cur_lenerr_reg,
+      u_output.cur_offset_reg,
+      u_output.cur_left_reg,
+      u_output.cur_last_reg
+    }),
+    .output_state({u_output.out_data_reg, u_output.out_last_reg, u_output.out_user_reg})
 );

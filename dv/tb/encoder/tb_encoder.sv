@@ -3,7 +3,8 @@
 
 module tb_encoder #(
     parameter integer MPAR = 8,
-    parameter integer LLR_WIDTH = 5
+    parameter integer LLR_WIDTH = 5,
+    parameter integer QUEUE_DEPTH = 4
 );
   `include "ekt_params.vh"
   import enc_tb_pkg::*;
@@ -30,7 +31,8 @@ module tb_encoder #(
 
   ekt_encoder #(
       .MPAR(MPAR),
-      .LLR_WIDTH(LLR_WIDTH)
+      .LLR_WIDTH(LLR_WIDTH),
+      .QUEUE_DEPTH(QUEUE_DEPTH)
   ) dut (
       .clk(clk),
       .rst_n(bus.rst_n),
@@ -59,6 +61,13 @@ module tb_encoder #(
   // Watchdog
   always @(posedge clk) begin
     if (bus.cycle > watchdog_cycles) $fatal(1, "watchdog: %0d cycles without finishing, seed %0d", bus.cycle, seed);
+  end
+
+  // Last rows held back by a busy snapshot, which only a deep queue allows
+  int snapshot_waits = 0;
+
+  always @(posedge clk) begin
+    if (bus.rst_n && dut.coded_valid_reg && dut.coded_last_reg && dut.snap_busy) snapshot_waits++;
   end
 
   function automatic void randomize_profile(int p, bit unshortened, int code = -1);
@@ -91,6 +100,20 @@ module tb_encoder #(
         cfg.early_pct = 5;
         cfg.late_pct = 5;
         cfg.change_pct = 1;
+        cfg.first_change_pct = 25;
+      end
+      // Run with a queue longer than a small frame, so that a last row can
+      // meet the previous frame's parity rows still in the snapshot
+      "enc_deep_queue": begin
+        cfg.frames = 200;
+        cfg.gap_pct = 5;
+        cfg.max_gap = 2;
+        cfg.ready_pct = 90;
+        cfg.stall_pct = 2;
+        cfg.max_stall = 60;
+        cfg.early_pct = 5;
+        cfg.late_pct = 5;
+        cfg.change_pct = 2;
         cfg.first_change_pct = 25;
       end
       "enc_rate": begin
@@ -160,6 +183,10 @@ module tb_encoder #(
     end
     if (cfg.first_change_pct != 0 && scoreboard.first_beat_changes == 0) begin
       $display("no profile change in the cycle of a first beat");
+      missed++;
+    end
+    if (test_name == "enc_deep_queue" && snapshot_waits == 0) begin
+      $display("no last row waited for the snapshot");
       missed++;
     end
     if (cfg.reset_interval != 0 && (scoreboard.resets == 0 || scoreboard.first_after_reset == 0)) begin
@@ -239,6 +266,7 @@ module tb_encoder #(
     end
 
     $display("seed %0d, %s: %s", seed, test_name, scoreboard.summary());
+    $display("queue depth %0d, %0d cycles of a last row waiting for the snapshot", QUEUE_DEPTH, snapshot_waits);
     if (cfg.rate)
     begin
       $display("worst idle cycles between frames %0d, worst interval between largest frames %0d cycles",
