@@ -420,10 +420,14 @@ Snapshot
   its check bits). The parity rows are read from the snapshot: row k + m is
   the top bit of every column, after which the snapshot shifts left, and row
   127 is the parity bits. The column registers meanwhile take the next frame.
-  The snapshot is always free when the next last row arrives, because a frame
-  has at least 58 information rows and the queue holds 4, so most of them
-  have already left through the output gearbox, which takes them only after
-  the parity rows before them. The bound checker asserts this.
+  A frame's last row waits in the coded row stage while the snapshot still
+  holds the previous frame's parity rows, and the input side stops with it.
+  With the 4-row queue it never waits, because a frame has at least 57 rows
+  before its last, so some of them have already left through the output
+  gearbox, which takes them only after the parity rows before them. The
+  bound checker asserts both rules, and ``enc_deep_queue`` builds the
+  encoder with a 64-row queue (parameter QUEUE_DEPTH), where last rows do
+  wait.
 
 Output gearbox
   The gearbox holds the current coded row and the offset of its next bit.
@@ -434,20 +438,23 @@ Output gearbox
   in that same cycle.
 
 The whole input side advances together and stops only while a coded row
-waits for a free queue entry, and TREADY is low then. An information row is
-shorter than its coded row by 8 to 22 bits, so the input side is the faster
-one, the queue fills, and the output sets the pace. With the input offered
-and the output ready, the output sends a beat in every cycle of a frame and
-in the cycle after its TLAST beat, so back-to-back frames leave with no idle
-cycle and the largest frames every 512 cycles (``make test TEST=enc_rate``).
-From an idle encoder the first output beat can be taken 6 cycles after the
-input beat that completes row 0, which is 7 cycles after the first beat for
-rows of up to 64 information bits.
+waits for a free queue entry (or a last row for the snapshot), and TREADY is
+low then. An information row is shorter than its coded row by 8 to 22 bits,
+so the input side is the faster one, the queue fills, and the output sets
+the pace. With the input offered and the output ready, the output sends a
+beat in every cycle of a frame and in the cycle after its TLAST beat, so
+back-to-back frames leave with no idle cycle and the largest frames every
+512 cycles (``make test TEST=enc_rate``). From an idle encoder the first
+output beat can be taken 6 cycles after the input beat that completes row 0,
+which is 7 cycles after the first beat for rows of up to 64 information
+bits.
 
 The column registers and the snapshot hold 2 x 128 x 22 flops, most of the
 encoder. Every data register loads only when its stage moves (the column
 registers only when a row enters the queue), so an idle encoder does not
-toggle. Control state, TLAST and TUSER are reset, and data registers are not.
+toggle. The bound checker asserts for each stage that its registers keep
+their values in any cycle in which the stage does not move. Control state,
+TLAST and TUSER are reset, and data registers are not.
 While ``rst_n`` is low TREADY and TVALID are low, and a frame in flight is
 lost.
 

@@ -34,10 +34,13 @@ not built yet, with the reason for each.
        ``ekt_sequencer``, ``ekt_egress`` and ``ekt_fifo``, so a change of
        those units needs the wrappers updated before ``make formal`` passes
        again.
-   * - idle encoder toggling not checked
-     - The encoder's data flops should load only when their stage advances,
-       so that an idle encoder does not toggle. No test or power run
-       measures this, so it is unverified.
+   * - encoder idle registers checked by value only
+     - ``ekt_encoder_checker`` asserts that every data register of the
+       encoder keeps its value while its stage takes nothing, but it cannot
+       see a load that writes back the value already held. The row register
+       with its enable widened to every cycle in which the input side
+       advances is such a fault. It reloads the same row from the unchanged
+       beat stage and passes ``enc_rand``. No power run measures the encoder.
    * - CI time above the aim on two cores
      - ``.ci/run`` took 30 minutes 51 seconds on an 8-core machine in a clean
        clone, which meets the aim of about half an hour, but it used 130
@@ -80,13 +83,6 @@ not built yet, with the reason for each.
        1. The Verilator run uses cells rebuilt from their Liberty functions,
        and only the Icarus run uses the ASAP7 cell models. The reset test
        holds every input at a known idle value.
-   * - encoder snapshot guarded by an assertion
-     - The column snapshot of the encoder is reloaded by a frame's last
-       information row. It cannot be reloaded while the previous frame's
-       parity rows still leave, because the row queue (4 rows) is shorter
-       than the smallest frame (58 rows). ``ekt_encoder_checker`` asserts
-       this, but no logic enforces it, so a row queue deeper than 57 rows
-       would break it.
    * - engine take request in reset
      - The engine's request to take a READY slot is not gated by ``rst_n``.
        Every unit shares one reset, so the frame store is in reset in the

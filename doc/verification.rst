@@ -343,7 +343,12 @@ bits of the first E_i beats (or of every beat of an early frame), and expects
 the length-error flag whenever the frame did not end exactly on beat E_i.
 The fields that the encoder must ignore hold random values, and so do the
 bits past the end of a last beat and the TUSER of later beats. The bound
-checker ``ekt_encoder_checker`` runs in every test.
+checker ``ekt_encoder_checker`` runs in every test. Beside the handshakes,
+the row queue and the snapshot, it asserts that each stage's data registers
+keep their values in every cycle in which the stage takes nothing, so an
+encoder with no frame inside and no input beat does not toggle them. It
+compares values, so a register reloaded with the value it already holds is
+not caught.
 
 .. list-table::
    :header-rows: 1
@@ -385,6 +390,13 @@ checker ``ekt_encoder_checker`` runs in every test.
        frame meets the output gearbox busy, just finishing, and drained. Same
        checks as enc_rate, 14,994 frames.
      - every code
+   * - enc_deep_queue
+     - 200 frames as in enc_rand with few input gaps and the output ready
+       90% of the time, on an encoder built with a 64-row queue
+       (QUEUE_DEPTH = 64). The queue then holds most of a small frame, so a
+       frame's last row can reach the column registers while the previous
+       frame's parity rows are still in the snapshot, and must wait there.
+     - as enc_rand, and a last row waiting for the snapshot
 
 Formal proofs
 -------------
