@@ -13,7 +13,9 @@ import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-PARAM_NAMES = ("NENG", "MPAR", "LLR_WIDTH", "QUEUE_DEPTH")
+PARAM_NAMES = ("NENG", "MPAR", "LLR_WIDTH")
+# Parameters that a tests.list line may set but the command line may not
+LIST_PARAM_NAMES = PARAM_NAMES + ("QUEUE_DEPTH",)
 
 
 def parse_lists(area_filter):
@@ -34,7 +36,7 @@ def parse_lists(area_filter):
                 for word in words[2:]:
                     if word.startswith("+"):
                         plusargs.append(word)
-                    elif "=" in word and word.split("=", 1)[0] in PARAM_NAMES:
+                    elif "=" in word and word.split("=", 1)[0] in LIST_PARAM_NAMES:
                         key, value = word.split("=", 1)
                         params[key] = value
                     else:
