@@ -161,7 +161,11 @@ with no flush between them. The fields wait in the band ring, a small array
 of band records written when the band starts. The receive, emit and
 write-back stages each follow the ring with a stage follower
 (``ekt_stage_follower``), which fires a fixed number of cycles after the
-band's start time, reads the band's record and walks its 128/m words.
+band's start time, reads the band's record and walks its 128/m words. The
+receive and emit followers also delay the band's steering (used lanes and
+src) by the RAM read latency, to meet the read data. Each of these registers
+loads only as the band's first word passes it, once a band, so they stay
+still while the engine is idle.
 
 =========================  ==================================================
 module                     contents
@@ -174,7 +178,8 @@ module                     contents
 ``ekt_receive_feed``       receive delay and the lanes' receive inputs
 ``ekt_emit_feed``          band-delay FIFO, the lanes' emit inputs, held R
 ``ekt_write_back``         skip path, merge, transpose back and write
-``ekt_stage_follower``     ring walk of the receive, emit and merge stages
+``ekt_stage_follower``     ring walk of the receive, emit and merge stages,
+                           and the steering delayed with the band
 =========================  ==================================================
 
 Lane steering

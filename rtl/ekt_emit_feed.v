@@ -36,6 +36,7 @@ module ekt_emit_feed (
   localparam integer RP_WORD_W = SAMPLES * RP_W;
   localparam integer HOLD_W = SAMPLES * (R_W + 2);
   localparam integer LANE_W = $clog2(MPAR);
+  localparam integer STEER_W = MPAR + MPAR * LANE_W;
 
   input wire clk;
   input wire rst_n;
@@ -53,39 +54,47 @@ module ekt_emit_feed (
   output wire [HOLD_W-1:0] merge_hold;
 
   // Band walk
-  wire              emit_hit;
-  wire              emit_active;
-  wire              in_valid;
+  wire                   emit_active;
+  wire                   in_valid;
+  wire [    STEER_W-1:0] in_steer;
+  wire [       MPAR-1:0] in_used;
+  wire [MPAR*LANE_W-1:0] in_src;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [TILE_W-1:0] emit_word;
-  wire              emit_first;
-  wire              emit_last;
-  wire              in_first;
-  wire              in_last;
+  wire                   emit_hit;
+  wire [     TILE_W-1:0] emit_word;
+  wire                   emit_first;
+  wire                   emit_last;
+  wire                   in_first;
+  wire                   in_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ekt_stage_follower #(
-      .RING_W(RING_W),
-      .TIME_W(TIME_W),
-      .TILE_W(TILE_W),
-      .HIT   (EMIT_HIT),
-      .PIPE  (RD_LAT)
+      .RING_W   (RING_W),
+      .TIME_W   (TIME_W),
+      .TILE_W   (TILE_W),
+      .HIT      (EMIT_HIT),
+      .PIPE     (RD_LAT),
+      .PAYLOAD_W(STEER_W)
   ) u_follower (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .now        (now),
-      .ring_wr_ptr(ring_wr_ptr),
-      .entry_time (entry_time),
-      .hit        (emit_hit),
-      .ptr        (emit_ptr),
-      .active     (emit_active),
-      .word       (emit_word),
-      .first      (emit_first),
-      .last       (emit_last),
-      .pipe_valid (in_valid),
-      .pipe_first (in_first),
-      .pipe_last  (in_last)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .ring_wr_ptr  (ring_wr_ptr),
+      .entry_time   (entry_time),
+      .entry_payload({entry_used, entry_src}),
+      .hit          (emit_hit),
+      .ptr          (emit_ptr),
+      .active       (emit_active),
+      .word         (emit_word),
+      .first        (emit_first),
+      .last         (emit_last),
+      .pipe_valid   (in_valid),
+      .pipe_first   (in_first),
+      .pipe_last    (in_last),
+      .pipe_payload (in_steer)
   );
+
+  assign {in_used, in_src} = in_steer;
 
   // Band-delay FIFO
   wire [WORD_W-1:0] band_fifo_data;
@@ -101,28 +110,6 @@ module ekt_emit_feed (
       .pop      (emit_active),
       .pop_data (band_fifo_data)
   );
-
-  reg [       MPAR-1:0] used_reg;
-  reg [MPAR*LANE_W-1:0] src_reg;
-  reg [       MPAR-1:0] used_pipe[0:RD_LAT-1];
-  reg [MPAR*LANE_W-1:0] src_pipe [0:RD_LAT-1];
-
-  always @(posedge clk) begin
-    if (emit_hit) begin
-      used_reg <= entry_used;
-      src_reg  <= entry_src;
-    end
-  end
-
-  always @(posedge clk) begin : steer_shift
-    integer stage;
-    used_pipe[0] <= used_reg;
-    src_pipe[0]  <= src_reg;
-    for (stage = 1; stage < RD_LAT; stage = stage + 1) begin
-      used_pipe[stage] <= used_pipe[stage-1];
-      src_pipe[stage]  <= src_pipe[stage-1];
-    end
-  end
 
   // Emit inputs, then the same word's R, y and old D held for write-back
   wire [       HOLD_W-1:0] hold_word;
@@ -149,7 +136,7 @@ module ekt_emit_feed (
       valid_reg       <= {MPAR{1'b0}};
       hold_valid_pipe <= {LANE_EMIT_LAT{1'b0}};
     end else begin
-      valid_reg       <= in_valid ? used_pipe[RD_LAT-1] : {MPAR{1'b0}};
+      valid_reg       <= in_valid ? in_used : {MPAR{1'b0}};
       hold_valid_pipe <= {hold_valid_pipe[LANE_EMIT_LAT-2:0], in_valid};
     end
   end
@@ -161,7 +148,7 @@ module ekt_emit_feed (
     reg [LANE_W-1:0] word;
     if (in_valid) begin
       for (lane = 0; lane < MPAR; lane = lane + 1) begin
-        word = src_pipe[RD_LAT-1][lane*LANE_W+:LANE_W];
+        word = in_src[lane*LANE_W+:LANE_W];
         for (sample = 0; sample < MPAR; sample = sample + 1) begin
           rp_reg[(lane*MPAR+sample)*RP_W+:RP_W] <=
               band_fifo_data[(word*MPAR+sample)*SAMPLE_W+SMP_V_LSB+:RP_W];

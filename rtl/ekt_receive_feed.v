@@ -48,6 +48,7 @@ module ekt_receive_feed (
   localparam integer RP_WORD_W = MPAR * MPAR * RP_W;
   localparam integer LANE_W = $clog2(MPAR);
   localparam integer LANE_RP_W = MPAR * RP_W;
+  localparam integer STEER_W = MPAR + MPAR * LANE_W;
 
   input wire clk;
   input wire rst_n;
@@ -74,39 +75,47 @@ module ekt_receive_feed (
   output wire [MPAR*BAND_INFO_W-1:0] lane_rcv_info;
 
   // Band walk
-  wire              rcv_hit;
-  wire              rcv_active;
-  wire              in_valid;
-  wire              in_first;
-  wire              in_last;
+  wire                   rcv_hit;
+  wire                   rcv_active;
+  wire                   in_valid;
+  wire                   in_first;
+  wire                   in_last;
+  wire [    STEER_W-1:0] in_steer;
+  wire [       MPAR-1:0] in_used;
+  wire [MPAR*LANE_W-1:0] in_src;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [TILE_W-1:0] rcv_word;
-  wire              rcv_first;
-  wire              rcv_last;
+  wire [     TILE_W-1:0] rcv_word;
+  wire                   rcv_first;
+  wire                   rcv_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ekt_stage_follower #(
-      .RING_W(RING_W),
-      .TIME_W(TIME_W),
-      .TILE_W(TILE_W),
-      .HIT   (RCV_HIT),
-      .PIPE  (RD_LAT)
+      .RING_W   (RING_W),
+      .TIME_W   (TIME_W),
+      .TILE_W   (TILE_W),
+      .HIT      (RCV_HIT),
+      .PIPE     (RD_LAT),
+      .PAYLOAD_W(STEER_W)
   ) u_follower (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .now        (now),
-      .ring_wr_ptr(ring_wr_ptr),
-      .entry_time (entry_time),
-      .hit        (rcv_hit),
-      .ptr        (rcv_ptr),
-      .active     (rcv_active),
-      .word       (rcv_word),
-      .first      (rcv_first),
-      .last       (rcv_last),
-      .pipe_valid (in_valid),
-      .pipe_first (in_first),
-      .pipe_last  (in_last)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .ring_wr_ptr  (ring_wr_ptr),
+      .entry_time   (entry_time),
+      .entry_payload({entry_used, entry_src}),
+      .hit          (rcv_hit),
+      .ptr          (rcv_ptr),
+      .active       (rcv_active),
+      .word         (rcv_word),
+      .first        (rcv_first),
+      .last         (rcv_last),
+      .pipe_valid   (in_valid),
+      .pipe_first   (in_first),
+      .pipe_last    (in_last),
+      .pipe_payload (in_steer)
   );
+
+  assign {in_used, in_src} = in_steer;
 
   // Receive delay
   wire [RP_WORD_W-1:0] delay_rp;
@@ -124,19 +133,13 @@ module ekt_receive_feed (
   );
 
   // Band fields
-  reg [       MPAR-1:0] used_reg;
-  reg [MPAR*LANE_W-1:0] src_reg;
-  reg [     CODE_W-1:0] code_reg;
-  reg [    SHORT_W-1:0] short_reg;
-  reg [    ALPHA_W-1:0] alpha_reg;
-  reg [     BETA_W-1:0] beta_reg;
-  reg [       MPAR-1:0] used_pipe [0:RD_LAT-1];
-  reg [MPAR*LANE_W-1:0] src_pipe  [0:RD_LAT-1];
+  reg [ CODE_W-1:0] code_reg;
+  reg [SHORT_W-1:0] short_reg;
+  reg [ALPHA_W-1:0] alpha_reg;
+  reg [ BETA_W-1:0] beta_reg;
 
   always @(posedge clk) begin
     if (rcv_hit) begin
-      used_reg  <= entry_used;
-      src_reg   <= entry_src;
       code_reg  <= entry_code;
       short_reg <= entry_short;
       alpha_reg <= entry_alpha;
@@ -144,27 +147,12 @@ module ekt_receive_feed (
     end
   end
 
-  always @(posedge clk) begin : steer_shift
-    integer stage;
-    used_pipe[0] <= used_reg;
-    src_pipe[0]  <= src_reg;
-    for (stage = 1; stage < RD_LAT; stage = stage + 1) begin
-      used_pipe[stage] <= used_pipe[stage-1];
-      src_pipe[stage]  <= src_pipe[stage-1];
-    end
-  end
-
   // Lane inputs, each through an MPAR-to-1 word mux
-  wire [       MPAR-1:0] in_used;
-  wire [MPAR*LANE_W-1:0] in_src;
-  reg  [       MPAR-1:0] valid_reg;
-  reg                    first_reg;
-  reg                    last_reg;
-  reg  [  RP_WORD_W-1:0] rp_reg;
-  reg  [BAND_INFO_W-1:0] info_reg  [0:MPAR-1];
-
-  assign in_used = used_pipe[RD_LAT-1];
-  assign in_src  = src_pipe[RD_LAT-1];
+  reg [       MPAR-1:0] valid_reg;
+  reg                   first_reg;
+  reg                   last_reg;
+  reg [  RP_WORD_W-1:0] rp_reg;
+  reg [BAND_INFO_W-1:0] info_reg  [0:MPAR-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin

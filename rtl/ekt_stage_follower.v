@@ -4,13 +4,15 @@
 // A stage fires HIT cycles after a band's start time, walks the band's
 // 128/m words one a cycle, and delays its word strobes by PIPE cycles to
 // meet the data of a RAM read. The ring entry at ptr must be loaded by the
-// owner of the ring in the cycle of hit.
+// owner of the ring in the cycle of hit. A payload taken from the entry at
+// the hit travels with the band's first word, so it changes once a band.
 module ekt_stage_follower (
     clk,
     rst_n,
     now,
     ring_wr_ptr,
     entry_time,
+    entry_payload,
     hit,
     ptr,
     active,
@@ -19,7 +21,8 @@ module ekt_stage_follower (
     last,
     pipe_valid,
     pipe_first,
-    pipe_last
+    pipe_last,
+    pipe_payload
 );
 
   parameter integer RING_W = 3;
@@ -27,6 +30,7 @@ module ekt_stage_follower (
   parameter integer TILE_W = 4;
   parameter integer HIT = 1;
   parameter integer PIPE = 2;
+  parameter integer PAYLOAD_W = 1;
 
   localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
   localparam [TIME_W-1:0] HIT_TIME = HIT[TIME_W-1:0];
@@ -36,6 +40,7 @@ module ekt_stage_follower (
   input wire [TIME_W-1:0] now;
   input wire [RING_W-1:0] ring_wr_ptr;
   input wire [TIME_W-1:0] entry_time;
+  input wire [PAYLOAD_W-1:0] entry_payload;
   output wire hit;
   output wire [RING_W-1:0] ptr;
   output wire active;
@@ -45,6 +50,7 @@ module ekt_stage_follower (
   output wire pipe_valid;
   output wire pipe_first;
   output wire pipe_last;
+  output wire [PAYLOAD_W-1:0] pipe_payload;
 
   reg [RING_W-1:0] ptr_reg;
   reg              active_reg;
@@ -73,6 +79,15 @@ module ekt_stage_follower (
   assign first  = active_reg && (word_reg == {TILE_W{1'b0}});
   assign last   = active_reg && (word_reg == LAST_TILE);
 
+  // Band payload
+  reg [PAYLOAD_W-1:0] payload_reg;
+
+  always @(posedge clk) begin
+    if (hit) begin
+      payload_reg <= entry_payload;
+    end
+  end
+
   // Word strobes for the data of a read issued with active
   generate
     if (PIPE > 0) begin : g_pipe
@@ -98,13 +113,33 @@ module ekt_stage_follower (
         end
       end
 
-      assign pipe_valid = valid_pipe_reg[PIPE-1];
-      assign pipe_first = first_pipe_reg[PIPE-1];
-      assign pipe_last  = last_pipe_reg[PIPE-1];
+      // Each payload stage loads as the first word passes it
+      reg [PAYLOAD_W-1:0] payload_pipe_reg[0:PIPE-1];
+
+      always @(posedge clk) begin
+        if (first) begin
+          payload_pipe_reg[0] <= payload_reg;
+        end
+      end
+
+      genvar k;
+      for (k = 1; k < PIPE; k = k + 1) begin : g_payload
+        always @(posedge clk) begin
+          if (first_pipe_reg[k-1]) begin
+            payload_pipe_reg[k] <= payload_pipe_reg[k-1];
+          end
+        end
+      end
+
+      assign pipe_valid   = valid_pipe_reg[PIPE-1];
+      assign pipe_first   = first_pipe_reg[PIPE-1];
+      assign pipe_last    = last_pipe_reg[PIPE-1];
+      assign pipe_payload = payload_pipe_reg[PIPE-1];
     end else begin : g_direct
-      assign pipe_valid = active_reg;
-      assign pipe_first = first;
-      assign pipe_last  = last;
+      assign pipe_valid   = active_reg;
+      assign pipe_first   = first;
+      assign pipe_last    = last;
+      assign pipe_payload = payload_reg;
     end
   endgenerate
 

@@ -120,6 +120,7 @@ module ekt_write_back (
   wire              merge_pipe_valid;
   wire              merge_pipe_first;
   wire              merge_pipe_last;
+  wire              merge_pipe_payload;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ekt_stage_follower #(
@@ -129,20 +130,22 @@ module ekt_write_back (
       .HIT   (MERGE_HIT),
       .PIPE  (0)
   ) u_merge_follower (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .now        (now),
-      .ring_wr_ptr(ring_wr_ptr),
-      .entry_time (entry_time),
-      .hit        (merge_hit),
-      .ptr        (merge_ptr),
-      .active     (merge_active),
-      .word       (merge_word),
-      .first      (merge_first),
-      .last       (merge_final),
-      .pipe_valid (merge_pipe_valid),
-      .pipe_first (merge_pipe_first),
-      .pipe_last  (merge_pipe_last)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now          (now),
+      .ring_wr_ptr  (ring_wr_ptr),
+      .entry_time   (entry_time),
+      .entry_payload(1'b0),
+      .hit          (merge_hit),
+      .ptr          (merge_ptr),
+      .active       (merge_active),
+      .word         (merge_word),
+      .first        (merge_first),
+      .last         (merge_final),
+      .pipe_valid   (merge_pipe_valid),
+      .pipe_first   (merge_pipe_first),
+      .pipe_last    (merge_pipe_last),
+      .pipe_payload (merge_pipe_payload)
   );
 
   reg                    merge_ctx_reg;
