@@ -463,7 +463,9 @@ There is one clock domain, so a reset is a reset of the whole block. All
 control state is reset, RAM contents are not, and nothing relies on RAM
 contents that were not written since reset. Every slot becomes FREE and the
 order FIFO empties. While ``rst_n`` is low, TREADY and PREADY are low and
-TVALID is low on both outputs. Frames in flight at a reset are lost.
+TVALID is low on both outputs. Frames in flight at a reset are lost. An
+engine raises no take request while ``rst_n`` is low, because the contexts and
+slot states it would decide from are not reset until the first reset edge.
 
 Internal interfaces
 -------------------

@@ -87,11 +87,14 @@ not built yet, with the reason for each.
        than the smallest frame (58 rows). ``ekt_encoder_checker`` asserts
        this, but no logic enforces it, so a row queue deeper than 57 rows
        would break it.
-   * - engine take request in reset
-     - The engine's request to take a READY slot is not gated by ``rst_n``.
-       Every unit shares one reset, so the frame store is in reset in the
-       same cycles and no slot moves, but an engine reset on its own would
-       need the gate.
+   * - take-in-reset check reached by chance
+     - a_no_take_in_reset in the engine checker can only fail in the first
+       cycle of a reset, when the slot states and contexts are not yet reset
+       or a slot has just become READY. With the ``rst_n`` gate removed from
+       the take, ``eng_reset_m2`` fired it at seed 16 and passed at seeds 1
+       to 15 and 17 to 40, so most seeds do not reach the case. No test
+       resets an engine alone, because the engine and its frame store share
+       ``rst_n``.
    * - oldest-READY rule reached only through the testbench
      - In normal operation a free context takes a slot in the cycle it
        becomes READY, so two READY slots are never offered together.

@@ -162,7 +162,7 @@ module ekt_sequencer (
   // that is oldest in the frame store's current state
   assign take_slot = slot_oldest[0] ? 2'd0 : (slot_oldest[1] ? 2'd1 : 2'd2);
   assign take_ctx  = ctx_active_reg[0];
-  assign take_now  = (|slot_oldest) && !(&ctx_active_reg);
+  assign take_now  = rst_n && (|slot_oldest) && !(&ctx_active_reg);
 
   // Issue arbitration
   reg               issuing_reg;

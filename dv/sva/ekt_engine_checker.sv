@@ -182,6 +182,11 @@ module ekt_engine_checker #(
   a_contexts_apart :
   assert property (@(posedge clk) disable iff (!rst_n) contexts_apart);
 
+  // No take request leaves an engine in reset
+  a_no_take_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !eng_take)
+  else $error("engine: take request for slot %0d while in reset", eng_take_slot);
+
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) read_clean)
   else $error("engine: slot %0d word %0d read before its write-back", eng_rd_slot, eng_rd_addr);
