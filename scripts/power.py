@@ -51,11 +51,11 @@ def main():
     test = {"name": "perf_power", "area": "perf", "top": "tb_perf", "params": params,
             "plusargs": [f"+frame_file={frame_file}", f"+frames={args.frames}"]}
     key = run_tests.build_key(test)
-    _, built, build_log = run_tests.build(key, test, build_root, args.jobs, [])
+    built, build_log, _ = run_tests.build(key, test, build_root, args.jobs, [], False)
     if not built:
         print(f"power: build failed, see {build_log}")
         return 1
-    _, passed, seconds, log = run_tests.run(test, key, build_root, args.seed, args.timeout)
+    passed, log, seconds = run_tests.run(test, key, build_root, args.seed, args.timeout, None)
     with open(log) as handle:
         output = handle.read()
 
