@@ -85,11 +85,20 @@ not built yet, with the reason for each.
        1. The Verilator run uses cells rebuilt from their Liberty functions,
        and only the Icarus run uses the ASAP7 cell models. The reset test
        holds every input at a known idle value.
-   * - engine take request in reset
-     - The engine's request to take a READY slot is not gated by ``rst_n``.
-       Every unit shares one reset, so the frame store is in reset in the
-       same cycles and no slot moves, but an engine reset on its own would
-       need the gate.
+   * - take-in-reset check reached by chance
+     - a_no_take_in_reset in the engine checker can only fail in the first
+       cycle of a reset, when the slot states and contexts are not yet reset
+       or a slot has just become READY. With the ``rst_n`` gate removed from
+       the take, ``eng_reset_m2`` fired it at seed 16 and passed at seeds 1
+       to 15 and 17 to 40, so most seeds do not reach the case. No test
+       resets an engine alone, because the engine and its frame store share
+       ``rst_n``.
+   * - top_rand_resets misses its reset at other sizes
+     - The test resets at random among its register accesses, about once in
+       40 of them, and fails when no reset lands while frames are in flight.
+       It is listed at NENG = 2, MPAR = 2, where seed 11 hits the case. Run at
+       NENG = 1, MPAR = 8 with seed 11 it delivers its 30 frames but misses
+       reset_in_traffic, so it fails.
    * - oldest-READY rule reached only through the testbench
      - In normal operation a free context takes a slot in the cycle it
        becomes READY, so two READY slots are never offered together.
