@@ -123,7 +123,3 @@ not built yet, with the reason for each.
        positions and widths of CONFIG, STATUS, the profile registers and the
        output status word, and the reset-value macros, were compared with
        ``ekt_csr`` and the interface chapter by reading only, and matched.
-   * - three lint waivers without a reason
-     - The ``lint_off UNUSEDSIGNAL`` waivers over the unused stage-follower
-       outputs in ``ekt_receive_feed``, ``ekt_emit_feed`` and
-       ``ekt_write_back`` carry no comment giving their reason.

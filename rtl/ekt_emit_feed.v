@@ -59,6 +59,7 @@ module ekt_emit_feed (
   wire [    STEER_W-1:0] in_steer;
   wire [       MPAR-1:0] in_used;
   wire [MPAR*LANE_W-1:0] in_src;
+  // The band-delay FIFO and the lanes need only the delayed valid
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   emit_hit;
   wire [     TILE_W-1:0] emit_word;

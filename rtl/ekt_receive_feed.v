@@ -83,6 +83,7 @@ module ekt_receive_feed (
   wire [    STEER_W-1:0] in_steer;
   wire [       MPAR-1:0] in_used;
   wire [MPAR*LANE_W-1:0] in_src;
+  // Only the delayed strobes reach the lanes, so the undelayed ones are unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [     TILE_W-1:0] rcv_word;
   wire                   rcv_first;

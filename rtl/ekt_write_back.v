@@ -116,8 +116,8 @@ module ekt_write_back (
   // Band fields at the merge
   wire              merge_hit;
   wire [TILE_W-1:0] merge_word;
-  // The merge works in the hit cycle itself (PIPE = 0), so the follower's
-  // delayed strobes are left unused.
+  // The merge works in the hit cycle itself (PIPE = 0) and carries no
+  // payload, so the follower's delayed strobes and payload are left unused.
   /* verilator lint_off UNUSEDSIGNAL */
   wire              merge_pipe_valid;
   wire              merge_pipe_first;
