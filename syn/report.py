@@ -4,7 +4,12 @@
 import re
 import sys
 
-SECTIONS = ("cells", "area", "setup", "hold", "worst paths", "end")
+SECTIONS = ("cells", "area", "setup", "hold", "worst paths", "endpoints", "end")
+
+# Units named in the endpoint report, by instance name
+UNITS = ("ingress", "band_buffer", "gearbox", "order_fifo", "egress", "out_fifo", "csr", "encoder",
+         "frame_store", "sequencer", "iteration_control", "receive_feed", "emit_feed",
+         "rprime_stage", "write_back", "receive", "algebraic", "select", "emit")
 
 
 def split_sections(text):
@@ -56,6 +61,27 @@ def main():
         sys.exit("report: no timed path")
     paths = sorted(paths, key=lambda path: path[2])[:10]
 
+    # Worst endpoint of each unit, named by the innermost u_ instance on its path
+    worst = {}
+    groups = 0
+    for line in sections["endpoints"]:
+        if line.startswith("max_delay/setup group "):
+            groups += 1
+            continue
+        row = re.match(r"^(\S+) \(([^)]*)\)\s+-?\d+\s+-?\d+\s+(-?\d+) \((MET|VIOLATED)\)$", line.strip())
+        if row:
+            endpoint, kind, slack = row.group(1), row.group(2), int(row.group(3))
+            names = re.findall(r"u_([a-z_]+)", endpoint)
+            unit = "output ports" if kind == "output" else (names[-1] if names else "top level")
+            worst[unit] = min(worst.get(unit, slack), slack)
+            if not groups:
+                sys.exit(f"report: endpoint outside a path group: {line}")
+        elif line.strip() and not re.match(r"^(Required Actual|Endpoint\s+Delay Delay Slack|-+)$", line.strip()):
+            sys.exit(f"report: unparsed endpoint line: {line}")
+    missing = [unit for unit in UNITS if unit not in worst]
+    if missing:
+        sys.exit(f"report: no timed endpoint in {', '.join(missing)}")
+
     # The flow's own measurement of the mapping step, kept when a run is up to date
     with open(yosys_log) as handle:
         usage = handle.read().splitlines()
@@ -72,6 +98,9 @@ def main():
     print("ten worst setup paths (slack ps, start, end)")
     for start, end, slack in paths:
         print(f"  {slack:6d}  {start} -> {end}")
+    print("worst setup slack by unit (ps)")
+    for unit, slack in sorted(worst.items(), key=lambda item: item[1]):
+        print(f"  {slack:6d}  {unit}")
     if wns < 0:
         print("FAIL: negative setup slack at the slow corner")
         return 3

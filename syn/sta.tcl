@@ -44,6 +44,11 @@ report_worst_slack -min -digits 0
 puts "== worst paths"
 report_checks -path_delay max -group_path_count 10 -sort_by_slack -format summary -digits 0
 
+# Every endpoint once, binned by unit in the report
+puts "== endpoints"
+report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -format end \
+  -sort_by_slack -digits 0
+
 puts "== end"
 report_checks -path_delay max -group_path_count 10 -sort_by_slack -fields {fanout cap slew} \
   -digits 0 > $::env(EKT_PATHS)
