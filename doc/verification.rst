@@ -479,7 +479,19 @@ Two cover properties of the bound checker ``ekt_corner_checker`` watch the
 design itself rather than the ports. The coverage target checks that each
 named test hits its property in its own run.
 
-======================  ===================================================  ===============
+======================  ===================================================  ======================
+cover property          hit when                                             tests
+======================  ===================================================  ======================
+c_younger_done_held     a slot is DONE while a slot with an older sequence   top_reorder,
+                        number is LOADING, READY or DECODING, and an output  top_reorder_e2,
+                        beat is held (TVALID high, TREADY low)               top_reorder_m8
+c_gate_forced_open      test_en is high, an engine is busy and at least one  top_gates_open,
+                        lane gate enable is low                              top_gates_open_m8
+======================  ===================================================  ======================
+
+The other bound checkers hold a few cover properties of their own (both
+contexts active, a skipped word merged, a slot freed), and every one of them
+must be hit somewhere in the run.
 
 Engine tests
 ------------
@@ -501,18 +513,18 @@ must give no output. This check runs in every engine test.
 
    * - test
      - what it does
-cover property          hit when                                             tests
-======================  ===================================================  ======================
-c_younger_done_held     a slot is DONE while a slot with an older sequence   top_reorder,
-                        number is LOADING, READY or DECODING, and an output  top_reorder_e2,
-                        beat is held (TVALID high, TREADY low)               top_reorder_m8
-c_gate_forced_open      test_en is high, an engine is busy and at least one  top_gates_open,
-                        lane gate enable is low                              top_gates_open_m8
-======================  ===================================================  ======================
-
-The other bound checkers hold a few cover properties of their own (both
-contexts active, a skipped word merged, a slot freed), and every one of them
-must be hit somewhere in the run.
+     - checks it relies on
+   * - eng_steer
+     - Runs at MPAR = 2, 4 and 8 (``_m2``, ``_m4``, ``_m8``). Strong
+       codeword frames get weak samples, some of them wrong in sign, at
+       crossings of chosen rows and columns, with the skip threshold between
+       the weak and strong magnitudes and alpha[2] = 0. In both passes the
+       bands then follow the pattern no decoded word, every word, one word,
+       some words, in turn from a random start. Profiles mix the three codes
+       with shortening of 0, 13, 20 or 48 rows and columns, so that some
+       bands are partly or wholly shortened.
+     - the lane W check; a_steer_matches_skip, a_lanes_low and
+       a_steer_written in the engine checker; cover c_steered_lane
 
 Engine test of the oldest-READY rule
 ------------------------------------
@@ -528,19 +540,6 @@ cycle. The sequence numbers are 254, 255 and 0 in slots 2, 0 and 1, so
 neither the slot index nor the READY order points at the oldest. Following
 the design chapter, the contexts must take slots 2 and 0 at once, and slot 1
 only after a context is free again.
-=======
-     - checks it relies on
-   * - eng_steer
-     - Runs at MPAR = 2, 4 and 8 (``_m2``, ``_m4``, ``_m8``). Strong
-       codeword frames get weak samples, some of them wrong in sign, at
-       crossings of chosen rows and columns, with the skip threshold between
-       the weak and strong magnitudes and alpha[2] = 0. In both passes the
-       bands then follow the pattern no decoded word, every word, one word,
-       some words, in turn from a random start. Profiles mix the three codes
-       with shortening of 0, 13, 20 or 48 rows and columns, so that some
-       bands are partly or wholly shortened.
-     - the lane W check; a_steer_matches_skip, a_lanes_low and
-       a_steer_written in the engine checker; cover c_steered_lane
 
 Running the tests
 -----------------
