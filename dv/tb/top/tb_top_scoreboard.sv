@@ -17,6 +17,7 @@ class tb_top_scoreboard;
   bit in_frame;
   int in_profile;
   int in_beats;
+  longint in_beat_cycles[$];
   int in_expected_beats;
   int in_s_rows;
   int in_s_cols;
@@ -33,6 +34,16 @@ class tb_top_scoreboard;
 
   int mask_zero_cycles;
   int mask_block_cycles;
+  longint last_mask_write;
+
+  // Frames outstanding at the last COUNT_CLEAR: numbers clear_oldest to
+  // clear_first_after - 1, the later ones started after it
+  int clear_oldest;
+  int clear_first_after;
+
+  // Cycles an input frame has been open and an output beat offered, for STATUS
+  int in_frame_cycles;
+  int out_valid_cycles;
   int errors;
   int max_errors;
   int cover_hits[string];
@@ -83,6 +94,8 @@ class tb_top_scoreboard;
     in_frame = 0;
     out_beat = 0;
     out_stall = 0;
+    in_frame_cycles = 0;
+    out_valid_cycles = 0;
     regs.reset();
     ekt_dpi_profile_reset(q);
     since_reset = -1;
@@ -120,14 +133,26 @@ class tb_top_scoreboard;
                      regs.irq_status, regs.irq_enable));
     prev_irq = irq_now;
 
+    in_frame_cycles = in_frame ? in_frame_cycles + 1 : 0;
+    out_valid_cycles = vif.m_axis_tvalid ? out_valid_cycles + 1 : 0;
+
     // APB
-    if (vif.s_apb_psel && !vif.s_apb_penable && since_reset == 0) hit("apb_first_cycle");
+    if (vif.s_apb_psel && !vif.s_apb_penable && since_reset == 0) begin
+      hit("apb_first_cycle");
+      if (vif.s_apb_pwrite) hit("apb_first_cycle_write");
+    end
     if (apb_done != null) check_apb(apb_done);
 
     // Input
     if ((regs.engine_en & ((1 << neng) - 1)) == 0) mask_zero_cycles++;
     else mask_zero_cycles = 0;
     in_fire = vif.s_axis_tvalid && vif.s_axis_tready;
+
+    // First beat in the first cycle after reset
+    if (since_reset == 0 && vif.s_axis_tvalid) begin
+      if (!in_fire) fail("s_axis_tready low for a first beat in the first cycle after reset");
+      if (in_fire && vif.s_enc_axis_tvalid && vif.s_enc_axis_tready) hit("first_cycle_both_beats");
+    end
     if (vif.s_axis_tvalid && !in_frame && !in_fire) begin
       if (mask_zero_cycles > 0) begin
         mask_block_cycles++;
@@ -150,6 +175,7 @@ class tb_top_scoreboard;
     // Events of this edge
     if (apb_done != null && apb_done.write && !apb_done.slverr) begin
       if (regs.count_clear && frames_done != 0) hit("clear_meets_frame");
+      if (regs.count_clear && fails_done != 0 && lenerrs_done != 0) hit("clear_meets_failed_lenerr");
       if ((regs.w1c_mask & causes) != 0) hit("w1c_meets_cause");
       if (regs.count_clear) regs.skip_known = (outstanding() == 0);
     end
@@ -174,16 +200,46 @@ class tb_top_scoreboard;
       if (vif.m_axis_tvalid && vif.m_axis_tready && vif.m_axis_tlast &&
           (req.addr[11:2] == `EKT_REG_FRAMES >> 2 || req.addr[11:2] == `EKT_REG_IRQ_STATUS >> 2))
         hit("read_meets_frame");
+      if (vif.m_axis_tvalid && vif.m_axis_tready && vif.m_axis_tlast && expected.size() != 0 &&
+          {req.addr[11:2], 2'b00} == `EKT_REG_HIST_BASE + 12'(4 * (expected[0].half() - 1)))
+        hit("read_meets_hist");
+    end
+    if (!req.write && req.addr[11:2] == `EKT_REG_STATUS >> 2) begin
+      if (in_frame_cycles >= 2 && !req.rdata[8])
+        fail($sformatf("STATUS 0x%08h: bit 8 clear %0d cycles into an input frame", req.rdata,
+                       in_frame_cycles));
+      if (out_valid_cycles >= 2 && !req.rdata[9])
+        fail($sformatf("STATUS 0x%08h: bit 9 clear with an output beat offered for %0d cycles",
+                       req.rdata, out_valid_cycles));
+      if (in_frame_cycles >= 2 && out_valid_cycles >= 2) hit("status_in_and_out_frames");
     end
     if (expect_err) hit(req.write ? "apb_write_error" : "apb_read_error");
     if (req.write && !expect_err) begin
       regs.write(req);
+      if (req.addr[11:2] == `EKT_REG_ENGINE_EN >> 2) last_mask_write = cycle;
+      if (regs.count_clear) begin
+        clear_oldest = (expected.size() != 0) ? expected[0].number : accepted;
+        clear_first_after = accepted + (in_frame ? 1 : 0);
+      end
       for (int p = 0; p < 8; p++) begin
         if (regs.commit_mask[p]) begin
           last_commit[p] = cycle;
           if (last_first_beat[p] == cycle - 1) hit("commit_one_after_first_beat");
+          commit_in_flight(p);
         end
       end
+    end
+  endfunction
+
+  // A commit of profile p that lands while a frame naming p is in flight
+  function void commit_in_flight(int p);
+    if (in_frame && in_profile == p) begin
+      hit("commit_mid_input");
+      if (vif.s_axis_tvalid && vif.s_axis_tready && vif.s_axis_tlast) hit("commit_meets_input_last");
+    end
+    foreach (expected[i]) begin
+      if (expected[i].profile_idx == p) hit((i == 0 && out_beat != 0) ? "commit_mid_output" :
+                                            "commit_frame_held");
     end
   endfunction
 
@@ -196,6 +252,7 @@ class tb_top_scoreboard;
       in_frame = 1;
       in_profile = vif.s_axis_tuser;
       in_beats = 0;
+      in_beat_cycles.delete();
       prof = regs.active[in_profile];
       samples = (128 - prof.s_rows) * (128 - prof.s_cols);
       in_expected_beats = (samples + 31) / 32;
@@ -218,6 +275,7 @@ class tb_top_scoreboard;
 
     for (int n = 0; n < 32; n++) ekt_dpi_frame_sample(int'(data[n*q+:6]) & ((1 << q) - 1));
     in_beats++;
+    in_beat_cycles.push_back(cycle);
 
     if (vif.s_axis_tlast) begin
       tb_top_expect exp = new();
