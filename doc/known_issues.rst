@@ -98,6 +98,27 @@ not built yet, with the reason for each.
        ``eng_oldest_ready`` makes the case by showing the engine its READY
        slots as LOADING until all three are loaded, so the rule is checked on
        a slot view that the frame store itself never produces.
+   * - no expected-failure mark in the test lists
+     - ``dv/run_tests.py`` counts every test of the lists, so a new test
+       that fails makes ``make test`` fail. A failing test cannot stay in
+       the suite, as the rules ask, without failing CI until the lists get a
+       mark that reports a known failure apart. No test fails today.
+   * - counter saturation not tested
+     - The counters must stop at 2^32 - 1. No test comes near that count and
+       the testbench reaches the registers only through the ports, so the
+       saturation is unverified.
+   * - STATUS checked one way
+     - Bits 8 and 9 are checked to be set inside input and output frames and
+       every bit to be zero when nothing is in flight, but bits 8 and 9 are
+       never checked to clear between frames in traffic, and the engine
+       bits are only read to see which engine holds a frame. The round-robin
+       tie break among idle engines is not checked by any top-level test.
+   * - ENGINE_EN one cycle after a narrowing write
+     - A first beat offered in the cycle after an ENGINE_EN write that
+       narrows the mask is accepted a cycle later, which the interface
+       chapter allows. So ``top_mask_in_flight`` reaches a first beat one
+       cycle after the write only with widening writes, and the choice with
+       the old mask at that cycle is seen only for them.
    * - cover point names kept twice
      - The scoreboard cover points that ``make coverage`` requires are listed
        in ``scripts/coverage.py`` and in the test plan of the verification

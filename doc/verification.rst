@@ -91,16 +91,30 @@ encoder reset                          s_enc TREADY and m_enc TVALID low in ever
 encoder handshakes                     concurrent assertions: coded beat held under backpressure,
                                        TUSER zero without TLAST, the testbench's own input held,
                                        and the bound ``ekt_encoder_checker``
+first cycle after reset                a first beat offered in the first cycle after a reset must be
+                                       accepted then
+STATUS bits 8 and 9                    every STATUS read must show bit 8 once an input frame has been
+                                       open two cycles, and bit 9 once an output beat has been offered
+                                       two cycles
+engine choice                          ``top_mask_in_flight`` polls STATUS to see which engine takes
+                                       a frame and checks it against the mask and the fewest-frames
+                                       rule
+SKIP_ROWS, SKIP_COLS after a clear     in ``top_lenerr_stall``, between the model's skips of the
+                                       frames accepted after the clear and those plus the skips of
+                                       the frames outstanding at it
 watchdog                               a cycle limit in every test and a time-out on every wait
 cover points                           each test lists the cover points it must hit, and a miss
                                        fails it
 =====================================  ============================================================
 
-Two timing choices were made where the interface chapter leaves room. The
+Three timing choices were made where the interface chapter leaves room. The
 ``irq`` output may follow IRQ_STATUS and IRQ_ENABLE in the same cycle or one
 cycle later, because "from a register" allows either. A first beat accepted
 in the first cycle after an ENGINE_EN write of zero is allowed, and from the
-second cycle on it is an error.
+second cycle on it is an error. STATUS bits 8 and 9 may lag the ports by a
+cycle, so they are checked only two cycles into a frame or a held beat, and
+they are never required to be clear while frames are in flight, because
+"inside a frame" may include the erasure fill after an early TLAST.
 
 Three choices were made for the encoder. A late frame may send its coded
 TLAST beat before the dropped tail of its input has ended, because the flag is
@@ -118,7 +132,9 @@ heavier ones run again at MPAR=8 with the suffix ``_m8``, because some faults
 (the magnitude banks, the band schedule) appear only at the default tile size.
 ``top_rand_profiles`` also runs at NENG=2 with MPAR=4 (``_m4``), at NENG=4
 with MPAR=8 (``_e4``) and at LLR_WIDTH 4 and 6 (``_q4``, ``_q6``), and
-``top_engine_mask`` runs at NENG=4 with MPAR=4. The suffix only selects the
+``top_engine_mask`` runs at NENG=4 with MPAR=4. The five tests of requests in
+flight (``top_first_cycle`` to ``top_lenerr_stall``) each run again at MPAR=8
+with the suffix ``_m8``, keeping their NENG. The suffix only selects the
 parameters, and every variant runs the same test class.
 
 .. list-table::
@@ -211,6 +227,81 @@ parameters, and every variant runs the same test class.
        after each of 9 to 15 half-iterations, and only those seven are sent.
        Random tests reach these counts only now and then.
      - half_9 to half_15
+   * - top_first_cycle
+     - About 120 resets of 4 to 8 cycles. In the first cycle after each one
+       a read or a write of one register (every mapped register once, and
+       eight unmapped addresses) starts, with random low address bits,
+       random reserved bits in valid profile words, now and then an
+       out-of-range field or a partial strobe, beside a decoder and an
+       encoder first beat. Before each reset the registers are moved off
+       their reset values, or both inputs are left inside frames with the
+       decoder holding another. Three resets land 0 to 40 cycles after an
+       early TLAST. Every 20th access and each of those three waits for
+       its frames to be delivered, and a profile written in the first cycle
+       is committed and used by a frame.
+     - apb_first_cycle, apb_first_cycle_write, first_cycle_beat,
+       enc_first_cycle_beat, first_cycle_both_beats, apb_write_error,
+       apb_read_error, reset_both_inputs_busy, reset_during_fill
+   * - top_mask_in_flight
+     - Runs at NENG=2. Engine E holds frame A, and frame B's first beat is
+       accepted 1 cycle before to 3 cycles after an ENGINE_EN write that
+       either narrows the mask to E or widens it from E to every engine.
+       STATUS then shows whether B went to E, which must follow the old mask
+       before the write and the new one from the second cycle after it.
+       Then the mask goes to zero part way into a frame (its remaining beats
+       must be taken and it must leave with the mask still zero) and with
+       every slot holding a frame (all must leave). Last, a first beat waits
+       because E's three slots are held under a stalled output, and a mask
+       moved to an idle engine must let it in within 64 cycles, while a zero
+       mask must keep it out after E's slots free. At NENG=1 only the zero
+       mask parts run.
+     - first_beat_held_by_mask, mask_zero_mid_frame, mask_zero_frames_held,
+       mask_zero_holds_waiting_beat, and at NENG above 1
+       mask_write_after_first_beat, mask_write_meets_first_beat,
+       mask_write_before_first_beat, mask_opens_waiting_beat
+   * - top_commit_in_flight
+     - A decoder and an encoder first beat naming one profile share an edge
+       one cycle before, with and one cycle after a commit of it. A first
+       beat waits for a slot while its profile is committed, so it must
+       take the new copy. A first beat held by a zero mask is let in by a
+       mask write, with a commit of its profile queued 0 or 3 cycles after
+       the write. Then 12 frames
+       of three interleaved profiles, exact, early and late (one with a tail
+       of 300 beats), under output stalls of up to 1,500 cycles: each
+       frame's profile is committed with a new code and shortening in the
+       cycle of a chosen beat (TLAST, beat E of a late frame or the first
+       dropped beat), and another thread commits the profiles of frames
+       that wait, decode or leave.
+     - commit_mid_input, commit_meets_input_last, commit_frame_held,
+       commit_mid_output, length_early, length_late, profile_switch,
+       commit_meets_first_beat, commit_one_before_first_beat,
+       commit_one_after_first_beat, enc_commit_meets_first_beat,
+       enc_commit_before_first_beat, enc_commit_after_first_beat,
+       both_first_beats_meet_commit, commit_while_beat_waits
+   * - top_dual_resets
+     - Runs at NENG=2. Random frames on both inputs with random gaps, random
+       backpressure and stalls of up to 1,500 cycles on both outputs, and
+       random profile commits, IRQ writes and register reads at unaligned
+       addresses. Six resets land when both directions hold frames, every
+       other one with the decoder output inside a frame. After each one a
+       decoder first beat, an encoder first beat and an APB access start in
+       the first cycle.
+     - reset_both_streams, reset_both_outputs_busy, first_cycle_both_beats,
+       first_cycle_beat, enc_first_cycle_beat, apb_first_cycle
+   * - top_lenerr_stall
+     - 16 frames of four profiles queued at once, so the input is saturated:
+       exact, early, late (one with a tail of 700 beats) and single-beat
+       frames, the fourth profile sending random data at one iteration so
+       that it fails. Each TLAST beat is held up to 2,500 cycles, STATUS is
+       read, and the beat then meets a read of its HIST bin, FAILURES,
+       LENERRS, FRAMES or IRQ_STATUS, a W1C of its causes or a COUNT_CLEAR
+       (always a clear for a failed length-error frame). Two thirds of the
+       way through a clear lands with frames in flight, and the skip
+       counters are then checked against their bounds.
+     - all_slots_held, refill_during_drain, length_early, length_late,
+       length_single, frame_lenerr, frame_failed, read_meets_frame,
+       read_meets_hist, clear_meets_frame, clear_meets_failed_lenerr,
+       w1c_meets_cause, skip_decoded_word, status_in_and_out_frames
    * - top_regs
      - Reset values of every register, the PSLVERR cases, reserved bits, a
        commit with a partial strobe, interrupts and W1C, STATUS inside input
@@ -328,6 +419,36 @@ enc_commit_after_first_beat    the commit lands one cycle after the encoder's fi
 enc_commit_mid_frame           a commit lands while an encoder frame naming its profile is in flight
 loopback_code_N                a loopback frame of code N came back equal to its information
 loopback_flipped               such a frame had flipped bits
+apb_first_cycle_write          the APB setup phase in the first cycle after a reset is a write
+first_cycle_both_beats         decoder and encoder first beats are accepted in the first cycle after
+                               a reset
+reset_both_inputs_busy         a reset starts with both inputs inside frames and the decoder holding
+                               another
+reset_during_fill              a reset starts 0 to 40 cycles after an early TLAST beat was accepted
+reset_both_streams             a reset starts while both the decoder and the encoder hold frames
+reset_both_outputs_busy        a reset starts with both outputs inside frames
+commit_mid_input               a commit lands while an input frame naming its profile is part way in
+commit_meets_input_last        such a commit shares an edge with that frame's TLAST beat
+commit_frame_held              a commit lands while a frame naming its profile is held and not leaving
+commit_mid_output              a commit lands while a frame naming its profile is part way out
+both_first_beats_meet_commit   a decoder and an encoder first beat share an edge within a cycle of
+                               a commit of their profile
+commit_while_beat_waits        a commit lands while the first beat of a frame naming its profile
+                               waits for a slot
+mask_write_after_first_beat    a first beat is accepted before an ENGINE_EN write completes
+mask_write_meets_first_beat    a first beat is accepted 0 or 1 cycles after an ENGINE_EN write
+mask_write_before_first_beat   a first beat is accepted 2 or more cycles after an ENGINE_EN write
+mask_zero_mid_frame            ENGINE_EN goes to zero while an input frame is part way in
+mask_zero_frames_held          ENGINE_EN goes to zero while every slot holds a frame
+mask_opens_waiting_beat        a first beat waiting for a slot is taken after the mask moves to an
+                               idle engine
+mask_zero_holds_waiting_beat   a first beat waiting for a slot stays out after slots free with the
+                               mask at zero
+read_meets_hist                a read of HIST[n] shares an edge with the TLAST beat of a frame with
+                               HALF = n + 1
+clear_meets_failed_lenerr      COUNT_CLEAR shares an edge with the TLAST beat of a frame with FAIL
+                               and LENERR
+status_in_and_out_frames       a STATUS read lands inside an input frame and with an output beat held
 =============================  ==================================================================
 
 Encoder unit testbench
@@ -601,15 +722,24 @@ Results
 These runs used the final testbench against the RTL as it stood at the time
 of each run, and none of them failed.
 
-=====================================  =======  ==================
-run                                    seeds    result
-=====================================  =======  ==================
-every test of the list (26)            7 to 11  26 of 26 passed
-top_rand_resets                        1 to 8   8 of 8 passed
-the six encoder tests at MPAR=2        1 to 12  72 of 72 passed
-top_enc_loopback_m8                    1 to 5   5 of 5 passed
-make formal (four proofs)              none     4 of 4 PASS
-=====================================  =======  ==================
+=====================================  ==========  ==================
+run                                    seeds       result
+=====================================  ==========  ==================
+every test of the list (26)            7 to 11     26 of 26 passed
+top_rand_resets                        1 to 8      8 of 8 passed
+the six encoder tests at MPAR=2        1 to 12     72 of 72 passed
+top_enc_loopback_m8                    1 to 5      5 of 5 passed
+make formal (four proofs)              none        4 of 4 PASS
+every top-level test (48)              11          48 of 48 passed
+the ten tests of requests in flight    1 to 3      30 of 30 passed
+the five of them at MPAR=2             4 to 15     60 of 60 passed
+mask and dual-reset tests at NENG=1    11, 1 to 3  8 of 8 passed
+=====================================  ==========  ==================
+
+The top-level rows were run with ``python3 dv/run_tests.py --area top`` or
+``--test NAME`` without coverage. The coverage and CI time figures below were
+measured before the ten tests of requests in flight and the checks of the
+first cycle after reset and of STATUS bits 8 and 9 were added.
 
 On every seed ``top_enc_throughput`` measured a mean and a worst interval of
 512 cycles between TLAST beats of the largest frames, against the limit of

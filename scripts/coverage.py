@@ -32,7 +32,16 @@ PLAN_POINTS = [
     "enc_beside_decoder", "enc_beat_engines_off", "enc_first_cycle_beat", "enc_reset_mid_frame",
     "enc_commit_meets_first_beat", "enc_commit_before_first_beat", "enc_commit_after_first_beat",
     "enc_commit_mid_frame", "loopback_flipped",
-] + [f"enc_code_{n}" for n in range(3)] + [f"loopback_code_{n}" for n in range(3)]
+] + [f"enc_code_{n}" for n in range(3)] + [f"loopback_code_{n}" for n in range(3)] + [
+    "apb_first_cycle_write", "first_cycle_both_beats", "reset_both_inputs_busy", "reset_during_fill",
+    "reset_both_streams", "reset_both_outputs_busy",
+    "commit_mid_input", "commit_meets_input_last", "commit_frame_held", "commit_mid_output",
+    "both_first_beats_meet_commit", "commit_while_beat_waits",
+    "mask_write_after_first_beat", "mask_write_meets_first_beat", "mask_write_before_first_beat",
+    "mask_zero_mid_frame", "mask_zero_frames_held", "mask_opens_waiting_beat",
+    "mask_zero_holds_waiting_beat", "read_meets_hist", "clear_meets_failed_lenerr",
+    "status_in_and_out_frames",
+]
 
 # Bound-checker cover properties that named tests must hit in their own run
 TEST_COVERS = {
