@@ -734,12 +734,16 @@ every top-level test (48)              11          48 of 48 passed
 the ten tests of requests in flight    1 to 3      30 of 30 passed
 the five of them at MPAR=2             4 to 15     60 of 60 passed
 mask and dual-reset tests at NENG=1    11, 1 to 3  8 of 8 passed
+the same at NENG=4, MPAR=4             11, 1       4 of 4 passed
+three of them at LLR_WIDTH 4 and 6     11, 1       12 of 12 passed
 =====================================  ==========  ==================
 
 The top-level rows were run with ``python3 dv/run_tests.py --area top`` or
-``--test NAME`` without coverage. The coverage and CI time figures below were
-measured before the ten tests of requests in flight and the checks of the
-first cycle after reset and of STATUS bits 8 and 9 were added.
+``--test NAME`` without coverage. The three at LLR_WIDTH 4 and 6 are
+``top_first_cycle``, ``top_commit_in_flight`` and ``top_lenerr_stall``. The
+coverage and CI time figures below were measured before the ten tests of
+requests in flight and the checks of the first cycle after reset and of
+STATUS bits 8 and 9 were added.
 
 On every seed ``top_enc_throughput`` measured a mean and a worst interval of
 512 cycles between TLAST beats of the largest frames, against the limit of
