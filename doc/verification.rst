@@ -853,7 +853,23 @@ stage with these figures. It ran on the RTL as it stood before the ingress
 band buffer rows became separate registers, and no run on the current RTL is
 recorded (see the known issues).
 
-=====================================  ============================================
+=====================================  ===================================================
+target                                 result
+=====================================  ===================================================
+``make lint``                          six builds clean in Verilator and slang
+``make elab``                          default size clean
+``make galois``                        0 failed
+``make test SEED=11``                  82 of 82 passed
+``make coverage``                      lines 2,670 of 2,729 (97.8%), branches 1,515 of
+                                       1,537 (98.6%), scoreboard cover points 73 of 73,
+                                       cover properties 6 of 6
+``make formal``                        4 of 4 PASS
+``make mutants``                       34 rows: 28 killed by their test, 4 proved
+                                       equivalent by eqy (rows 7, 22, 24 and 41), 2 waived
+                                       (rows 18 and 38, each a loop that hangs the
+                                       simulator inside one evaluation)
+=====================================  ===================================================
+
 ``top_enc_throughput`` measured a mean and a worst interval of 512 cycles
 between TLAST beats of the largest frames against the limit of 516, so the
 encoder left no idle cycle between them
