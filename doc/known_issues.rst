@@ -53,33 +53,19 @@ not built yet, with the reason for each.
    * - layout
      - ``make pnr`` is not written, so layout was not run, and no timing with wires,
        clock tree or hold has been measured.
-   * - ``make synth`` refused at MPAR = 8
-     - The ingress band buffer is one array of 2 x MPAR rows of 128
-       samples, 10,240 bits at MPAR = 8, and the flow refuses any memory over
-       4,096 bits. Splitting each row into a RAM behind the RAM wrapper let
-       the flow through, but it made ``top_rand_resets`` fail at seed 11 and
-       was withdrawn. So the full size and one engine at MPAR = 8 cannot be
-       synthesized from the current RTL.
-   * - full-size synthesis not timed
-     - With the band buffer split, a full-size run with the hierarchy kept
-       was stopped when its mapping step had run 83 minutes at 3.8 GB, with
-       131 modules mapped by abc one at a time and most lane modules still
-       to go. A flat run had first stopped
-       at the memory check after 18 minutes at 2.7 GB. One engine at
-       MPAR = 8 (+257 ps) and NENG = 1, MPAR = 2 (+264 ps) met setup on that
-       revision, and ``make timing UNIT=ekt_top PARAMS="NENG=4 MPAR=8 -D
-       EKT_ASAP7_MACROS -b ekt_engine -b ekt_frame_store"`` shows +870 ps for
-       ingress, egress and the register block at four engines, but none of
-       these runs times the nets that fan out to all four engines.
-   * - synthesis and gate-level figures not from the current RTL
-     - The figures of the synthesis section of the performance chapter and
-       the ``make gates`` results were measured with the band buffer split,
-       before the encoder and the lane steering were merged, and have not
-       been measured again since. The NENG = 1, MPAR = 8 figure was also
-       mapped flat, before ``syn/config.mk`` kept the hierarchy. The reset
-       test's list of checked outputs does not hold the encoder's
-       ``s_enc_axis_tready``, ``m_enc_axis_tvalid``, ``m_enc_axis_tlast`` and
-       ``m_enc_axis_tuser`` yet.
+   * - full size not synthesized
+     - ``make synth`` at NENG = 4, MPAR = 8 was tried twice and did not
+       finish on a 24 GB machine. A run with the hierarchy kept was stopped
+       after 83 minutes at 3.8 GB with most lanes still unmapped, and a
+       second run was stopped by the out-of-memory killer after 48 minutes
+       in technology mapping at 10.9 GB, while other jobs shared the
+       machine. The slang front end makes every one of the 32 lanes its own
+       module, so the run needs about four times the memory and time of one
+       engine at MPAR = 8 (67 minutes, 4.7 GB). One engine at MPAR = 8 and
+       four engines at MPAR = 2 were synthesized instead and meet setup at
+       450 MHz (see the synthesis section of the performance chapter), but
+       the nets that fan out to four engines of eight lanes are timed at
+       MPAR = 2 only.
    * - gate-level test at one size and seed
      - ``make gates`` runs ``top_smoke`` only, at NENG = 1, MPAR = 2 and seed
        1. The Verilator run uses cells rebuilt from their Liberty functions,

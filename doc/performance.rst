@@ -119,18 +119,22 @@ Synthesis and timing
 
 ``make synth`` runs the synthesis step of the OpenROAD flow on ``ekt_top``
 (Yosys with the slang front end) from ``syn/config.mk`` and
-``syn/constraint.sdc``, the same two files that layout will use. The size is
+``syn/constraint.sdc``, the same two files that layout uses. The size is
 NENG = 4, MPAR = 8, LLR_WIDTH = 5 unless ``NENG``, ``MPAR`` or ``LLR_WIDTH``
 are given, and it reaches the flow as top-level parameters. The macro branch
 of the RAM wrapper is selected by ``EKT_ASAP7_MACROS``, so the frame store
 slots and the band delays are tiled from ``fakeregfile_128x64`` macros, and
 every smaller array (the receive magnitude banks, FIFOs, the profile
-registers) is built from flops. The flow keeps the larger modules as their
-own hierarchy and maps them one at a time. OpenSTA then times the netlist at
-the slow corner (RVT cells, SS, 0.63 V, 100 C) and the script prints the cell
-count, macro count, area, worst setup slack and the ten worst paths. It fails
-when a report section is missing or cannot be parsed, and when the setup
-slack is negative.
+registers) is built from flops. The ingress band buffer is kept as one
+register per row, because a tile word reads a slice of every row of a half
+in the same cycle, which no macro can serve. The flow keeps the larger
+modules as their own hierarchy and maps them one at a time. OpenSTA then
+times the netlist at the slow corner (RVT cells, SS, 0.63 V, 100 C), and the
+script prints the cell count, macro count, area, worst setup slack, the ten
+worst paths and the worst setup slack of every unit, taken from a report of
+every endpoint. It fails when a report section is missing or cannot be
+parsed, when a unit has no timed endpoint, and when the setup slack is
+negative.
 
 The constraints are one 2,222 ps clock on ``clk`` with 50 ps of uncertainty.
 We assume that the blocks around the decoder launch and capture close to
@@ -144,51 +148,68 @@ placement, so its paths are left untimed until clock tree synthesis has
 buffered it (set ``EKT_TIME_RESET=1`` to time them). Hold slack is printed
 but means nothing before the clock tree exists.
 
-================================  ===============  ===============
-figure                            NENG=1, MPAR=2   NENG=1, MPAR=8
-================================  ===============  ===============
-cells, macros included            174,640          572,052
-fakeregfile_128x64 macros         98               90
-registers (OpenSTA count)         23,922           77,434
-area (um^2, macros included)      49,773           99,148
-worst setup slack                 +264 ps          +257 ps
-total negative slack              0                0
-mapping step, wall time           16 min           60 min
-mapping step, peak memory         0.6 GB           2.2 GB
-================================  ===============  ===============
+The full size could not be synthesized on our 24 GB machines. Its run was
+stopped by the kernel's out-of-memory killer after 48 minutes, in technology
+mapping, at 10.9 GB and still growing, while other jobs shared the machine.
+The slang front end gives every instance its own module, so the 32 lanes are
+mapped one by one, and we expect the flow to need about four times the memory and time of
+one engine. We therefore synthesize the two sizes that hold the full design's
+two dimensions: one engine at MPAR = 8, which has the full lane and tile
+width, and four engines at MPAR = 2, which has every path that fans out to or
+gathers from four engines (engine choice, profile and mask fan-out, egress
+and the register block).
 
-Both columns were measured with ``make synth NENG=1 MPAR=2`` and ``make
-synth NENG=1 MPAR=8``. The MPAR = 8 column was synthesized flat, before the
-configuration kept the hierarchy, and the NENG = 1, MPAR = 2 column with
-the hierarchy kept. At both sizes the worst path runs from PSEL to PSLVERR,
-an input-to-output path that has only 20% of the cycle. At MPAR = 8 the
-worst paths into registers, one for each group of endpoints, are these:
+================================  ===============  ===============  ===============
+figure                            NENG=1, MPAR=2   NENG=1, MPAR=8   NENG=4, MPAR=2
+================================  ===============  ===============  ===============
+cells, macros included            216,959          696,216          575,113
+fakeregfile_128x64 macros         98               90               392
+registers (OpenSTA count)         29,791           82,588           71,540
+area (um^2, macros included)      55,517           113,208          181,267
+worst setup slack                 +261 ps          +266 ps          +256 ps
+total negative slack              0                0                0
+mapping step, wall time           22 min           67 min           42 min
+mapping step, peak memory         0.7 GB           4.7 GB           1.3 GB
+================================  ===============  ===============  ===============
 
-================================================  =========
-path                                              slack
-================================================  =========
-TREADY of the output port to the CSR histogram    +459 ps
-receive band start to the lane process gate       +481 ps
-CSR failure, length-error and frame counters      +574 ps
-TUSER to the ingress row and column counters      +706 ps
-algebraic first stage, up to half the inverse     +725 ps
-algebraic normalization into the root tables     +728 ps
-================================================  =========
+The columns were measured with ``make synth NENG=1 MPAR=2``, ``make synth
+NENG=1 MPAR=8`` and ``make synth NENG=4 MPAR=2``. The worst path at every
+size runs from PSEL to PSLVERR, an input-to-output path that has only 20% of
+the cycle. No path failed, so no RTL change was needed for timing and the SDC
+holds no exception beyond the two above. The worst slack of each unit, from
+the same runs, is below. The units the block was expected to find hardest
+(the algebraic first stage, the receive rank network and merge, the select
+compare, the ingress engine choice, the egress packer, the register read mux
+and the profile and mask fan-out) all keep more than a quarter of the cycle.
 
-The full size has not been timed yet, see the known issues.
+=======================================  ========  ========  ========
+unit (worst register or output)          N1, M2    N1, M8    N4, M2
+=======================================  ========  ========  ========
+PSEL to PSLVERR, input to output          +261      +266      +256
+encoder, from TUSER to its frame fields   +618      +589      +621
+algebraic, with its inverse and tables    +699      +667      +633
+register block                            +700      +747      +722
+lane clock-gate enables                   +705      +710      +700
+ingress gearbox                           +721      +755      +692
+ingress, engine and slot choice           +869      +876      +744
+egress                                   +1100     +1098     +1097
+write-back                               +1272     +1333     +1246
+select                                   +1341     +1334     +1365
+emit                                     +1338     +1380     +1338
+frame store                              +1433     +1342     +1414
+receive                                  +1516     +1502     +1542
+sequencer                                +1537     +1523     +1531
+iteration control                        +1659     +1539     +1649
+=======================================  ========  ========  ========
+
+Slacks are in ps, and N and M stand for NENG and MPAR. A unit's figure is
+that of its worst endpoint, named by the innermost instance on the path, so
+a path is counted in the unit that it ends in. The fan-out of the profile
+and engine-mask registers is therefore counted in the units that read them.
+The wall times were taken while other jobs shared the machine.
 
 At MPAR = 2 a slot is 4,096 words of 48 bits, which takes 32 macros, so the
-reduced size has more macros than the default one.
-
-The figures above, and the gate-level results below, were measured on a
-revision in which each row of the ingress band buffer was a 1,280-bit RAM
-behind the RAM wrapper. That change made ``top_rand_resets`` fail at seed 11
-(2 of 30 frames delivered), so it was withdrawn. With the band buffer back
-to one array of 2 x MPAR rows, the flow refuses MPAR = 8, where the array is
-10,240 bits (see the known issues), and the reduced-size figures have not
-been measured again on the current RTL. The first run at NENG = 1, MPAR = 2
-had PENABLE on the path to PRDATA with +59 ps, and the read data is now
-qualified by the setup-phase registers alone.
+reduced sizes have more macros than one engine at MPAR = 8.
 
 Gate-level test
 ---------------
@@ -204,19 +225,20 @@ test runs the netlist in Icarus with the ASAP7 cell models, starting from X
 in every register. It holds reset for eight cycles and then checks for 300
 cycles that every control output is 0 or 1, that TREADY, TVALID and PREADY
 are low in reset, and that an APB read in the first cycle after reset
-completes. The outputs it checks are ``s_axis_tready``, ``m_axis_tvalid``,
-``m_axis_tlast``, ``s_apb_pready``, ``s_apb_pslverr`` and ``irq``, and the
-test prints them. The list is one task in ``dv/tb/gates/tb_gates_reset.v``,
-and the encoder's handshakes belong in it once the encoder is built.
+completes. It checks ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``,
+``s_apb_pready``, ``s_apb_pslverr``, ``irq``, ``s_enc_axis_tready``,
+``m_enc_axis_tvalid``, ``m_enc_axis_tlast`` and ``m_enc_axis_tuser``, and
+prints each name. The list is one task in ``dv/tb/gates/tb_gates_reset.v``.
 
 =========================================  ==========
 step (NENG = 1, MPAR = 2, seed 1)          result
 =========================================  ==========
 ``top_smoke`` on the flattened netlist     passed
-reset from X in Icarus, 1,848 checks       passed
-synthesis and timing                       about 18 min
-netlist flattening, Verilator build, run   about 17 min
-Icarus build and run                       about 1 min
+reset from X in Icarus, 3,080 checks       passed
+synthesis and timing                       24 min
+netlist flattening, Verilator build, run   14 min
+Icarus build and run                       1 min
 =========================================  ==========
 
-The times are wall-clock times on a shared 8-core machine.
+The times are wall-clock times that ``make gates`` printed on a shared
+8-core machine, so the whole target takes about 40 minutes.

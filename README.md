@@ -62,7 +62,7 @@ register header for software is `include/ekt_regs.h`.
 | `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound and the GF(2^7) inverse |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 | `make synth` | OpenROAD flow synthesis of `ekt_top` and OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given) |
-| `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 35 minutes) |
+| `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 40 minutes) |
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
 galois, `make test SEED=11`, coverage, formal and the mutants, and prints
@@ -89,10 +89,11 @@ cycles, because wall-clock timings on the development machines are noisy.
 | test plan cover points and checker cover properties | 73 of 73 and 6 of 6 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 4 of 4 PASS: slot_owner, frame_order, exit_bound, gf_inv | all PASS | `make formal` |
-| worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=8 (earlier revision, see below) | +257 ps, 572,052 cells, 90 macros | 0 or more | `make synth NENG=1 MPAR=8` |
-| worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=2 (earlier revision) | +264 ps, 174,640 cells, 98 macros | 0 or more | `make synth NENG=1 MPAR=2` |
-| worst setup slack, full size (NENG=4, MPAR=8) | not measured, the flow refuses the band buffer array | 0 or more | `make synth` |
-| netlist simulation, NENG=1, MPAR=2 (earlier revision) | `top_smoke` passed, control outputs known after reset from X | pass | `make gates JOBS=2` |
+| worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=8 | +266 ps, 696,216 cells, 90 macros | 0 or more | `make synth NENG=1 MPAR=8` |
+| worst setup slack at 2,222 ps, slow corner, NENG=4, MPAR=2 | +256 ps, 575,113 cells, 392 macros | 0 or more | `make synth NENG=4 MPAR=2` |
+| worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=2 | +261 ps, 216,959 cells, 98 macros | 0 or more | `make synth NENG=1 MPAR=2` |
+| worst setup slack, full size (NENG=4, MPAR=8) | not measured, two runs did not finish on a 24 GB machine (see the known issues) | 0 or more | `make synth` |
+| netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 10 control outputs known after reset from X (3,080 checks) | pass | `make gates JOBS=2` |
 | planted faults (34 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 28 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
@@ -103,11 +104,10 @@ Synthesis estimates of each unit at the ASAP7 slow corner (Yosys and
 OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. The
 synthesis figures above come from the OpenROAD flow's synthesis step and
 OpenSTA before placement, so they carry no wire delay and are not a
-sign-off. They were measured on a revision whose ingress band buffer was
-split into row RAMs, a change that was withdrawn because it broke
-`top_rand_resets`, and the current RTL is refused by the flow at MPAR=8.
-The method, the constraints and the worst paths are in the synthesis section
-of `doc/performance.rst`. `make pnr` does not exist yet.
+sign-off. The full-size run did not finish on our 24 GB machines, so one engine at
+MPAR=8 and four engines at MPAR=2 stand in for it. The method, the
+constraints and the worst slack of every unit are in the synthesis section
+of `doc/performance.rst`.
 
 Open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
