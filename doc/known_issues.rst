@@ -44,10 +44,10 @@ not built yet, with the reason for each.
        advances is such a fault. It reloads the same row from the unchanged
        beat stage and passes ``enc_rand``. No power run measures the encoder.
    * - CI time above the aim on two cores
-     - ``.ci/run`` took 30 minutes 51 seconds on an 8-core machine in a clean
-       clone, which meets the aim of about half an hour, but it used 130
-       CPU-minutes, so a 2-core machine would need over an hour against the
-       aim of well inside one. Most of the cost is gcc on the
+     - ``.ci/run`` took 40 minutes 20 seconds in a clean clone on an 8-core
+       machine shared with layout and synthesis runs, against the aim of
+       about half an hour, and it used 152 CPU-minutes, so a 2-core machine
+       would need over an hour against the aim of well inside one. Most of the cost is gcc on the
        coverage-instrumented models and the mutant rows, each of which
        compiles a whole testbench.
    * - layout
@@ -116,14 +116,6 @@ not built yet, with the reason for each.
      - The scoreboard cover points that ``make coverage`` requires are listed
        in ``scripts/coverage.py`` and in the test plan of the verification
        chapter, and the two lists must be kept in step by hand.
-   * - test, coverage, mutant and performance figures not from the current RTL
-     - The figures of the verification chapter's results, of the performance
-       chapter's throughput and duty sections, and the matching rows of the
-       README were measured before the ingress band buffer rows became
-       separate registers. That change is meant to keep timing and behaviour,
-       but no run of the CI stages or of ``make power`` on it is recorded.
-       The proofs and the unit tests do not contain ingress, so their
-       results still hold.
    * - register header fields not compared
      - ``regs_header`` compares the register addresses, the ID value and the
        interrupt bits of ``include/ekt_regs.h`` with the RTL. The field

@@ -849,9 +849,7 @@ Results
 -------
 
 The clean-clone run of ``.ci/run`` described under CI time passed every
-stage with these figures. It ran on the RTL as it stood before the ingress
-band buffer rows became separate registers, and no run on the current RTL is
-recorded (see the known issues).
+stage with these figures.
 
 =====================================  ===================================================
 target                                 result
@@ -859,9 +857,9 @@ target                                 result
 ``make lint``                          six builds clean in Verilator and slang
 ``make elab``                          default size clean
 ``make galois``                        0 failed
-``make test SEED=11``                  82 of 82 passed
-``make coverage``                      lines 2,670 of 2,729 (97.8%), branches 1,515 of
-                                       1,537 (98.6%), scoreboard cover points 73 of 73,
+``make test SEED=11``                  93 of 93 passed
+``make coverage``                      lines 2,661 of 2,720 (97.8%), branches 1,519 of
+                                       1,541 (98.6%), scoreboard cover points 95 of 95,
                                        cover properties 6 of 6
 ``make formal``                        4 of 4 PASS
 ``make mutants``                       34 rows: 28 killed by their test, 4 proved
@@ -869,6 +867,10 @@ target                                 result
                                        (rows 18 and 38, each a loop that hangs the
                                        simulator inside one evaluation)
 =====================================  ===================================================
+
+Beyond the CI seed, the ten tests of requests in flight passed at seeds 1
+to 3 at their listed builds, and the five at MPAR=2 at seeds 4 to 15
+(``make test TEST=top_first_cycle SEED=4`` and so on).
 
 ``top_enc_throughput`` measured a mean and a worst interval of 512 cycles
 between TLAST beats of the largest frames against the limit of 516, so the
@@ -879,20 +881,21 @@ CI time
 -------
 
 These are the stage times that ``.ci/run`` printed in a clean clone with an
-empty HOME, on an 8-core machine with no other load. The whole run took 30
-minutes 51 seconds of wall time and 130 minutes of user CPU time, so a
-2-core machine would need over an hour (see the known issues).
+empty HOME, on an 8-core machine that a layout run and two synthesis runs
+shared. The whole run took 40 minutes 20 seconds of wall time and 152
+minutes of user CPU time, so a 2-core machine would need over an hour (see
+the known issues).
 
 ==========================================  ===========
 stage                                       wall
 ==========================================  ===========
-``make lint`` (six builds)                  62 s
-``make elab`` (default size only)           150 s
-``make galois``                             77 s
-``make test SEED=11`` (82 tests, coverage)  730 s
-``make coverage``                           5 s
-``make formal`` (four proofs)               91 s
-``make mutants`` (34 rows)                  733 s
+``make lint`` (six builds)                  75 s
+``make elab`` (default size only)           176 s
+``make galois``                             75 s
+``make test SEED=11`` (93 tests, coverage)  1,082 s
+``make coverage``                           6 s
+``make formal`` (four proofs)               88 s
+``make mutants`` (34 rows)                  914 s
 ==========================================  ===========
 
 Most of the test time is gcc on the coverage-instrumented models, and each

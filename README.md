@@ -66,9 +66,9 @@ register header for software is `include/ekt_regs.h`.
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
 galois, `make test SEED=11`, coverage, formal and the mutants, and prints
-the time of each stage. In a clean clone with an empty HOME it passed in 31
-minutes on an 8-core machine (130 CPU-minutes). `make synth` and
-`make gates` run outside CI.
+the time of each stage. In a clean clone with an empty HOME it passed in 40
+minutes on an 8-core machine that layout and synthesis runs shared (152
+CPU-minutes). `make synth`, `make gates` and `make pnr` run outside CI.
 
 ## Results
 
@@ -84,9 +84,9 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 82 passed, 0 failed | all pass | `make test SEED=11` |
-| line and branch coverage of `rtl/` | lines 97.8% (2,670 of 2,729), branches 98.6% (1,515 of 1,537) | 90% each | `make coverage` |
-| test plan cover points and checker cover properties | 73 of 73 and 6 of 6 hit | all hit | `make coverage` |
+| unit and top-level tests | 93 passed, 0 failed | all pass | `make test SEED=11` |
+| line and branch coverage of `rtl/` | lines 97.8% (2,661 of 2,720), branches 98.6% (1,519 of 1,541) | 90% each | `make coverage` |
+| test plan cover points and checker cover properties | 95 of 95 and 6 of 6 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 4 of 4 PASS: slot_owner, frame_order, exit_bound, gf_inv | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=8 | +266 ps, 696,216 cells, 90 macros | 0 or more | `make synth NENG=1 MPAR=8` |
