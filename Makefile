@@ -21,7 +21,7 @@ RUN_ARGS += $(if $(MPAR),-p MPAR=$(MPAR))
 RUN_ARGS += $(if $(LLR_WIDTH),-p LLR_WIDTH=$(LLR_WIDTH))
 RUN_ARGS += $(if $(filter 1,$(COVERAGE)),--coverage)
 
-.PHONY: all test coverage lint elab formal mutants mutants-draw galois ber power timing synth gates clean
+.PHONY: all test coverage lint elab formal mutants mutants-draw galois ber power timing synth gates pnr clean
 
 all: lint elab test
 
@@ -69,6 +69,9 @@ synth:
 
 gates:
 	SEED=$(SEED) JOBS=$(JOBS) bash syn/gates.sh
+
+pnr:
+	bash syn/pnr.sh $(if $(filter command line,$(origin UNIT)),$(UNIT) $(PARAMS))
 
 ber:
 	$(PYTHON) dv/py/ber.py $(if $(SWEEP),--sweep,--ebn0 $(EBN0)) --frames $(FRAMES)

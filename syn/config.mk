@@ -1,13 +1,17 @@
-# OpenROAD flow configuration of ekt_top on ASAP7, shared by make synth and make pnr
+# OpenROAD flow configuration on ASAP7, shared by make synth and make pnr
 
 NENG ?= 4
 MPAR ?= 8
 LLR_WIDTH ?= 5
 
-export DESIGN_NAME = ekt_top
-export DESIGN_NICKNAME = ekt_top
+# ekt_top unless a unit is laid out on its own with its own parameters
+UNIT ?= ekt_top
+UNIT_PARAMS ?= NENG $(NENG) MPAR $(MPAR) LLR_WIDTH $(LLR_WIDTH)
+
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
 export PLATFORM = asap7
-export FLOW_VARIANT = n$(NENG)_m$(MPAR)_q$(LLR_WIDTH)
+export FLOW_VARIANT ?= n$(NENG)_m$(MPAR)_q$(LLR_WIDTH)
 
 EKT_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 EKT_RTL := $(EKT_ROOT)/rtl
@@ -15,7 +19,7 @@ EKT_RTL := $(EKT_ROOT)/rtl
 export VERILOG_FILES = $(addprefix $(EKT_RTL)/,$(shell cd $(EKT_RTL) && grep -h '\.v$$' ekt_lane.f ekt_engine.f ekt_top.f))
 export VERILOG_INCLUDE_DIRS = $(EKT_RTL)/include
 export VERILOG_DEFINES = -D EKT_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = NENG $(NENG) MPAR $(MPAR) LLR_WIDTH $(LLR_WIDTH)
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS)
 export SDC_FILE = $(EKT_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
@@ -42,3 +46,7 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# The flow repairs hold on global-route parasitics, and the extracted routes
+# can be a little faster, so the repair aims 20 ps past zero at both corners.
+export HOLD_SLACK_MARGIN = 20

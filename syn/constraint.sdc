@@ -1,4 +1,4 @@
-# ekt_top constraints, one 450 MHz clock, times in ps
+# ekt_top and unit constraints, one 450 MHz clock, times in ps
 
 set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports clk]
@@ -22,10 +22,16 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
 
 # test_en is a static scan-mode pin and never toggles in functional mode.
-set_false_path -from [get_ports test_en]
+# Units laid out on their own may have neither test_en nor rst_n.
+set test_en [get_ports -quiet test_en]
+if {[llength $test_en]} {
+  set_false_path -from $test_en
+}
 
 # Before placement rst_n drives thousands of flops through no buffer tree,
-# so its pins are left untimed until clock tree synthesis has buffered it.
-if {![info exists ::env(EKT_TIME_RESET)] || !$::env(EKT_TIME_RESET)} {
-  set_false_path -from [get_ports rst_n]
+# so its pins are left untimed unless EKT_TIME_RESET is set. make pnr sets
+# it, because the layout flow buffers the reset net before it is timed.
+set rst_n [get_ports -quiet rst_n]
+if {[llength $rst_n] && (![info exists ::env(EKT_TIME_RESET)] || !$::env(EKT_TIME_RESET))} {
+  set_false_path -from $rst_n
 }

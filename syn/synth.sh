@@ -18,7 +18,7 @@ mkdir -p "$out"
 export TMPDIR=/tmp TERM=xterm
 
 /usr/bin/time -v -o "$out/time.log" \
-  make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+  make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" UNIT=ekt_top \
   NENG="$neng" MPAR="$mpar" LLR_WIDTH="$llr_width" NUM_CORES="${SYNTH_CORES:-4}" \
   synth >"$out/flow.log" 2>&1 || {
   echo "synthesis of $variant failed, see $out/flow.log" >&2
@@ -27,7 +27,7 @@ export TMPDIR=/tmp TERM=xterm
 }
 
 # Slow-corner cells as the flow lists them, plus the macro
-libs=$(make -s -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" \
+libs=$(make -s -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" UNIT=ekt_top \
   NENG="$neng" MPAR="$mpar" LLR_WIDTH="$llr_width" print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
 [ -n "$libs" ] || { echo "no slow-corner libraries found" >&2; exit 1; }
 
