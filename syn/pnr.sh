@@ -74,21 +74,18 @@ layout() {
     }
   fi
 
-  local wc_libs bc_libs
-  wc_libs=$("${flow[@]}" -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
-  bc_libs=$("${flow[@]}" -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
-  if [ -z "$wc_libs" ] || [ -z "$bc_libs" ]; then
-    echo "corner libraries not found" >&2
-    return 1
-  fi
+  local corner libs
+  for corner in WC BC; do
+    libs=$("${flow[@]}" -s print-${corner}_LIB_FILES | sed -n "s/^${corner}_LIB_FILES: //p")
+    [ -n "$libs" ] || { echo "$corner libraries not found" >&2; return 1; }
+    EKT_CORNER=$corner EKT_LIBS="$libs" EKT_RESULTS="$results" EKT_PATHS="$out/paths_$corner.rpt" \
+      openroad -no_init -no_splash -exit "$root/syn/pnr_sta.tcl" >"$out/sta_$corner.log" 2>&1 || {
+      echo "$corner timing of the routed $unit failed, see $out/sta_$corner.log" >&2
+      return 1
+    }
+  done
 
-  EKT_WC_LIBS="$wc_libs" EKT_BC_LIBS="$bc_libs" EKT_RESULTS="$results" EKT_PATHS="$out/paths.rpt" \
-    openroad -no_init -no_splash -exit "$root/syn/pnr_sta.tcl" >"$out/sta.log" 2>&1 || {
-    echo "timing of the routed $unit failed, see $out/sta.log" >&2
-    return 1
-  }
-
-  python3 "$root/syn/pnr_report.py" "$out/sta.log" "$reports/5_route_drc.rpt" \
+  python3 "$root/syn/pnr_report.py" "$out/sta_WC.log" "$out/sta_BC.log" "$reports/5_route_drc.rpt" \
     "$logs/5_2_route.log" "$out/time.log"
 }
 

@@ -4,7 +4,7 @@
 import re
 import sys
 
-SECTIONS = ("cells", "area", "routing", "timing WC", "timing BC", "end")
+SECTIONS = ("cells", "area", "routing", "timing", "end")
 CORNERS = ("WC", "BC")
 
 
@@ -20,19 +20,21 @@ def read(path):
         fail(f"cannot read {path}: {error.strerror}")
 
 
-def sta_sections(text):
+def sta_sections(path, corner):
     sections = {}
     name = None
-    for line in text.splitlines():
+    for line in read(path).splitlines():
         marker = re.match(r"^== (.+)$", line)
         if marker:
             name = marker.group(1)
+            if name == f"timing {corner}":
+                name = "timing"
             sections[name] = []
         elif name is not None:
             sections[name].append(line)
     missing = [name for name in SECTIONS if name not in sections]
     if missing:
-        fail(f"section(s) missing from the timing log: {', '.join(missing)}")
+        fail(f"section(s) missing from {path}: {', '.join(missing)}")
     return sections
 
 
@@ -80,29 +82,36 @@ def run_time(time_log):
 
 
 def main():
-    if len(sys.argv) != 5:
-        fail("usage: pnr_report.py STA_LOG DRC_REPORT ROUTE_LOG TIME_LOG")
-    sta_log, drc_report, route_log, time_log = sys.argv[1:]
-    sections = sta_sections(read(sta_log))
+    if len(sys.argv) != 6:
+        fail("usage: pnr_report.py STA_WC_LOG STA_BC_LOG DRC_REPORT ROUTE_LOG TIME_LOG")
+    sta_logs = dict(zip(CORNERS, sys.argv[1:3]))
+    drc_report, route_log, time_log = sys.argv[3:]
 
-    cells = parse(sections["cells"], {
-        "cells": r"cells (\d+)",
-        "macros": r"macros (\d+)",
-        "registers": r"registers (\d+)",
-    }, "cells")
-    area = parse(sections["area"], {
-        "area": r"Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.",
-    }, "area")
-    routing = parse(sections["routing"], {
-        "nets": r"nets (\d+)",
-        "unrouted": r"unrouted (\d+)",
-    }, "routing")
     slack = {}
     for corner in CORNERS:
-        slack[corner] = {key: float(value) for key, value in parse(sections[f"timing {corner}"], {
-            "setup": r"setup worst (-?[\d.]+|INF)",
+        sections = sta_sections(sta_logs[corner], corner)
+        layout = (
+            parse(sections["cells"], {
+                "cells": r"cells (\d+)",
+                "macros": r"macros (\d+)",
+                "registers": r"registers (\d+)",
+            }, "cells"),
+            parse(sections["area"], {
+                "area": r"Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.",
+            }, "area"),
+            parse(sections["routing"], {
+                "nets": r"nets (\d+)",
+                "unrouted": r"unrouted (\d+)",
+            }, "routing"),
+        )
+        if corner == CORNERS[0]:
+            cells, area, routing = layout
+        elif layout != (cells, area, routing):
+            fail("the two corner runs read different layouts")
+        slack[corner] = {key: float(value) for key, value in parse(sections["timing"], {
+            "setup": r"setup worst (-?[\d.]+)",
             "setup_tns": r"setup tns (-?[\d.]+)",
-            "hold": r"hold worst (-?[\d.]+|INF)",
+            "hold": r"hold worst (-?[\d.]+)",
             "hold_tns": r"hold tns (-?[\d.]+)",
         }, f"timing {corner}").items()}
     violations = drc_count(drc_report, route_log)
@@ -116,8 +125,8 @@ def main():
     print(f"router DRC      {violations} violations")
     for corner in CORNERS:
         figures = slack[corner]
-        print(f"{corner} setup        {figures['setup']:.0f} ps worst, {figures['setup_tns']:.0f} ps total")
-        print(f"{corner} hold         {figures['hold']:.0f} ps worst, {figures['hold_tns']:.0f} ps total")
+        print(f"{corner} setup        {figures['setup']:.1f} ps worst, {figures['setup_tns']:.1f} ps total")
+        print(f"{corner} hold         {figures['hold']:.1f} ps worst, {figures['hold_tns']:.1f} ps total")
     print(f"run time        {seconds / 60:.0f} min wall, {peak:.1f} GB peak")
 
     misses = []

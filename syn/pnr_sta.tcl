@@ -1,14 +1,12 @@
-# Routing and two-corner timing of one routed unit from the flow's final database
+# Routing and timing at one corner of one routed unit from the flow's final database
 
+# One corner a run: with both corners loaded, OpenSTA finds no SS match for
+# some FF arcs (XOR, XNOR, half adder) and warns, so we keep them apart.
 set results $::env(EKT_RESULTS)
-set corners {WC BC}
+set corner $::env(EKT_CORNER)
 
-define_corners {*}$corners
-foreach lib $::env(EKT_WC_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(EKT_BC_LIBS) {
-  read_liberty -corner BC $lib
+foreach lib $::env(EKT_LIBS) {
+  read_liberty $lib
 }
 read_db $results/6_final.odb
 read_sdc $results/6_1_fill.sdc
@@ -55,22 +53,16 @@ puts "== routing"
 puts "nets $nets"
 puts "unrouted $unrouted"
 
-foreach corner $corners {
-  puts "== timing $corner"
-  puts [format "setup worst %.1f" [sta::worst_slack -max -corner $corner]]
-  puts [format "setup tns %.1f" [sta::total_negative_slack -max -corner $corner]]
-  puts [format "hold worst %.1f" [sta::worst_slack -min -corner $corner]]
-  puts [format "hold tns %.1f" [sta::total_negative_slack -min -corner $corner]]
-}
+puts "== timing $corner"
+puts [format "setup worst %.1f" [sta::worst_slack -max]]
+puts [format "setup tns %.1f" [sta::total_negative_slack -max]]
+puts [format "hold worst %.1f" [sta::worst_slack -min]]
+puts [format "hold tns %.1f" [sta::total_negative_slack -min]]
 
 puts "== end"
 
-# Five worst paths of each check and corner, for a closer look
-set paths $::env(EKT_PATHS)
-close [open $paths w]
-foreach corner $corners {
-  foreach delay {max min} {
-    report_checks -path_delay $delay -corner $corner -group_path_count 5 \
-      -fields {fanout cap slew} -digits 0 >> $paths
-  }
-}
+# Five worst paths of each check, for a closer look
+report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 0 \
+  > $::env(EKT_PATHS)
+report_checks -path_delay min -group_path_count 5 -fields {fanout cap slew} -digits 0 \
+  >> $::env(EKT_PATHS)
