@@ -45,9 +45,33 @@ not built yet, with the reason for each.
        aim of well inside one. Most of the cost is gcc on the
        coverage-instrumented models and the mutant rows, each of which
        compiles a whole testbench.
-   * - layout
-     - ``make pnr`` is not written, so layout was not run, and no timing with wires,
-       clock tree or hold has been measured.
+   * - most units not laid out
+     - ``make pnr`` lists 18 units, and only ``ekt_emit``, ``ekt_algebraic``
+       and ``ekt_select`` at MPAR = 8 have been laid out, at 49 to 59 minutes
+       each on two cores. The other 15 units of the list
+       have no measured routing, clock tree, wire delay or hold, and a full
+       ``make pnr`` has never run.
+   * - layout figures not from one clean run
+     - ``ekt_emit`` was laid out before ``HOLD_SLACK_MARGIN`` was set, and
+       its BC hold slack of +0.1 ps comes from that run. Both ``ekt_emit``
+       and ``ekt_algebraic`` were timed by ``syn/pnr_sta.tcl`` run on its own
+       after the flow, because the timing step of ``make pnr`` changed while
+       they ran. The route log of ``ekt_algebraic`` was then overwritten by a
+       later flow run that was stopped, so its zero DRC count rests on the
+       router's empty violation report alone. Only ``ekt_select`` passed
+       ``make pnr`` from start to end, and the other two have not been laid
+       out again with the present configuration.
+   * - parts of the design in no layout
+     - ``ekt_top``, ``ekt_engine`` and ``ekt_lane`` are too large to lay out
+       whole, so the lane clock gates and stage control, the logic of the
+       engine and the top themselves (the order FIFO and the nets to every
+       engine among them) and the encoder's row stage (about 9,300 cells,
+       the encoder less its two parts) are in no layout. A unit's ports are
+       constrained to 40% and 5% of the period, a budget that has not been
+       checked against the assembled top.
+   * - one RC corner in layout timing
+     - The platform gives one OpenRCX rules file, so the WC and BC timing of
+       a layout use the same extracted parasitics.
    * - ``make synth`` refused at MPAR = 8
      - The ingress band buffer is one array of 2 x MPAR rows of 128
        samples, 10,240 bits at MPAR = 8, and the flow refuses any memory over

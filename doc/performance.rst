@@ -230,3 +230,127 @@ Icarus build and run                       about 1 min
 =========================================  ==========
 
 The times are wall-clock times on a shared 8-core machine.
+
+Layout
+------
+
+``make pnr`` lays out the design with the stock OpenROAD flow on ASAP7, from
+synthesis to the final report, using the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as ``make synth``. The whole ``ekt_top`` is 174,640
+cells at NENG = 1, MPAR = 2 and about 572,000 at NENG = 1, MPAR = 8, while
+the flow took about an hour for each unit of 8,000 to 11,500 cells below and
+needs about 18 GB for 60,000 cells. So we lay it out unit by unit. The configuration takes the top
+module and its parameters from ``UNIT`` and ``UNIT_PARAMS`` (``ekt_top`` and
+NENG, MPAR, LLR_WIDTH by default), and ``syn/pnr.sh`` holds the list of units
+and sizes that make up a release run.
+
+==========================================  ===============================
+command                                     what it lays out
+==========================================  ===============================
+``make pnr``                                every unit of the list, in turn
+``make pnr UNIT=ekt_select PARAMS=MPAR=8``  one unit at the given size
+==========================================  ===============================
+
+Each unit is a top of its own, so its ports get the constraints of the top's
+ports: a maximum delay of 40% of the period and a minimum of 5% on every
+input and output, the same driving cell and load, and ``test_en`` false where
+the unit has it. Inside ``ekt_top`` these ports face another unit rather than
+a register, so a unit that passes here has met our budget at its boundary,
+not the timing of the assembled top. ``rst_n`` is timed like any other input
+(``make pnr`` sets ``EKT_TIME_RESET=1``), because the flow buffers the reset
+net before it times it.
+
+A unit passes when every net is routed, the detailed router ends with no DRC
+violation, and setup and hold slack are zero or more at both corners. After
+the flow's final report, ``syn/pnr_sta.tcl`` reads the routed database, the
+parasitics that OpenRCX extracted from the routes and the flow's SDC, with
+propagated clocks, and reports the worst and total negative slack of setup
+and hold. It runs once for WC (SS, 0.63 V, 100 C) and once for BC (FF,
+0.77 V, 25 C), each time with that corner's libraries alone. With both
+corners in one run, OpenSTA finds no SS arc to match some FF arcs of the XOR,
+XNOR and half-adder cells and warns, and the BC figures move by a few
+picoseconds. The script also counts nets with two or more pins and no wire.
+``syn/pnr_report.py`` prints the figures with the router's DRC count, the run
+time and the peak memory, and fails on a missing report, an unparsed line or
+a missed criterion.
+
+The flow repairs hold on global-route parasitics with both corners loaded.
+The first layout of ``ekt_emit``, made with no margin, ended at +0.1 ps of
+hold slack at BC in our check and at -0.3 ps in the flow's own report, so the
+configuration sets ``HOLD_SLACK_MARGIN`` to 20 ps and the repair aims past
+zero. Setup keeps no margin.
+
+Units and sizes
+~~~~~~~~~~~~~~~
+
+Every unit below was synthesized by the flow's synthesis step, the first step
+of ``make pnr``, and counted in its database. A lane is 50,001 cells at
+MPAR = 8, so its four stages are laid out one by one, and the engine units
+are laid out at the same default MPAR = 8. The iteration control holds
+eight word checks at MPAR = 8, so it is laid out at MPAR = 4 and one word
+check at MPAR = 8 on its own. The ingress band buffer is kept in flops and
+grows with MPAR, so ingress is laid out at MPAR = 4. The encoder does not
+depend on MPAR and is laid out as its column and output parts.
+
+=========================  ==================  ==============  =======
+unit                       size                cells (macros)  in list
+=========================  ==================  ==============  =======
+``ekt_receive``            MPAR = 8            22,435          yes
+``ekt_algebraic``          MPAR = 8            8,200           yes
+``ekt_select``             MPAR = 8            11,398          yes
+``ekt_emit``               MPAR = 8            7,664           yes
+``ekt_sequencer``          MPAR = 8            1,523           yes
+``ekt_rprime_stage``       MPAR = 8            10,290          yes
+``ekt_lane_steer``         MPAR = 8            195             yes
+``ekt_word_check``         MPAR = 8            6,768           yes
+``ekt_iteration_control``  MPAR = 4            13,813          yes
+``ekt_iteration_control``  MPAR = 8            52,591          no
+``ekt_receive_feed``       MPAR = 8            11,674 (6)      yes
+``ekt_emit_feed``          MPAR = 8            21,362 (12)     yes
+``ekt_write_back``         MPAR = 8            14,905          yes
+``ekt_frame_store``        MPAR = 8            33,446 (72)     yes
+``ekt_ingress``            NENG = 4, MPAR = 2  25,481          no
+``ekt_ingress``            NENG = 4, MPAR = 4  41,226          yes
+``ekt_ingress``            NENG = 4, MPAR = 8  68,031          no
+``ekt_egress``             NENG = 4, MPAR = 8  18,400          yes
+``ekt_csr``                NENG = 4, MPAR = 8  19,266          yes
+``ekt_enc_columns``        none                33,539          yes
+``ekt_enc_output``         none                2,816           yes
+``ekt_encoder``            MPAR = 8            45,659          no
+``ekt_lane``               MPAR = 8            50,001          no
+=========================  ==================  ==============  =======
+
+Results
+~~~~~~~
+
+Each row was measured with ``make pnr UNIT=<unit> PARAMS=MPAR=8``. Cells
+are the logic cells of the final layout, without taps, fillers and decaps,
+and slack is in picoseconds. Run time and peak memory are those of the flow
+from floorplan to final report, on a shared 8-core machine with two cores
+for the flow, and leave out the synthesis step (about one minute for each
+of these units), which had run before. The detailed router takes most of
+the time, 38 of the 49 minutes for ``ekt_emit``. The timing check of
+``ekt_emit`` and ``ekt_algebraic`` was run with ``syn/pnr_sta.tcl`` on its
+own after their flow runs (see the known issues).
+
+===================  ======  ======  =====  ======  ========  =====  ========  =======  ========  =======  ========  ======
+unit                 cells   area    util.  nets    unrouted  DRC    WC setup  WC hold  BC setup  BC hold  run time  memory
+===================  ======  ======  =====  ======  ========  =====  ========  =======  ========  =======  ========  ======
+``ekt_emit``         8,258   1,007   43%    9,169   0         0      +170.9    +51.2    +278.3    +0.1     49 min    2.8 GB
+``ekt_algebraic``    7,999   930     40%    8,051   0         0      +151.7    +29.5    +742.0    +17.4    52 min    3.0 GB
+``ekt_select``       11,449  1,665   41%    11,581  0         0      +233.1    +39.7    +326.7    +20.7    59 min    4.2 GB
+===================  ======  ======  =====  ======  ========  =====  ========  =======  ========  =======  ========  ======
+
+Area is in um^2 and utilization is that of the core. The three units
+laid out pass, with ``ekt_emit`` at the edge of BC hold. It was laid out
+before the hold margin was set, and the flow's own two-corner report gave it
+-0.3 ps there (see the known issues).
+
+The other 15 units of the list, about 250,000 cells together, have not been
+laid out yet. At five to six minutes per 1,000 cells, as above, they need at
+least a day on two cores, most of it for ``ekt_receive``,
+``ekt_frame_store`` with its 72 macros, ``ekt_ingress`` and
+``ekt_enc_columns``. The whole ``ekt_top``, ``ekt_engine`` and ``ekt_lane``
+are not in the list, so the lane clock gates and stage control, the logic of
+the engine and the top themselves, and the encoder's row stage are in no
+layout.

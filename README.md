@@ -63,12 +63,14 @@ register header for software is `include/ekt_regs.h`.
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 | `make synth` | OpenROAD flow synthesis of `ekt_top` and OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given) |
 | `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 35 minutes) |
+| `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
+| `make pnr UNIT=ekt_select PARAMS=MPAR=8` | layout of one unit at the given size (about 50 minutes for 8,000 cells) |
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
 galois, `make test SEED=11`, coverage, formal and the mutants, and prints
 the time of each stage. In a clean clone with an empty HOME it passed in 31
-minutes on an 8-core machine (130 CPU-minutes). `make synth` and
-`make gates` run outside CI.
+minutes on an 8-core machine (130 CPU-minutes). `make synth`, `make gates`
+and `make pnr` run outside CI.
 
 ## Results
 
@@ -92,6 +94,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=8 (earlier revision, see below) | +257 ps, 572,052 cells, 90 macros | 0 or more | `make synth NENG=1 MPAR=8` |
 | worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=2 (earlier revision) | +264 ps, 174,640 cells, 98 macros | 0 or more | `make synth NENG=1 MPAR=2` |
 | worst setup slack, full size (NENG=4, MPAR=8) | not measured, the flow refuses the band buffer array | 0 or more | `make synth` |
+| layout at WC and BC, unit by unit | 3 of 18 units laid out (`ekt_emit`, `ekt_algebraic`, `ekt_select` at MPAR=8): all nets routed, no router DRC violation, worst slack +151.7 ps setup and +0.1 ps hold | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_select PARAMS=MPAR=8` (and the other two) |
 | netlist simulation, NENG=1, MPAR=2 (earlier revision) | `top_smoke` passed, control outputs known after reset from X | pass | `make gates JOBS=2` |
 | planted faults (34 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 28 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
@@ -107,7 +110,15 @@ sign-off. They were measured on a revision whose ingress band buffer was
 split into row RAMs, a change that was withdrawn because it broke
 `top_rand_resets`, and the current RTL is refused by the flow at MPAR=8.
 The method, the constraints and the worst paths are in the synthesis section
-of `doc/performance.rst`. `make pnr` does not exist yet.
+of `doc/performance.rst`.
+
+The whole `ekt_top` is too large for the layout flow on our machines, so
+`make pnr` lays out the design unit by unit from the one `syn/config.mk` and
+`syn/constraint.sdc`: the lane stages and engine units at MPAR=8, the
+iteration control and ingress at MPAR=4, the register block and egress at
+NENG=4, and the encoder as its column and output parts. The list, the sizes,
+the results and the units not yet laid out are in the layout section of
+`doc/performance.rst`.
 
 Open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
