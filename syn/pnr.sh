@@ -38,8 +38,8 @@ units=(
 # abc hangs with a dumb terminal and a long TMPDIR
 export TMPDIR=/tmp TERM=xterm
 
-# The flow buffers the reset net like any other high-fanout input, so make pnr
-# times it like every other input.
+# The flow buffers the reset net like any other high-fanout net, so make pnr
+# times rst_n as an ordinary input.
 export EKT_TIME_RESET=1
 
 layout() {
