@@ -50,9 +50,6 @@ not built yet, with the reason for each.
        would need over an hour against the aim of well inside one. Most of the cost is gcc on the
        coverage-instrumented models and the mutant rows, each of which
        compiles a whole testbench.
-   * - layout
-     - ``make pnr`` is not written, so layout was not run, and no timing with wires,
-       clock tree or hold has been measured.
    * - full size not synthesized
      - ``make synth`` at NENG = 4, MPAR = 8 was tried twice and did not
        finish on a 24 GB machine. A run with the hierarchy kept was stopped
@@ -66,6 +63,33 @@ not built yet, with the reason for each.
        450 MHz (see the synthesis section of the performance chapter), but
        the nets that fan out to four engines of eight lanes are timed at
        MPAR = 2 only.
+   * - most units not laid out
+     - ``make pnr`` lists 18 units, and only ``ekt_emit``, ``ekt_algebraic``
+       and ``ekt_select`` at MPAR = 8 have been laid out, at 49 to 59 minutes
+       each on two cores. The other 15 units of the list
+       have no measured routing, clock tree, wire delay or hold, and a full
+       ``make pnr`` has never run.
+   * - layout figures not from one clean run
+     - ``ekt_emit`` was laid out before ``HOLD_SLACK_MARGIN`` was set, and
+       its BC hold slack of +0.1 ps comes from that run. Both ``ekt_emit``
+       and ``ekt_algebraic`` were timed by ``syn/pnr_sta.tcl`` run on its own
+       after the flow, because the timing step of ``make pnr`` changed while
+       they ran. The route log of ``ekt_algebraic`` was then overwritten by a
+       later flow run that was stopped, so its zero DRC count rests on the
+       router's empty violation report alone. Only ``ekt_select`` passed
+       ``make pnr`` from start to end, and the other two have not been laid
+       out again with the present configuration.
+   * - parts of the design in no layout
+     - ``ekt_top``, ``ekt_engine`` and ``ekt_lane`` are too large to lay out
+       whole, so the lane clock gates and stage control, the logic of the
+       engine and the top themselves (the order FIFO and the nets to every
+       engine among them) and the encoder's row stage (about 9,300 cells,
+       the encoder less its two parts) are in no layout. A unit's ports are
+       constrained to 40% and 5% of the period, a budget that has not been
+       checked against the assembled top.
+   * - one RC corner in layout timing
+     - The platform gives one OpenRCX rules file, so the WC and BC timing of
+       a layout use the same extracted parasitics.
    * - gate-level test at one size and seed
      - ``make gates`` runs ``top_smoke`` only, at NENG = 1, MPAR = 2 and seed
        1. The Verilator run uses cells rebuilt from their Liberty functions,

@@ -63,6 +63,8 @@ register header for software is `include/ekt_regs.h`.
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 | `make synth` | OpenROAD flow synthesis of `ekt_top` and OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given) |
 | `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 40 minutes) |
+| `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
+| `make pnr UNIT=ekt_select PARAMS=MPAR=8` | layout of one unit at the given size (about 50 minutes for 8,000 cells) |
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
 galois, `make test SEED=11`, coverage, formal and the mutants, and prints
@@ -93,6 +95,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | worst setup slack at 2,222 ps, slow corner, NENG=4, MPAR=2 | +256 ps, 575,113 cells, 392 macros | 0 or more | `make synth NENG=4 MPAR=2` |
 | worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=2 | +261 ps, 216,959 cells, 98 macros | 0 or more | `make synth NENG=1 MPAR=2` |
 | worst setup slack, full size (NENG=4, MPAR=8) | not measured, two runs did not finish on a 24 GB machine (see the known issues) | 0 or more | `make synth` |
+| layout at WC and BC, unit by unit | 3 of 18 units laid out (`ekt_emit`, `ekt_algebraic`, `ekt_select` at MPAR=8): all nets routed, no router DRC violation, worst slack +151.7 ps setup and +0.1 ps hold | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_select PARAMS=MPAR=8` (and the other two) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 10 control outputs known after reset from X (3,080 checks) | pass | `make gates JOBS=2` |
 | planted faults (34 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 28 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
@@ -108,6 +111,14 @@ sign-off. The full-size run did not finish on our 24 GB machines, so one engine 
 MPAR=8 and four engines at MPAR=2 stand in for it. The method, the
 constraints and the worst slack of every unit are in the synthesis section
 of `doc/performance.rst`.
+
+The whole `ekt_top` is too large for the layout flow on our machines, so
+`make pnr` lays out the design unit by unit from the one `syn/config.mk` and
+`syn/constraint.sdc`: the lane stages and engine units at MPAR=8, the
+iteration control and ingress at MPAR=4, the register block and egress at
+NENG=4, and the encoder as its column and output parts. The list, the sizes,
+the results and the units not yet laid out are in the layout section of
+`doc/performance.rst`.
 
 Open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
