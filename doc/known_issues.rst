@@ -44,10 +44,10 @@ not built yet, with the reason for each.
        advances is such a fault. It reloads the same row from the unchanged
        beat stage and passes ``enc_rand``. No power run measures the encoder.
    * - CI time above the aim on two cores
-     - ``.ci/run`` took 40 minutes 20 seconds in a clean clone on an 8-core
-       machine shared with layout and synthesis runs, against the aim of
-       about half an hour, and it used 152 CPU-minutes, so a 2-core machine
-       would need over an hour against the aim of well inside one. Most of the cost is gcc on the
+     - ``.ci/run`` took 32 minutes 25 seconds in a clean clone on an 8-core
+       machine, near the aim of about half an hour, but it used 141
+       CPU-minutes, so a 2-core machine would need over an hour against the
+       aim of well inside one. Most of the cost is gcc on the
        coverage-instrumented models and the mutant rows, each of which
        compiles a whole testbench.
    * - full size not synthesized

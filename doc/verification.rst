@@ -881,21 +881,20 @@ CI time
 -------
 
 These are the stage times that ``.ci/run`` printed in a clean clone with an
-empty HOME, on an 8-core machine that a layout run and two synthesis runs
-shared. The whole run took 40 minutes 20 seconds of wall time and 152
-minutes of user CPU time, so a 2-core machine would need over an hour (see
-the known issues).
+empty HOME, on an 8-core machine with no other load. The whole run took 32
+minutes 25 seconds of wall time and 141 minutes of user CPU time, so a
+2-core machine would need over an hour (see the known issues).
 
 ==========================================  ===========
 stage                                       wall
 ==========================================  ===========
-``make lint`` (six builds)                  75 s
-``make elab`` (default size only)           176 s
-``make galois``                             75 s
-``make test SEED=11`` (93 tests, coverage)  1,082 s
-``make coverage``                           6 s
-``make formal`` (four proofs)               88 s
-``make mutants`` (34 rows)                  914 s
+``make lint`` (six builds)                  60 s
+``make elab`` (default size only)           138 s
+``make galois``                             76 s
+``make test SEED=11`` (93 tests, coverage)  767 s
+``make coverage``                           7 s
+``make formal`` (four proofs)               96 s
+``make mutants`` (34 rows)                  798 s
 ==========================================  ===========
 
 Most of the test time is gcc on the coverage-instrumented models, and each

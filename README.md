@@ -68,9 +68,8 @@ register header for software is `include/ekt_regs.h`.
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
 galois, `make test SEED=11`, coverage, formal and the mutants, and prints
-the time of each stage. In a clean clone with an empty HOME it passed in 40
-minutes on an 8-core machine that layout and synthesis runs shared (152
-CPU-minutes). `make synth`, `make gates` and `make pnr` run outside CI.
+the time of each stage. In a clean clone with an empty HOME it passed in 32
+minutes on an 8-core machine (141 CPU-minutes). `make synth`, `make gates` and `make pnr` run outside CI.
 
 ## Results
 
