@@ -4,6 +4,8 @@
 import re
 import sys
 
+from report import split_sections
+
 SECTIONS = ("cells", "area", "routing", "timing", "end")
 CORNERS = ("WC", "BC")
 
@@ -21,17 +23,9 @@ def read(path):
 
 
 def sta_sections(path, corner):
-    sections = {}
-    name = None
-    for line in read(path).splitlines():
-        marker = re.match(r"^== (.+)$", line)
-        if marker:
-            name = marker.group(1)
-            if name == f"timing {corner}":
-                name = "timing"
-            sections[name] = []
-        elif name is not None:
-            sections[name].append(line)
+    sections = split_sections(read(path))
+    if f"timing {corner}" in sections:
+        sections["timing"] = sections.pop(f"timing {corner}")
     missing = [name for name in SECTIONS if name not in sections]
     if missing:
         fail(f"section(s) missing from {path}: {', '.join(missing)}")
