@@ -12,6 +12,16 @@ set in_min [expr {0.05 * $clk_period}]
 set out_max [expr {0.40 * $clk_period}]
 set out_min [expr {0.05 * $clk_period}]
 
+# A unit laid out on its own with no register of its own (ekt_lane_steer)
+# sits between two registers of its parent, so its inputs come straight from
+# a register and its outputs go straight into one. Both sides then keep 10%
+# of the cycle, because the 40% budgets would leave an input-to-output path
+# only 20% of the cycle when the parent gives it the whole cycle.
+if {[llength [all_registers]] == 0} {
+  set in_max [expr {0.10 * $clk_period}]
+  set out_max [expr {0.10 * $clk_period}]
+}
+
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $in_max -clock clk $data_inputs
 set_input_delay -min $in_min -clock clk $data_inputs
