@@ -95,14 +95,6 @@ not built yet, with the reason for each.
        1. The Verilator run uses cells rebuilt from their Liberty functions,
        and only the Icarus run uses the ASAP7 cell models. The reset test
        holds every input at a known idle value.
-   * - take-in-reset check reached by chance
-     - a_no_take_in_reset in the engine checker can only fail in the first
-       cycle of a reset, when the slot states and contexts are not yet reset
-       or a slot has just become READY. With the ``rst_n`` gate removed from
-       the take, ``eng_reset_m2`` fired it at seed 16 and passed at seeds 1
-       to 15 and 17 to 40, so most seeds do not reach the case. No test
-       resets an engine alone, because the engine and its frame store share
-       ``rst_n``.
    * - top_rand_resets misses its reset at other sizes
      - The test resets at random among its register accesses, about once in
        40 of them, and fails when no reset lands while frames are in flight.

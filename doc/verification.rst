@@ -598,6 +598,14 @@ the other sizes.
    * - eng_reset
      - A reset while two frames are decoding, then a claim in the first
        cycle after it, whose frame must decode normally.
+   * - eng_reset_take
+     - A reset that starts in the cycle in which a slot becomes READY with
+       both contexts free, then a claim in the first cycle after it, whose
+       frame must decode normally. Described below.
+   * - eng_reset_take_done
+     - The same with the reset in the cycle in which a context frees (its
+       done request) while the third slot waits READY behind two decoding
+       frames of L = 1 with early termination off.
 
 A free context takes a slot in the cycle it becomes READY, and with two
 contexts and three slots at most one slot can wait while both contexts are
@@ -610,6 +618,25 @@ sequence numbers are 254, 255 and 0 in slots 2, 0 and 1, so neither the
 slot index nor the READY order points at the oldest. Following the design
 chapter, the contexts must take slot 2 and then slot 0, and slot 1 only
 after a context is free again.
+
+The sequencer decides a take from the slot states and contexts of the same
+cycle, and a reset clears those only at its first edge. In the first cycle of
+a reset the engine would therefore still take a READY slot if the take were
+not gated with ``rst_n``, and a_no_take_in_reset in the engine checker is
+there to catch it. The frame store resets the slot at that same edge, so such
+a take changes nothing that the data checks can see. A random reset lands in
+that cycle only by chance. With the gate removed, ``eng_reset_m2`` failed at
+one of seeds 1 to 40 (seed 16), and there only in the first cycle of the
+simulation, where the random initial state happened to hold a READY slot.
+``eng_reset_take`` and ``eng_reset_take_done`` make the case at every seed.
+The testbench checks that the take is raised for the expected READY slot, in
+``eng_reset_take_done`` together with the done request, and then drops
+``rst_n`` at the falling clock edge of that cycle, so that the first reset
+edge is the one that would carry the take. The reset lasts 4 to 8 cycles.
+With the ``rst_n`` term removed from the take in a copy of the sequencer,
+both tests failed on a_no_take_in_reset at MPAR = 2 and 8 at each of seeds 1
+to 8, and the unchanged design passed them at the same seeds
+(``python3 dv/run_tests.py --test eng_reset_take_m2 --seed 1`` and so on).
 
 Lane and algebraic tests
 ------------------------

@@ -815,6 +815,12 @@ class engine_env #(
         add(p[0], "random");
         add(p[0], "medium");
       end
+      "eng_reset_take", "eng_reset_take_done": begin
+        p[1].limit = 1;
+        p[1].early_term = 0;
+        for (int n = 0; n < ((name == "eng_reset_take") ? 1 : NSLOT); n++) add(p[1], "light");
+        add(p[0], "medium");
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
@@ -850,6 +856,8 @@ class engine_env #(
     vif.rst_n = 1;
 
     if (name == "eng_reset") run_reset();
+    else if (name == "eng_reset_take") run_reset_take(0);
+    else if (name == "eng_reset_take_done") run_reset_take(1);
     else if (name == "eng_oldest_ready") run_oldest_ready();
     else
       fork
@@ -924,6 +932,70 @@ class engine_env #(
     for (int s = 0; s < NSLOT; s++) slot_frame[s] = null;
     frames_expected = 1;
     claim(late, 0, 1);
+    write_words(late);
+    mark_ready(late);
+    egress_run();
+  endtask
+
+  // Drop rst_n in the cycle of a take. The first reset edge clears the slot
+  // states and contexts that the take was decided from, so only the rst_n
+  // term of the take keeps it low, and a_no_take_in_reset fails without it.
+  task reset_at_take(int slot, bit done);
+    int state[NSLOT];
+    for (int s = 0; s < NSLOT; s++) state[s] = state_of(s);
+    if (state[slot] != `EKT_SLOT_READY || vif.eng_take !== 1'b1 || vif.eng_take_slot !== 2'(slot) ||
+        vif.eng_done !== done)
+      fail($sformatf("expected a take of READY slot %0d with done %0d, got slot states %p take %b slot %0d done %b",
+                     slot, done, state, vif.eng_take, vif.eng_take_slot, vif.eng_done));
+    if (done) $display("[%0d] reset in the cycle of the take of slot %0d, a context freeing", cycle, slot);
+    else $display("[%0d] reset in the cycle of the take of slot %0d, both contexts free", cycle, slot);
+    vif.rst_n = 0;
+    drive_idle();
+    repeat ($urandom_range(8, 4)) @(negedge vif.clk);
+    vif.rst_n = 1;
+    order.delete();
+    for (int s = 0; s < NSLOT; s++) slot_frame[s] = null;
+  endtask
+
+  // Reset in the cycle a slot becomes READY with both contexts free, or with
+  // done set, in the cycle a context frees while the third slot waits READY.
+  // A frame claimed in the first cycle after the reset must then decode
+  // normally.
+  task run_reset_take(bit done);
+    engine_frame late = load_queue.pop_back();
+    frames_expected = 0;
+    if (!done) begin
+      engine_frame first = load_queue.pop_front();
+      claim(first, $urandom_range(NSLOT - 1));
+      write_words(first);
+      @(negedge vif.clk);
+      vif.ing_ready = 1;
+      vif.ing_ready_slot = 2'(first.slot);
+      vif.ing_ready_lenerr = first.lenerr[0];
+      @(negedge vif.clk);
+      vif.ing_ready = 0;
+      reset_at_take(first.slot, 0);
+    end else begin
+      engine_frame batch[$];
+      int slots[$] = '{0, 1, 2};
+      int waiting;
+      slots.shuffle();
+      for (int i = 0; i < NSLOT; i++) begin
+        batch.push_back(load_queue.pop_front());
+        claim(batch[i], slots[i]);
+        write_words(batch[i]);
+      end
+      foreach (batch[i]) mark_ready(batch[i]);
+      waiting = batch[NSLOT-1].slot;
+      if (state_of(waiting) != `EKT_SLOT_READY || state_of(batch[0].slot) != `EKT_SLOT_DECODING ||
+          state_of(batch[1].slot) != `EKT_SLOT_DECODING)
+        fail($sformatf("expected slot %0d READY behind two DECODING slots", waiting));
+      while (vif.eng_done !== 1'b1) @(negedge vif.clk);
+      reset_at_take(waiting, 1);
+    end
+
+    frames_expected = 1;
+    claim(late, $urandom_range(NSLOT - 1), 1);
     write_words(late);
     mark_ready(late);
     egress_run();
