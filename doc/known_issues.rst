@@ -2,7 +2,9 @@ Known issues
 ============
 
 This is the one list of failing tests, missed targets and features that are
-not built yet, with the reason for each.
+not built yet, with the reason for each. A failing test stays in its test list
+with the ``known_failure`` mark (see the verification chapter), and no test
+carries it today.
 
 .. list-table::
    :header-rows: 1
@@ -115,11 +117,6 @@ not built yet, with the reason for each.
        ``eng_oldest_ready`` makes the case by showing the engine its READY
        slots as LOADING until all three are loaded, so the rule is checked on
        a slot view that the frame store itself never produces.
-   * - no expected-failure mark in the test lists
-     - ``dv/run_tests.py`` counts every test of the lists, so a new test
-       that fails makes ``make test`` fail. A failing test cannot stay in
-       the suite, as the rules ask, without failing CI until the lists get a
-       mark that reports a known failure apart. No test fails today.
    * - counter saturation not tested
      - The counters must stop at 2^32 - 1. No test comes near that count and
        the testbench reaches the registers only through the ports, so the

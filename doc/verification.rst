@@ -781,6 +781,24 @@ and the parameters given there override those of the test list::
   make test TEST=top_rand_profiles SEED=4 NENG=1 MPAR=2
   python3 dv/run_tests.py --area top --seed 11
 
+Each area of ``dv/tb`` has a ``files.f`` and a ``tests.list``. A line of the
+list gives the test's name and the testbench's top module, then any
+parameters (NENG, MPAR, LLR_WIDTH or QUEUE_DEPTH) and plusargs, for example
+``top_reorder_m8  tb_top NENG=2 MPAR=8``.
+
+A test that fails and is listed in the known issues stays in its list with
+the word ``known_failure`` at the end of its line. The runner builds and runs
+it as usual, reports it as ``KNOWN FAILURE`` with its seed and log, lists it
+again before the totals and counts it apart (``90 passed, 0 failed, 1 known
+failure``), and the run does not fail for it. A mismatch, an assertion, a
+crash, a build error and the testbench's cycle watchdog all count as its
+failure. A wall-clock time-out decides nothing, so it fails the run as it
+would for any test. A marked test that passes is reported as ``UNEXPECTED
+PASS`` and fails the run, so the mark is removed together with the bug.
+``make coverage`` leaves a known failure out of its figures and fails on an
+unexpected pass. A marked test cannot judge a planted fault, because it fails
+without one, so no mutant row may name it.
+
 A test takes ``+frames=N`` to change its number of frames, ``+max_limit=N``
 to raise the largest random iteration limit (3 by default, to keep MPAR=2
 runs short) and ``+max_cycles=N`` to move its watchdog. For debugging,

@@ -16,6 +16,8 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 PARAM_NAMES = ("NENG", "MPAR", "LLR_WIDTH")
 # Parameters that a tests.list line may set but the command line may not
 LIST_PARAM_NAMES = PARAM_NAMES + ("QUEUE_DEPTH",)
+# A list word for a test that fails today and is listed in the known issues
+KNOWN_FAILURE = "known_failure"
 
 
 def parse_lists(area_filter):
@@ -31,10 +33,12 @@ def parse_lists(area_filter):
                     continue
                 words = line.split()
                 if len(words) < 2:
-                    sys.exit(f"{path}:{number}: expected 'name top [PARAM=value] [+arg]'")
-                params, plusargs = {}, []
+                    sys.exit(f"{path}:{number}: expected 'name top [PARAM=value] [+arg] [{KNOWN_FAILURE}]'")
+                params, plusargs, known = {}, [], False
                 for word in words[2:]:
-                    if word.startswith("+"):
+                    if word == KNOWN_FAILURE:
+                        known = True
+                    elif word.startswith("+"):
                         plusargs.append(word)
                     elif "=" in word and word.split("=", 1)[0] in LIST_PARAM_NAMES:
                         key, value = word.split("=", 1)
@@ -42,7 +46,7 @@ def parse_lists(area_filter):
                     else:
                         sys.exit(f"{path}:{number}: cannot parse '{word}'")
                 tests.append({"name": words[0], "area": area, "top": words[1],
-                              "params": params, "plusargs": plusargs})
+                              "params": params, "plusargs": plusargs, "known_failure": known})
     return tests
 
 
@@ -98,6 +102,8 @@ def run(test, key, build_root, seed, timeout, coverage):
                                 cwd=mdir, timeout=timeout)
         output = result.stdout.decode(errors="replace")
         code = result.returncode
+        if code != 0:
+            output += f"\nexit code {code}\n"
     except subprocess.TimeoutExpired as expired:
         output = (expired.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
         code = -1
@@ -184,7 +190,8 @@ def main():
             test["params"][key] = value
     if args.list:
         for test in tests:
-            print(test["name"], build_key(test), " ".join(test["plusargs"]))
+            words = [test["name"], build_key(test)] + test["plusargs"]
+            print(" ".join(words + ([KNOWN_FAILURE] if test["known_failure"] else [])))
         return 0
     if not tests:
         print("0 passed, 1 failed")
@@ -216,15 +223,30 @@ def main():
         with print_lock:
             print(line, flush=True)
 
+    # A marked test that fails is reported apart and does not fail the run,
+    # and one that passes fails it, so that the mark is removed with the bug.
+    # A wall-clock time-out decides nothing, so it fails the run either way.
+    def outcome(test, ok, log):
+        if not test["known_failure"]:
+            return "PASS" if ok else "FAIL"
+        if ok:
+            return "UNEXPECTED PASS"
+        with open(log, errors="replace") as handle:
+            timed_out = "wall-clock time-out" in handle.read()
+        return "FAIL" if timed_out else "KNOWN FAILURE"
+
     def run_action(test, key):
         def action():
             data = os.path.join(coverage_dir, f"{test['name']}.dat") if args.coverage else None
             ok, log, seconds = run(test, key, build_root, args.seed, args.timeout, data)
             history["run " + test["name"]] = seconds
             label = f"{test['name']} ({key}) seed {args.seed}"
-            report(f"PASS {label} {seconds:.0f}s" if ok else f"FAIL {label} {seconds:.0f}s, see {log}")
+            result = outcome(test, ok, log)
+            report(f"PASS {label} {seconds:.0f}s" if result == "PASS"
+                   else f"{result} {label} {seconds:.0f}s, see {log}")
             results.append({"name": test["name"], "build": key, "passed": ok, "log": log,
-                            "coverage": data})
+                            "coverage": data, "known_failure": test["known_failure"],
+                            "outcome": result})
         return action
 
     def build_action(key, members):
@@ -237,9 +259,11 @@ def main():
                 if ok:
                     scheduler.submit("run " + test["name"], run_action(test, key))
                 else:
-                    report(f"FAIL {test['name']} ({key}): build failed")
+                    result = "KNOWN FAILURE" if test["known_failure"] else "FAIL"
+                    report(f"{result} {test['name']} ({key}): build failed")
                     results.append({"name": test["name"], "build": key, "passed": False,
-                                    "log": log, "coverage": None})
+                                    "log": log, "coverage": None,
+                                    "known_failure": test["known_failure"], "outcome": result})
         return action
 
     for key, members in builds.items():
@@ -248,14 +272,21 @@ def main():
 
     with open(history_path, "w") as handle:
         json.dump(history, handle, indent=1, sort_keys=True)
-    passed = sum(1 for r in results if r["passed"])
-    failed = len(results) - passed
+    passed = sum(1 for r in results if r["outcome"] == "PASS")
+    known = sorted((r for r in results if r["outcome"] == "KNOWN FAILURE"), key=lambda r: r["name"])
+    failed = len(results) - passed - len(known)
     full = not (args.test or args.area or args.param or args.define)
     with open(os.path.join(build_root, "last_run.json"), "w") as handle:
         json.dump({"seed": args.seed, "full": full, "coverage": args.coverage,
                    "tests": sorted(results, key=lambda r: r["name"])}, handle, indent=1)
-    print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 and passed == len(tests) else 1
+    for r in sorted(results, key=lambda r: r["name"]):
+        if r["outcome"] == "UNEXPECTED PASS":
+            print(f"{r['name']} seed {args.seed} passed unexpectedly: remove its {KNOWN_FAILURE} mark")
+    for r in known:
+        print(f"known failure {r['name']} seed {args.seed}, see {r['log']}")
+    print(f"{passed} passed, {failed} failed" + (f", {len(known)} known failure" if known else "")
+          + ("s" if len(known) > 1 else ""))
+    return 0 if failed == 0 and passed + len(known) == len(tests) else 1
 
 
 if __name__ == "__main__":

@@ -182,8 +182,14 @@ def main():
         if not manifest.get("full") or not manifest.get("coverage"):
             fail("the test run was not a full run with coverage")
 
+    # A known failure is left out of the figures, and any other outcome than a
+    # pass fails them, an unexpected pass of a known failure included
     tests = manifest["tests"]
-    failed = [t["name"] for t in tests if not t["passed"]]
+    outcomes = {t["name"]: t.get("outcome", "PASS" if t["passed"] else "FAIL") for t in tests}
+    failed = [(name, result) for name, result in outcomes.items() if result not in ("PASS", "KNOWN FAILURE")]
+    for name, result in outcomes.items():
+        if result == "KNOWN FAILURE":
+            print(f"coverage: known failure {name} left out")
     missing = [t["name"] for t in tests if t["passed"] and not (t["coverage"] and os.path.exists(t["coverage"]))]
     print(f"coverage: {len(tests)} tests of the run at seed {manifest['seed']}")
     if missing:
@@ -225,7 +231,7 @@ def main():
                   f"{percent(lh, len(file_lines)):5.1f}% {bh:>5}/{len(file_branches):<5} "
                   f"{percent(bh, len(file_branches)):5.1f}%")
 
-    problems = list(f"test {name} failed" for name in failed)
+    problems = list(f"test {name}: {result.lower()}" for name, result in failed)
     print(f"lines     {line_hit:>6} of {len(lines):<6} {line_pct:5.1f}%  (target {TARGET:.0f}%)")
     print(f"branches  {branch_hit:>6} of {len(branches):<6} {branch_pct:5.1f}%  (target {TARGET:.0f}%)")
     print(f"excluded line ranges: {len(EXCLUSIONS)}")
