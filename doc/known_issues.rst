@@ -117,10 +117,15 @@ carries it today.
        ``eng_oldest_ready`` makes the case by showing the engine its READY
        slots as LOADING until all three are loaded, so the rule is checked on
        a slot view that the frame store itself never produces.
-   * - counter saturation not tested
-     - The counters must stop at 2^32 - 1. No test comes near that count and
-       the testbench reaches the registers only through the ports, so the
-       saturation is unverified.
+   * - counter saturation tested at unit level only
+     - ``csr_saturation`` loads the counter registers of ``ekt_csr`` near
+       2^32 - 1 by hierarchical reference and checks that every counter and
+       histogram bin stops there, but no top-level test comes near that
+       count, so the saturation is not seen with the frame events and skip
+       counts of real frames. The unit test drives skip increments of up to
+       15 per engine where an engine gives at most MPAR, and it reads the
+       counters only between events. It names the counter registers inside
+       ``ekt_csr``, so renaming one breaks its build.
    * - STATUS checked one way
      - Bits 8 and 9 are checked to be set inside input and output frames and
        every bit to be zero when nothing is in flight, but bits 8 and 9 are

@@ -651,6 +651,39 @@ roots in and next to shortened positions and flips of position 127, with
 results worked out by hand. They run once back to back and once between
 random cases, followed by 2,000 random cases.
 
+Register block test
+-------------------
+
+The testbench in ``dv/tb/csr`` drives ``ekt_csr`` alone, with APB on one side
+and on the other the frame events, status fields and skip increments that
+egress and the engines give it. It keeps its own count of every counter and
+histogram bin, each stopping at 2^32 - 1 as the interface chapter requires,
+and compares every APB read with it. Counting to 2^32 - 1 through the ports
+would take 2^32 frames, so the testbench loads each counter register by
+hierarchical reference in a cycle with no event in flight, and reads the
+loaded value back before it drives anything.
+
+``csr_saturation`` runs at NENG=1 and again at NENG=4
+(``csr_saturation_e4``), where the skip increments of four engines add up in
+one cycle. It runs six rounds. Every counter starts at 2^32 - 1 in the first
+round and a few counts below it in the others (up to 3 for a histogram bin,
+40 for FRAMES, FAILURES and LENERRS, and 480 x NENG for the skip counters).
+Each round sends six passes of 16 frame events, one for each histogram bin in
+random order, with random FAIL and LENERR and with idle cycles that carry
+random status fields. In 70% of the cycles every engine offers a row and a
+column skip increment of 1 to 15. Every counter is read after each pass.
+Then a write to a counter must end with PSLVERR and change nothing, a
+COUNT_CLEAR write with bit 0 low must change nothing, and one with bit 0 set
+must clear every counter and bin, after which one more pass must count from
+zero. The test fails unless every counter and bin was incremented while at
+2^32 - 1, reached it from below and was read at it, and unless a skip
+increment went past 2^32 - 1 from below in one step.
+
+HIST[0] counts frames with HALF = 1, which the decoder never delivers, so
+only this test increments it. Reads are made three cycles after the last
+event, so a read that meets an increment is checked by the top-level tests
+only.
+
 Register header and performance tests
 -------------------------------------
 
@@ -885,6 +918,10 @@ target                                 result
                                        (rows 18 and 38, each a loop that hangs the
                                        simulator inside one evaluation)
 =====================================  ===================================================
+
+``csr_saturation`` and ``csr_saturation_e4`` were added after that run and
+are not in its figures. They passed at seeds 1 to 30
+(``python3 dv/run_tests.py --area csr --seed 1`` and so on).
 
 Beyond the CI seed, the ten tests of requests in flight passed at seeds 1
 to 3 at their listed builds, and the five at MPAR=2 at seeds 4 to 15

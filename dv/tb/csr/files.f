@@ -1,0 +1,2 @@
+../../../rtl/ekt_csr.v
+tb_csr.sv
