@@ -2,7 +2,9 @@ Known issues
 ============
 
 This is the one list of failing tests, missed targets and features that are
-not built yet, with the reason for each.
+not built yet, with the reason for each. A failing test stays in its test list
+with the ``known_failure`` mark (see the verification chapter), and no test
+carries it today.
 
 .. list-table::
    :header-rows: 1
@@ -107,15 +109,15 @@ not built yet, with the reason for each.
        ``eng_oldest_ready`` makes the case by showing the engine its READY
        slots as LOADING until all three are loaded, so the rule is checked on
        a slot view that the frame store itself never produces.
-   * - no expected-failure mark in the test lists
-     - ``dv/run_tests.py`` counts every test of the lists, so a new test
-       that fails makes ``make test`` fail. A failing test cannot stay in
-       the suite, as the rules ask, without failing CI until the lists get a
-       mark that reports a known failure apart. No test fails today.
-   * - counter saturation not tested
-     - The counters must stop at 2^32 - 1. No test comes near that count and
-       the testbench reaches the registers only through the ports, so the
-       saturation is unverified.
+   * - counter saturation tested at unit level only
+     - ``csr_saturation`` loads the counter registers of ``ekt_csr`` near
+       2^32 - 1 by hierarchical reference and checks that every counter and
+       histogram bin stops there, but no top-level test comes near that
+       count, so the saturation is not seen with the frame events and skip
+       counts of real frames. The unit test drives skip increments of up to
+       15 per engine where an engine gives at most MPAR, and it reads the
+       counters only between events. It names the counter registers inside
+       ``ekt_csr``, so renaming one breaks its build.
    * - STATUS checked one way
      - Bits 8 and 9 are checked to be set inside input and output frames and
        every bit to be zero when nothing is in flight, but bits 8 and 9 are
