@@ -22,11 +22,23 @@ if {[llength [all_registers]] == 0} {
   set out_max [expr {0.10 * $clk_period}]
 }
 
+# Inside ekt_top every port of a unit faces a register of another unit on
+# the same clock tree. With propagated clocks we take the port delays from
+# the clock's arrival at one of the unit's own registers, not from the clock
+# source, because from the source every input would have to be held past the
+# whole tree latency, which the other unit's registers also see in the top.
+# With ideal clocks, as in synthesis, the reference adds nothing.
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+set reference_args {}
+if {$reference ne ""} {
+  set reference_args [list -reference_pin $reference]
+}
+
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $in_max -clock clk $data_inputs
-set_input_delay -min $in_min -clock clk $data_inputs
-set_output_delay -max $out_max -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+set_input_delay -max $in_max -clock clk {*}$reference_args $data_inputs
+set_input_delay -min $in_min -clock clk {*}$reference_args $data_inputs
+set_output_delay -max $out_max -clock clk {*}$reference_args [all_outputs]
+set_output_delay -min $out_min -clock clk {*}$reference_args [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
