@@ -103,12 +103,6 @@ not built yet, with the reason for each.
        to 15 and 17 to 40, so most seeds do not reach the case. No test
        resets an engine alone, because the engine and its frame store share
        ``rst_n``.
-   * - top_rand_resets misses its reset at other sizes
-     - The test resets at random among its register accesses, about once in
-       40 of them, and fails when no reset lands while frames are in flight.
-       It is listed at NENG = 2, MPAR = 2, where seed 11 hits the case. Run at
-       NENG = 1, MPAR = 8 with seed 11 it delivers its 30 frames but misses
-       reset_in_traffic, so it fails.
    * - oldest-READY rule reached only through the testbench
      - In normal operation a free context takes a slot in the cycle it
        becomes READY, so two READY slots are never offered together.

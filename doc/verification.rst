@@ -168,7 +168,11 @@ variant runs the same test class.
        c_gate_forced_open
    * - top_rand_resets
      - top_rand_profiles at NENG=2 with a reset now and then among the
-       register traffic, and without the long first frame.
+       register traffic, and without the long first frame. If no reset has
+       landed with frames in flight by the middle frame, one is forced once
+       frames have been in flight for a random number of cycles, up to a
+       half-iteration, and the next frame starts in its first cycle. Also at
+       NENG=1 with MPAR=8 (``_m8``).
      - apb_write_error, reset_in_traffic, first_cycle_beat
    * - top_reorder
      - A leading frame is stepped to its TLAST beat and held there. Behind

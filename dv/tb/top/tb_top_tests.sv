@@ -257,8 +257,31 @@ class tb_top_test_rand_profiles extends tb_top_test;
       send(make_frame(p, random_noise(), $urandom_range(3, 0), random_length(20)));
       if ($urandom_range(4, 0) == 0)
         set_traffic($urandom_range(40, 0), $urandom_range(20, 1), $urandom_range(100, 20), 3, 3000);
+      if (random_resets != 0 && i == frames / 2 && env.sb.hits("reset_in_traffic") == 0)
+        forced_reset();
     end
     traffic_done = 1;
+  endtask
+
+  // Short runs can miss every random reset while frames are in flight, so
+  // halfway through we reset after a random number of cycles in flight. A
+  // frame that leaves before then is followed by another. We return inside
+  // the reset, so that the next frame starts in its first cycle.
+  task forced_reset();
+    longint start = env.cycle;
+    int delay = $urandom_range(int'(half_cycles), 0);
+    while (env.sb.outstanding() == 0 || delay > 0) begin
+      if (env.sb.outstanding() != 0) delay--;
+      else if (env.source.idle()) send(make_frame($urandom_range(7, 0), random_noise()));
+      @(posedge env.vif.clk);
+      if (env.cycle - start > 40 * half_cycles)
+        fail_case("no frame in flight for the forced reset");
+    end
+    $display("forced reset at cycle %0d with %0d frames in flight", env.cycle,
+             env.sb.outstanding());
+    env.sb.hit("reset_in_traffic");
+    env.reset_start($urandom_range(12, 4));
+    while (env.vif.rst_n !== 1'b0) @(posedge env.vif.clk);
   endtask
 
   // Staging writes, commits, reads and errors beside the frames
