@@ -118,12 +118,16 @@ not built yet, with the reason for each.
      - The counters must stop at 2^32 - 1. No test comes near that count and
        the testbench reaches the registers only through the ports, so the
        saturation is unverified.
-   * - STATUS checked one way
-     - Bits 8 and 9 are checked to be set inside input and output frames and
-       every bit to be zero when nothing is in flight, but bits 8 and 9 are
-       never checked to clear between frames in traffic, and the engine
-       bits are only read to see which engine holds a frame. The round-robin
-       tie break among idle engines is not checked by any top-level test.
+   * - STATUS and the engine choice seen in part
+     - The scoreboard checks STATUS and the engine choice only where the
+       ports fix them (see the verification chapter). No read can require an
+       engine bit to be set. Bit 8 is not judged after a TLAST beat until
+       the frame is seen decoding or leaving, and bit 9 not while frames
+       wait unless a later read shows the next one still decoding. A frame
+       sent to an engine that already decodes one is never placed, so the
+       choice among engines that all hold frames is not checked. The check
+       of the round robin rests on reading "the last one chosen" as the
+       engine that took the previous first beat.
    * - ENGINE_EN one cycle after a narrowing write
      - A first beat offered in the cycle after an ENGINE_EN write that
        narrows the mask is accepted a cycle later, which the interface

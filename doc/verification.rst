@@ -72,7 +72,7 @@ frame order, loss, duplication         expected frames are kept in acceptance or
 PSLVERR                                predicted for every access (unmapped address, write to a
                                        read-only register, partial PSTRB, out-of-range field)
 register read data                     predicted for every read except STATUS, SKIP_ROWS and
-                                       SKIP_COLS, which are checked only when no frame is in flight
+                                       SKIP_COLS, which are predicted only when no frame is in flight
 counters and histogram                 FRAMES, FAILURES, LENERRS and HIST from delivered frames,
                                        SKIP_ROWS and SKIP_COLS from the model's skip counts
 irq                                    every cycle, against IRQ_STATUS and IRQ_ENABLE of the model
@@ -95,10 +95,14 @@ first cycle after reset                a first beat offered in the first cycle a
                                        accepted then
 STATUS bits 8 and 9                    every STATUS read must show bit 8 once an input frame has been
                                        open two cycles, and bit 9 once an output beat has been offered
-                                       two cycles
-engine choice                          ``top_mask_in_flight`` polls STATUS to see which engine takes
-                                       a frame and checks it against the mask and the fewest-frames
-                                       rule
+                                       two cycles. Either must be clear where the ports show that its
+                                       side is done (see below)
+STATUS engine bits                     no more engine bits than frames that can be decoding, none for
+                                       an engine that holds none of them, and the bit of every placed
+                                       frame when all of them must be decoding
+engine choice                          the scoreboard checks each frame that STATUS lets it place
+                                       against the mask, the fewest-frames rule and the round robin,
+                                       and ``top_mask_in_flight`` checks the mask around a write
 SKIP_ROWS, SKIP_COLS after a clear     in ``top_lenerr_stall``, between the model's skips of the
                                        frames accepted after the clear and those plus the skips of
                                        the frames outstanding at it
@@ -111,10 +115,58 @@ Three timing choices were made where the interface chapter leaves room. The
 ``irq`` output may follow IRQ_STATUS and IRQ_ENABLE in the same cycle or one
 cycle later, because "from a register" allows either. A first beat accepted
 in the first cycle after an ENGINE_EN write of zero is allowed, and from the
-second cycle on it is an error. STATUS bits 8 and 9 may lag the ports by a
-cycle, so they are checked only two cycles into a frame or a held beat, and
-they are never required to be clear while frames are in flight, because
-"inside a frame" may include the erasure fill after an early TLAST.
+second cycle on it is an error. Every STATUS bit may lag the ports by a
+cycle, so bits 8 and 9 are required set only two cycles into a frame or a
+held beat, and required clear only as the next section explains.
+
+STATUS and the engine choice
+----------------------------
+
+The ports do not show where a frame is, so the scoreboard checks STATUS only
+as far as the ports fix it. A frame can be decoding only between the
+acceptance of its TLAST beat and the cycle before its first output beat is
+offered, and we allow every bit a cycle of lag. The rules are these:
+
+* An engine bit needs a frame that can be decoding. A read with more engine
+  bits than such frames fails, and so does a bit for an engine that holds
+  none of them when the engine of each of them is known.
+* When a read shows as many engine bits as there are frames that can be
+  decoding, each of those frames is decoding on an engine of its own. The
+  scoreboard then places the one frame whose engine it did not know, and a
+  frame already placed whose bit is clear fails. A frame is also placed at
+  its first beat when the mask leaves it a single engine, and at NENG = 1.
+* Bit 8 must be clear from two cycles after ingress is known to be done with
+  every accepted frame until the next first beat. That is known when a read
+  shows the newest frame decoding, or when it is the only frame left and
+  starts to leave. Until then bit 8 may stay set after a TLAST beat, because
+  ingress may still be writing the last band or filling erasures.
+* Bit 9 must be clear when no output beat has been offered for two cycles
+  and no accepted frame waits to leave. When frames wait, egress may already
+  hold the next one, so a read with the output quiet for two cycles is
+  judged later. If a read at least two cycles on, with no frame delivered
+  in between, shows the next frame to leave still decoding, the earlier read
+  must have had bit 9 clear.
+* A frame's engine choice is checked once a read shows the frame and every
+  frame held at its first beat decoding, with no frame delivered since, so
+  the numbers of frames held are exact. The engine must be enabled, have a
+  free slot and hold the fewest frames, and when the previous frame's
+  engine is known it must be the one that the round robin from the engine
+  after it gives. A first beat accepted in the cycle an ENGINE_EN write
+  completes or in the next may use either mask.
+
+For example, at NENG = 4 with the previous frame on engine 1, engines 1 and
+2 each holding a frame and engines 0 and 3 idle, the next frame must go to
+engine 3, not engine 0.
+
+We read "the last one chosen" in the design chapter as the engine that took
+the previous first beat, not as a choice that moves every cycle while no
+frame arrives. The round robin's start after a reset is not specified, so
+the first frame after a reset is checked against the fewest-frames rule
+only. An engine that already decodes a frame shows no change when it takes
+another, so frames sent to busy engines are never placed, and the choice
+among engines that all hold frames is not checked. No read can require an
+engine bit to be set, because the interface chapter bounds neither when a
+frame starts decoding nor when it stops.
 
 Three choices were made for the encoder. A late frame may send its coded
 TLAST beat before the dropped tail of its input has ended, because the flag is
@@ -317,6 +369,20 @@ variant runs the same test class.
        then the counters and histogram before and after a clear.
      - apb_write_error, apb_read_error, read_meets_frame,
        clear_meets_frame, w1c_meets_cause, frame_failed, frame_lenerr
+   * - top_status
+     - Runs at NENG=4 with MPAR=2 (``_e4``) and at NENG=2 with MPAR=8
+       (``_m8``). In each round one to NENG small frames that decode for
+       thousands of cycles are sent one at a time, a fifth of them with an
+       early TLAST. Half of them, and every one that the mask would send to a
+       busy engine, follow a random mask write that leaves an idle engine
+       enabled. STATUS is read until the scoreboard has placed each frame.
+       The frames then leave under backpressure with STATUS read every few
+       cycles. Six rounds are followed by random frames of three profiles
+       with gaps, pauses, length errors, mask changes and output stalls,
+       with STATUS read all the time, and then by two more rounds.
+     - status_input_frame_only, status_output_frame_only,
+       status_ports_idle_decoding, engine_status_matched, and at NENG above
+       1 engine_choice_checked and engine_choice_round_robin
    * - top_enc_random
      - Encoder frames name random profiles, with random lengths (15% length
        errors), input gaps and output backpressure with stalls of up to
@@ -457,6 +523,13 @@ read_meets_hist                a read of HIST[n] shares an edge with the TLAST b
 clear_meets_failed_lenerr      COUNT_CLEAR shares an edge with the TLAST beat of a frame with FAIL
                                and LENERR
 status_in_and_out_frames       a STATUS read lands inside an input frame and with an output beat held
+status_input_frame_only        a STATUS read must show bit 8 set and bit 9 clear
+status_output_frame_only       a STATUS read must show bit 8 clear and bit 9 set
+status_ports_idle_decoding     a STATUS read must show bits 8 and 9 clear while frames decode
+engine_status_matched          a STATUS read shows every frame that can be decoding on an engine of its
+                               own, all of them placed or placed by this read
+engine_choice_checked          a frame's engine is checked against the round robin
+engine_choice_round_robin      such a frame went to a tied engine above the lowest tied one
 =============================  ==================================================================
 
 Encoder unit testbench
@@ -875,6 +948,14 @@ target                                 result
 Beyond the CI seed, the ten tests of requests in flight passed at seeds 1
 to 3 at their listed builds, and the five at MPAR=2 at seeds 4 to 15
 (``make test TEST=top_first_cycle SEED=4`` and so on).
+
+``top_status_m8`` passed at seeds 1 to 11, ``top_status_e4`` at seeds 1 to
+5 and 11, and ``top_rand_resets_m8`` at seeds 1 to 3 and 11
+(``make test TEST=top_status_e4 SEED=1 COVERAGE=0`` and so on). In
+``top_status_e4`` at seed 11 the scoreboard checked 20 engine choices, 8 of
+them where the round robin passed over a lower tied engine. These three
+tests have not yet been part of a full ``make test`` run, so the figures
+above do not count them.
 
 ``top_enc_throughput`` measured a mean and a worst interval of 512 cycles
 between TLAST beats of the largest frames against the limit of 516, so the

@@ -40,7 +40,9 @@ PLAN_POINTS = [
     "mask_write_after_first_beat", "mask_write_meets_first_beat", "mask_write_before_first_beat",
     "mask_zero_mid_frame", "mask_zero_frames_held", "mask_opens_waiting_beat",
     "mask_zero_holds_waiting_beat", "read_meets_hist", "clear_meets_failed_lenerr",
-    "status_in_and_out_frames",
+    "status_in_and_out_frames", "status_input_frame_only", "status_output_frame_only",
+    "status_ports_idle_decoding", "engine_status_matched", "engine_choice_checked",
+    "engine_choice_round_robin",
 ]
 
 # Bound-checker cover properties that named tests must hit in their own run

@@ -286,6 +286,16 @@ class tb_top_expect;
   int skip_cols;
   string source_image;
 
+  // Engine holding the frame, -1 until the mask or STATUS shows it
+  int engine = -1;
+
+  // Engine choice at the first beat, checked once every frame it depends on is placed
+  bit choice_open;
+  tb_top_expect choice_held[$];
+  tb_top_expect choice_previous;
+  int choice_masks[$];
+  int choice_delivered;
+
   function int half();
     return user[4:0];
   endfunction

@@ -1,5 +1,14 @@
 // Scoreboard of the top-level testbench
 
+// A STATUS read whose bit 9 is judged once a later read shows the next frame
+// to leave still decoding
+typedef struct {
+  longint cycle;
+  bit [31:0] value;
+  int delivered;
+  bit bit8_judged;
+} tb_top_status_read_t;
+
 class tb_top_scoreboard;
   virtual tb_top_if vif;
   int q;
@@ -44,6 +53,21 @@ class tb_top_scoreboard;
   // Cycles an input frame has been open and an output beat offered, for STATUS
   int in_frame_cycles;
   int out_valid_cycles;
+
+  // STATUS falling edges and engine bits
+  int out_quiet_cycles;
+  int egress_empty_cycles;
+  longint ingress_idle_from;
+  tb_top_status_read_t status_reads[$];
+  int in_engine;
+  bit in_choice_open;
+  tb_top_expect in_choice_held[$];
+  tb_top_expect in_choice_previous;
+  int in_choice_masks[$];
+  int in_choice_delivered;
+  tb_top_expect last_accepted;
+  longint last_first_beat_any;
+  bit [31:0] mask_before_write;
   int errors;
   int max_errors;
   int cover_hits[string];
@@ -62,6 +86,10 @@ class tb_top_scoreboard;
       last_first_beat[p] = -10;
       last_commit[p] = -10;
     end
+    last_mask_write = -10;
+    last_first_beat_any = -10;
+    mask_before_write = (1 << neng) - 1;
+    ingress_idle_from = -1;
   endfunction
 
   // +max_errors=N lets a debug run print N mismatches before it stops
@@ -84,6 +112,21 @@ class tb_top_scoreboard;
     return expected.size() + (in_frame ? 1 : 0);
   endfunction
 
+  // Engine of frame `number` as far as it is known, -1 if not
+  function int engine_of(int number);
+    foreach (expected[i]) if (expected[i].number == number) return expected[i].engine;
+    for (int i = history.size() - 1; i >= 0; i--)
+      if (history[i].number == number) return history[i].engine;
+    return -1;
+  endfunction
+
+  function string flight_image();
+    string text = $sformatf("%0d accepted, %0d delivered, in flight:", accepted, delivered);
+    foreach (expected[i])
+      text = {text, $sformatf(" %0d@%0d", expected[i].number, expected[i].engine)};
+    return text;
+  endfunction
+
   // Nothing accepted that is not delivered
   function bit quiet();
     return !in_frame && expected.size() == 0 && out_beat == 0;
@@ -103,6 +146,13 @@ class tb_top_scoreboard;
     mask_zero_cycles = 0;
     mask_block_cycles = 0;
     last_delivered_profile = -1;
+    out_quiet_cycles = 0;
+    egress_empty_cycles = 0;
+    ingress_idle_from = -1;
+    status_reads.delete();
+    last_accepted = null;
+    last_mask_write = -10;
+    mask_before_write = (1 << neng) - 1;
   endfunction
 
   // The events of the coming edge are taken in a fixed order, which gives the
@@ -135,6 +185,14 @@ class tb_top_scoreboard;
 
     in_frame_cycles = in_frame ? in_frame_cycles + 1 : 0;
     out_valid_cycles = vif.m_axis_tvalid ? out_valid_cycles + 1 : 0;
+    out_quiet_cycles = (!vif.m_axis_tvalid && out_beat == 0) ? out_quiet_cycles + 1 : 0;
+    egress_empty_cycles = (!vif.m_axis_tvalid && out_beat == 0 && expected.size() == 0) ?
+        egress_empty_cycles + 1 : 0;
+
+    // Ingress is done with every frame once the newest one has reached egress
+    if (!in_frame && ingress_idle_from < 0 &&
+        (expected.size() == 0 || (expected.size() == 1 && (vif.m_axis_tvalid || out_beat != 0))))
+      ingress_idle_from = cycle;
 
     // APB
     if (vif.s_apb_psel && !vif.s_apb_penable && since_reset == 0) begin
@@ -212,11 +270,15 @@ class tb_top_scoreboard;
         fail($sformatf("STATUS 0x%08h: bit 9 clear with an output beat offered for %0d cycles",
                        req.rdata, out_valid_cycles));
       if (in_frame_cycles >= 2 && out_valid_cycles >= 2) hit("status_in_and_out_frames");
+      check_status(req.rdata);
     end
     if (expect_err) hit(req.write ? "apb_write_error" : "apb_read_error");
     if (req.write && !expect_err) begin
+      if (req.addr[11:2] == `EKT_REG_ENGINE_EN >> 2) begin
+        last_mask_write = cycle;
+        mask_before_write = regs.engine_en;
+      end
       regs.write(req);
-      if (req.addr[11:2] == `EKT_REG_ENGINE_EN >> 2) last_mask_write = cycle;
       if (regs.count_clear) begin
         clear_oldest = (expected.size() != 0) ? expected[0].number : accepted;
         clear_first_after = accepted + (in_frame ? 1 : 0);
@@ -263,6 +325,7 @@ class tb_top_scoreboard;
         fail($sformatf("first beat accepted while ENGINE_EN has been 0 for %0d cycles",
                        mask_zero_cycles));
       mask_block_cycles = 0;
+      engine_choice_begin();
       ekt_dpi_frame_begin(q, in_profile);
       last_first_beat[in_profile] = cycle;
       if (since_reset == 0) hit("first_cycle_beat");
@@ -291,6 +354,13 @@ class tb_top_scoreboard;
         else exp.skip_cols += ekt_dpi_frame_skipped(h);
       end
       exp.source_image = in_image;
+      exp.engine = in_engine;
+      exp.choice_open = in_choice_open;
+      exp.choice_held = in_choice_held;
+      exp.choice_previous = in_choice_previous;
+      exp.choice_masks = in_choice_masks;
+      exp.choice_delivered = in_choice_delivered;
+      last_accepted = exp;
 
       // Skips beyond the wholly shortened words come from the skip rule itself
       if (exp.skip_rows > in_s_rows * ((exp.half() + 1) / 2) ||
@@ -306,6 +376,196 @@ class tb_top_scoreboard;
       else if (in_beats < in_expected_beats) hit("length_early");
       else hit("length_late");
     end
+  endfunction
+
+  // Engine choice at a first beat. A single possible engine is known at once.
+  // Otherwise the held frames, the last frame chosen and the mask are kept,
+  // and the choice is checked once STATUS has placed every one of them.
+  function void engine_choice_begin();
+    int single;
+    in_choice_masks.delete();
+    if (cycle - last_mask_write <= 1) in_choice_masks.push_back(int'(mask_before_write));
+    in_choice_masks.push_back(int'(regs.engine_en));
+    single = in_choice_masks[0];
+    foreach (in_choice_masks[i]) if (in_choice_masks[i] != single) single = 0;
+    in_engine = -1;
+    if (neng == 1) in_engine = 0;
+    else if ($countones(single) == 1) in_engine = $clog2(single);
+    in_choice_held = expected;
+    in_choice_previous = last_accepted;
+    in_choice_delivered = delivered;
+    in_choice_open = (neng > 1 && out_beat == 0 && cycle - last_first_beat_any >= 3);
+    last_first_beat_any = cycle;
+    ingress_idle_from = -1;
+  endfunction
+
+  // Enabled engine with a free slot holding the fewest frames, ties broken
+  // round robin from the engine after the last one chosen; -1 if none
+  function int choose_engine(int mask, int held[], int previous);
+    int best = -1;
+    for (int step = 1; step <= neng; step++) begin
+      int e = (previous + step) % neng;
+      if (mask[e] && held[e] < 3 && (best < 0 || held[e] < held[best])) best = e;
+    end
+    return best;
+  endfunction
+
+  function bit holds(tb_top_expect frames[$], tb_top_expect frame);
+    foreach (frames[i]) if (frames[i] == frame) return 1;
+    return 0;
+  endfunction
+
+  // Called while every frame of `decoding` is known to be decoding, so every
+  // frame held at the first beat that is still among them held its slot then
+  function void check_choice(tb_top_expect frame, tb_top_expect decoding[$]);
+    int held[] = new[neng];
+    int previous = -1;
+    bit fewest_ok = 0;
+    bit matched = 0;
+    bit tie_above_lowest = 0;
+    string held_image = "";
+
+    if (frame.engine < 0) return;
+    if (delivered != frame.choice_delivered) begin
+      frame.choice_open = 0;
+      return;
+    end
+    foreach (frame.choice_held[i]) begin
+      if (!holds(decoding, frame.choice_held[i])) begin
+        frame.choice_open = 0;
+        return;
+      end
+      if (frame.choice_held[i].engine < 0) return;
+      held[frame.choice_held[i].engine]++;
+    end
+    if (frame.choice_previous != null) begin
+      if (frame.choice_previous.engine < 0 && holds(expected, frame.choice_previous)) return;
+      previous = frame.choice_previous.engine;
+    end
+    frame.choice_open = 0;
+    foreach (held[e]) held_image = {held_image, $sformatf(" %0d", held[e])};
+
+    foreach (frame.choice_masks[m]) begin
+      int mask = frame.choice_masks[m];
+      int fewest = 4;
+      int lowest = -1;
+      int tied = 0;
+      for (int e = 0; e < neng; e++) if (mask[e] && held[e] < fewest) fewest = held[e];
+      for (int e = 0; e < neng; e++) begin
+        if (mask[e] && held[e] == fewest && fewest < 3) begin
+          if (lowest < 0) lowest = e;
+          tied++;
+          if (e == frame.engine) fewest_ok = 1;
+        end
+      end
+      if (previous >= 0 && choose_engine(mask, held, previous) == frame.engine) begin
+        matched = 1;
+        if (tied >= 2 && frame.engine != lowest) tie_above_lowest = 1;
+      end
+    end
+
+    if (!fewest_ok)
+      fail($sformatf({"frame %0d went to engine %0d, not an enabled engine holding the fewest",
+                      " frames (held%s, ENGINE_EN 0x%0h)"}, frame.number, frame.engine,
+                     held_image, frame.choice_masks[$]));
+    else if (previous >= 0 && !matched)
+      fail($sformatf({"frame %0d went to engine %0d, but the round robin from engine %0d gives",
+                      " engine %0d (held%s, ENGINE_EN 0x%0h)"}, frame.number, frame.engine,
+                     previous, choose_engine(frame.choice_masks[$], held, previous), held_image,
+                     frame.choice_masks[$]));
+    if (previous >= 0 && matched) hit("engine_choice_checked");
+    if (tie_above_lowest) hit("engine_choice_round_robin");
+  endfunction
+
+  // A STATUS read. Bits may lag the ports by a cycle. An engine bit can only
+  // come from a frame whose TLAST beat was accepted and which has not started
+  // to leave, and when there are as many engine bits as such frames, each of
+  // them is decoding on an engine of its own.
+  function void check_status(bit [31:0] value);
+    int engines = value & ((1 << neng) - 1);
+    int known = 0;
+    int unknown = 0;
+    bit bit8_judged = 0;
+    tb_top_expect decoding[$];
+    tb_top_expect unplaced;
+    tb_top_status_read_t read;
+
+    if ((value & ~(32'h300 | ((1 << neng) - 1))) != 0)
+      fail($sformatf("STATUS 0x%08h: reserved bits set", value));
+
+    // Bit 8 once ingress is done with every frame, bit 9 with nothing to send
+    if (!in_frame && ingress_idle_from >= 0 && cycle >= ingress_idle_from + 2) begin
+      bit8_judged = 1;
+      if (value[8])
+        fail($sformatf("STATUS 0x%08h: bit 8 set %0d cycles after ingress was done with frame %0d",
+                       value, cycle - ingress_idle_from, accepted - 1));
+      if (out_valid_cycles >= 2) hit("status_output_frame_only");
+    end
+    if (egress_empty_cycles >= 2) begin
+      if (value[9])
+        fail($sformatf("STATUS 0x%08h: bit 9 set with no output frame for %0d cycles", value,
+                       egress_empty_cycles));
+      if (in_frame_cycles >= 2) hit("status_input_frame_only");
+    end
+
+    // Frames that may be decoding
+    foreach (expected[i]) begin
+      if (i == 0 && (out_beat != 0 || out_valid_cycles >= 2)) continue;
+      decoding.push_back(expected[i]);
+      if (expected[i].engine >= 0) known |= 1 << expected[i].engine;
+      else begin
+        unknown++;
+        unplaced = expected[i];
+      end
+    end
+    if ($countones(engines) > decoding.size())
+      fail($sformatf("STATUS 0x%08h: %0d engines decoding with %0d frames that can be", value,
+                     $countones(engines), decoding.size()));
+    else if (unknown == 0 && (engines & ~known) != 0)
+      fail($sformatf("STATUS 0x%08h: engines 0x%0h decoding, but the frames in flight are on 0x%0h",
+                     value, engines, known));
+    else if (decoding.size() != 0 && $countones(engines) == decoding.size())
+      every_frame_decoding(value, engines, decoding, unknown, unplaced);
+
+    if (out_quiet_cycles >= 2) begin
+      read.cycle = cycle;
+      read.value = value;
+      read.delivered = delivered;
+      read.bit8_judged = bit8_judged && decoding.size() != 0;
+      status_reads.push_back(read);
+      if (status_reads.size() > 256) void'(status_reads.pop_front());
+    end
+  endfunction
+
+  function void every_frame_decoding(bit [31:0] value, int engines, tb_top_expect decoding[$],
+                                     int unknown, tb_top_expect unplaced);
+    int placed = 0;
+    foreach (decoding[i]) begin
+      int e = decoding[i].engine;
+      if (e < 0) continue;
+      if (!engines[e] || placed[e])
+        fail($sformatf({"STATUS 0x%08h: frame %0d is on engine %0d, but %0d frames and %0d",
+                        " engine bits"}, value, decoding[i].number, e, decoding.size(),
+                       $countones(engines)));
+      placed |= 1 << e;
+    end
+    if (unknown == 1) unplaced.engine = $clog2(engines & ~placed);
+    if (unknown <= 1) hit("engine_status_matched");
+
+    // Ingress has passed on the newest frame, and egress has nothing to take
+    if (!in_frame && decoding[$] == expected[$] && ingress_idle_from < 0) ingress_idle_from = cycle;
+    if (decoding[0] == expected[0]) begin
+      while (status_reads.size() != 0 && status_reads[0].cycle <= cycle - 2) begin
+        tb_top_status_read_t read = status_reads.pop_front();
+        if (read.delivered != delivered) continue;
+        if (read.value[9])
+          fail($sformatf({"STATUS 0x%08h at cycle %0d: bit 9 set while frame %0d, next to leave,",
+                          " was still decoding"}, read.value, read.cycle, expected[0].number));
+        else if (read.bit8_judged) hit("status_ports_idle_decoding");
+      end
+    end
+
+    foreach (decoding[i]) if (decoding[i].choice_open) check_choice(decoding[i], decoding);
   endfunction
 
   function void output_beat(ref int frames_done, ref int fails_done, ref int lenerrs_done,
@@ -331,6 +591,7 @@ class tb_top_scoreboard;
     if (!last_expected) return;
 
     void'(expected.pop_front());
+    status_reads.delete();
     exp.data.delete();
     history.push_back(exp);
     out_beat = 0;
