@@ -103,6 +103,14 @@ not built yet, with the reason for each.
        to 15 and 17 to 40, so most seeds do not reach the case. No test
        resets an engine alone, because the engine and its frame store share
        ``rst_n``.
+   * - top_rand_resets delivers few frames at some seeds
+     - Profile 7 keeps eight iterations with early termination off, so at
+       MPAR = 2 a frame of it holds back every younger frame for 65,000
+       cycles or more, longer than the usual time between two random
+       resets. At seed 3 at the listed size 25 frames were accepted
+       and only 1 delivered, the rest lost to five resets. The test
+       therefore asks for a quarter of the frames that no reset lost,
+       which such a seed meets with one frame.
    * - oldest-READY rule reached only through the testbench
      - In normal operation a free context takes a slot in the cycle it
        becomes READY, so two READY slots are never offered together.

@@ -223,8 +223,9 @@ variant runs the same test class.
        register traffic, and without the long first frame. If no reset has
        landed with frames in flight by the middle frame, one is forced once
        frames have been in flight for a random number of cycles, up to a
-       half-iteration, and the next frame starts in its first cycle. Also at
-       NENG=1 with MPAR=8 (``_m8``).
+       half-iteration, and the next frame starts in its first cycle. At least
+       a quarter of the frames that no reset took out of flight must be
+       delivered. Also at NENG=1 with MPAR=8 (``_m8``).
      - apb_write_error, reset_in_traffic, first_cycle_beat
    * - top_reorder
      - A leading frame is stepped to its TLAST beat and held there. Behind
@@ -950,7 +951,8 @@ to 3 at their listed builds, and the five at MPAR=2 at seeds 4 to 15
 (``make test TEST=top_first_cycle SEED=4`` and so on).
 
 ``top_status_m8`` passed at seeds 1 to 11, ``top_status_e4`` at seeds 1 to
-5 and 11, and ``top_rand_resets_m8`` at seeds 1 to 3 and 11
+5 and 11, ``top_rand_resets_m8`` at seeds 1 to 3 and 11, and
+``top_rand_resets`` at seeds 1 to 5 and 11
 (``make test TEST=top_status_e4 SEED=1 COVERAGE=0`` and so on). In
 ``top_status_e4`` at seed 11 the scoreboard checked 20 engine choices, 8 of
 them where the round robin passed over a lower tied engine. These three

@@ -207,6 +207,8 @@ endclass
 class tb_top_test_rand_profiles extends tb_top_test;
   bit traffic_done;
   int random_resets;
+  int sent;
+  int lost;
 
   function new(tb_top_env env, string name);
     super.new(env, name);
@@ -244,8 +246,10 @@ class tb_top_test_rand_profiles extends tb_top_test;
     join
 
     drain();
-    if (env.sb.delivered < frames / 4)
-      fail_case($sformatf("only %0d of %0d frames delivered", env.sb.delivered, frames));
+    // Frames that a reset took out of flight do not count
+    if (env.sb.delivered < (sent - lost) / 4)
+      fail_case($sformatf("only %0d of %0d frames delivered (%0d lost to resets)",
+                          env.sb.delivered, sent, lost));
   endtask
 
   task frames_thread();
@@ -255,6 +259,7 @@ class tb_top_test_rand_profiles extends tb_top_test;
       int p = $urandom_range(7, 0);
       env.wait_source_idle();
       send(make_frame(p, random_noise(), $urandom_range(3, 0), random_length(20)));
+      sent++;
       if ($urandom_range(4, 0) == 0)
         set_traffic($urandom_range(40, 0), $urandom_range(20, 1), $urandom_range(100, 20), 3, 3000);
       if (random_resets != 0 && i == frames / 2 && env.sb.hits("reset_in_traffic") == 0)
@@ -272,7 +277,10 @@ class tb_top_test_rand_profiles extends tb_top_test;
     int delay = $urandom_range(int'(half_cycles), 0);
     while (env.sb.outstanding() == 0 || delay > 0) begin
       if (env.sb.outstanding() != 0) delay--;
-      else if (env.source.idle()) send(make_frame($urandom_range(7, 0), random_noise()));
+      else if (env.source.idle()) begin
+        send(make_frame($urandom_range(7, 0), random_noise()));
+        sent++;
+      end
       @(posedge env.vif.clk);
       if (env.cycle - start > 40 * half_cycles)
         fail_case("no frame in flight for the forced reset");
@@ -280,9 +288,16 @@ class tb_top_test_rand_profiles extends tb_top_test;
     $display("forced reset at cycle %0d with %0d frames in flight", env.cycle,
              env.sb.outstanding());
     env.sb.hit("reset_in_traffic");
-    env.reset_start($urandom_range(12, 4));
+    reset_now();
     while (env.vif.rst_n !== 1'b0) @(posedge env.vif.clk);
   endtask
+
+  // Counts the frames in flight or still queued as lost
+  function void reset_now();
+    lost += env.sb.outstanding() + env.source.queue.size() +
+        ((env.source.current != null && env.source.beat == 0) ? 1 : 0);
+    env.reset_start($urandom_range(12, 4));
+  endfunction
 
   // Staging writes, commits, reads and errors beside the frames
   task apb_thread();
@@ -305,7 +320,7 @@ class tb_top_test_rand_profiles extends tb_top_test;
         if (neng > 1 && $urandom_range(1, 0)) change_engine_mask();
       end else if (random_resets != 0 && $urandom_range(7, 0) == 0) begin
         if (env.sb.outstanding() != 0) env.sb.hit("reset_in_traffic");
-        env.reset_start($urandom_range(12, 4));
+        reset_now();
         env.wait_reset_done();
       end else begin
         read(`EKT_REG_FRAMES, value);
