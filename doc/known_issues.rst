@@ -97,12 +97,14 @@ carries it today.
        1. The Verilator run uses cells rebuilt from their Liberty functions,
        and only the Icarus run uses the ASAP7 cell models. The reset test
        holds every input at a known idle value.
-   * - top_rand_resets misses its reset at other sizes
-     - The test resets at random among its register accesses, about once in
-       40 of them, and fails when no reset lands while frames are in flight.
-       It is listed at NENG = 2, MPAR = 2, where seed 11 hits the case. Run at
-       NENG = 1, MPAR = 8 with seed 11 it delivers its 30 frames but misses
-       reset_in_traffic, so it fails.
+   * - top_rand_resets delivers few frames at some seeds
+     - Profile 7 keeps eight iterations with early termination off, so at
+       MPAR = 2 a frame of it holds back every younger frame for 65,000
+       cycles or more, longer than the usual time between two random
+       resets. At seed 3 at the listed size 25 frames were accepted
+       and only 1 delivered, the rest lost to five resets. The test
+       therefore asks for a quarter of the frames that no reset lost,
+       which such a seed meets with one frame.
    * - oldest-READY rule reached only through the testbench
      - In normal operation a free context takes a slot in the cycle it
        becomes READY, so two READY slots are never offered together.
@@ -118,12 +120,16 @@ carries it today.
        15 per engine where an engine gives at most MPAR, and it reads the
        counters only between events. It names the counter registers inside
        ``ekt_csr``, so renaming one breaks its build.
-   * - STATUS checked one way
-     - Bits 8 and 9 are checked to be set inside input and output frames and
-       every bit to be zero when nothing is in flight, but bits 8 and 9 are
-       never checked to clear between frames in traffic, and the engine
-       bits are only read to see which engine holds a frame. The round-robin
-       tie break among idle engines is not checked by any top-level test.
+   * - STATUS and the engine choice seen in part
+     - The scoreboard checks STATUS and the engine choice only where the
+       ports fix them (see the verification chapter). No read can require an
+       engine bit to be set. Bit 8 is not judged after a TLAST beat until
+       the frame is seen decoding or leaving, and bit 9 not while frames
+       wait unless a later read shows the next one still decoding. A frame
+       sent to an engine that already decodes one is never placed, so the
+       choice among engines that all hold frames is not checked. The check
+       of the round robin rests on reading "the last one chosen" as the
+       engine that took the previous first beat.
    * - ENGINE_EN one cycle after a narrowing write
      - A first beat offered in the cycle after an ENGINE_EN write that
        narrows the mask is accepted a cycle later, which the interface
