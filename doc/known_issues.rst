@@ -45,13 +45,14 @@ carries it today.
        with its enable widened to every cycle in which the input side
        advances is such a fault. It reloads the same row from the unchanged
        beat stage and passes ``enc_rand``. No power run measures the encoder.
-   * - CI time above the aim on two cores
-     - ``.ci/run`` took 32 minutes 25 seconds in a clean clone on an 8-core
-       machine, near the aim of about half an hour, but it used 141
-       CPU-minutes, so a 2-core machine would need over an hour against the
-       aim of well inside one. Most of the cost is gcc on the
-       coverage-instrumented models and the mutant rows, each of which
-       compiles a whole testbench.
+   * - CI time above the aim
+     - ``.ci/run`` took 46 minutes 33 seconds and 163 CPU-minutes in a clean
+       clone on an 8-core machine that three layout runs shared. The run
+       before it, with nine fewer tests and no other load, took 32 minutes
+       25 seconds and 141 CPU-minutes, near the aim of about half an hour,
+       but a 2-core machine would need well over an hour against the aim of
+       well inside one. Most of the cost is gcc on the coverage-instrumented
+       models and the mutant rows, each of which compiles a whole testbench.
    * - full size not synthesized
      - ``make synth`` at NENG = 4, MPAR = 8 was tried twice and did not
        finish on a 24 GB machine. A run with the hierarchy kept was stopped
@@ -65,22 +66,35 @@ carries it today.
        450 MHz (see the synthesis section of the performance chapter), but
        the nets that fan out to four engines of eight lanes are timed at
        MPAR = 2 only.
-   * - most units not laid out
-     - ``make pnr`` lists 18 units, and only ``ekt_emit``, ``ekt_algebraic``
-       and ``ekt_select`` at MPAR = 8 have been laid out, at 49 to 59 minutes
-       each on two cores. The other 15 units of the list
-       have no measured routing, clock tree, wire delay or hold, and a full
-       ``make pnr`` has never run.
-   * - layout figures not from one clean run
+   * - most units not laid out with the present SDC
+     - ``make pnr`` lists 18 units. With the present SDC,
+       ``ekt_rprime_stage``, ``ekt_enc_output`` and ``ekt_lane_steer`` pass
+       and ``ekt_sequencer`` misses (see below). ``ekt_emit``,
+       ``ekt_algebraic`` and ``ekt_select`` passed with the earlier SDC, whose
+       port delays counted from the clock source, and have not been laid out
+       again. ``ekt_csr``, ``ekt_receive_feed``, ``ekt_word_check``,
+       ``ekt_write_back`` and ``ekt_iteration_control`` were started but not
+       finished, and ``ekt_frame_store``, ``ekt_ingress``, ``ekt_egress``,
+       ``ekt_emit_feed``, ``ekt_receive`` and ``ekt_enc_columns`` have never
+       been laid out. A full ``make pnr`` has never run. At 40 to 90 minutes
+       a unit on two cores of a shared machine, the list needs a day or more.
+   * - layout figures of the earlier SDC not from one clean run
      - ``ekt_emit`` was laid out before ``HOLD_SLACK_MARGIN`` was set, and
        its BC hold slack of +0.1 ps comes from that run. Both ``ekt_emit``
        and ``ekt_algebraic`` were timed by ``syn/pnr_sta.tcl`` run on its own
-       after the flow, because the timing step of ``make pnr`` changed while
-       they ran. The route log of ``ekt_algebraic`` was then overwritten by a
-       later flow run that was stopped, so its zero DRC count rests on the
-       router's empty violation report alone. Only ``ekt_select`` passed
-       ``make pnr`` from start to end, and the other two have not been laid
-       out again with the present configuration.
+       after the flow, and the route log of ``ekt_algebraic`` was overwritten
+       by a later run that was stopped, so its zero DRC count rests on the
+       router's empty violation report alone.
+   * - ekt_sequencer misses setup when laid out alone
+     - Laid out twice, with the earlier and the present SDC, the sequencer
+       misses WC setup by 78.3 ps on its path from ``slot_desc`` to
+       ``eng_take``, which runs straight through the unit and keeps 20% of
+       the cycle when each side of it takes 40%. In the engine the path runs
+       from the frame store's descriptor registers to its slot state
+       registers, where ``make synth NENG=1 MPAR=8`` gives +1,342 ps before
+       wire delay, but no layout holds both units. Registering the take
+       would make a READY slot wait a cycle for its context, so the RTL is
+       unchanged.
    * - parts of the design in no layout
      - ``ekt_top``, ``ekt_engine`` and ``ekt_lane`` are too large to lay out
        whole, so the lane clock gates and stage control, the logic of the
@@ -88,7 +102,10 @@ carries it today.
        engine among them) and the encoder's row stage (about 9,300 cells,
        the encoder less its two parts) are in no layout. A unit's ports are
        constrained to 40% and 5% of the period, a budget that has not been
-       checked against the assembled top.
+       checked against the assembled top, and the port delays are taken from
+       the clock's arrival at one register of the unit, which assumes that
+       the registers of the other unit see the same clock latency. The skew
+       between units of the assembled top is not known.
    * - one RC corner in layout timing
      - The platform gives one OpenRCX rules file, so the WC and BC timing of
        a layout use the same extracted parasitics.

@@ -146,7 +146,12 @@ path through a register 60% on each side. There are two exceptions. The
 ``rst_n`` drives every control register through no buffer tree before
 placement, so its paths are left untimed until clock tree synthesis has
 buffered it (set ``EKT_TIME_RESET=1`` to time them). Hold slack is printed
-but means nothing before the clock tree exists.
+but means nothing before the clock tree exists. The port delays are taken
+from the clock's arrival at one register, and a unit with no register gets
+10% on each side, but both matter only to the layout of units (see the
+layout section). With ideal clocks the reference adds nothing, and ``make
+synth NENG=1 MPAR=2`` run again with them gave the same cells and slacks as
+the column below.
 
 The full size could not be synthesized on our 24 GB machines. Its run was
 stopped by the kernel's out-of-memory killer after 48 minutes, in technology
@@ -266,11 +271,29 @@ command                                     what it lays out
 Each unit is a top of its own, so its ports get the constraints of the top's
 ports: a maximum delay of 40% of the period and a minimum of 5% on every
 input and output, the same driving cell and load, and ``test_en`` false where
-the unit has it. Inside ``ekt_top`` these ports face another unit rather than
-a register, so a unit that passes here has met our budget at its boundary,
-not the timing of the assembled top. ``rst_n`` is timed like any other input
-(``make pnr`` sets ``EKT_TIME_RESET=1``), because the flow buffers the reset
-net before it times it.
+the unit has it. ``rst_n`` is timed like any other input (``make pnr`` sets
+``EKT_TIME_RESET=1``), because the flow buffers the reset net before it
+times it. A unit that passes here has met our budget at its boundary, not
+the timing of the assembled top.
+
+Inside ``ekt_top`` a unit's ports face registers and logic of other units on
+the same clock tree. So the port delays are taken from the clock's arrival
+at one of the unit's own registers (``-reference_pin`` on the first register
+clock pin that OpenSTA lists), not from the clock source. From the source,
+every input that reaches a register through little logic has to be held past
+the whole latency of the unit's clock tree, which the launching register of
+the other unit also sees in the top. The first layouts of
+``ekt_rprime_stage``, ``ekt_receive_feed`` and ``ekt_csr`` were made that
+way and stopped in clock tree synthesis, when the hold repair reached the
+flow's limit of buffers (see the results). With ideal clocks, as in
+``make synth``, the reference adds nothing.
+
+A unit with no register of its own (``ekt_lane_steer``) sits between two
+registers of the engine, so it keeps 10% of the cycle on each side. With 40%
+on each side its input-to-output paths had 20% of the cycle, and its first
+layout missed WC setup by 27.2 ps. Units with registers keep 40% on each
+side, so their own input-to-output paths also have only 20% of the cycle,
+which ``ekt_sequencer`` misses (see the results).
 
 A unit passes when every net is routed, the detailed router ends with no DRC
 violation, and setup and hold slack are zero or more at both corners. After
@@ -335,34 +358,77 @@ unit                       size                cells (macros)  in list
 Results
 ~~~~~~~
 
-Each row was measured with ``make pnr UNIT=<unit> PARAMS=MPAR=8``. Cells
-are the logic cells of the final layout, without taps, fillers and decaps,
-and slack is in picoseconds. Run time and peak memory are those of the flow
-from floorplan to final report, on a shared 8-core machine with two cores
-for the flow, and leave out the synthesis step (about one minute for each
-of these units), which had run before. The detailed router takes most of
-the time, 38 of the 49 minutes for ``ekt_emit``. The timing check of
-``ekt_emit`` and ``ekt_algebraic`` was run with ``syn/pnr_sta.tcl`` on its
-own after their flow runs (see the known issues).
+Each row was measured with ``make pnr UNIT=<unit> PARAMS=<size>`` at the
+size of the list above, on an 8-core machine shared with other layouts and
+test runs, with two cores for the flow. Cells are the logic cells of the
+final layout, without taps, fillers and decaps, and slack is in picoseconds.
+Run time and peak memory are those of the flow from synthesis to the final
+report. The detailed router takes most of the time.
 
-===================  ======  ======  =====  ======  ========  =====  ========  =======  ========  =======  ========  ======
-unit                 cells   area    util.  nets    unrouted  DRC    WC setup  WC hold  BC setup  BC hold  run time  memory
-===================  ======  ======  =====  ======  ========  =====  ========  =======  ========  =======  ========  ======
-``ekt_emit``         8,258   1,007   43%    9,169   0         0      +170.9    +51.2    +278.3    +0.1     49 min    2.8 GB
-``ekt_algebraic``    7,999   930     40%    8,051   0         0      +151.7    +29.5    +742.0    +17.4    52 min    3.0 GB
-``ekt_select``       11,449  1,665   41%    11,581  0         0      +233.1    +39.7    +326.7    +20.7    59 min    4.2 GB
-===================  ======  ======  =====  ======  ========  =====  ========  =======  ========  =======  ========  ======
+These units were laid out with the present ``syn/constraint.sdc``:
 
-Area is in um^2 and utilization is that of the core. The three units
-laid out pass, with ``ekt_emit`` at the edge of BC hold. It was laid out
-before the hold margin was set, and the flow's own two-corner report gave it
--0.3 ps there (see the known issues).
+====================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
+unit                  cells   area   util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
+====================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
+``ekt_rprime_stage``  13,755  1,703  49%    14,458  0         0    +1044.0   +55.8    +1169.5   +19.0    91 min    4.0 GB
+``ekt_enc_output``    3,234   359    46%    3,498   0         0    +75.0     +98.0    +242.6    +22.1    39 min    2.2 GB
+``ekt_lane_steer``    232     23     50%    240     0         0    +1142.7   +293.8   +1447.7   +230.6   9 min     0.9 GB
+``ekt_sequencer``     2,420   257    54%    3,054   0         0    -78.3     +87.8    +167.7    +19.0    41 min    3.0 GB
+====================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
 
-The other 15 units of the list, about 250,000 cells together, have not been
-laid out yet. At five to six minutes per 1,000 cells, as above, they need at
-least a day on two cores, most of it for ``ekt_receive``,
-``ekt_frame_store`` with its 72 macros, ``ekt_ingress`` and
-``ekt_enc_columns``. The whole ``ekt_top``, ``ekt_engine`` and ``ekt_lane``
-are not in the list, so the lane clock gates and stage control, the logic of
-the engine and the top themselves, and the encoder's row stage are in no
-layout.
+Area is in um^2 and utilization is that of the core. ``ekt_rprime_stage``,
+``ekt_enc_output`` and ``ekt_lane_steer`` pass. ``ekt_lane_steer`` was laid
+out before the port delays took the register reference, which changes
+nothing for a unit with no register. The worst path of ``ekt_enc_output``
+runs from its ``queue_empty`` input to its ``parity_pop`` output, which has
+20% of the cycle.
+
+``ekt_sequencer`` misses WC setup by 78.3 ps, on the path from the slot
+descriptors (``slot_desc``) to the take request (``eng_take``). The
+sequencer takes a READY slot in the cycle it becomes READY, so this path
+runs straight through the unit, and with 40% of the cycle outside on each
+side it keeps only 20%. In ``ekt_engine`` the path starts at the frame
+store's descriptor registers and ends at its slot state registers, and
+``make synth NENG=1 MPAR=8`` gives the frame store's endpoints +1,342 ps
+there, before wire delay. Both layouts, with the earlier and the present
+SDC, gave the same -78.3 ps, because the register reference does not move an
+input-to-output path. We did not register the take, because a READY slot
+would then wait a cycle for its context. The miss is listed in the known
+issues.
+
+``ekt_csr`` (NENG = 4, MPAR = 8) passed clock tree synthesis with the
+present SDC (3,655 hold buffers) and was stopped in the first pass of the
+detailed router, at 1,909 violations after 40 minutes, to leave the cores to
+the smaller units. ``ekt_receive_feed`` and ``ekt_word_check`` were started with the present SDC and had not finished when these figures were written.
+
+These units were laid out with the earlier SDC, whose port delays counted
+from the clock source:
+
+==================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
+unit                cells   area   util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
+==================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
+``ekt_emit``        8,258   1,007  43%    9,169   0         0    +170.9    +51.2    +278.3    +0.1     49 min    2.8 GB
+``ekt_algebraic``   7,999   930    40%    8,051   0         0    +151.7    +29.5    +742.0    +17.4    52 min    3.0 GB
+``ekt_select``      11,449  1,665  41%    11,581  0         0    +233.1    +39.7    +326.7    +20.7    59 min    4.2 GB
+``ekt_sequencer``   2,420   257    54%    3,054   0         0    -78.3     +27.3    +167.7    +19.0    27 min    3.0 GB
+``ekt_lane_steer``  296     32     69%    304     0         0    -27.2     +290.9   +186.2    +229.6   5 min     1.0 GB
+==================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
+
+The first three run times leave out the synthesis step, about one minute
+each. ``ekt_emit`` was laid out before the hold margin was set, and
+``ekt_emit`` and ``ekt_algebraic`` were timed by ``syn/pnr_sta.tcl`` on its
+own after their flow runs (see the known issues). With the earlier SDC,
+``ekt_rprime_stage``, ``ekt_receive_feed`` and ``ekt_csr`` stopped in clock
+tree synthesis. Their hold repair started from worst slacks of -132, -177
+and -125 ps (its 20 ps margin included) at flops and macro data pins fed
+straight from inputs, and gave up at the flow's buffer limit after 2,417,
+2,698 and 4,237 buffers. ``ekt_word_check``, ``ekt_write_back`` and
+``ekt_iteration_control`` were in the detailed router when the SDC changed
+and were stopped.
+
+So far 3 of the 18 units of the list pass with the present SDC and 1 misses. The other 14 have not been laid out with it, and ``ekt_frame_store``, ``ekt_ingress``, ``ekt_egress``, ``ekt_emit_feed``, ``ekt_receive`` and ``ekt_enc_columns`` (18,000 to 41,000 cells) have never been laid out. Under the load of these runs the detailed router took 40 to 90
+minutes for units of 2,000 to 14,000 cells, so the whole list needs a day or
+more of two-core runs. The whole ``ekt_top``, ``ekt_engine`` and
+``ekt_lane`` are not in the list, so the lane clock gates and stage control,
+the logic of the engine and the top themselves, and the encoder's row stage
+are in no layout.

@@ -1013,9 +1013,9 @@ target                                 result
 ``make lint``                          six builds clean in Verilator and slang
 ``make elab``                          default size clean
 ``make galois``                        0 failed
-``make test SEED=11``                  93 of 93 passed
-``make coverage``                      lines 2,661 of 2,720 (97.8%), branches 1,519 of
-                                       1,541 (98.6%), scoreboard cover points 95 of 95,
+``make test SEED=11``                  102 of 102 passed
+``make coverage``                      lines 2,661 of 2,720 (97.8%), branches 1,520 of
+                                       1,541 (98.6%), scoreboard cover points 101 of 101,
                                        cover properties 6 of 6
 ``make formal``                        4 of 4 PASS
 ``make mutants``                       34 rows: 28 killed by their test, 4 proved
@@ -1024,8 +1024,7 @@ target                                 result
                                        simulator inside one evaluation)
 =====================================  ===================================================
 
-``csr_saturation`` and ``csr_saturation_e4`` were added after that run and
-are not in its figures. They passed at seeds 1 to 30
+``csr_saturation`` and ``csr_saturation_e4`` also passed at seeds 1 to 30
 (``python3 dv/run_tests.py --area csr --seed 1`` and so on).
 
 Beyond the CI seed, the ten tests of requests in flight passed at seeds 1
@@ -1037,9 +1036,7 @@ to 3 at their listed builds, and the five at MPAR=2 at seeds 4 to 15
 ``top_rand_resets`` at seeds 1 to 5 and 11
 (``make test TEST=top_status_e4 SEED=1 COVERAGE=0`` and so on). In
 ``top_status_e4`` at seed 11 the scoreboard checked 20 engine choices, 8 of
-them where the round robin passed over a lower tied engine. These three
-tests have not yet been part of a full ``make test`` run, so the figures
-above do not count them.
+them where the round robin passed over a lower tied engine.
 
 ``top_enc_throughput`` measured a mean and a worst interval of 512 cycles
 between TLAST beats of the largest frames against the limit of 516, so the
@@ -1050,21 +1047,23 @@ CI time
 -------
 
 These are the stage times that ``.ci/run`` printed in a clean clone with an
-empty HOME, on an 8-core machine with no other load. The whole run took 32
-minutes 25 seconds of wall time and 141 minutes of user CPU time, so a
-2-core machine would need over an hour (see the known issues).
+empty HOME, on an 8-core machine that three layout runs of ``make pnr``
+shared. The whole run took 46 minutes 33 seconds of wall time and 163
+minutes of user CPU time, so a 2-core machine would need well over an hour
+(see the known issues). The run before it, with nine fewer tests and no
+other load, took 32 minutes 25 seconds and 141 CPU-minutes.
 
-==========================================  ===========
-stage                                       wall
-==========================================  ===========
-``make lint`` (six builds)                  60 s
-``make elab`` (default size only)           138 s
-``make galois``                             76 s
-``make test SEED=11`` (93 tests, coverage)  767 s
-``make coverage``                           7 s
-``make formal`` (four proofs)               96 s
-``make mutants`` (34 rows)                  798 s
-==========================================  ===========
+===========================================  ===========
+stage                                        wall
+===========================================  ===========
+``make lint`` (six builds)                   70 s
+``make elab`` (default size only)            180 s
+``make galois``                              78 s
+``make test SEED=11`` (102 tests, coverage)  1138 s
+``make coverage``                            7 s
+``make formal`` (four proofs)                90 s
+``make mutants`` (34 rows)                   1226 s
+===========================================  ===========
 
 Most of the test time is gcc on the coverage-instrumented models, and each
 mutant row compiles a whole testbench of its own.

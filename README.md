@@ -64,12 +64,13 @@ register header for software is `include/ekt_regs.h`.
 | `make synth` | OpenROAD flow synthesis of `ekt_top` and OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given) |
 | `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 40 minutes) |
 | `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
-| `make pnr UNIT=ekt_select PARAMS=MPAR=8` | layout of one unit at the given size (about 50 minutes for 8,000 cells) |
+| `make pnr UNIT=ekt_select PARAMS=MPAR=8` | layout of one unit at the given size (40 to 90 minutes for 2,000 to 14,000 cells on two cores) |
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
 galois, `make test SEED=11`, coverage, formal and the mutants, and prints
-the time of each stage. In a clean clone with an empty HOME it passed in 32
-minutes on an 8-core machine (141 CPU-minutes). `make synth`, `make gates` and `make pnr` run outside CI.
+the time of each stage. In a clean clone with an empty HOME it passed in 47
+minutes on an 8-core machine that three layout runs shared (163
+CPU-minutes). `make synth`, `make gates` and `make pnr` run outside CI.
 
 ## Results
 
@@ -85,16 +86,16 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 93 passed, 0 failed | all pass | `make test SEED=11` |
-| line and branch coverage of `rtl/` | lines 97.8% (2,661 of 2,720), branches 98.6% (1,519 of 1,541) | 90% each | `make coverage` |
-| test plan cover points and checker cover properties | 95 of 95 and 6 of 6 hit | all hit | `make coverage` |
+| unit and top-level tests | 102 passed, 0 failed | all pass | `make test SEED=11` |
+| line and branch coverage of `rtl/` | lines 97.8% (2,661 of 2,720), branches 98.6% (1,520 of 1,541) | 90% each | `make coverage` |
+| test plan cover points and checker cover properties | 101 of 101 and 6 of 6 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 4 of 4 PASS: slot_owner, frame_order, exit_bound, gf_inv | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=8 | +266 ps, 696,216 cells, 90 macros | 0 or more | `make synth NENG=1 MPAR=8` |
 | worst setup slack at 2,222 ps, slow corner, NENG=4, MPAR=2 | +256 ps, 575,113 cells, 392 macros | 0 or more | `make synth NENG=4 MPAR=2` |
 | worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=2 | +261 ps, 216,959 cells, 98 macros | 0 or more | `make synth NENG=1 MPAR=2` |
 | worst setup slack, full size (NENG=4, MPAR=8) | not measured, two runs did not finish on a 24 GB machine (see the known issues) | 0 or more | `make synth` |
-| layout at WC and BC, unit by unit | 3 of 18 units laid out (`ekt_emit`, `ekt_algebraic`, `ekt_select` at MPAR=8): all nets routed, no router DRC violation, worst slack +151.7 ps setup and +0.1 ps hold | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_select PARAMS=MPAR=8` (and the other two) |
+| layout at WC and BC, unit by unit | with the present SDC, 3 of 18 units pass (`ekt_rprime_stage`, `ekt_enc_output`, `ekt_lane_steer`; worst slack +75.0 ps setup, +19.0 ps hold) and `ekt_sequencer` misses WC setup by 78.3 ps on its input-to-output path; 14 units not laid out with it (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_rprime_stage PARAMS=MPAR=8` (and the other three) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 10 control outputs known after reset from X (3,080 checks) | pass | `make gates JOBS=2` |
 | planted faults (34 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 28 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
