@@ -22,11 +22,11 @@ if {[llength [all_registers]] == 0} {
   set out_max [expr {0.10 * $clk_period}]
 }
 
-# Inside ekt_top every port of a unit faces a register of another unit on
-# the same clock tree. With propagated clocks we take the port delays from
-# the clock's arrival at one of the unit's own registers, not from the clock
-# source, because from the source every input would have to be held past the
-# whole tree latency, which the other unit's registers also see in the top.
+# Inside ekt_top every port of a unit faces another unit on the same clock
+# tree. With propagated clocks we take the port delays from the clock's
+# arrival at one of the unit's own registers, not from the clock source,
+# because from the source every input would have to be held past the whole
+# tree latency, which the other unit's registers also see in the top.
 # With ideal clocks, as in synthesis, the reference adds nothing.
 set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 set reference_args {}

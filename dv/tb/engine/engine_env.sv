@@ -274,13 +274,17 @@ class engine_env #(
     vif.ing_wr_en = 0;
   endtask
 
-  task mark_ready(engine_frame f);
+  task request_ready(engine_frame f);
     @(negedge vif.clk);
     vif.ing_ready = 1;
     vif.ing_ready_slot = 2'(f.slot);
     vif.ing_ready_lenerr = f.lenerr[0];
     @(negedge vif.clk);
     vif.ing_ready = 0;
+  endtask
+
+  task mark_ready(engine_frame f);
+    request_ready(f);
     for (int n = 0; state_of(f.slot) == `EKT_SLOT_LOADING; n++) begin
       if (n >= REQUEST_LIMIT) fail($sformatf("slot %0d still LOADING after ready", f.slot));
       @(negedge vif.clk);
@@ -968,12 +972,7 @@ class engine_env #(
       engine_frame first = load_queue.pop_front();
       claim(first, $urandom_range(NSLOT - 1));
       write_words(first);
-      @(negedge vif.clk);
-      vif.ing_ready = 1;
-      vif.ing_ready_slot = 2'(first.slot);
-      vif.ing_ready_lenerr = first.lenerr[0];
-      @(negedge vif.clk);
-      vif.ing_ready = 0;
+      request_ready(first);
       reset_at_take(first.slot, 0);
     end else begin
       engine_frame batch[$];
