@@ -2,7 +2,15 @@
 
 set clk_period 2222
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# The lane stages laid out on their own take their gate's output as the port
+# clk_gated. It is clk delayed by the gate, so it gets a clock of the same
+# period and edges, and paths between the two are timed as one clock.
+set clk_gated [get_ports -quiet clk_gated]
+if {[llength $clk_gated]} {
+  create_clock -name clk_gated -period $clk_period $clk_gated
+}
+set_clock_uncertainty 50 [all_clocks]
 
 # We assume the neighbouring blocks launch and capture on registers close to
 # the ports, leaving 40% of the cycle outside for the maximum and 5% for the
@@ -28,7 +36,7 @@ if {[llength [all_registers]] == 0} {
 # because from the source every input would have to be held past the whole
 # tree latency, which the other unit's registers also see in the top.
 # With ideal clocks, as in synthesis, the reference adds nothing.
-set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+set reference [lindex [all_registers -clock [get_clocks clk] -edge_triggered -clock_pins] 0]
 set reference_args {}
 if {$reference ne ""} {
   set reference_args [list -reference_pin $reference]
