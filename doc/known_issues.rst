@@ -72,7 +72,7 @@ carries it today.
        and ``ekt_sequencer`` misses (see below). ``ekt_emit``,
        ``ekt_algebraic`` and ``ekt_select`` passed with the earlier SDC, whose
        port delays counted from the clock source, and have not been laid out
-       again. ``ekt_csr``, ``ekt_receive_feed``, ``ekt_word_check``,
+       again (see also the gated-clock row). ``ekt_csr``, ``ekt_receive_feed``, ``ekt_word_check``,
        ``ekt_write_back`` and ``ekt_iteration_control`` were started but not
        finished, and ``ekt_frame_store``, ``ekt_ingress``, ``ekt_egress``,
        ``ekt_emit_feed``, ``ekt_receive`` and ``ekt_enc_columns`` have never
@@ -85,6 +85,13 @@ carries it today.
        after the flow, and the route log of ``ekt_algebraic`` was overwritten
        by a later run that was stopped, so its zero DRC count rests on the
        router's empty violation report alone.
+   * - gated-clock registers untimed in earlier layouts
+     - The earlier SDC made no clock of the ``clk_gated`` port of
+       ``ekt_receive``, ``ekt_select`` and ``ekt_emit``, so the layouts of
+       ``ekt_select`` and ``ekt_emit`` built no clock tree for most of their
+       registers and checked neither setup nor hold on them. Their passing
+       figures cover only the registers on ``clk`` and the ports. The SDC now
+       clocks the port, and no lane stage has been laid out with it.
    * - ekt_sequencer misses setup when laid out alone
      - Laid out twice, with the earlier and the present SDC, the sequencer
        misses WC setup by 78.3 ps on its path from ``slot_desc`` to

@@ -149,9 +149,10 @@ buffered it (set ``EKT_TIME_RESET=1`` to time them). Hold slack is printed
 but means nothing before the clock tree exists. The port delays are taken
 from the clock's arrival at one register, and a unit with no register gets
 10% on each side, but both matter only to the layout of units (see the
-layout section). With ideal clocks the reference adds nothing, and ``make
-synth NENG=1 MPAR=2`` run again with them gave the same cells and slacks as
-the column below.
+layout section), as does the clock on the lane stages' ``clk_gated`` port.
+With ideal clocks the reference adds nothing, and ``make synth NENG=1
+MPAR=2`` run again with it gave the same cells and slacks as the column
+below.
 
 The full size could not be synthesized on our 24 GB machines. Its run was
 stopped by the kernel's out-of-memory killer after 48 minutes, in technology
@@ -288,6 +289,12 @@ way and stopped in clock tree synthesis, when the hold repair reached the
 flow's limit of buffers (see the results). With ideal clocks, as in
 ``make synth``, the reference adds nothing.
 
+``ekt_receive``, ``ekt_select`` and ``ekt_emit`` take the output of their
+lane's clock gate as the port ``clk_gated``, which clocks most of their
+registers. The SDC makes it a clock of the same period and edges as ``clk``,
+so the flow builds its tree and the paths between the two are timed as one
+clock, and the register reference is taken from a register on ``clk``.
+
 A unit with no register of its own (``ekt_lane_steer``) sits between two
 registers of the engine, so it keeps 10% of the cycle on each side. With 40%
 on each side its input-to-output paths had 20% of the cycle, and its first
@@ -399,7 +406,12 @@ issues.
 ``ekt_csr`` (NENG = 4, MPAR = 8) passed clock tree synthesis with the
 present SDC (3,655 hold buffers) and was stopped in the first pass of the
 detailed router, at 1,909 violations after 40 minutes, to leave the cores to
-the smaller units. ``ekt_receive_feed`` and ``ekt_word_check`` were started with the present SDC and had not finished when these figures were written.
+the smaller units. A run of ``ekt_emit`` with the register reference but
+before ``clk_gated`` was a clock hung in the flow's report after placement,
+because the reference register was clocked from that input port, and was
+stopped after 23 minutes. ``ekt_receive_feed``, ``ekt_word_check`` and
+``ekt_algebraic`` were started with the present SDC and had not finished
+when these figures were written.
 
 These units were laid out with the earlier SDC, whose port delays counted
 from the clock source:
@@ -415,9 +427,13 @@ unit                cells   area   util.  nets    unrouted  DRC  WC setup  WC ho
 ==================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
 
 The first three run times leave out the synthesis step, about one minute
-each. ``ekt_emit`` was laid out before the hold margin was set, and
-``ekt_emit`` and ``ekt_algebraic`` were timed by ``syn/pnr_sta.tcl`` on its
-own after their flow runs (see the known issues). With the earlier SDC,
+each. The earlier SDC made no clock of the ``clk_gated`` port, so in the layouts
+of ``ekt_select`` and ``ekt_emit`` the registers on it got no clock tree and
+no setup or hold check, and their figures above cover only the registers on
+``clk`` and the ports. ``ekt_emit`` was laid out before the hold margin was
+set, and ``ekt_emit`` and ``ekt_algebraic`` were timed by
+``syn/pnr_sta.tcl`` on its own after their flow runs (see the known issues).
+With the earlier SDC,
 ``ekt_rprime_stage``, ``ekt_receive_feed`` and ``ekt_csr`` stopped in clock
 tree synthesis. Their hold repair started from worst slacks of -132, -177
 and -125 ps (its 20 ps margin included) at flops and macro data pins fed
@@ -426,7 +442,10 @@ straight from inputs, and gave up at the flow's buffer limit after 2,417,
 ``ekt_iteration_control`` were in the detailed router when the SDC changed
 and were stopped.
 
-So far 3 of the 18 units of the list pass with the present SDC and 1 misses. The other 14 have not been laid out with it, and ``ekt_frame_store``, ``ekt_ingress``, ``ekt_egress``, ``ekt_emit_feed``, ``ekt_receive`` and ``ekt_enc_columns`` (18,000 to 41,000 cells) have never been laid out. Under the load of these runs the detailed router took 40 to 90
+So far 3 of the 18 units of the list pass with the present SDC and 1
+misses. The other 14 have not been laid out with it, and ``ekt_frame_store``,
+``ekt_ingress``, ``ekt_egress``, ``ekt_emit_feed``, ``ekt_receive`` and
+``ekt_enc_columns`` (18,000 to 41,000 cells) have never been laid out. Under the load of these runs the detailed router took 40 to 90
 minutes for units of 2,000 to 14,000 cells, so the whole list needs a day or
 more of two-core runs. The whole ``ekt_top``, ``ekt_engine`` and
 ``ekt_lane`` are not in the list, so the lane clock gates and stage control,
