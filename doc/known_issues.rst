@@ -46,8 +46,8 @@ carries it today.
        advances is such a fault. It reloads the same row from the unchanged
        beat stage and passes ``enc_rand``. No power run measures the encoder.
    * - CI time above the aim
-     - ``.ci/run`` took 46 minutes 33 seconds and 163 CPU-minutes in a clean
-       clone on an 8-core machine that three layout runs shared. The run
+     - ``.ci/run`` took 55 minutes 42 seconds and 181 CPU-minutes in a clean
+       clone on an 8-core machine that four layout runs shared. The run
        before it, with nine fewer tests and no other load, took 32 minutes
        25 seconds and 141 CPU-minutes, near the aim of about half an hour,
        but a 2-core machine would need well over an hour against the aim of

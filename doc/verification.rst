@@ -1047,8 +1047,8 @@ CI time
 -------
 
 These are the stage times that ``.ci/run`` printed in a clean clone with an
-empty HOME, on an 8-core machine that three layout runs of ``make pnr``
-shared. The whole run took 46 minutes 33 seconds of wall time and 163
+empty HOME, on an 8-core machine that four layout runs of ``make pnr``
+shared. The whole run took 55 minutes 42 seconds of wall time and 181
 minutes of user CPU time, so a 2-core machine would need well over an hour
 (see the known issues). The run before it, with nine fewer tests and no
 other load, took 32 minutes 25 seconds and 141 CPU-minutes.
@@ -1056,13 +1056,13 @@ other load, took 32 minutes 25 seconds and 141 CPU-minutes.
 ===========================================  ===========
 stage                                        wall
 ===========================================  ===========
-``make lint`` (six builds)                   70 s
-``make elab`` (default size only)            180 s
-``make galois``                              78 s
-``make test SEED=11`` (102 tests, coverage)  1138 s
-``make coverage``                            7 s
-``make formal`` (four proofs)                90 s
-``make mutants`` (34 rows)                   1226 s
+``make lint`` (six builds)                   75 s
+``make elab`` (default size only)            178 s
+``make galois``                              89 s
+``make test SEED=11`` (102 tests, coverage)  1359 s
+``make coverage``                            13 s
+``make formal`` (four proofs)                136 s
+``make mutants`` (34 rows)                   1489 s
 ===========================================  ===========
 
 Most of the test time is gcc on the coverage-instrumented models, and each

@@ -68,8 +68,8 @@ register header for software is `include/ekt_regs.h`.
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
 galois, `make test SEED=11`, coverage, formal and the mutants, and prints
-the time of each stage. In a clean clone with an empty HOME it passed in 47
-minutes on an 8-core machine that three layout runs shared (163
+the time of each stage. In a clean clone with an empty HOME it passed in 56
+minutes on an 8-core machine that four layout runs shared (181
 CPU-minutes). `make synth`, `make gates` and `make pnr` run outside CI.
 
 ## Results
