@@ -71,10 +71,11 @@ carries it today.
        ``ekt_rprime_stage``, ``ekt_enc_output`` and ``ekt_lane_steer`` pass
        and ``ekt_sequencer`` misses (see below). ``ekt_emit``,
        ``ekt_algebraic`` and ``ekt_select`` passed with the earlier SDC, whose
-       port delays counted from the clock source, and have not been laid out
-       again (see also the gated-clock row). ``ekt_csr``, ``ekt_receive_feed``, ``ekt_word_check``,
-       ``ekt_write_back`` and ``ekt_iteration_control`` were started but not
-       finished, and ``ekt_frame_store``, ``ekt_ingress``, ``ekt_egress``,
+       port delays counted from the clock source (see also the gated-clock
+       row). ``ekt_csr``, ``ekt_receive_feed``, ``ekt_word_check``,
+       ``ekt_write_back``, ``ekt_iteration_control`` and new layouts of
+       ``ekt_algebraic`` and ``ekt_emit`` were started but not finished, and
+       ``ekt_frame_store``, ``ekt_ingress``, ``ekt_egress``,
        ``ekt_emit_feed``, ``ekt_receive`` and ``ekt_enc_columns`` have never
        been laid out. A full ``make pnr`` has never run. At 40 to 90 minutes
        a unit on two cores of a shared machine, the list needs a day or more.

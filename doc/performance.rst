@@ -409,9 +409,9 @@ detailed router, at 1,909 violations after 40 minutes, to leave the cores to
 the smaller units. A run of ``ekt_emit`` with the register reference but
 before ``clk_gated`` was a clock hung in the flow's report after placement,
 because the reference register was clocked from that input port, and was
-stopped after 23 minutes. ``ekt_receive_feed``, ``ekt_word_check`` and
-``ekt_algebraic`` were started with the present SDC and had not finished
-when these figures were written.
+stopped after 23 minutes. ``ekt_receive_feed``, ``ekt_word_check``,
+``ekt_algebraic`` and ``ekt_emit`` were started with the present SDC and
+were still in the detailed router when these figures were written.
 
 These units were laid out with the earlier SDC, whose port delays counted
 from the clock source:
