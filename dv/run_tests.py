@@ -97,6 +97,7 @@ def run(test, key, build_root, seed, timeout, coverage):
         if os.path.exists(coverage):
             os.remove(coverage)
     start = time.time()
+    timed_out = False
     try:
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 cwd=mdir, timeout=timeout)
@@ -107,11 +108,12 @@ def run(test, key, build_root, seed, timeout, coverage):
     except subprocess.TimeoutExpired as expired:
         output = (expired.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
         code = -1
+        timed_out = True
     with open(log_path, "w") as log:
         log.write(output)
     passed = (code == 0 and re.search(r"^TEST PASSED\s*$", output, re.M) is not None
               and "TEST FAILED" not in output and "%Error" not in output)
-    return passed, log_path, time.time() - start
+    return passed, log_path, time.time() - start, timed_out
 
 
 class Scheduler:
@@ -226,22 +228,20 @@ def main():
     # A marked test that fails is reported apart and does not fail the run,
     # and one that passes fails it, so that the mark is removed with the bug.
     # A wall-clock time-out decides nothing, so it fails the run either way.
-    def outcome(test, ok, log):
+    def outcome(test, ok, timed_out):
         if not test["known_failure"]:
             return "PASS" if ok else "FAIL"
         if ok:
             return "UNEXPECTED PASS"
-        with open(log, errors="replace") as handle:
-            timed_out = "wall-clock time-out" in handle.read()
         return "FAIL" if timed_out else "KNOWN FAILURE"
 
     def run_action(test, key):
         def action():
             data = os.path.join(coverage_dir, f"{test['name']}.dat") if args.coverage else None
-            ok, log, seconds = run(test, key, build_root, args.seed, args.timeout, data)
+            ok, log, seconds, timed_out = run(test, key, build_root, args.seed, args.timeout, data)
             history["run " + test["name"]] = seconds
             label = f"{test['name']} ({key}) seed {args.seed}"
-            result = outcome(test, ok, log)
+            result = outcome(test, ok, timed_out)
             report(f"PASS {label} {seconds:.0f}s" if result == "PASS"
                    else f"{result} {label} {seconds:.0f}s, see {log}")
             results.append({"name": test["name"], "build": key, "passed": ok, "log": log,

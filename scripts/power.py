@@ -55,7 +55,7 @@ def main():
     if not built:
         print(f"power: build failed, see {build_log}")
         return 1
-    passed, log, seconds = run_tests.run(test, key, build_root, args.seed, args.timeout, None)
+    passed, log, seconds, _ = run_tests.run(test, key, build_root, args.seed, args.timeout, None)
     with open(log) as handle:
         output = handle.read()
 
