@@ -160,7 +160,7 @@ class tb_top_test_enc_random extends tb_top_enc_test;
       end else if (pick == 1) begin
         write(`EKT_REG_ENGINE_EN, 0);
         env.wait_cycles($urandom_range(1500, 300));
-        write(`EKT_REG_ENGINE_EN, (1 << neng) - 1);
+        write(`EKT_REG_ENGINE_EN, all_engines());
       end else begin
         int p = $urandom_range(7, 4);
         program_profile(p, random_profile(max_limit));

@@ -8,10 +8,6 @@ class tb_top_flight_test extends tb_top_enc_test;
     apb_lock = new(1);
   endfunction
 
-  function int all_engines();
-    return (1 << neng) - 1;
-  endfunction
-
   // Staging values that differ from the active copy in code and both shortenings
   task stage_other(int p, int limit_cap);
     tb_top_profile active = env.sb.regs.active[p];

@@ -27,10 +27,6 @@ class tb_top_test_status extends tb_top_test;
     return 6;
   endfunction
 
-  function int all_engines();
-    return (1 << neng) - 1;
-  endfunction
-
   task status_reads(int count, int spacing);
     bit [31:0] value;
     repeat (count) begin

@@ -93,6 +93,11 @@ class tb_top_test;
     data = req.rdata;
   endtask
 
+  // ENGINE_EN with every engine enabled
+  function int all_engines();
+    return (1 << neng) - 1;
+  endfunction
+
   // A read whose data the register model cannot predict at this time
   task read_raw(bit [11:0] addr, output bit [31:0] data);
     tb_top_apb_req req;
