@@ -25,9 +25,20 @@ export SDC_FILE = $(EKT_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# Modules above the platform's keep size are mapped one at a time rather than
-# as one flat netlist, which keeps each abc run small at the full size.
-export SYNTH_HIERARCHICAL = 1
+# make synth builds the full size as the lane, the engine and the top, each
+# with the level below it as a black box, and keeps the units that make pnr
+# lays out so that their ports can be timed. A part with a black box is
+# flattened around the kept units, because the flow cannot weigh a black box
+# when it decides which modules to keep. Other builds keep every module above
+# the platform's keep size, which keeps each abc run small.
+#
+# Yosys names a unit by its instance path after a '$', which no layer of make
+# and shell passes intact, so EKT_KEEP carries '@' in its place.
+EKT_BLACKBOXES ?=
+EKT_KEEP ?=
+export SYNTH_BLACKBOXES = $(EKT_BLACKBOXES)
+export SYNTH_KEEP_MODULES = $(subst @,$$,$(EKT_KEEP))
+export SYNTH_HIERARCHICAL = $(if $(EKT_BLACKBOXES),0,1)
 
 # Frame store slots and band delays are tiled from the 1R1W register file macro
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef

@@ -4,7 +4,8 @@
 import re
 import sys
 
-SECTIONS = ("cells", "area", "setup", "hold", "worst paths", "endpoints", "end")
+SECTIONS = ("cells", "area", "setup", "hold", "worst paths", "endpoints", "port times", "end")
+STEPS = ("lane synthesis", "engine synthesis", "top synthesis", "linked timing")
 
 # Units named in the endpoint report, by instance name
 UNITS = ("ingress", "band_buffer", "gearbox", "order_fifo", "egress", "out_fifo", "csr", "encoder",
@@ -34,7 +35,9 @@ def require(pattern, lines, what):
 
 
 def main():
-    sta_log, yosys_log = sys.argv[1], sys.argv[2]
+    sta_log, time_logs = sys.argv[1], sys.argv[2:]
+    if len(time_logs) != len(STEPS):
+        sys.exit(f"report: expected {len(STEPS)} time logs, got {len(time_logs)}")
     with open(sta_log) as handle:
         sections = split_sections(handle.read())
     missing = [name for name in SECTIONS if name not in sections]
@@ -44,6 +47,15 @@ def main():
     cells = int(require(r"^cells (\d+)$", sections["cells"], "cell count").group(1))
     macros = int(require(r"^macros (\d+)$", sections["cells"], "macro count").group(1))
     registers = int(require(r"^registers (\d+)$", sections["cells"], "register count").group(1))
+    linked = {}
+    for part in ("engines", "lanes"):
+        match = require(rf"^{part} (\d+) of (\d+)$", sections["cells"], f"{part} count")
+        linked[part] = (int(match.group(1)), int(match.group(2)))
+        if linked[part][0] != linked[part][1]:
+            sys.exit(f"report: the linked design holds {match.group(1)} {part}, not {match.group(2)}")
+    unlinked = int(require(r"^unlinked (\d+)$", sections["cells"], "unlinked count").group(1))
+    if unlinked:
+        sys.exit(f"report: {unlinked} cell(s) left unlinked")
     area = float(require(r"^area ([\d.]+) um\^2$", sections["area"], "area").group(1))
     wns = float(require(r"^worst slack(?: max)? (-?[\d.]+)", sections["setup"], "setup slack").group(1))
     tns = float(require(r"^tns(?: max)? (-?[\d.]+)", sections["setup"], "total negative slack").group(1))
@@ -82,10 +94,27 @@ def main():
     if missing:
         sys.exit(f"report: no timed endpoint in {', '.join(missing)}")
 
-    # The flow's own measurement of the mapping step, kept when a run is up to date
-    with open(yosys_log) as handle:
-        usage = handle.read().splitlines()
-    step = require(r"^Elapsed time: ([\d:.]+)\S* .*Peak memory: (\d+)KB", usage, "synthesis time and memory")
+    # Latest input arrival and output time used outside, per unit and port
+    ports = {}
+    for line in sections["port times"]:
+        row = re.match(r"^port (\S+) (\S+) (input|output) (-?\d+)$", line.strip())
+        if row:
+            unit, direction, used = row.group(1), row.group(3), int(row.group(4))
+            key = (unit, direction)
+            ports[key] = max(ports.get(key, used), used)
+        elif line.strip():
+            sys.exit(f"report: unparsed port line: {line}")
+    if not ports:
+        sys.exit("report: no unit port timed")
+
+    # Wall time and peak memory of each step, from GNU time
+    usage = []
+    for step, log in zip(STEPS, time_logs):
+        with open(log) as handle:
+            text = handle.read().splitlines()
+        wall = require(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text, f"{step} wall time")
+        peak = require(r"Maximum resident set size \(kbytes\): (\d+)", text, f"{step} peak memory")
+        usage.append((step, wall.group(1), int(peak.group(1)) // 1024))
 
     print(f"cells           {cells}")
     print(f"registers       {registers}")
@@ -94,13 +123,18 @@ def main():
     print(f"worst setup     {wns:.0f} ps")
     print(f"total negative  {tns:.0f} ps")
     print(f"worst hold      {hold:.0f} ps (before clock tree synthesis)")
-    print(f"synthesis       {step.group(1)} wall, {int(step.group(2)) // 1024} MB peak (Yosys mapping step)")
+    print(f"linked          {linked['engines'][0]} engines, {linked['lanes'][0]} lanes")
+    for step, wall, peak in usage:
+        print(f"{step:16s}{wall} wall, {peak} MB peak")
     print("ten worst setup paths (slack ps, start, end)")
     for start, end, slack in paths:
         print(f"  {slack:6d}  {start} -> {end}")
     print("worst setup slack by unit (ps)")
     for unit, slack in sorted(worst.items(), key=lambda item: item[1]):
         print(f"  {slack:6d}  {unit}")
+    print("most of the cycle used outside each unit port group (ps, input arrival or output time)")
+    for (unit, direction), used in sorted(ports.items()):
+        print(f"  {used:6d}  {unit} {direction}s")
     if wns < 0:
         print("FAIL: negative setup slack at the slow corner")
         return 3
