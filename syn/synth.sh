@@ -35,16 +35,14 @@ for ((engine = 0; engine < neng; engine++)); do
   keep_top+=" ekt_frame_store@ekt_top.g_engine[$engine].u_frame_store"
 done
 
-flow() {
-  make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="${SYNTH_CORES:-4}" "$@"
-}
+flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="${SYNTH_CORES:-4}")
 
 part() {
   local name=$1 unit=$2 params=$3 blackbox=$4 keep=$5
   local part_variant=${variant}_$name
   mkdir -p "$out/$name"
   /usr/bin/time -v -o "$out/$name/time.log" \
-    flow UNIT="$unit" UNIT_PARAMS="$params" FLOW_VARIANT="$part_variant" EKT_BLACKBOXES="$blackbox" \
+    "${flow[@]}" UNIT="$unit" UNIT_PARAMS="$params" FLOW_VARIANT="$part_variant" EKT_BLACKBOXES="$blackbox" \
     EKT_KEEP="$keep" "$work/results/asap7/$unit/$part_variant/1_2_yosys.v" >"$out/$name/flow.log" 2>&1 || {
     echo "synthesis of the $name part failed, see $out/$name/flow.log" >&2
     return 1
@@ -73,7 +71,7 @@ cat "$work/results/asap7/ekt_top/${variant}_top/1_2_yosys.v" \
   perl -0pe 's/^(\s*)(ekt_engine|ekt_lane) #\(.*?\n\s*\)/$1$2/gms' >"$netlist"
 
 # Slow-corner cells as the flow lists them, plus the macro
-libs=$(flow -s UNIT=ekt_top print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
+libs=$("${flow[@]}" -s UNIT=ekt_top print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
 [ -n "$libs" ] || { echo "no slow-corner libraries found" >&2; exit 1; }
 
 /usr/bin/time -v -o "$out/sta_time.log" env EKT_LIBS="$libs" EKT_NETLIST="$netlist" \
