@@ -10,11 +10,12 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 work=$root/build/pnr
 cores=${PNR_CORES:-2}
 
-# The whole ekt_top is far past what the flow routes here, so each unit that
-# matters is laid out on its own, at MPAR=8 where it stays near 40,000 cells.
-# The iteration control and ingress are laid out at MPAR=4, and the encoder as
-# its two large parts.
+# The whole ekt_top is far past what the flow routes here, so every unit with
+# logic is laid out on its own, at MPAR=8 where it stays near 40,000 cells.
+# The lane, the iteration control and ingress are laid out at MPAR=4, and one
+# word check at MPAR=8 stands for the eight of the iteration control.
 units=(
+  "ekt_lane MPAR=4"
   "ekt_receive MPAR=8"
   "ekt_algebraic MPAR=8"
   "ekt_select MPAR=8"
@@ -31,8 +32,7 @@ units=(
   "ekt_ingress NENG=4 MPAR=4"
   "ekt_egress NENG=4 MPAR=8"
   "ekt_csr NENG=4 MPAR=8"
-  "ekt_enc_columns"
-  "ekt_enc_output"
+  "ekt_encoder MPAR=8"
 )
 
 # abc hangs with a dumb terminal and a long TMPDIR

@@ -68,7 +68,9 @@ netlist=$out/ekt_top_linked.v
 cat "$work/results/asap7/ekt_top/${variant}_top/1_2_yosys.v" \
   "$work/results/asap7/ekt_engine/${variant}_engine/1_2_yosys.v" \
   "$work/results/asap7/ekt_lane/${variant}_lane/1_2_yosys.v" |
-  perl -0pe 's/^(\s*)(ekt_engine|ekt_lane) #\(.*?\n\s*\)/$1$2/gms' >"$netlist"
+  awk '/^ *(ekt_engine|ekt_lane) #\($/ { sub(/ #\($/, ""); name = $0; skip = 1; next }
+       skip && /^ *\) / { sub(/^ *\)/, name); skip = 0 }
+       !skip' >"$netlist"
 
 # Slow-corner cells as the flow lists them, plus the macro
 libs=$("${flow[@]}" -s UNIT=ekt_top print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
