@@ -48,6 +48,31 @@ set_input_delay -min $in_min -clock clk {*}$reference_args $data_inputs
 set_output_delay -max $out_max -clock clk {*}$reference_args [all_outputs]
 set_output_delay -min $out_min -clock clk {*}$reference_args [all_outputs]
 
+# Smaller budgets taken from the assembled top. Each figure is the latest
+# arrival at the listed inputs, or the most of the cycle that the logic after
+# the listed outputs takes, over every instance and bit in the full-size
+# make synth run. The port gets that figure plus 10% of the cycle for wiring
+# instead of 40%. Only ports whose unit misses its layout with 40% are listed.
+#   unit  ports  direction  time used outside (ps)  reason
+set derived_budgets {
+  ekt_sequencer {slot_desc slot_state} input 114
+    "straight from the frame store's descriptor and state registers"
+  ekt_sequencer {eng_take eng_take_slot} output 418
+    "into the frame store's slot state update, a few gates deep"
+}
+set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "ekt_top"}]
+foreach {unit ports direction used reason} $derived_budgets {
+  if {$unit ne $design} {
+    continue
+  }
+  set budget [expr {$used + 0.10 * $clk_period}]
+  if {$direction eq "input"} {
+    set_input_delay -max $budget -clock clk {*}$reference_args [get_ports $ports]
+  } else {
+    set_output_delay -max $budget -clock clk {*}$reference_args [get_ports $ports]
+  }
+}
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.9 [all_outputs]
 

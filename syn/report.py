@@ -36,8 +36,8 @@ def require(pattern, lines, what):
 
 def main():
     sta_log, time_logs = sys.argv[1], sys.argv[2:]
-    if len(time_logs) != len(STEPS):
-        sys.exit(f"report: expected {len(STEPS)} time logs, got {len(time_logs)}")
+    if len(time_logs) != 7:
+        sys.exit(f"report: expected two Yosys logs of each part and the timing's time log, got {len(time_logs)} logs")
     with open(sta_log) as handle:
         sections = split_sections(handle.read())
     missing = [name for name in SECTIONS if name not in sections]
@@ -107,14 +107,28 @@ def main():
     if not ports:
         sys.exit("report: no unit port timed")
 
-    # Wall time and peak memory of each step, from GNU time
+    # Wall time and peak memory of each step: Yosys's own figures for the two
+    # synthesis steps of each part, which an up-to-date rerun keeps, and GNU
+    # time for the linked timing
     usage = []
-    for step, log in zip(STEPS, time_logs):
-        with open(log) as handle:
-            text = handle.read().splitlines()
-        wall = require(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text, f"{step} wall time")
-        peak = require(r"Maximum resident set size \(kbytes\): (\d+)", text, f"{step} peak memory")
-        usage.append((step, wall.group(1), int(peak.group(1)) // 1024))
+    for step, logs in zip(STEPS, (time_logs[0:2], time_logs[2:4], time_logs[4:6], time_logs[6:7])):
+        seconds, peak = 0.0, 0
+        for log in logs:
+            with open(log) as handle:
+                text = handle.read().splitlines()
+            if log.endswith(".time"):
+                wall = require(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text, f"{step} wall time")
+                rss = require(r"Maximum resident set size \(kbytes\): (\d+)", text, f"{step} peak memory")
+                clock, kbytes = wall.group(1), int(rss.group(1))
+            else:
+                match = require(r"^Elapsed time: ([\d:.]+)\S* .*Peak memory: (\d+)KB", text, f"{step} time and memory")
+                clock, kbytes = match.group(1), int(match.group(2))
+            parts = [float(part) for part in clock.split(":")]
+            while len(parts) < 3:
+                parts.insert(0, 0.0)
+            seconds += parts[0] * 3600 + parts[1] * 60 + parts[2]
+            peak = max(peak, kbytes)
+        usage.append((step, f"{int(seconds) // 60} min {int(seconds) % 60:02d} s", peak // 1024))
 
     print(f"cells           {cells}")
     print(f"registers       {registers}")
@@ -125,7 +139,7 @@ def main():
     print(f"worst hold      {hold:.0f} ps (before clock tree synthesis)")
     print(f"linked          {linked['engines'][0]} engines, {linked['lanes'][0]} lanes")
     for step, wall, peak in usage:
-        print(f"{step:16s}{wall} wall, {peak} MB peak")
+        print(f"{step:18s}{wall} wall, {peak} MB peak")
     print("ten worst setup paths (slack ps, start, end)")
     for start, end, slack in paths:
         print(f"  {slack:6d}  {start} -> {end}")

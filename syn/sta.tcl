@@ -71,18 +71,28 @@ report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 -
 # Latest arrival at each unit input and earliest required time at each unit
 # output, over every instance of the unit and every bit of the port. These
 # are what the logic around a unit takes of the cycle in the assembled top.
+# A hierarchical pin has no timing of its own, so each is read at the leaf
+# pin that drives its net, outside the unit for an input and inside for an
+# output. Clock pins are left out.
 puts "== port times"
 set period [get_property [get_clocks clk] period]
 foreach inst $units {
   set base [lindex [split [get_property $inst ref_name] "\$"] 0]
   set prefix [string length [get_full_name $inst]]
   foreach pin [get_pins -of_objects $inst] {
-    set direction [get_property $pin direction]
     set port [regsub {\[\d+\]$} [string range [get_full_name $pin] [expr {$prefix + 1}] end] ""]
+    if {[string match clk* $port]} {
+      continue
+    }
+    set driver [lindex [sta::net_driver_pins [get_nets -of_objects $pin]] 0]
+    if {$driver eq ""} {
+      continue
+    }
+    set direction [get_property $pin direction]
     set key "$base $port"
     foreach edge {rise fall} {
-      set arrival [get_property $pin arrival_max_$edge]
-      set slack [get_property $pin slack_max_$edge]
+      set arrival [get_property $driver arrival_max_$edge]
+      set slack [get_property $driver slack_max_$edge]
       if {![string is double -strict $arrival] || ![string is double -strict $slack]
           || abs($arrival) > 1e6 || abs($slack) > 1e6} {
         continue

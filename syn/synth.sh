@@ -76,7 +76,7 @@ cat "$work/results/asap7/ekt_top/${variant}_top/1_2_yosys.v" \
 libs=$("${flow[@]}" -s UNIT=ekt_top print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES: //p")
 [ -n "$libs" ] || { echo "no slow-corner libraries found" >&2; exit 1; }
 
-/usr/bin/time -v -o "$out/sta_time.log" env EKT_LIBS="$libs" EKT_NETLIST="$netlist" \
+/usr/bin/time -v -o "$out/sta.time" env EKT_LIBS="$libs" EKT_NETLIST="$netlist" \
   EKT_SDC="$root/syn/constraint.sdc" EKT_PATHS="$out/worst_paths.rpt" EKT_NENG="$neng" EKT_MPAR="$mpar" \
   sta -no_init -no_splash -exit "$root/syn/sta.tcl" >"$out/sta.log" 2>&1 || {
   echo "OpenSTA failed, see $out/sta.log" >&2
@@ -84,5 +84,9 @@ libs=$("${flow[@]}" -s UNIT=ekt_top print-WC_LIB_FILES | sed -n "s/^WC_LIB_FILES
 }
 
 echo "ekt_top NENG=$neng MPAR=$mpar LLR_WIDTH=$llr_width, ASAP7 slow corner, 2,222 ps"
-exec python3 "$root/syn/report.py" "$out/sta.log" \
-  "$out/lane/time.log" "$out/engine/time.log" "$out/top/time.log" "$out/sta_time.log"
+logs=()
+for part in lane:ekt_lane engine:ekt_engine top:ekt_top; do
+  dir=$work/logs/asap7/${part#*:}/${variant}_${part%:*}
+  logs+=("$dir/1_1_yosys_canonicalize.log" "$dir/1_2_yosys.log")
+done
+exec python3 "$root/syn/report.py" "$out/sta.log" "${logs[@]}" "$out/sta.time"
