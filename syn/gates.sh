@@ -9,7 +9,7 @@ llr_width=5
 seed=${SEED:-1}
 jobs=${JOBS:-2}
 variant=n${neng}_m${mpar}_q${llr_width}
-netlist=$root/build/orfs/results/asap7/ekt_top/$variant/1_2_yosys.v
+netlist=$root/build/orfs/$variant/ekt_top_linked.v
 out=$root/build/gates
 stdcell=$FLOW_HOME/platforms/asap7/verilog/stdcell
 mkdir -p "$out"
