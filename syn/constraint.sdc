@@ -36,17 +36,28 @@ if {[llength [all_registers]] == 0} {
 # because from the source every input would have to be held past the whole
 # tree latency, which the other unit's registers also see in the top.
 # With ideal clocks, as in synthesis, the reference adds nothing.
-set reference [lindex [all_registers -clock [get_clocks clk] -edge_triggered -clock_pins] 0]
+#
+# The lane stages clock most of their registers from clk_gated, whose tree is
+# deeper than that of the few registers on clk, so we take the reference from
+# the clock with more registers. From the shallower tree every input to a
+# gated register had to be held past the difference, and the first layout of
+# ekt_select stopped in clock tree synthesis at the hold-buffer limit.
+set reference_clock [get_clocks clk]
+if {[llength $clk_gated] && [llength [all_registers -clock [get_clocks clk_gated]]]
+    > [llength [all_registers -clock [get_clocks clk]]]} {
+  set reference_clock [get_clocks clk_gated]
+}
+set reference [lindex [all_registers -clock $reference_clock -edge_triggered -clock_pins] 0]
 set reference_args {}
 if {$reference ne ""} {
   set reference_args [list -reference_pin $reference]
 }
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $in_max -clock clk {*}$reference_args $data_inputs
-set_input_delay -min $in_min -clock clk {*}$reference_args $data_inputs
-set_output_delay -max $out_max -clock clk {*}$reference_args [all_outputs]
-set_output_delay -min $out_min -clock clk {*}$reference_args [all_outputs]
+set_input_delay -max $in_max -clock $reference_clock {*}$reference_args $data_inputs
+set_input_delay -min $in_min -clock $reference_clock {*}$reference_args $data_inputs
+set_output_delay -max $out_max -clock $reference_clock {*}$reference_args [all_outputs]
+set_output_delay -min $out_min -clock $reference_clock {*}$reference_args [all_outputs]
 
 # Smaller budgets taken from the assembled top. Each figure is the latest
 # arrival at the listed inputs, or the most of the cycle that the logic after
@@ -67,9 +78,9 @@ foreach {unit ports direction used reason} $derived_budgets {
   }
   set budget [expr {$used + 0.10 * $clk_period}]
   if {$direction eq "input"} {
-    set_input_delay -max $budget -clock clk {*}$reference_args [get_ports $ports]
+    set_input_delay -max $budget -clock $reference_clock {*}$reference_args [get_ports $ports]
   } else {
-    set_output_delay -max $budget -clock clk {*}$reference_args [get_ports $ports]
+    set_output_delay -max $budget -clock $reference_clock {*}$reference_args [get_ports $ports]
   }
 }
 
