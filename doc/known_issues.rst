@@ -53,19 +53,6 @@ carries it today.
        but a 2-core machine would need well over an hour against the aim of
        well inside one. Most of the cost is gcc on the coverage-instrumented
        models and the mutant rows, each of which compiles a whole testbench.
-   * - full size not synthesized
-     - ``make synth`` at NENG = 4, MPAR = 8 was tried twice and did not
-       finish on a 24 GB machine. A run with the hierarchy kept was stopped
-       after 83 minutes at 3.8 GB with most lanes still unmapped, and a
-       second run was stopped by the out-of-memory killer after 48 minutes
-       in technology mapping at 10.9 GB, while other jobs shared the
-       machine. The slang front end makes every one of the 32 lanes its own
-       module, so the run needs about four times the memory and time of one
-       engine at MPAR = 8 (67 minutes, 4.7 GB). One engine at MPAR = 8 and
-       four engines at MPAR = 2 were synthesized instead and meet setup at
-       450 MHz (see the synthesis section of the performance chapter), but
-       the nets that fan out to four engines of eight lanes are timed at
-       MPAR = 2 only.
    * - most units not laid out with the present SDC
      - ``make pnr`` lists 18 units. With the present SDC,
        ``ekt_rprime_stage``, ``ekt_enc_output`` and ``ekt_lane_steer`` pass

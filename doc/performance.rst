@@ -117,24 +117,41 @@ is active, which we take to be the difference, but we have not measured that.
 Synthesis and timing
 --------------------
 
-``make synth`` runs the synthesis step of the OpenROAD flow on ``ekt_top``
-(Yosys with the slang front end) from ``syn/config.mk`` and
-``syn/constraint.sdc``, the same two files that layout uses. The size is
-NENG = 4, MPAR = 8, LLR_WIDTH = 5 unless ``NENG``, ``MPAR`` or ``LLR_WIDTH``
-are given, and it reaches the flow as top-level parameters. The macro branch
-of the RAM wrapper is selected by ``EKT_ASAP7_MACROS``, so the frame store
-slots and the band delays are tiled from ``fakeregfile_128x64`` macros, and
-every smaller array (the receive magnitude banks, FIFOs, the profile
+``make synth`` runs the synthesis step of the OpenROAD flow (Yosys with the
+slang front end) from ``syn/config.mk`` and ``syn/constraint.sdc``, the same
+two files that layout uses, and times the result at the slow corner (RVT
+cells, SS, 0.63 V, 100 C) with OpenSTA. The size is NENG = 4, MPAR = 8,
+LLR_WIDTH = 5 unless ``NENG``, ``MPAR`` or ``LLR_WIDTH`` are given. The macro
+branch of the RAM wrapper is selected by ``EKT_ASAP7_MACROS``, so the frame
+store slots and the band delays are tiled from ``fakeregfile_128x64`` macros,
+and every smaller array (the receive magnitude banks, FIFOs, the profile
 registers) is built from flops. The ingress band buffer is kept as one
 register per row, because a tile word reads a slice of every row of a half
-in the same cycle, which no macro can serve. The flow keeps the larger
-modules as their own hierarchy and maps them one at a time. OpenSTA then
-times the netlist at the slow corner (RVT cells, SS, 0.63 V, 100 C), and the
-script prints the cell count, macro count, area, worst setup slack, the ten
-worst paths and the worst setup slack of every unit, taken from a report of
-every endpoint. It fails when a report section is missing or cannot be
-parsed, when a unit has no timed endpoint, and when the setup slack is
-negative.
+in the same cycle, which no macro can serve.
+
+The design is synthesized in three parts, each once: ``ekt_lane``, then
+``ekt_engine`` with the lane as a black box, then ``ekt_top`` with the engine
+as a black box. The three runs are independent and run side by side. The
+script joins the three netlists into one, and OpenSTA links it, so that the
+timed design holds NENG engines of MPAR lanes each, with every net at its
+real load. Synthesizing the whole top in one run gives every one of the 32
+lanes its own module, and at the full size such a run did not finish on a 24
+GB machine. The lane part keeps the flow's usual hierarchy, while the engine
+and top parts are flattened around the units that ``make pnr`` lays out,
+because the flow cannot weigh a black box when it chooses the modules to
+keep. Those units stay modules of their own in every part, so their ports
+can be timed. Logic is not optimized across the boundary of a kept unit,
+which can only make the figures worse.
+
+The script fails when a part does not synthesize, when the linked design
+does not hold NENG engines and NENG x MPAR lanes, when a cell is left
+unlinked, when a report section is missing or cannot be parsed, when a unit
+has no timed endpoint, and when the setup slack is negative. It prints the
+cell count, macro count, area, worst setup slack, the ten worst paths, the
+worst setup slack of every unit (from a report of every endpoint), the most
+of the cycle that the logic around each kept unit takes at its inputs and
+outputs (used for the layout budgets, see the layout section), and the wall
+time and peak memory of each step.
 
 The constraints are one 2,222 ps clock on ``clk`` with 50 ps of uncertainty.
 We assume that the blocks around the decoder launch and capture close to
@@ -146,76 +163,62 @@ path through a register 60% on each side. There are two exceptions. The
 ``rst_n`` drives every control register through no buffer tree before
 placement, so its paths are left untimed until clock tree synthesis has
 buffered it (set ``EKT_TIME_RESET=1`` to time them). Hold slack is printed
-but means nothing before the clock tree exists. The port delays are taken
-from the clock's arrival at one register, and a unit with no register gets
-10% on each side, but both matter only to the layout of units (see the
-layout section), as does the clock on the lane stages' ``clk_gated`` port.
-With ideal clocks the reference adds nothing, and ``make synth NENG=1
-MPAR=2`` run again with it gave the same cells and slacks as the column
-below.
+but means nothing before the clock tree exists. The register reference of
+the port delays, the 10% budgets of a unit with no register, the smaller
+budgets taken from the assembled top and the clock on the lane stages'
+``clk_gated`` port matter only to the layout of units (see the layout
+section).
 
-The full size could not be synthesized on our 24 GB machines. Its run was
-stopped by the kernel's out-of-memory killer after 48 minutes, in technology
-mapping, at 10.9 GB and still growing, while other jobs shared the machine.
-The slang front end gives every instance its own module, so the 32 lanes are
-mapped one by one, and we expect the flow to need about four times the memory and time of
-one engine. We therefore synthesize the two sizes that hold the full design's
-two dimensions: one engine at MPAR = 8, which has the full lane and tile
-width, and four engines at MPAR = 2, which has every path that fans out to or
-gathers from four engines (engine choice, profile and mask fan-out, egress
-and the register block).
+================================  ===============
+figure                            NENG=4, MPAR=8
+================================  ===============
+cells, macros included            2,177,982
+fakeregfile_128x64 macros         360
+registers (OpenSTA count)         253,472
+area (um^2, macros included)      372,920
+worst setup slack                 +298 ps
+total negative slack              0
+lane part, wall time and peak     1 min 18 s, 0.2 GB
+engine part, wall time and peak   2 min 54 s, 3.1 GB
+top part, wall time and peak      8 min 22 s, 4.7 GB
+linked timing, wall time, peak    3 min 51 s, 7.6 GB
+================================  ===============
 
-================================  ===============  ===============  ===============
-figure                            NENG=1, MPAR=2   NENG=1, MPAR=8   NENG=4, MPAR=2
-================================  ===============  ===============  ===============
-cells, macros included            216,959          696,216          575,113
-fakeregfile_128x64 macros         98               90               392
-registers (OpenSTA count)         29,791           82,588           71,540
-area (um^2, macros included)      55,517           113,208          181,267
-worst setup slack                 +261 ps          +266 ps          +256 ps
-total negative slack              0                0                0
-mapping step, wall time           22 min           67 min           42 min
-mapping step, peak memory         0.7 GB           4.7 GB           1.3 GB
-================================  ===============  ===============  ===============
+The figures were measured with ``make synth`` on an 8-core machine with four
+cores for the flow. The part times are Yosys's own, and the three parts ran
+side by side, so the whole target took about 13 minutes. The worst path runs
+from PENABLE to PSLVERR, an input-to-output path that has only 20% of the
+cycle. No path failed, so no RTL change was needed for timing and the SDC
+holds no exception beyond the two above. The worst slack of each unit is
+below. The units the block was expected to find hardest (the algebraic first
+stage, the receive rank network and merge, the select compare, the ingress
+engine choice, the egress packer, the register read mux and the profile and
+mask fan-out to 32 lanes) all keep more than a quarter of the cycle.
 
-The columns were measured with ``make synth NENG=1 MPAR=2``, ``make synth
-NENG=1 MPAR=8`` and ``make synth NENG=4 MPAR=2``. The worst path at every
-size runs from PSEL to PSLVERR, an input-to-output path that has only 20% of
-the cycle. No path failed, so no RTL change was needed for timing and the SDC
-holds no exception beyond the two above. The worst slack of each unit, from
-the same runs, is below. The units the block was expected to find hardest
-(the algebraic first stage, the receive rank network and merge, the select
-compare, the ingress engine choice, the egress packer, the register read mux
-and the profile and mask fan-out) all keep more than a quarter of the cycle.
+=======================================  ========
+unit (worst register or output)          slack
+=======================================  ========
+PENABLE to PSLVERR, input to output      +298
+encoder, from TUSER to its frame fields  +636
+lane clock-gate enables                  +711
+register block                           +717
+ingress                                  +780
+ingress gearbox                          +805
+algebraic, with its inverse and tables   +827
+egress                                   +1099
+emit                                     +1345
+frame store                              +1357
+write-back                               +1358
+select                                   +1393
+iteration control                        +1459
+receive                                  +1481
+sequencer                                +1542
+=======================================  ========
 
-=======================================  ========  ========  ========
-unit (worst register or output)          N1, M2    N1, M8    N4, M2
-=======================================  ========  ========  ========
-PSEL to PSLVERR, input to output          +261      +266      +256
-encoder, from TUSER to its frame fields   +618      +589      +621
-algebraic, with its inverse and tables    +699      +667      +633
-register block                            +700      +747      +722
-lane clock-gate enables                   +705      +710      +700
-ingress gearbox                           +721      +755      +692
-ingress, engine and slot choice           +869      +876      +744
-egress                                   +1100     +1098     +1097
-write-back                               +1272     +1333     +1246
-select                                   +1341     +1334     +1365
-emit                                     +1338     +1380     +1338
-frame store                              +1433     +1342     +1414
-receive                                  +1516     +1502     +1542
-sequencer                                +1537     +1523     +1531
-iteration control                        +1659     +1539     +1649
-=======================================  ========  ========  ========
-
-Slacks are in ps, and N and M stand for NENG and MPAR. A unit's figure is
-that of its worst endpoint, named by the innermost instance on the path, so
-a path is counted in the unit that it ends in. The fan-out of the profile
-and engine-mask registers is therefore counted in the units that read them.
-The wall times were taken while other jobs shared the machine.
-
-At MPAR = 2 a slot is 4,096 words of 48 bits, which takes 32 macros, so the
-reduced sizes have more macros than one engine at MPAR = 8.
+Slacks are in ps. A unit's figure is that of its worst endpoint, named by the
+innermost instance on the path, so a path is counted in the unit that it
+ends in. The fan-out of the profile and engine-mask registers is therefore
+counted in the units that read them.
 
 Gate-level test
 ---------------
@@ -300,7 +303,31 @@ registers of the engine, so it keeps 10% of the cycle on each side. With 40%
 on each side its input-to-output paths had 20% of the cycle, and its first
 layout missed WC setup by 27.2 ps. Units with registers keep 40% on each
 side, so their own input-to-output paths also have only 20% of the cycle,
-which ``ekt_sequencer`` misses (see the results).
+which ``ekt_sequencer`` missed by 78.3 ps in two layouts.
+
+A port may get a smaller budget where the assembled top shows that the logic
+around it needs less. ``make synth`` prints, for every port of every unit in
+the list, the latest arrival at an input and the most of the cycle that the
+logic after an output takes (the period less the required time at the
+output's driver), over every instance of the unit and every bit of the port.
+A port then gets that figure plus 10% of the cycle for wiring in place of
+40%, but only where its unit misses its layout with 40%. Each such port group
+is listed in the SDC with its figure and its reason, and every other port
+keeps 40%. The minimum delays stay at 5%. Today one unit uses the rule:
+
+=================  ===============================  =========  ======  ======
+unit               ports                            direction  in top  budget
+=================  ===============================  =========  ======  ======
+``ekt_sequencer``  ``slot_desc``, ``slot_state``    input      114 ps  336 ps
+``ekt_sequencer``  ``eng_take``, ``eng_take_slot``  output     418 ps  640 ps
+=================  ===============================  =========  ======  ======
+
+The figures come from the full-size ``make synth`` run. Note that the rule
+works in one direction only. At some outputs the logic of the next unit takes
+more than 40% of the cycle in the top (for example 1,285 ps after the outputs
+of ``ekt_receive``, which feed the select stage's sort), so a unit that passes
+its layout with 40% on such a port has not covered that path. The full-size
+synthesis times those paths whole, without wires.
 
 A unit passes when every net is routed, the detailed router ends with no DRC
 violation, and setup and hold slack are zero or more at both corners. After

@@ -37,11 +37,9 @@ if {[llength [all_registers]] == 0} {
 # tree latency, which the other unit's registers also see in the top.
 # With ideal clocks, as in synthesis, the reference adds nothing.
 #
-# The lane stages clock most of their registers from clk_gated, whose tree is
-# deeper than that of the few registers on clk, so we take the reference from
-# the clock with more registers. From the shallower tree every input to a
-# gated register had to be held past the difference, and the first layout of
-# ekt_select stopped in clock tree synthesis at the hold-buffer limit.
+# The lane stages clock most of their registers from clk_gated, and in the
+# lane their ports face the gated registers of the neighbouring stages, so
+# we take the reference from the clock with more registers.
 set reference_clock [get_clocks clk]
 if {[llength $clk_gated] && [llength [all_registers -clock [get_clocks clk_gated]]]
     > [llength [all_registers -clock [get_clocks clk]]]} {

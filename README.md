@@ -61,7 +61,7 @@ register header for software is `include/ekt_regs.h`.
 | `make power SEED=3` | 64 frames on one engine: clock-enable duty and skipped decodes |
 | `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound and the GF(2^7) inverse |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
-| `make synth` | OpenROAD flow synthesis of `ekt_top` and OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given) |
+| `make synth` | OpenROAD flow synthesis of the lane, the engine and the top, linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given, about 15 minutes) |
 | `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 40 minutes) |
 | `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
 | `make pnr UNIT=ekt_select PARAMS=MPAR=8` | layout of one unit at the given size (40 to 90 minutes for 2,000 to 14,000 cells on two cores) |
@@ -91,10 +91,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | test plan cover points and checker cover properties | 101 of 101 and 6 of 6 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 4 of 4 PASS: slot_owner, frame_order, exit_bound, gf_inv | all PASS | `make formal` |
-| worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=8 | +266 ps, 696,216 cells, 90 macros | 0 or more | `make synth NENG=1 MPAR=8` |
-| worst setup slack at 2,222 ps, slow corner, NENG=4, MPAR=2 | +256 ps, 575,113 cells, 392 macros | 0 or more | `make synth NENG=4 MPAR=2` |
-| worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=2 | +261 ps, 216,959 cells, 98 macros | 0 or more | `make synth NENG=1 MPAR=2` |
-| worst setup slack, full size (NENG=4, MPAR=8) | not measured, two runs did not finish on a 24 GB machine (see the known issues) | 0 or more | `make synth` |
+| worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +298 ps, 2,177,982 cells, 360 macros, all 4 engines and 32 lanes linked and timed in one run | 0 or more | `make synth` |
 | layout at WC and BC, unit by unit | with the present SDC, 3 of 18 units pass (`ekt_rprime_stage`, `ekt_enc_output`, `ekt_lane_steer`; worst slack +75.0 ps setup, +19.0 ps hold) and `ekt_sequencer` misses WC setup by 78.3 ps on its input-to-output path; 14 units not laid out with it (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_rprime_stage PARAMS=MPAR=8` (and the other three) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 10 control outputs known after reset from X (3,080 checks) | pass | `make gates JOBS=2` |
 | planted faults (34 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 28 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
@@ -107,8 +104,8 @@ Synthesis estimates of each unit at the ASAP7 slow corner (Yosys and
 OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. The
 synthesis figures above come from the OpenROAD flow's synthesis step and
 OpenSTA before placement, so they carry no wire delay and are not a
-sign-off. The full-size run did not finish on our 24 GB machines, so one engine at
-MPAR=8 and four engines at MPAR=2 stand in for it. The method, the
+sign-off. The lane and the engine are synthesized once each and linked
+NENG x MPAR and NENG times into the timed netlist. The method, the
 constraints and the worst slack of every unit are in the synthesis section
 of `doc/performance.rst`.
 
