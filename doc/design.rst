@@ -346,13 +346,78 @@ From these the following bounds hold for every frame.
 - A READY slot waits at most 16P + 2 cycles, the longest that a frame held
   by a context can still run (L = 8).
 - An idle egress takes a DONE slot at the head of the order FIFO in the
-  cycle after it becomes DONE. While egress is still sending the previous
-  frame, the wait depends on that frame's output and is not bounded here.
+  cycle after it becomes DONE, and a DONE head that waits behind an older
+  frame is taken at the latest in the cycle after that frame's TLAST beat
+  leaves.
 
-For example, at m = 8 a frame with L = 4 leaves DECODING at most 4,841
-cycles after it was taken, against 2,048 cycles of reads when the two
-contexts interleave perfectly. The verification chapter says which of these
-bounds are proved and which are checked in simulation.
+Egress drain
+  Egress reads every word of the slot, one a cycle from the second cycle
+  after the take, because the corrected-bit count covers the whole matrix,
+  and the TLAST beat waits for the count. The last word is read T^2 + 1
+  cycles after the take and the count is complete 7 cycles later. A tail
+  beat and the output register add one cycle each, which makes T^2 + 10.
+  Extraction cuts each information row into chunks of up to 32 bits, one a
+  cycle. The first chunk is packed T + 8 cycles after the take, and a row of
+  k - s_c bits takes ceil((k - s_c) / 32) chunks. The longest frame for
+  extraction has 120 rows of four chunks (the (128,120) code with no
+  shortened row and at most 23 shortened columns), and its TLAST beat
+  leaves T + 489 cycles after the take, after a tail beat. With TREADY held
+  high, the TLAST beat of every frame therefore leaves within
+
+    G = max(T^2 + 10, T + 489)
+
+  cycles of the take. That is 505 cycles at m = 8, set by extraction, and
+  1,034 and 4,106 cycles at m = 4 and 2, set by the reads. At m = 8 the
+  unshortened (128,106) frame, 352 beats, needs 456 cycles, because its
+  reads wait for the band buffer and its count ends after its last chunk.
+
+Ingress
+  A frame of its expected length is READY within I cycles of its TLAST beat.
+  The gearbox holds at most 96 samples after a beat, so the last segment
+  leaves it within 4 cycles, and the last band is full in the band buffer 3
+  cycles later. At m = 8 the writer has finished the previous band by then,
+  because a band takes at least 24 beats to arrive and 16 cycles to write.
+  The last band's T words and the writer's drain then give I = T + 12 = 28.
+  At m = 4 and 2 the writer is slower than the input and may still have the
+  previous band to write, which gives I = 2T + 7 (71 and 135). A frame whose
+  TLAST comes early also waits for its erasure fill, one segment of 32
+  columns a cycle, and is not covered by I.
+
+The table sums the parts of a frame's exit with the output always ready,
+from the cycle its TLAST beat is accepted to the cycle its own TLAST beat
+leaves, for a frame that finds a context free and no older frame still in
+flight. L is the frame's own iteration limit.
+
+============  ===============================  ===============  ===============  ===================================
+part          from, to                         cycles           m = 8            known by
+============  ===============================  ===============  ===============  ===================================
+ingress       TLAST beat in, slot READY        I                28               argued above, checked by
+                                                                                 a_ingress_time
+context       READY, taken by a context        0                0                proved (exit_bound)
+decoding      taken, slot DONE                 2LP + 2          4,842 at L = 4   proved (exit_bound)
+                                                                9,682 at L = 8
+egress take   DONE, taken by egress            1                1                proved (frame_order)
+drain         taken by egress, TLAST beat out  G                505              proved at m = 2 (egress_drain),
+                                                                                 checked by a_drain_time
+whole         TLAST beat in, TLAST beat out    I + 2LP + 3 + G  5,376 at L = 4
+                                                                10,216 at L = 8
+============  ===============================  ===============  ===============  ===================================
+
+At m = 4 the whole bound is 71 + 2LP + 3 + 1,034 with P = 2,189, and at
+m = 2 it is 135 + 2LP + 3 + 4,106 with P = 8,429, which is 18,620 and
+71,676 cycles at L = 4. The proofs are unbounded, by k-induction, and the
+verification chapter gives their sizes.
+
+Two cases add to the sum. A frame that finds both contexts of its engine
+busy waits for one of them, at most 2L'P + 2 cycles, where L' is the larger
+limit of the two frames held (16P + 2 at L' = 8). This wait is argued from
+the decoding bound and checked by a_exit_bound. A frame behind older frames
+is taken by egress by cycle max(d + 1, X' + 1), where d is the cycle it
+becomes DONE and X' the cycle in which the TLAST beat of the frame before it
+leaves (proved, egress_drain and frame_order), and its own TLAST beat leaves
+G cycles later at most. With N older frames not yet sent when its TLAST beat
+is accepted, at most 3 x NENG, this adds at most N(G + 1), with L taken as
+the largest limit among those frames.
 
 CSR
 ---
