@@ -49,6 +49,7 @@ PLAN_POINTS = [
 TEST_COVERS = {
     "c_younger_done_held": ["top_reorder", "top_reorder_e2", "top_reorder_m8"],
     "c_gate_forced_open": ["top_gates_open", "top_gates_open_m8"],
+    "c_drain_ready": ["top_commit_first_beat", "top_first_cycle_m8"],
 }
 
 # Lines left out of the figures, with the reason for each: (file, first, last, reason)

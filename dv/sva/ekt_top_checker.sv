@@ -38,7 +38,15 @@ module ekt_top_checker #(
     order_push_data,
     ing_claim_slot,
     ing_claim_profile,
-    egress_idle
+    egress_idle,
+    s_axis_tvalid,
+    s_axis_tlast,
+    ing_ready,
+    ing_ready_lenerr,
+    egr_rd_en,
+    egr_rd_slot,
+    egr_free,
+    egr_free_slot
 );
 
   `include "ekt_params.vh"
@@ -73,6 +81,14 @@ module ekt_top_checker #(
   input wire [`EKT_SLOT_IDX_W-1:0] ing_claim_slot;
   input wire [PROFILE_W-1:0] ing_claim_profile;
   input wire egress_idle;
+  input wire s_axis_tvalid;
+  input wire s_axis_tlast;
+  input wire [NENG-1:0] ing_ready;
+  input wire ing_ready_lenerr;
+  input wire [NENG-1:0] egr_rd_en;
+  input wire [`EKT_SLOT_IDX_W-1:0] egr_rd_slot;
+  input wire [NENG-1:0] egr_free;
+  input wire [`EKT_SLOT_IDX_W-1:0] egr_free_slot;
 
   input wire s_enc_axis_tready;
   input wire m_enc_axis_tvalid;
@@ -237,6 +253,109 @@ module ekt_top_checker #(
   `EKT_SMAX
   && ing_claim_profile[PF_SCOL_LSB+:`EKT_SHORT_W] <= `EKT_SMAX);
 
+  // Ingress time: a frame of its expected length is READY within
+  // INGRESS_LIMIT cycles of its TLAST beat. At m = 8 the tile writer keeps up
+  // with the input, and at smaller tiles it may still owe the band before the
+  // last. Frames become READY in the order of their TLAST beats.
+  localparam int INGRESS_LIMIT = (MPAR == 8) ? TILES + 12 : 2 * TILES + 7;
+
+  longint cycle;
+  longint tlast_time[$];
+  logic ingress_in_time;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      tlast_time.delete();
+    end else begin
+      cycle <= cycle + 1;
+      if (ing_ready != '0 && tlast_time.size() != 0) void'(tlast_time.pop_front());
+      if (s_axis_tvalid && s_axis_tready && s_axis_tlast) tlast_time.push_back(cycle);
+    end
+  end
+
+  assign ingress_in_time = ing_ready == '0 || ing_ready_lenerr
+      || (tlast_time.size() != 0 && cycle - tlast_time[0] <= INGRESS_LIMIT);
+
+  a_ingress_time :
+  assert property (@(posedge clk) disable iff (!rst_n) ingress_in_time)
+  else
+    $error(
+        "top: frame READY %0d cycles after its TLAST beat, limit %0d",
+        tlast_time.size() != 0 ? cycle - tlast_time[0] : -1,
+        INGRESS_LIMIT
+    );
+
+  // Egress drain: with TREADY high since the take, the frame's TLAST beat
+  // leaves within DRAIN_LIMIT cycles of it. The read of every word bounds it
+  // at small tiles, and the 480 row chunks of an unshortened (128,120) frame
+  // at m = 8.
+  localparam int DRAIN_LIMIT = (TILES * TILES + 10 > TILES + 489) ? TILES * TILES + 10 : TILES + 489;
+
+  wire take_now = egr_take != '0;
+  wire last_out = m_axis_tvalid && m_axis_tready && m_axis_tlast;
+  logic [1:0] taken_unsent;
+  logic ready_since_take;
+  int since_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_unsent <= 2'd0;
+      ready_since_take <= 1'b0;
+      since_take <= 0;
+    end else begin
+      taken_unsent <= taken_unsent + 2'(take_now) - 2'(last_out);
+      ready_since_take <= take_now ? m_axis_tready : ready_since_take && m_axis_tready;
+      since_take <= take_now ? 1 : since_take + 1;
+    end
+  end
+
+  a_drain_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken_unsent != 2'd0 && ready_since_take |-> since_take <= DRAIN_LIMIT)
+  else $error("top: TLAST not sent %0d cycles after the take, limit %0d", since_take, DRAIN_LIMIT);
+
+  c_drain_ready :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      last_out && taken_unsent == 2'd1 && ready_since_take);
+
+  // A DONE head waiting as the last frame's TLAST leaves is taken next
+  reg head_after_last;
+
+  always @(posedge clk)
+    head_after_last <= rst_n && last_out && taken_unsent == 2'd1 && !order_pop && !order_empty
+      && head_state == `EKT_SLOT_DONE;
+
+  a_take_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) head_after_last |-> order_pop);
+
+  // Egress reads and frees only the slot it took, and frees it once
+  logic draining;
+  logic [NENG-1:0] drain_engine;
+  logic [`EKT_SLOT_IDX_W-1:0] drain_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      draining <= 1'b0;
+    end else begin
+      if (egr_free != '0) draining <= 1'b0;
+      if (take_now) begin
+        draining <= 1'b1;
+        drain_engine <= egr_take;
+        drain_slot <= egr_take_slot;
+      end
+    end
+  end
+
+  a_drain_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_rd_en != '0 |-> draining && egr_rd_en == drain_engine && egr_rd_slot == drain_slot);
+  a_drain_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      egr_free != '0 |-> draining && egr_free == drain_engine && egr_free_slot == drain_slot);
+  a_drain_one :
+  assert property (@(posedge clk) disable iff (!rst_n) take_now |-> !draining);
+
 endmodule
 
 bind ekt_top ekt_top_checker #(
@@ -276,5 +395,13 @@ bind ekt_top ekt_top_checker #(
     .order_push_data(order_push_data),
     .ing_claim_slot(ing_claim_slot),
     .ing_claim_profile(ing_claim_profile),
-    .egress_idle(u_egress.state_reg == 2'd0)
+    .egress_idle(u_egress.state_reg == 2'd0),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tlast(s_axis_tlast),
+    .ing_ready(ing_ready),
+    .ing_ready_lenerr(ing_ready_lenerr),
+    .egr_rd_en(egr_rd_en),
+    .egr_rd_slot(egr_rd_slot),
+    .egr_free(egr_free),
+    .egr_free_slot(egr_free_slot)
 );
