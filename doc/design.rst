@@ -376,17 +376,19 @@ Ingress
   The gearbox holds at most 96 samples after a beat, so the last segment
   leaves it within 4 cycles, and the last band is full in the band buffer 3
   cycles later. At m = 8 the writer has finished the previous band by then,
-  because a band takes at least 24 beats to arrive and 16 cycles to write.
-  The last band's T words and the writer's drain then give I = T + 12 = 28.
-  At m = 4 and 2 the writer is slower than the input and may still have the
-  previous band to write, which gives I = 2T + 7 (71 and 135). A frame whose
-  TLAST comes early also waits for its erasure fill, one segment of 32
-  columns a cycle, and is not covered by I.
+  because a band takes at least 24 cycles to leave the gearbox (three or
+  four segments a row) and 16 cycles to write. The last band's T words and
+  the writer's drain then give I = T + 12 = 28. At m = 4 and 2 the writer is
+  slower than the input and may still have the previous band to write, which
+  gives I = 2T + 7 (71 and 135). A frame whose TLAST comes early also waits
+  for its erasure fill, one segment of 32 columns a cycle, and is not
+  covered by I.
 
 The table sums the parts of a frame's exit with the output always ready,
 from the cycle its TLAST beat is accepted to the cycle its own TLAST beat
 leaves, for a frame that finds a context free and no older frame still in
-flight. L is the frame's own iteration limit.
+flight. L is the frame's own iteration limit. G and I hold for every frame
+size and shortening, so the sum depends only on m and L.
 
 ============  ===============================  ===============  ===============  ===================================
 part          from, to                         cycles           m = 8            known by
