@@ -12,32 +12,38 @@ carries it today.
 
    * - item
      - reason
-   * - egress requests not proved
-     - The proofs show that egress takes only the DONE head and that no RAM
-       port is driven by a unit that does not own its slot. That egress
-       itself only ever requests reads and the free of the slot it drains is
-       checked in simulation only (a_request_owned), because its induction
-       needs invariants over the band buffer extraction that were not
-       written. A wrong request would be dropped by the frame store.
-   * - egress drain time not bounded
-     - ``make formal`` proves that an idle egress takes a DONE head in the
-       next cycle, but not how long egress takes to send the previous frame,
-       so the wait of a DONE head behind a frame that is still leaving has no
-       proved bound.
+   * - egress drain time proved at small tiles only
+     - The egress_drain proof closes at MPAR = 2 (and, outside ``make
+       formal``, at MPAR = 4), where the reader never waits for the band
+       buffer. At MPAR = 8 extraction sets the pace and its invariants were
+       not written, so the 505-cycle bound rests on a_drain_time, which
+       judges only frames whose output stayed ready through the whole drain.
+       Most random tests stall the output in every drain, so at seed 11
+       only 13 of the 51 top-level tests judge any frame, and none at
+       MPAR = 4 (see the verification chapter). Egress's own requests (reads
+       and the free of the slot it took only) are likewise proved at
+       MPAR = 2 only, and checked at every size by a_drain_reads and
+       a_drain_free, which need no ready output.
    * - parts of the exit bound argued, not proved
      - The exit_bound proof replaces the lanes by their schedule (the last
        band of a half-iteration written back 91 cycles after it starts at
        m = 8), which a_decision_time checks in simulation only. The 16P + 2
        cycles a READY slot may wait for a context are argued from the proved
-       per-frame bound and checked in simulation (a_exit_bound). The proofs
-       run at one size each, all at LLR_WIDTH = 4 (slot_owner at MPAR = 2,
+       per-frame bound and checked in simulation (a_exit_bound). Ingress is
+       in no proof, so its part of the whole exit bound (I, from the TLAST
+       beat to READY) is argued and checked by a_ingress_time, and a frame
+       cut short by an early TLAST is not covered by I at all. The proofs
+       run at small sizes, all at LLR_WIDTH = 4 (slot_owner at MPAR = 2,
        frame_order at MPAR = 2 with two engines, exit_bound at MPAR = 8 with
-       one engine), and ingress is not in any proof.
+       one engine, egress_drain at MPAR = 2 with two engines).
    * - proofs read internal names
      - The helper invariants of the formal wrappers name signals inside
        ``ekt_sequencer``, ``ekt_iteration_control``, ``ekt_frame_store``,
        ``ekt_egress`` and ``ekt_fifo``, so a change of those units needs the
-       wrappers updated before ``make formal`` passes again.
+       wrappers updated before ``make formal`` passes again. The egress_drain
+       invariants also fix egress's cycle timing (reads from the second cycle
+       after the take, the count 7 cycles after the last read), so a change
+       of a pipeline stage there needs them rewritten as well.
    * - encoder idle registers checked by value only
      - ``ekt_encoder_checker`` asserts that every data register of the
        encoder keeps its value while its stage takes nothing, but it cannot

@@ -807,7 +807,8 @@ Formal proofs
 one line per proof, for example ``formal frame_order: PASS``. Any other
 result fails the target, whether a counterexample, an induction that does not
 close, a tool error or a missing tool. Every proof runs in prove mode, which
-with smtbmc is k-induction, at depth 4 (20 for gf_inv). The base case checks
+with smtbmc is k-induction, at depth 4 (20 for gf_inv and 24 for
+egress_drain). The base case checks
 the first cycles after reset and the induction step closes the proof for
 every reachable state, so none of them is a bounded proof. The induction needs the
 helper invariants that each wrapper asserts beside its properties, and these
@@ -877,17 +878,53 @@ left out, so an assumption that the real design breaks fails in simulation.
        take at half-iteration h.
      - a_decision_time, a_wait_bound, a_frame_time (engine checker),
        a_exit_bound (frame store checker)
+   * - egress_drain
+     - ``ekt_egress`` with its output FIFO, NENG = 2, MPAR = 2,
+       LLR_WIDTH = 4
+     - TREADY is held high. The order FIFO head is free but, as frame_order
+       proves, names a legal slot, stays until egress pops it, and stays
+       DONE once DONE. Slot states, descriptors (any legal profile) and the
+       read data are free. Properties: the TLAST beat of a taken frame
+       leaves within G = 4,106 cycles of the take, no TLAST beat leaves
+       without a taken frame, a DONE head present when that beat leaves is
+       taken in the next cycle, egress takes only the head, it reads and
+       frees only the slot it took and only between the take and the free,
+       and it frees that slot before it takes the next one.
+     - a_drain_time, a_take_after_last, a_drain_reads, a_drain_free,
+       a_drain_one (top checker)
 
-The solvers are yices for gf_inv, slot_owner and exit_bound and bitwuzla for
-frame_order. Wrappers read internal signals of the design by hierarchical
+The solvers are yices for gf_inv, slot_owner, exit_bound and egress_drain
+and bitwuzla for frame_order. Wrappers read internal signals of the design by hierarchical
 name for their helper invariants, so a renamed register breaks the proof at
 elaboration, which fails the target.
 
-The exit bound of the design chapter is the proved per-frame bound (2LP + 1
-cycles DECODING) together with two steps that are argued, not proved: the
-16P + 2 cycles a READY slot can wait for a context, and the lane schedule D,
-which a_decision_time checks in every engine and top-level test at m = 2, 4
-and 8. The remaining gaps are listed in the known issues.
+The egress_drain induction pins the reader to the cycle count, which holds
+only while the reader never waits for the band buffer, and pins the
+extraction side only from word 16 of each band on (24 at m = 4). So it
+closes at m = 2 and 4 (the same wrapper passes at MPAR = 4 with depth 32 in
+about 40 seconds, ``-G MPAR=4`` on the ``read_slang`` line), but not at
+m = 8, where
+extraction sets the pace and has no quiet cycles. At m = 8 the bound of 505
+cycles rests on a_drain_time, which checks only frames during whose drain
+TREADY stayed high. At seed 11 it judged frames in 13 of the 51 top-level
+tests: 103 frames in eight tests at m = 2, every one at most 4,106 cycles and
+some at exactly that, and 61 frames in five tests at m = 8, at most 505
+cycles (``top_rand_profiles_m8``) and 456 or 469 in the others. No test at
+m = 4 kept the output ready through a drain. Most random tests stall the
+output during every drain, so the check is idle there. The cover property
+c_drain_ready (top checker) is hit by every frame that the check judges, and
+the coverage target requires it of ``top_commit_first_beat`` and
+``top_first_cycle_m8``. At seed 11 frames of their expected length
+took at most 130, 60 and 26 cycles from a TLAST beat to READY at m = 2, 4
+and 8, against the limits of 135, 71 and 28 that a_ingress_time checks.
+
+The whole exit bound of the design chapter adds up proved and argued parts,
+and its table marks which is which. The ingress time I is argued, and
+a_ingress_time checks it for every frame of its expected length in every
+top-level test. The wait for a context (2L'P + 2) and the lane schedule D of
+the exit_bound proof are argued, checked by a_exit_bound and by
+a_decision_time in every engine and top-level test at m = 2, 4 and 8. The
+remaining gaps are listed in the known issues.
 
 Two cover properties of the bound checker ``ekt_corner_checker`` watch the
 design itself rather than the ports. The coverage target checks that each
@@ -1023,6 +1060,14 @@ target                                 result
                                        (rows 18 and 38, each a loop that hangs the
                                        simulator inside one evaluation)
 =====================================  ===================================================
+
+The egress_drain proof was added after that run. ``make formal`` with all
+five proofs then passed 5 of 5 in 61 seconds on four cores, 17 of them for
+egress_drain, and the 51 top-level tests and ``perf_throughput`` passed at
+seed 11 with the new top checker (``python3 dv/run_tests.py --area top
+--seed 11``, without coverage). The coverage target has not been run since
+c_drain_ready was added, but coverage builds of its two named tests hit it
+18 and 11 times.
 
 ``csr_saturation`` and ``csr_saturation_e4`` also passed at seeds 1 to 30
 (``python3 dv/run_tests.py --area csr --seed 1`` and so on).

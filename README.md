@@ -59,7 +59,7 @@ register header for software is `include/ekt_regs.h`.
 | `make ber EBN0=3.0 FRAMES=20000` | BER, FER and iterations of the C and floating-point models |
 | `make ber SWEEP=1 FRAMES=3000` | the Eb/N0 sweep for the 1e-5 points of both models (`BER_ARGS` passes further options to `dv/py/ber.py`) |
 | `make power SEED=3` | 64 frames on one engine: clock-enable duty and skipped decodes |
-| `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound and the GF(2^7) inverse |
+| `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound, the egress drain time and the GF(2^7) inverse |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 | `make synth` | OpenROAD flow synthesis of `ekt_top` and OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given) |
 | `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 40 minutes) |
@@ -90,7 +90,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | line and branch coverage of `rtl/` | lines 97.8% (2,661 of 2,720), branches 98.6% (1,520 of 1,541) | 90% each | `make coverage` |
 | test plan cover points and checker cover properties | 101 of 101 and 6 of 6 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
-| formal proofs (k-induction, unbounded) | 4 of 4 PASS: slot_owner, frame_order, exit_bound, gf_inv | all PASS | `make formal` |
+| formal proofs (k-induction, unbounded) | 5 of 5 PASS: slot_owner, frame_order, exit_bound, gf_inv, egress_drain | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=8 | +266 ps, 696,216 cells, 90 macros | 0 or more | `make synth NENG=1 MPAR=8` |
 | worst setup slack at 2,222 ps, slow corner, NENG=4, MPAR=2 | +256 ps, 575,113 cells, 392 macros | 0 or more | `make synth NENG=4 MPAR=2` |
 | worst setup slack at 2,222 ps, slow corner, NENG=1, MPAR=2 | +261 ps, 216,959 cells, 98 macros | 0 or more | `make synth NENG=1 MPAR=2` |
