@@ -274,15 +274,16 @@ module ekt_top_checker #(
     end
   end
 
+  // The slot shows READY in the cycle after the ready request.
   assign ingress_in_time = ing_ready == '0 || ing_ready_lenerr
-      || (tlast_time.size() != 0 && cycle - tlast_time[0] <= INGRESS_LIMIT);
+      || (tlast_time.size() != 0 && cycle + 1 - tlast_time[0] <= INGRESS_LIMIT);
 
   a_ingress_time :
   assert property (@(posedge clk) disable iff (!rst_n) ingress_in_time)
   else
     $error(
         "top: frame READY %0d cycles after its TLAST beat, limit %0d",
-        tlast_time.size() != 0 ? cycle - tlast_time[0] : -1,
+        tlast_time.size() != 0 ? cycle + 1 - tlast_time[0] : -1,
         INGRESS_LIMIT
     );
 
