@@ -384,6 +384,22 @@ variant runs the same test class.
      - status_input_frame_only, status_output_frame_only,
        status_ports_idle_decoding, engine_status_matched, and at NENG above
        1 engine_choice_checked and engine_choice_round_robin
+   * - top_exit_bound
+     - The output is always ready, and every frame's exit, from the
+       acceptance of its TLAST beat to its own TLAST beat out, is measured
+       and checked against the whole exit bound of the design chapter,
+       I + 2LP + 3 + G. A frame that N older frames are still ahead of at
+       its TLAST beat gets N (G + 1) more and L raised to their largest
+       limit. With N of two or more the context wait 2L'P + 2 is added as
+       well, because the ports do not show whether both contexts of its
+       engine were busy. Each round programs every limit from 1 to 8 with ET
+       on and off, the largest frame at L = 8 with ET off, the smallest frame
+       and the (128,120) frame that is slowest to extract. It sends two
+       frames into an empty block, four with gaps of up to two
+       half-iterations and 3 x NENG + 3 back to back. The worst exit and the
+       smallest margin are printed. 36 frames, and 60 at NENG=2 with MPAR=8
+       (``_m8``).
+     - max_shortening, profile_switch, half_2, half_16, frame_converged
    * - top_enc_random
      - Encoder frames name random profiles, with random lengths (15% length
        errors), input gaps and output backpressure with stalls of up to
