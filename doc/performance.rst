@@ -244,13 +244,14 @@ step (NENG = 1, MPAR = 2, seed 1)          result
 =========================================  ==========
 ``top_smoke`` on the flattened netlist     passed
 reset from X in Icarus, 3,080 checks       passed
-synthesis and timing                       24 min
-netlist flattening, Verilator build, run   14 min
+synthesis and timing                       14 min
+netlist flattening, Verilator build, run   22 min
 Icarus build and run                       1 min
 =========================================  ==========
 
 The times are wall-clock times that ``make gates`` printed on a shared
-8-core machine, so the whole target takes about 40 minutes.
+8-core machine, so the whole target takes about 40 minutes. The netlist is
+the linked netlist of ``make synth`` (lane, engine and top joined).
 
 Layout
 ------
