@@ -13,7 +13,9 @@ cores=${PNR_CORES:-2}
 # The whole ekt_top is far past what the flow routes here, so every unit with
 # logic is laid out on its own, at MPAR=8 where it stays near 40,000 cells.
 # The lane, the iteration control and ingress are laid out at MPAR=4, and one
-# word check at MPAR=8 stands for the eight of the iteration control.
+# word check at MPAR=8 stands for the eight of the iteration control. Egress
+# at MPAR=8 reads four 768-bit words and has more pins than the die edge holds,
+# so it is laid out at MPAR=4 with its four engines.
 units=(
   "ekt_lane MPAR=4"
   "ekt_receive MPAR=8"
@@ -30,7 +32,7 @@ units=(
   "ekt_write_back MPAR=8"
   "ekt_frame_store MPAR=8"
   "ekt_ingress NENG=4 MPAR=4"
-  "ekt_egress NENG=4 MPAR=8"
+  "ekt_egress NENG=4 MPAR=4"
   "ekt_csr NENG=4 MPAR=8"
   "ekt_encoder MPAR=8"
 )
