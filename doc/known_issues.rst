@@ -59,54 +59,41 @@ carries it today.
        but a 2-core machine would need well over an hour against the aim of
        well inside one. Most of the cost is gcc on the coverage-instrumented
        models and the mutant rows, each of which compiles a whole testbench.
-   * - most units not laid out with the present SDC
-     - ``make pnr`` lists 18 units. With the present SDC,
-       ``ekt_rprime_stage``, ``ekt_enc_output`` and ``ekt_lane_steer`` pass
-       and ``ekt_sequencer`` misses (see below). ``ekt_emit``,
-       ``ekt_algebraic`` and ``ekt_select`` passed with the earlier SDC, whose
-       port delays counted from the clock source (see also the gated-clock
-       row). ``ekt_csr``, ``ekt_receive_feed``, ``ekt_word_check``,
-       ``ekt_write_back``, ``ekt_iteration_control`` and new layouts of
-       ``ekt_algebraic`` and ``ekt_emit`` were started but not finished, and
-       ``ekt_frame_store``, ``ekt_ingress``, ``ekt_egress``,
-       ``ekt_emit_feed``, ``ekt_receive`` and ``ekt_enc_columns`` have never
-       been laid out. A full ``make pnr`` has never run. At 40 to 90 minutes
-       a unit on two cores of a shared machine, the list needs a day or more.
-   * - layout figures of the earlier SDC not from one clean run
-     - ``ekt_emit`` was laid out before ``HOLD_SLACK_MARGIN`` was set, and
-       its BC hold slack of +0.1 ps comes from that run. Both ``ekt_emit``
-       and ``ekt_algebraic`` were timed by ``syn/pnr_sta.tcl`` run on its own
-       after the flow, and the route log of ``ekt_algebraic`` was overwritten
-       by a later run that was stopped, so its zero DRC count rests on the
-       router's empty violation report alone.
-   * - gated-clock registers untimed in earlier layouts
-     - The earlier SDC made no clock of the ``clk_gated`` port of
-       ``ekt_receive``, ``ekt_select`` and ``ekt_emit``, so the layouts of
-       ``ekt_select`` and ``ekt_emit`` built no clock tree for most of their
-       registers and checked neither setup nor hold on them. Their passing
-       figures cover only the registers on ``clk`` and the ports. The SDC now
-       clocks the port, and no lane stage has been laid out with it.
-   * - ekt_sequencer misses setup when laid out alone
-     - Laid out twice, with the earlier and the present SDC, the sequencer
-       misses WC setup by 78.3 ps on its path from ``slot_desc`` to
-       ``eng_take``, which runs straight through the unit and keeps 20% of
-       the cycle when each side of it takes 40%. In the engine the path runs
-       from the frame store's descriptor registers to its slot state
-       registers, where ``make synth NENG=1 MPAR=8`` gives +1,342 ps before
-       wire delay, but no layout holds both units. Registering the take
-       would make a READY slot wait a cycle for its context, so the RTL is
-       unchanged.
+   * - make pnr does not pass
+     - Of the 18 layouts of the list, 7 pass (``ekt_sequencer``,
+       ``ekt_algebraic``, ``ekt_emit``, ``ekt_word_check``,
+       ``ekt_receive_feed``, ``ekt_rprime_stage``, ``ekt_lane_steer``).
+       ``ekt_select`` (two attempts), ``ekt_receive`` and ``ekt_emit_feed``
+       stop in clock tree synthesis at the flow's hold-buffer limit, and
+       egress at MPAR = 8 has more pins than its die edge holds, so it moved
+       to MPAR = 4. ``ekt_csr`` has been stopped twice in the detailed
+       router, and ``ekt_iteration_control``, ``ekt_frame_store``,
+       ``ekt_ingress``, egress at MPAR = 4 and the whole ``ekt_encoder`` have
+       not been laid out. The figures and the reasons are in the layout
+       section of the performance chapter. Release 1.0 waits for this.
+   * - gated lane stages laid out alone see unbalanced clocks
+     - A lane stage laid out on its own gets separate trees for ``clk`` and
+       ``clk_gated``, which the flow does not balance, so paths from its few
+       registers on ``clk`` into its gated registers need 140 to 165 ps of
+       hold buffering (select stage). This stops ``ekt_select`` and
+       ``ekt_receive`` at the buffer limit. The clocks of the assembled lane
+       are not like that, and the lane layout at MPAR = 4 holds these stages
+       with their gates, but the stages at MPAR = 8 are timed only by
+       ``make synth``, without wires.
+   * - unit port budgets not checked in both directions
+     - The port budget rule takes a smaller budget where the assembled top
+       needs less, and it is used for the sequencer's take path only. At
+       other ports the logic of the next unit takes more than 40% of the
+       cycle in the top (1,285 ps after the outputs of ``ekt_receive``), so a
+       unit that passes its layout has not covered those paths with wires.
+       The skew between units of the assembled top is not known either.
    * - parts of the design in no layout
-     - ``ekt_top``, ``ekt_engine`` and ``ekt_lane`` are too large to lay out
-       whole, so the lane clock gates and stage control, the logic of the
-       engine and the top themselves (the order FIFO and the nets to every
-       engine among them) and the encoder's row stage (about 9,300 cells,
-       the encoder less its two parts) are in no layout. A unit's ports are
-       constrained to 40% and 5% of the period, a budget that has not been
-       checked against the assembled top, and the port delays are taken from
-       the clock's arrival at one register of the unit, which assumes that
-       the registers of the other unit see the same clock latency. The skew
-       between units of the assembled top is not known.
+     - The logic of ``ekt_engine`` and ``ekt_top`` themselves is in no
+       layout: 6,207 cells in each engine outside its kept units (the lane
+       feeds' muxes, the band ring, the busy and gate-enable logic) and 365
+       cells in the top (the order FIFO and the engine choice fan-out), as
+       counted in the full-size ``make synth`` run. The units that are not
+       yet laid out (see above) are in none either.
    * - one RC corner in layout timing
      - The platform gives one OpenRCX rules file, so the WC and BC timing of
        a layout use the same extracted parasitics.

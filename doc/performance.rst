@@ -355,16 +355,22 @@ Units and sizes
 
 Every unit below was synthesized by the flow's synthesis step, the first step
 of ``make pnr``, and counted in its database. A lane is 50,001 cells at
-MPAR = 8, so its four stages are laid out one by one, and the engine units
-are laid out at the same default MPAR = 8. The iteration control holds
-eight word checks at MPAR = 8, so it is laid out at MPAR = 4 and one word
-check at MPAR = 8 on its own. The ingress band buffer is kept in flops and
-grows with MPAR, so ingress is laid out at MPAR = 4. The encoder does not
-depend on MPAR and is laid out as its column and output parts.
+MPAR = 8 and 39,822 at MPAR = 4, so the whole lane is laid out at MPAR = 4,
+where its clock gates, stage control and gated registers are placed and
+clocked through the gates, and its four stages are also laid out one by one
+at MPAR = 8. The engine units are laid out at the default MPAR = 8. The
+iteration control holds eight word checks at MPAR = 8, so it is laid out at
+MPAR = 4 and one word check at MPAR = 8 on its own. The ingress band buffer
+is kept in flops and grows with MPAR, so ingress is laid out at MPAR = 4.
+Egress reads four 768-bit words at MPAR = 8, and its 5,822 pins need a die
+edge of 559 um where the flow's utilization gives 321 um, so it is laid out
+at MPAR = 4 with its four engines. The encoder is laid out whole.
 
 =========================  ==================  ==============  =======
 unit                       size                cells (macros)  in list
 =========================  ==================  ==============  =======
+``ekt_lane``               MPAR = 4            39,822          yes
+``ekt_lane``               MPAR = 8            50,001          no
 ``ekt_receive``            MPAR = 8            22,435          yes
 ``ekt_algebraic``          MPAR = 8            8,200           yes
 ``ekt_select``             MPAR = 8            11,398          yes
@@ -376,19 +382,22 @@ unit                       size                cells (macros)  in list
 ``ekt_iteration_control``  MPAR = 4            13,813          yes
 ``ekt_iteration_control``  MPAR = 8            52,591          no
 ``ekt_receive_feed``       MPAR = 8            11,674 (6)      yes
-``ekt_emit_feed``          MPAR = 8            21,362 (12)     yes
+``ekt_emit_feed``          MPAR = 8            18,092 (12)     yes
 ``ekt_write_back``         MPAR = 8            14,905          yes
 ``ekt_frame_store``        MPAR = 8            33,446 (72)     yes
-``ekt_ingress``            NENG = 4, MPAR = 2  25,481          no
 ``ekt_ingress``            NENG = 4, MPAR = 4  41,226          yes
 ``ekt_ingress``            NENG = 4, MPAR = 8  68,031          no
-``ekt_egress``             NENG = 4, MPAR = 8  18,400          yes
+``ekt_egress``             NENG = 4, MPAR = 4  not counted     yes
+``ekt_egress``             NENG = 4, MPAR = 8  18,400          no
 ``ekt_csr``                NENG = 4, MPAR = 8  19,266          yes
-``ekt_enc_columns``        none                33,539          yes
-``ekt_enc_output``         none                2,816           yes
-``ekt_encoder``            MPAR = 8            45,659          no
-``ekt_lane``               MPAR = 8            50,001          no
+``ekt_encoder``            MPAR = 8            45,659          yes
 =========================  ==================  ==============  =======
+
+What no layout holds is the logic of ``ekt_engine`` and ``ekt_top``
+themselves. In the full-size ``make synth`` run that is 6,207 cells in each
+engine outside its kept units (the lane feeds' muxes, the band ring and the
+busy and gate-enable logic) and 365 cells in the top (the order FIFO and the
+engine choice fan-out).
 
 Results
 ~~~~~~~
@@ -400,82 +409,70 @@ final layout, without taps, fillers and decaps, and slack is in picoseconds.
 Run time and peak memory are those of the flow from synthesis to the final
 report. The detailed router takes most of the time.
 
-These units were laid out with the present ``syn/constraint.sdc``:
+====================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
+unit                  cells       area   util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
+====================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
+``ekt_sequencer``     2,341       249    53%    2,975   0         0    +467.0    +91.3    +555.4    +20.0    9 min     3.3 GB
+``ekt_algebraic``     7,952       927    40%    8,004   0         0    +47.2     +81.5    +681.8    +17.6    40 min    3.0 GB
+``ekt_emit``          9,533       1,120  47%    10,407  0         0    +219.8    +89.2    +308.8    +18.8    32 min    3.4 GB
+``ekt_word_check``    6,227       697    39%    6,265   0         0    +320.3    +58.2    +785.9    +18.5    45 min    2.6 GB
+``ekt_receive_feed``  14,584 (6)  3,287  43%    15,539  0         0    +606.0    +75.3    +943.3    +16.9    54 min    4.8 GB
+``ekt_rprime_stage``  13,755      1,703  49%    14,458  0         0    +1044.0   +55.8    +1169.5   +19.0    91 min    4.0 GB
+``ekt_lane_steer``    232         23     50%    240     0         0    +1142.7   +293.8   +1447.7   +230.6   9 min     0.9 GB
+====================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
 
-====================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
-unit                  cells   area   util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
-====================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
-``ekt_rprime_stage``  13,755  1,703  49%    14,458  0         0    +1044.0   +55.8    +1169.5   +19.0    91 min    4.0 GB
-``ekt_enc_output``    3,234   359    46%    3,498   0         0    +75.0     +98.0    +242.6    +22.1    39 min    2.2 GB
-``ekt_lane_steer``    232     23     50%    240     0         0    +1142.7   +293.8   +1447.7   +230.6   9 min     0.9 GB
-``ekt_sequencer``     2,420   257    54%    3,054   0         0    -78.3     +87.8    +167.7    +19.0    41 min    3.0 GB
-====================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
+Area is in um^2 and utilization is that of the core. Every row passes: every
+net is routed, the router reports no DRC violation, and setup and hold slack
+are positive at WC and BC. ``ekt_rprime_stage`` and ``ekt_lane_steer`` were
+laid out with the SDC as it stood before the derived budgets and the gated
+clock's reference were added. Neither change applies to them, because they
+have no listed port and no ``clk_gated``, so their constraints were the same.
+``ekt_sequencer`` passes with the budgets derived for its take path (see
+above), where it had missed WC setup by 78.3 ps in two layouts with 40% on
+each side. ``ekt_emit`` is the first lane stage laid out with ``clk_gated``
+timed as a clock.
 
-Area is in um^2 and utilization is that of the core. ``ekt_rprime_stage``,
-``ekt_enc_output`` and ``ekt_lane_steer`` pass. ``ekt_lane_steer`` was laid
-out before the port delays took the register reference, which changes
-nothing for a unit with no register. The worst path of ``ekt_enc_output``
-runs from its ``queue_empty`` input to its ``parity_pop`` output, which has
-20% of the cycle.
+These layouts did not pass:
 
-``ekt_sequencer`` misses WC setup by 78.3 ps, on the path from the slot
-descriptors (``slot_desc``) to the take request (``eng_take``). The
-sequencer takes a READY slot in the cycle it becomes READY, so this path
-runs straight through the unit, and with 40% of the cycle outside on each
-side it keeps only 20%. In ``ekt_engine`` the path starts at the frame
-store's descriptor registers and ends at its slot state registers, and
-``make synth NENG=1 MPAR=8`` gives the frame store's endpoints +1,342 ps
-there, before wire delay. Both layouts, with the earlier and the present
-SDC, gave the same -78.3 ps, because the register reference does not move an
-input-to-output path. We did not register the take, because a READY slot
-would then wait a cycle for its context. The miss is listed in the known
-issues.
+=====================  ========  ===============================================================
+unit                   attempts  where it stopped, best figure
+=====================  ========  ===============================================================
+``ekt_select``         2         clock tree synthesis, hold repair at the flow's buffer limit
+                                 after 2,471 buffers, -63.2 ps left (from -98.5 ps at 1,799
+                                 endpoints)
+``ekt_receive``        1         clock tree synthesis, hold repair at the buffer limit after
+                                 4,619 buffers (2,563 endpoints)
+``ekt_emit_feed``      1         clock tree synthesis, hold repair at the buffer limit after
+                                 4,708 buffers, with every endpoint at +2.0 ps or more against
+                                 the repair's 20 ps aim
+``ekt_egress``         1         I/O placement at MPAR = 8, 5,822 pins for 3,280 positions
+``ekt_csr``            none      stopped twice in the detailed router to leave memory to other
+                                 layouts, the first time at 1,909 violations after 40 minutes
+=====================  ========  ===============================================================
 
-``ekt_csr`` (NENG = 4, MPAR = 8) passed clock tree synthesis with the
-present SDC (3,655 hold buffers) and was stopped in the first pass of the
-detailed router, at 1,909 violations after 40 minutes, to leave the cores to
-the smaller units. A run of ``ekt_emit`` with the register reference but
-before ``clk_gated`` was a clock hung in the flow's report after placement,
-because the reference register was clocked from that input port, and was
-stopped after 23 minutes. ``ekt_receive_feed``, ``ekt_word_check``,
-``ekt_algebraic`` and ``ekt_emit`` were started with the present SDC and
-were still in the detailed router when these figures were written.
+``ekt_select`` and ``ekt_receive`` clock most of their registers from
+``clk_gated`` (1,888 of 1,911 clock sinks in the select stage), and the few
+registers on ``clk`` get a tree of their own. Laid out alone, the stage has
+two clock ports, and the flow builds and balances each tree apart, so in the
+select stage ``clk`` reached its registers after 67 ps and ``clk_gated``
+after 207 to 231 ps. Every path from a register on ``clk`` into a gated
+register then has to be held by that difference plus the 50 ps uncertainty,
+which takes more buffers than the flow allows. Taking the port reference
+from the gated clock, the second attempt at the select stage, did not move
+these internal paths. In the lane both trees hang from ``clk``, and the flow
+balanced the gated trees against the ungated registers (it inserted delay
+buffers for that in the lane layout), so this skew comes from laying out a
+gated stage on its own. The lane layout at MPAR = 4 holds both stages with
+their gates. We did not try a second time at ``ekt_receive``, because the
+cause is the same. ``ekt_emit_feed`` ends its hold repair with no violation
+but short of the 20 ps margin, and was not run again.
 
-These units were laid out with the earlier SDC, whose port delays counted
-from the clock source:
+@LANE@
 
-==================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
-unit                cells   area   util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
-==================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
-``ekt_emit``        8,258   1,007  43%    9,169   0         0    +170.9    +51.2    +278.3    +0.1     49 min    2.8 GB
-``ekt_algebraic``   7,999   930    40%    8,051   0         0    +151.7    +29.5    +742.0    +17.4    52 min    3.0 GB
-``ekt_select``      11,449  1,665  41%    11,581  0         0    +233.1    +39.7    +326.7    +20.7    59 min    4.2 GB
-``ekt_sequencer``   2,420   257    54%    3,054   0         0    -78.3     +27.3    +167.7    +19.0    27 min    3.0 GB
-``ekt_lane_steer``  296     32     69%    304     0         0    -27.2     +290.9   +186.2    +229.6   5 min     1.0 GB
-==================  ======  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
-
-The first three run times leave out the synthesis step, about one minute
-each. The earlier SDC made no clock of the ``clk_gated`` port, so in the layouts
-of ``ekt_select`` and ``ekt_emit`` the registers on it got no clock tree and
-no setup or hold check, and their figures above cover only the registers on
-``clk`` and the ports. ``ekt_emit`` was laid out before the hold margin was
-set, and ``ekt_emit`` and ``ekt_algebraic`` were timed by
-``syn/pnr_sta.tcl`` on its own after their flow runs (see the known issues).
-With the earlier SDC,
-``ekt_rprime_stage``, ``ekt_receive_feed`` and ``ekt_csr`` stopped in clock
-tree synthesis. Their hold repair started from worst slacks of -132, -177
-and -125 ps (its 20 ps margin included) at flops and macro data pins fed
-straight from inputs, and gave up at the flow's buffer limit after 2,417,
-2,698 and 4,237 buffers. ``ekt_word_check``, ``ekt_write_back`` and
-``ekt_iteration_control`` were in the detailed router when the SDC changed
-and were stopped.
-
-So far 3 of the 18 units of the list pass with the present SDC and 1
-misses. The other 14 have not been laid out with it, and ``ekt_frame_store``,
-``ekt_ingress``, ``ekt_egress``, ``ekt_emit_feed``, ``ekt_receive`` and
-``ekt_enc_columns`` (18,000 to 41,000 cells) have never been laid out. Under the load of these runs the detailed router took 40 to 90
-minutes for units of 2,000 to 14,000 cells, so the whole list needs a day or
-more of two-core runs. The whole ``ekt_top``, ``ekt_engine`` and
-``ekt_lane`` are not in the list, so the lane clock gates and stage control,
-the logic of the engine and the top themselves, and the encoder's row stage
-are in no layout.
+Not laid out in this round: ``ekt_iteration_control`` (MPAR = 4),
+``ekt_frame_store``, ``ekt_ingress``, ``ekt_egress`` at MPAR = 4 and the
+whole ``ekt_encoder`` (13,800 to 45,700 cells). Under the load of these runs
+the detailed router took 30 to 90 minutes for units of 2,000 to 15,000 cells
+on two cores, and up to 12.4 GB for the lane, so the list does not fit one
+session of a shared machine. ``make pnr`` therefore does not pass yet, and
+the release waits for it.

@@ -92,7 +92,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 5 of 5 PASS: slot_owner, frame_order, exit_bound, gf_inv, egress_drain | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +298 ps, 2,177,982 cells, 360 macros, all 4 engines and 32 lanes linked and timed in one run | 0 or more | `make synth` |
-| layout at WC and BC, unit by unit | with the present SDC, 3 of 18 units pass (`ekt_rprime_stage`, `ekt_enc_output`, `ekt_lane_steer`; worst slack +75.0 ps setup, +19.0 ps hold) and `ekt_sequencer` misses WC setup by 78.3 ps on its input-to-output path; 14 units not laid out with it (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_rprime_stage PARAMS=MPAR=8` (and the other three) |
+| layout at WC and BC, unit by unit | 7 of the 18 layouts of the list pass (`ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`; worst slack +47.2 ps setup, +16.9 ps hold); `ekt_select`, `ekt_receive` and `ekt_emit_feed` stop in clock tree synthesis at the hold-buffer limit; 6 not laid out (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_sequencer PARAMS=MPAR=8` (and the other six) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 10 control outputs known after reset from X (3,080 checks) | pass | `make gates JOBS=2` |
 | planted faults (34 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 28 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
@@ -111,11 +111,14 @@ of `doc/performance.rst`.
 
 The whole `ekt_top` is too large for the layout flow on our machines, so
 `make pnr` lays out the design unit by unit from the one `syn/config.mk` and
-`syn/constraint.sdc`: the lane stages and engine units at MPAR=8, the
-iteration control and ingress at MPAR=4, the register block and egress at
-NENG=4, and the encoder as its column and output parts. The list, the sizes,
-the results and the units not yet laid out are in the layout section of
-`doc/performance.rst`.
+`syn/constraint.sdc`: the whole lane at MPAR=4, its four stages and the
+engine units at MPAR=8, the iteration control and ingress at MPAR=4, egress
+at NENG=4 and MPAR=4, the register block at NENG=4, and the encoder whole.
+A unit's ports keep 40% of the cycle outside unless the full-size `make
+synth` run shows that the logic around them needs less. The list, the sizes,
+the port budget rule, the results and the units not yet laid out are in the
+layout section of `doc/performance.rst`. `make pnr` does not pass yet, so
+there is no release.
 
 Open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
