@@ -51,23 +51,24 @@ carries it today.
        with its enable widened to every cycle in which the input side
        advances is such a fault. It reloads the same row from the unchanged
        beat stage and passes ``enc_rand``. No power run measures the encoder.
-   * - CI time above the aim
-     - ``.ci/run`` took 55 minutes 42 seconds and 181 CPU-minutes in a clean
-       clone on an 8-core machine that four layout runs shared. The run
-       before it, with nine fewer tests and no other load, took 32 minutes
-       25 seconds and 141 CPU-minutes, near the aim of about half an hour,
-       but a 2-core machine would need well over an hour against the aim of
-       well inside one. Most of the cost is gcc on the coverage-instrumented
-       models and the mutant rows, each of which compiles a whole testbench.
+   * - CI time on two cores not measured
+     - ``.ci/run`` passed in 51 minutes 32 seconds and 95 CPU-minutes in a
+       clean clone pinned to four shared cores. On two cores that is near
+       the hour, against the aim of well inside one, and no run pinned to two
+       cores has been made. Most of the cost is gcc on the coverage models
+       and on the mutant rows, each of which compiles a whole testbench. The
+       reductions planned (a shared build of the Verilator runtime, -O0 for
+       short-running models, one mutant row a core) are not in the scripts.
    * - make pnr does not pass
-     - Of the 18 layouts of the list, 7 pass (``ekt_sequencer``,
-       ``ekt_algebraic``, ``ekt_emit``, ``ekt_word_check``,
-       ``ekt_receive_feed``, ``ekt_rprime_stage``, ``ekt_lane_steer``).
+     - Of the 18 layouts of the list, 8 pass (``ekt_lane`` at MPAR = 4,
+       ``ekt_sequencer``, ``ekt_algebraic``, ``ekt_emit``,
+       ``ekt_word_check``, ``ekt_receive_feed``, ``ekt_rprime_stage``,
+       ``ekt_lane_steer``).
        ``ekt_select`` (two attempts), ``ekt_receive`` and ``ekt_emit_feed``
        stop in clock tree synthesis at the flow's hold-buffer limit, and
        egress at MPAR = 8 has more pins than its die edge holds, so it moved
-       to MPAR = 4. ``ekt_csr`` has been stopped twice in the detailed
-       router, and ``ekt_iteration_control``, ``ekt_frame_store``,
+       to MPAR = 4. ``ekt_csr`` has been stopped twice and ``ekt_write_back``
+       once in the detailed router, and ``ekt_iteration_control``, ``ekt_frame_store``,
        ``ekt_ingress``, egress at MPAR = 4 and the whole ``ekt_encoder`` have
        not been laid out. The figures and the reasons are in the layout
        section of the performance chapter. Release 1.0 waits for this.

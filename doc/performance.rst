@@ -409,17 +409,18 @@ final layout, without taps, fillers and decaps, and slack is in picoseconds.
 Run time and peak memory are those of the flow from synthesis to the final
 report. The detailed router takes most of the time.
 
-====================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
-unit                  cells       area   util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
-====================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
-``ekt_sequencer``     2,341       249    53%    2,975   0         0    +467.0    +91.3    +555.4    +20.0    9 min     3.3 GB
-``ekt_algebraic``     7,952       927    40%    8,004   0         0    +47.2     +81.5    +681.8    +17.6    40 min    3.0 GB
-``ekt_emit``          9,533       1,120  47%    10,407  0         0    +219.8    +89.2    +308.8    +18.8    32 min    3.4 GB
-``ekt_word_check``    6,227       697    39%    6,265   0         0    +320.3    +58.2    +785.9    +18.5    45 min    2.6 GB
-``ekt_receive_feed``  14,584 (6)  3,287  43%    15,539  0         0    +606.0    +75.3    +943.3    +16.9    54 min    4.8 GB
-``ekt_rprime_stage``  13,755      1,703  49%    14,458  0         0    +1044.0   +55.8    +1169.5   +19.0    91 min    4.0 GB
-``ekt_lane_steer``    232         23     50%    240     0         0    +1142.7   +293.8   +1447.7   +230.6   9 min     0.9 GB
-====================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  ======
+=======================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
+unit                     cells       area   util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
+=======================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
+``ekt_lane`` (MPAR = 4)  44,321      5,519  44%    44,203  0         0    +0.0      +71.1    +64.0     +12.6    80 min    12.4 GB
+``ekt_sequencer``        2,341       249    53%    2,975   0         0    +467.0    +91.3    +555.4    +20.0    9 min     3.3 GB
+``ekt_algebraic``        7,952       927    40%    8,004   0         0    +47.2     +81.5    +681.8    +17.6    40 min    3.0 GB
+``ekt_emit``             9,533       1,120  47%    10,407  0         0    +219.8    +89.2    +308.8    +18.8    32 min    3.4 GB
+``ekt_word_check``       6,227       697    39%    6,265   0         0    +320.3    +58.2    +785.9    +18.5    45 min    2.6 GB
+``ekt_receive_feed``     14,584 (6)  3,287  43%    15,539  0         0    +606.0    +75.3    +943.3    +16.9    54 min    4.8 GB
+``ekt_rprime_stage``     13,755      1,703  49%    14,458  0         0    +1044.0   +55.8    +1169.5   +19.0    91 min    4.0 GB
+``ekt_lane_steer``       232         23     50%    240     0         0    +1142.7   +293.8   +1447.7   +230.6   9 min     0.9 GB
+=======================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
 
 Area is in um^2 and utilization is that of the core. Every row passes: every
 net is routed, the router reports no DRC violation, and setup and hold slack
@@ -431,6 +432,19 @@ have no listed port and no ``clk_gated``, so their constraints were the same.
 above), where it had missed WC setup by 78.3 ps in two layouts with 40% on
 each side. ``ekt_emit`` is the first lane stage laid out with ``clk_gated``
 timed as a clock.
+
+The lane at MPAR = 4 holds its three clock gates, the stage control and all
+four stages, so its gated registers are clocked through the gates. The flow
+balanced the gated trees against the registers on ``clk`` and repaired hold
+with 7,097 buffers in clock tree synthesis. Its WC setup figure of 0.0 ps is
+the path from ``rcv_valid`` into the enable latch of the receive gate, which
+borrows 9 ps of the latch's open phase, as a latch may. The first run was
+stopped by the kernel's out-of-memory killer in the detailed router, at 12.4
+GB, while other jobs shared the machine. The detailed routing was then run
+again from the same global route, which is why its run time is the sum of
+the two runs (25 minutes to global route, 55 minutes of detailed routing).
+The SDC changed between the two only in comments and in the gated-clock
+reference rule, which does not apply to the lane.
 
 These layouts did not pass:
 
@@ -448,6 +462,8 @@ unit                   attempts  where it stopped, best figure
 ``ekt_egress``         1         I/O placement at MPAR = 8, 5,822 pins for 3,280 positions
 ``ekt_csr``            none      stopped twice in the detailed router to leave memory to other
                                  layouts, the first time at 1,909 violations after 40 minutes
+``ekt_write_back``     none      stopped in the detailed router to leave memory to the lane, at
+                                 1,020 violations, 60% into the first pass
 =====================  ========  ===============================================================
 
 ``ekt_select`` and ``ekt_receive`` clock most of their registers from
@@ -467,9 +483,7 @@ their gates. We did not try a second time at ``ekt_receive``, because the
 cause is the same. ``ekt_emit_feed`` ends its hold repair with no violation
 but short of the 20 ps margin, and was not run again.
 
-@LANE@
-
-Not laid out in this round: ``ekt_iteration_control`` (MPAR = 4),
+Not laid out in this round: ``ekt_write_back``, ``ekt_iteration_control`` (MPAR = 4),
 ``ekt_frame_store``, ``ekt_ingress``, ``ekt_egress`` at MPAR = 4 and the
 whole ``ekt_encoder`` (13,800 to 45,700 cells). Under the load of these runs
 the detailed router took 30 to 90 minutes for units of 2,000 to 15,000 cells

@@ -1065,25 +1065,23 @@ target                                 result
 =====================================  ===================================================
 ``make lint``                          six builds clean in Verilator and slang
 ``make elab``                          default size clean
-``make galois``                        0 failed
-``make test SEED=11``                  102 of 102 passed
+``make galois``                        44,241 passed, 0 failed
+``make test SEED=11``                  104 of 104 passed
 ``make coverage``                      lines 2,661 of 2,720 (97.8%), branches 1,520 of
                                        1,541 (98.6%), scoreboard cover points 101 of 101,
-                                       cover properties 6 of 6
-``make formal``                        4 of 4 PASS
+                                       cover properties 7 of 7
+``make formal``                        5 of 5 PASS
 ``make mutants``                       34 rows: 28 killed by their test, 4 proved
                                        equivalent by eqy (rows 7, 22, 24 and 41), 2 waived
                                        (rows 18 and 38, each a loop that hangs the
                                        simulator inside one evaluation)
 =====================================  ===================================================
 
-The egress_drain proof was added after that run. ``make formal`` with all
-five proofs then passed 5 of 5 in 61 seconds on four cores, 17 of them for
-egress_drain, and the 51 top-level tests and ``perf_throughput`` passed at
-seed 11 with the new top checker (``python3 dv/run_tests.py --area top
---seed 11``, without coverage). The coverage target has not been run since
-c_drain_ready was added, but coverage builds of its two named tests hit it
-18 and 11 times.
+In that run ``c_drain_ready`` was hit 368 times, 18 of them in
+``top_commit_first_beat`` and 11 in ``top_first_cycle_m8``, the two tests
+that the coverage target names for it. ``top_exit_bound`` and
+``top_exit_bound_m8`` also passed at seeds 1 to 12 at their listed builds
+(``make test TEST=top_exit_bound SEED=1 COVERAGE=0`` and so on).
 
 ``csr_saturation`` and ``csr_saturation_e4`` also passed at seeds 1 to 30
 (``python3 dv/run_tests.py --area csr --seed 1`` and so on).
@@ -1108,22 +1106,21 @@ CI time
 -------
 
 These are the stage times that ``.ci/run`` printed in a clean clone with an
-empty HOME, on an 8-core machine that four layout runs of ``make pnr``
-shared. The whole run took 55 minutes 42 seconds of wall time and 181
-minutes of user CPU time, so a 2-core machine would need well over an hour
-(see the known issues). The run before it, with nine fewer tests and no
-other load, took 32 minutes 25 seconds and 141 CPU-minutes.
+empty HOME, pinned to four cores (``taskset -c 0-3``) of an 8-core machine
+whose other cores ran a layout, while other test runs shared the four. The
+whole run took 51 minutes 32 seconds of wall time and 95 minutes of user and
+system CPU time. It has not been run on two cores (see the known issues).
 
 ===========================================  ===========
 stage                                        wall
 ===========================================  ===========
-``make lint`` (six builds)                   75 s
-``make elab`` (default size only)            178 s
-``make galois``                              89 s
-``make test SEED=11`` (102 tests, coverage)  1359 s
-``make coverage``                            13 s
-``make formal`` (four proofs)                136 s
-``make mutants`` (34 rows)                   1489 s
+``make lint`` (six builds)                   41 s
+``make elab`` (default size only)            89 s
+``make galois``                              40 s
+``make test SEED=11`` (104 tests, coverage)  1431 s
+``make coverage``                            6 s
+``make formal`` (five proofs)                127 s
+``make mutants`` (34 rows)                   1356 s
 ===========================================  ===========
 
 Most of the test time is gcc on the coverage-instrumented models, and each

@@ -68,9 +68,10 @@ register header for software is `include/ekt_regs.h`.
 
 CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
 galois, `make test SEED=11`, coverage, formal and the mutants, and prints
-the time of each stage. In a clean clone with an empty HOME it passed in 56
-minutes on an 8-core machine that four layout runs shared (181
-CPU-minutes). `make synth`, `make gates` and `make pnr` run outside CI.
+the time of each stage. In a clean clone with an empty HOME it passed in 52
+minutes pinned to four cores of a machine that a layout and other test runs
+shared (95 CPU-minutes). It has not been measured on two cores. `make synth`,
+`make gates` and `make pnr` run outside CI.
 
 ## Results
 
@@ -86,13 +87,13 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 102 passed, 0 failed | all pass | `make test SEED=11` |
+| unit and top-level tests | 104 passed, 0 failed | all pass | `make test SEED=11` |
 | line and branch coverage of `rtl/` | lines 97.8% (2,661 of 2,720), branches 98.6% (1,520 of 1,541) | 90% each | `make coverage` |
-| test plan cover points and checker cover properties | 101 of 101 and 6 of 6 hit | all hit | `make coverage` |
+| test plan cover points and checker cover properties | 101 of 101 and 7 of 7 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 5 of 5 PASS: slot_owner, frame_order, exit_bound, gf_inv, egress_drain | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +298 ps, 2,177,982 cells, 360 macros, all 4 engines and 32 lanes linked and timed in one run | 0 or more | `make synth` |
-| layout at WC and BC, unit by unit | 7 of the 18 layouts of the list pass (`ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`; worst slack +47.2 ps setup, +16.9 ps hold); `ekt_select`, `ekt_receive` and `ekt_emit_feed` stop in clock tree synthesis at the hold-buffer limit; 6 not laid out (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_sequencer PARAMS=MPAR=8` (and the other six) |
+| layout at WC and BC, unit by unit | 8 of the 18 layouts of the list pass (`ekt_lane` at MPAR=4 with its clock gates, `ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`; worst slack 0.0 ps setup on a latch that borrows, +12.6 ps hold); `ekt_select`, `ekt_receive` and `ekt_emit_feed` stop in clock tree synthesis at the hold-buffer limit; 7 not laid out (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other seven) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 10 control outputs known after reset from X (3,080 checks) | pass | `make gates JOBS=2` |
 | planted faults (34 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 28 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
