@@ -178,15 +178,15 @@ registers (OpenSTA count)         253,472
 area (um^2, macros included)      372,920
 worst setup slack                 +298 ps
 total negative slack              0
-lane part, wall time and peak     1 min 18 s, 0.2 GB
-engine part, wall time and peak   2 min 54 s, 3.1 GB
-top part, wall time and peak      8 min 22 s, 4.7 GB
-linked timing, wall time, peak    3 min 51 s, 7.6 GB
+lane part, wall time and peak     1 min 13 s, 0.2 GB
+engine part, wall time and peak   2 min 47 s, 3.1 GB
+top part, wall time and peak      7 min 18 s, 4.7 GB
+linked timing, wall time, peak    3 min 10 s, 7.6 GB
 ================================  ===============
 
 The figures were measured with ``make synth`` on an 8-core machine with four
 cores for the flow. The part times are Yosys's own, and the three parts ran
-side by side, so the whole target took about 13 minutes. The worst path runs
+side by side, so the whole target took about 11 minutes. The worst path runs
 from PENABLE to PSLVERR, an input-to-output path that has only 20% of the
 cycle. No path failed, so no RTL change was needed for timing and the SDC
 holds no exception beyond the two above. The worst slack of each unit is
