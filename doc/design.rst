@@ -37,6 +37,32 @@ Block diagram
   s_apb <--> csr (profiles, engine mask, histogram, counters, irq)
   s_enc_axis --> encoder --> m_enc_axis
 
+The units of the block are these modules. The engine and the lane have their
+own tables below.
+
+=====================  =========================================================
+module                 contents
+=====================  =========================================================
+``ekt_top``            the units below, the order FIFO, and NENG engines with
+                       their frame stores
+``ekt_ingress``        input handshake, length rules, engine and slot choice,
+                       claim and order FIFO push
+``ekt_gearbox``        beats to 32-column row segments, erasure fill
+``ekt_band_buffer``    double-buffered band of m rows and its tile-word writer,
+                       shortened positions
+``ekt_fifo``           flop FIFO of the order FIFO, the egress output and the
+                       encoder row queue
+``ekt_frame_store``    three slots of one engine, owner states, descriptors
+``ekt_ram_1r1w``       RAM wrapper, flops or ASAP7 macros
+``ekt_engine``         one engine, with the modules listed under Engine
+``ekt_egress``         head slot take, corrected-bit count, extraction, packing
+                       and status
+``ekt_csr``            APB registers, profiles, counters, histogram, interrupt
+``ekt_encoder``        encoder input control, row checks and row queue
+``ekt_enc_columns``    encoder column registers and snapshot
+``ekt_enc_output``     encoder output gearbox
+=====================  =========================================================
+
 Matrix, tiles and addresses
 ---------------------------
 
@@ -185,6 +211,12 @@ module                     contents
 ``ekt_write_back``         skip path, merge, transpose back and write
 ``ekt_stage_follower``     ring walk of the receive, emit and merge stages,
                            and the steering delayed with the band
+``ekt_word_check``         S1, S3, S5, parity and smallest ``|R'|`` of one
+                           word, one per lane inside iteration control
+``ekt_skip_path``          V, D and changed flags of skipped words, inside
+                           write-back
+``ekt_band_delay``         fixed-latency word FIFO on the RAM wrapper, for the
+                           receive delay and the band-delay FIFO
 =========================  ==================================================
 
 Lane steering
@@ -242,8 +274,28 @@ update, Peterson's method with one GF(2^7) inversion, and a root finder that
 uses a log table and solution tables for the normalized quadratic and cubic
 instead of a Chien search. Select keeps the decision and three competitors
 sorted by metric. Emit handles m positions a cycle. The constant tables are
-produced by ``scripts/gen_gf_tables.py``, and the generated file says so on
+produced by ``scripts/gen_gf_tables.py``, and each generated file says so on
 its first line.
+
+=========================  ==================================================
+module                     contents
+=========================  ==================================================
+``ekt_lane``               three clock gates and the four stages below
+``ekt_receive``            sort keys, list of five, magnitude banks
+``ekt_algebraic``          16 patterns, Peterson's method, table root finder
+``ekt_select``             metrics, decision and three competitors, handoff
+                           buffer to emit
+``ekt_emit``               W, alpha scaling, saturation, V and D
+``ekt_clock_gate``         latch-based clock gate
+``ekt_gf_mul``             GF(2^7) multiplier
+``ekt_gf_inv``             GF(2^7) inverse, one register stage inside
+``ekt_gf_position_rom``    S1, S3, S5 terms of one position, also used by the
+                           word checks
+``ekt_gf_log_rom``         log table
+``ekt_gf_quadratic_rom``   root of u^2 + u = c, indexed by log c
+``ekt_gf_cubic_rom``       roots of v^3 + v = c, indexed by log c
+``ekt_gf_locator_rom``     position of an error locator
+=========================  ==================================================
 
 The lane's timing is fixed by two constants in ``ekt_params.vh``:
 ``LANE_EMIT_OFS``, the cycles from a band's first receive word to its first
@@ -262,7 +314,7 @@ step (m = 8)                    cycles after the first word
 receive words                   0 to 15
 five least final, band start    19
 algebraic results               23 to 38
-select list final               40
+select list final               41
 handoff to emit                 41
 emit input words                41 to 56
 last emit write                 60
@@ -307,9 +359,10 @@ slot (DONE to DRAINING) it copies the descriptor into its own registers and
 pops the order FIFO in the same cycle, and from then on it uses only the
 copy. It reads the slot band by band into a double-buffered band buffer,
 counts the corrected bits over the whole matrix, extracts the information
-bits of the frame's own profile, packs them 32 to a beat, and puts the status
-on TUSER of the TLAST beat. After reading the last word it frees the slot,
-which ingress may refill while the frame's last beats are still leaving.
+bits of the frame's own profile, packs them 32 to a beat into a four-beat
+output FIFO, and puts the status on TUSER of the TLAST beat. After reading
+the last word it frees the slot, which ingress may refill while the frame's
+last beats are still leaving.
 
 Exit bound
 ----------
@@ -355,7 +408,7 @@ Egress drain
   after the take, because the corrected-bit count covers the whole matrix,
   and the TLAST beat waits for the count. The last word is read T^2 + 1
   cycles after the take and the count is complete 7 cycles later. A tail
-  beat and the output register add one cycle each, which makes T^2 + 10.
+  beat and the output FIFO add one cycle each, which makes T^2 + 10.
   Extraction cuts each information row into chunks of up to 32 bits, one a
   cycle. The first chunk is packed T + 8 cycles after the take, and a row of
   k - s_c bits takes ceil((k - s_c) / 32) chunks. The longest frame for
@@ -484,10 +537,10 @@ Column registers
   shift serve the three codes, with the feedback constant of the frame's
   code. As a coded row enters the row queue, every column steps by one bit:
   the feedback is the row's bit XOR the register's top bit, and the register
-  shifts left and takes the feedback constant if the feedback is set. Row 0
-  of a frame steps from zero, so the registers are never cleared. The parity
-  columns step like every other column, so the checks on checks come from the
-  columns.
+  shifts left and is XORed with the feedback constant if the feedback is set.
+  Row 0 of a frame steps from zero, so the registers are never cleared. The
+  parity columns step like every other column, so the checks on checks come
+  from the columns.
 
 Snapshot
   The frame's last information row also loads the stepped registers into a
