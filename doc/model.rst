@@ -24,10 +24,11 @@ ber.py                   BER, FER and iterations of both models, sweeps, skip ra
 check_galois.py          field, encoder and algebraic decoder against galois
 =======================  ==========================================================
 
-A word is decoded by ``ekt_word_check`` (R', y, syndromes, parity, smallest
-magnitude) followed by ``ekt_word_decode`` or ``ekt_word_skip``. The frame
-decoder loops over half-iterations and words, gathering each row or column
-from the matrix and writing D and V back in place. Because every word of a
+A word is checked by ``ekt_word_check`` (R', y, syndromes, parity, smallest
+magnitude) and then decoded or skipped. ``ekt_word_decode`` and
+``ekt_word_skip`` run the check first themselves. The frame decoder loops
+over half-iterations and words, gathering each row or column from the matrix
+and writing D and V back in place. Because every word of a
 half-iteration reads only its own positions, the order of words does not
 matter. Roots of the locator come from two small tables (solutions of
 u^2 + u = c and v^3 + v = c), which gives exactly the roots a search would.
@@ -40,7 +41,8 @@ languages.
 DPI functions
 -------------
 
-The stream and matrix calls share one frame, so the frame queries answer for
+Each call is named ``ekt_dpi_`` followed by the name in the table. The
+stream and matrix calls share one frame, so the frame queries answer for
 whichever of them ran last. The word, algebraic and encoder calls each keep
 their own state, so they can be interleaved with a frame freely.
 
