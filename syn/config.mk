@@ -55,6 +55,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION = 40
+
+# Egress is bound by its pins (3,520 at MPAR = 4 on a die edge of 2,620
+# positions at the usual spacing), so its pins may take every track.
+ifeq ($(UNIT),ekt_egress)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
