@@ -119,7 +119,7 @@ module ekt_emit_feed (
   reg  [      SAMPLES-1:0] dold_reg;
   reg  [       HOLD_W-1:0] hold_reg;
   reg  [LANE_EMIT_LAT-1:0] hold_valid_pipe;
-  reg  [       HOLD_W-1:0] hold_pipe       [0:LANE_EMIT_LAT-1];
+  reg  [       HOLD_W-1:0] hold_ring       [0:LANE_EMIT_LAT-1];
 
   genvar k;
   generate
@@ -160,21 +160,50 @@ module ekt_emit_feed (
     end
   end
 
-  always @(posedge clk) begin : hold_shift
-    integer stage;
-    if (hold_valid_pipe[0]) begin
-      hold_pipe[0] <= hold_reg;
-    end
-    for (stage = 1; stage < LANE_EMIT_LAT; stage = stage + 1) begin
-      if (hold_valid_pipe[stage]) begin
-        hold_pipe[stage] <= hold_pipe[stage-1];
+  // Held-word ring. Each word is written once, one entry on from the word
+  // before, and merge_hold shows it LANE_EMIT_LAT cycles after hold_reg did.
+  reg [LANE_EMIT_LAT-1:0] hold_write_reg;
+  reg [LANE_EMIT_LAT-1:0] hold_read_reg;
+  reg [       HOLD_W-1:0] hold_read;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_write_reg <= {{(LANE_EMIT_LAT - 1) {1'b0}}, 1'b1};
+      hold_read_reg  <= {1'b1, {(LANE_EMIT_LAT - 1) {1'b0}}};
+    end else begin
+      if (hold_valid_pipe[0]) begin
+        hold_write_reg <= {hold_write_reg[LANE_EMIT_LAT-2:0], hold_write_reg[LANE_EMIT_LAT-1]};
       end
+      if (hold_valid_pipe[LANE_EMIT_LAT-1]) begin
+        hold_read_reg <= {hold_read_reg[LANE_EMIT_LAT-2:0], hold_read_reg[LANE_EMIT_LAT-1]};
+      end
+    end
+  end
+
+  // Word n + LANE_EMIT_LAT can overwrite the entry of word n in the last cycle
+  // that word n is read, when the words come back to back. The write lands at
+  // the clock edge after that read, so the ring needs no more entries.
+  always @(posedge clk) begin : hold_write
+    integer entry;
+    for (entry = 0; entry < LANE_EMIT_LAT; entry = entry + 1) begin
+      if (hold_valid_pipe[0] && hold_write_reg[entry]) begin
+        hold_ring[entry] <= hold_reg;
+      end
+    end
+  end
+
+  // One-hot read as a shallow AND-OR
+  always @(*) begin : hold_read_mux
+    integer entry;
+    hold_read = {HOLD_W{1'b0}};
+    for (entry = 0; entry < LANE_EMIT_LAT; entry = entry + 1) begin
+      hold_read = hold_read | ({HOLD_W{hold_read_reg[entry]}} & hold_ring[entry]);
     end
   end
 
   assign lane_emit_valid = valid_reg;
   assign lane_emit_rp    = rp_reg;
   assign lane_emit_dold  = dold_reg;
-  assign merge_hold      = hold_pipe[LANE_EMIT_LAT-1];
+  assign merge_hold      = hold_read;
 
 endmodule
