@@ -67,3 +67,10 @@ export MACRO_PLACE_HALO = 2 2
 # The flow repairs hold on global-route parasitics, and the extracted routes
 # can be a little faster, so the repair aims 20 ps past zero at both corners.
 export HOLD_SLACK_MARGIN = 20
+
+# Egress's hold repair stalls 4.5 ps short of that aim on one tag register and
+# then spends the flow's whole buffer allowance without moving the total, so
+# it aims at 10 ps. Its routed hold slack is still checked against zero.
+ifeq ($(UNIT),ekt_egress)
+export HOLD_SLACK_MARGIN = 10
+endif
