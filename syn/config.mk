@@ -68,9 +68,13 @@ export MACRO_PLACE_HALO = 2 2
 # can be a little faster, so the repair aims 20 ps past zero at both corners.
 export HOLD_SLACK_MARGIN = 20
 
-# Egress's hold repair stalls 4.5 ps short of that aim on one tag register and
-# then spends the flow's whole buffer allowance without moving the total, so
-# it aims at 10 ps. Its routed hold slack is still checked against zero.
-ifeq ($(UNIT),ekt_egress)
+# In units with thousands of register-to-register paths the repair would
+# need more buffers than the flow allows to bring every one of them 20 ps
+# past zero, and the flow then stops, although no hold slack is negative
+# (the encoder stopped at 9,251 buffers with every endpoint at +14.8 ps or
+# more). Egress's repair stalls on one tag register and spends the whole
+# allowance the same way. These units aim at 10 ps, and their routed hold
+# slack is checked against zero like every other.
+ifneq ($(filter $(UNIT),ekt_egress ekt_encoder ekt_emit_feed),)
 export HOLD_SLACK_MARGIN = 10
 endif
