@@ -68,13 +68,15 @@ export MACRO_PLACE_HALO = 2 2
 # can be a little faster, so the repair aims 20 ps past zero at both corners.
 export HOLD_SLACK_MARGIN = 20
 
-# In units with thousands of register-to-register paths the repair would
-# need more buffers than the flow allows to bring every one of them 20 ps
-# past zero, and the flow then stops, although no hold slack is negative
-# (the encoder stopped at 9,251 buffers with every endpoint at +14.8 ps or
-# more). Egress's repair stalls on one tag register and spends the whole
-# allowance the same way. These units aim at 10 ps, and their routed hold
-# slack is checked against zero like every other.
-ifneq ($(filter $(UNIT),ekt_egress ekt_encoder ekt_emit_feed),)
+# In units with thousands of register-to-register paths the repair can need
+# more buffers than the flow allows to bring every one of them 20 ps past
+# zero, and the flow then stops. The encoder stopped at 9,251 buffers with
+# every endpoint at +14.8 ps or more, and the repairs of egress and ingress
+# stalled on one register each (a tag register, and the engine index of the
+# slot writes at -1.6 ps) while spending the whole allowance. These units aim
+# at 10 ps, at which a trial repair of ingress cleared every endpoint with
+# 2,743 buffers, and their routed hold slack is checked against zero like
+# every other.
+ifneq ($(filter $(UNIT),ekt_egress ekt_encoder ekt_emit_feed ekt_ingress),)
 export HOLD_SLACK_MARGIN = 10
 endif
