@@ -74,9 +74,9 @@ export HOLD_SLACK_MARGIN = 20
 # every endpoint at +14.8 ps or more, and the repairs of egress and ingress
 # stalled on one register each (a tag register, and the engine index of the
 # slot writes at -1.6 ps) while spending the whole allowance. These units aim
-# at 10 ps, at which a trial repair of ingress cleared every endpoint with
-# 2,743 buffers, and their routed hold slack is checked against zero like
-# every other.
+# at 10 ps, at which a trial repair of ingress at the BC corner cleared every
+# endpoint with 2,743 buffers. Their routed hold slack is checked against
+# zero like every other.
 ifneq ($(filter $(UNIT),ekt_egress ekt_encoder ekt_emit_feed ekt_ingress),)
 export HOLD_SLACK_MARGIN = 10
 endif
