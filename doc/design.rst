@@ -160,8 +160,9 @@ the engine. For each band, in order:
 
 1. Read. The words are read from the slot and R' is formed for each sample
    (the algorithm's step 1). Every word also enters the band-delay FIFO, a
-   1R1W RAM behind the wrapper, which holds R, R' and old D until
-   write-back.
+   1R1W RAM behind the wrapper, which holds the word until emit takes it.
+   From there the word's R, y and old D wait for write-back in a small ring
+   of registers, written once and read ``LANE_EMIT_LAT`` cycles later.
 2. Word check. There is one word check for each of the band's m words,
    part of iteration control and never clock-gated. It accumulates S1, S3,
    S5, the parity and the smallest ``|R'|`` of its word, and at the band's
@@ -207,7 +208,8 @@ module                     contents
 ``ekt_iteration_control``  word checks, skip rule, stopping rule, skip counts
 ``ekt_lane_steer``         lane permutation of one band's skip mask
 ``ekt_receive_feed``       receive delay and the lanes' receive inputs
-``ekt_emit_feed``          band-delay FIFO, the lanes' emit inputs, held R
+``ekt_emit_feed``          band-delay FIFO, the lanes' emit inputs, ring of
+                           held R, y and old D
 ``ekt_write_back``         skip path, merge, transpose back and write
 ``ekt_stage_follower``     ring walk of the receive, emit and merge stages,
                            and the steering delayed with the band
