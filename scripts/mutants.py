@@ -256,7 +256,8 @@ def run_row(row, jobs, seed):
         if row["test"] == "eqy":
             return row, prove_equivalent(row, work)
         cmd = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--test", row["test"],
-               "--seed", str(seed), "--jobs", str(jobs), "--build-root", os.path.join(work, "build")]
+               "--seed", str(seed), "--jobs", str(jobs), "--build-root", os.path.join(work, "build"),
+               "--runtime-root", os.path.join(ROOT, "build", "sim", "runtime")]
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
         output = result.stdout.decode(errors="replace")
         if "build failed" in output:
