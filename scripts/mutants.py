@@ -293,10 +293,12 @@ def run(jobs, seed, only_ci, units, ids=None):
     except (OSError, ValueError):
         history = {}
     rows.sort(key=lambda r: -history.get("run " + r["test"], 0))
+    # One row a core, so that an eqy proof or a simulation, which runs on one
+    # core, leaves no other core idle
     killed = failed = waived = 0
-    workers = max(1, min(len(rows), jobs // 2))
+    workers = max(1, min(len(rows), jobs))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run_row, row, 2, seed) for row in rows]
+        futures = [pool.submit(run_row, row, 1, seed) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, outcome = future.result()
             print(f"mutant {row['id']:>3} {row['unit']:<18} {row['test']:<22} {outcome}", flush=True)
