@@ -131,13 +131,20 @@ def runtime_objects(mdir, make_cmd, runtime_root, versions, log):
 # The model's run-once code holds every coverage point's registration and
 # compiles at -O0. The evaluation code at -O1 runs the tests about as fast as
 # at -O2 and compiles in about half the time.
+#
+# Verilator writes evaluation functions of up to 15,000 lines, and gcc's time
+# grows faster than their length, so they are split at 1,000 statements. Most
+# of what remains at -O1 is FRE and DSE walking aliases through them, and the
+# tests run no slower without those two passes. Together this takes about a
+# third off the gcc time of a large model, and -O0 would then save too little
+# to pay for tests that run three to ten times slower.
 def build(key, test, build_root, jobs, defines, coverage, runtime_root=None, versions=None):
     mdir = os.path.join(build_root, key)
     runtime_root = runtime_root or os.path.join(build_root, "runtime")
     versions = versions if versions is not None else tool_versions()
     files_f = os.path.join(ROOT, "dv", "tb", test["area"], "files.f")
     cmd = ["verilator", "--main", "--exe", "--timing", "--assert", "-j", str(jobs),
-           "--output-groups", str(jobs),
+           "--output-groups", str(jobs), "--output-split-cfuncs", "1000",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
            "--x-assign", "unique", "--x-initial", "unique",
            "+incdir+" + os.path.join(ROOT, "rtl", "include"),
@@ -150,7 +157,7 @@ def build(key, test, build_root, jobs, defines, coverage, runtime_root=None, ver
         cmd += ["--coverage-line", "--coverage-user"]
     cmd += model_sources()
     make_cmd = ["make", "-C", mdir, "-f", f"V{test['top']}.mk", "-j", str(jobs),
-                "OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O2"]
+                "OPT_FAST=-O1 -fno-tree-fre -fno-tree-dse", "OPT_SLOW=-O0", "OPT_GLOBAL=-O2"]
     os.makedirs(mdir, exist_ok=True)
     start = time.time()
     with open(os.path.join(mdir, "build.log"), "w") as log:
