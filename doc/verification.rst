@@ -1000,6 +1000,11 @@ The runner starts the simulations of a model as soon as that model is built,
 longest first by the durations of the previous run, so the last builds
 overlap the first tests. Every model is compiled with the evaluation code at
 -O1 and the run-once code at -O0 (see the comment in ``dv/run_tests.py``).
+Verilator's long evaluation functions are split at 1,000 statements, which
+takes about a third off gcc's time on the large models. The Verilator
+runtime library is compiled once for each set of compile flags into
+``build/sim/runtime`` and copied into every model that uses it, the mutant
+rows' models included.
 
 Coverage
 --------

@@ -133,11 +133,11 @@ def runtime_objects(mdir, make_cmd, runtime_root, versions, log):
 # at -O2 and compiles in about half the time.
 #
 # Verilator writes evaluation functions of up to 15,000 lines, and gcc's time
-# grows faster than their length, so they are split at 1,000 statements. Most
-# of what remains at -O1 is FRE and DSE walking aliases through them, and the
-# tests run no slower without those two passes. Together this takes about a
-# third off the gcc time of a large model, and -O0 would then save too little
-# to pay for tests that run three to ten times slower.
+# grows faster than their length, so they are split at 1,000 statements.
+# Leaving FRE and DSE, which spend their time walking aliases, out of -O1
+# saves a sixth more, and the tests run no slower. Together this takes close
+# to half off the gcc time of a large model, and -O0 would then save too
+# little to pay for tests that run three to ten times slower.
 def build(key, test, build_root, jobs, defines, coverage, runtime_root=None, versions=None):
     mdir = os.path.join(build_root, key)
     runtime_root = runtime_root or os.path.join(build_root, "runtime")
