@@ -2,9 +2,7 @@
 """Build and run the Verilator testbenches listed in dv/tb/*/tests.list."""
 
 import argparse
-import fcntl
 import glob
-import hashlib
 import heapq
 import json
 import os
@@ -63,71 +61,6 @@ def build_key(test):
     return f"{test['area']}-{test['top']}" + (f"-{params}" if params else "")
 
 
-def tool_versions():
-    versions = []
-    for cmd in (["verilator", "--version"], ["c++", "--version"]):
-        result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
-        versions.append(result.stdout.decode(errors="replace"))
-    return "".join(versions)
-
-
-def mk_list(path, name):
-    """Words of a "NAME += \\" list in a Verilator makefile."""
-    words, inside = [], False
-    with open(path) as handle:
-        for line in handle:
-            if line.startswith(name + " +="):
-                inside = True
-            elif inside and line.strip() and line.strip() != "\\":
-                words.append(line.strip().rstrip("\\").strip())
-            elif inside:
-                inside = False
-    return words
-
-
-# Every model links the same Verilator runtime (verilated.cpp and its
-# companions), which takes gcc about 20 s. Each set of compile flags is built
-# once into the runtime store and copied into the models that use it. The
-# flags name this checkout's dv/model folder, which no runtime source
-# includes, so the path is left out of the key and mutant copies share it.
-def runtime_objects(mdir, make_cmd, runtime_root, versions, log):
-    prefix = os.path.basename(make_cmd[make_cmd.index("-f") + 1])[:-3]
-    classes = os.path.join(mdir, prefix + "_classes.mk")
-    objects = [name + ".o" for name in mk_list(classes, "VM_GLOBAL_FAST") + mk_list(classes, "VM_GLOBAL_SLOW")]
-    if not objects:
-        return True
-    dry = subprocess.run(make_cmd + ["-n", "-B"] + objects, stdout=subprocess.PIPE,
-                         stderr=subprocess.STDOUT)
-    if dry.returncode != 0:
-        log.write(dry.stdout.decode(errors="replace"))
-        return False
-    flags = dry.stdout.decode(errors="replace").replace(mdir, "@MDIR@").replace(ROOT, "@ROOT@")
-    flags = "\n".join(line for line in flags.splitlines() if not line.startswith("make"))
-    key = hashlib.sha1((versions + flags).encode()).hexdigest()[:16]
-    store = os.path.join(runtime_root, key)
-    os.makedirs(runtime_root, exist_ok=True)
-    with open(store + ".lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        missing = [name for name in objects if not os.path.exists(os.path.join(store, name))]
-        if missing:
-            log.flush()
-            result = subprocess.run(make_cmd + missing, stdout=log, stderr=subprocess.STDOUT)
-            if result.returncode != 0:
-                return False
-            os.makedirs(store, exist_ok=True)
-            for name in missing:
-                shutil.copyfile(os.path.join(mdir, name), os.path.join(store, name + ".tmp"))
-                os.replace(os.path.join(store, name + ".tmp"), os.path.join(store, name))
-
-    # A copy older than the model's makefile would be compiled again
-    makefile_time = os.path.getmtime(os.path.join(mdir, prefix + ".mk"))
-    for name in objects:
-        target = os.path.join(mdir, name)
-        if not os.path.exists(target) or os.path.getmtime(target) <= makefile_time:
-            shutil.copyfile(os.path.join(store, name), target)
-    return True
-
-
 # The model's run-once code holds every coverage point's registration and
 # compiles at -O0. The evaluation code at -O1 runs the tests about as fast as
 # at -O2 and compiles in about half the time.
@@ -138,33 +71,48 @@ def runtime_objects(mdir, make_cmd, runtime_root, versions, log):
 # saves a sixth more, and the tests run no slower. Together this takes close
 # to half off the gcc time of a large model, and -O0 would then save too
 # little to pay for tests that run three to ten times slower.
-def build(key, test, build_root, jobs, defines, coverage, runtime_root=None, versions=None):
+#
+# Every model links the same Verilator runtime, which takes gcc about 20 s.
+# With ccache installed, it is compiled once for each set of flags, in
+# build/ccache unless told otherwise.
+#
+# Verilator's files are grouped into one per build job, which compiles
+# fastest. Incremental builds ask for four groups, which leaves every large
+# evaluation file on its own and gathers only the small ones, and name every
+# source relative to the model folder, so that a copy of the tree generates
+# the same text. A copy with one RTL line changed then finds all but one or
+# two of its objects in ccache.
+def build(key, test, build_root, jobs, defines, coverage, cache_dir, incremental=False):
     mdir = os.path.join(build_root, key)
-    runtime_root = runtime_root or os.path.join(build_root, "runtime")
-    versions = versions if versions is not None else tool_versions()
-    files_f = os.path.join(ROOT, "dv", "tb", test["area"], "files.f")
+    tree = os.path.relpath(ROOT, mdir) if incremental else ROOT
+    files_f = os.path.join(tree, "dv", "tb", test["area"], "files.f")
+    groups = 4 if incremental else jobs
     cmd = ["verilator", "--main", "--exe", "--timing", "--assert", "-j", str(jobs),
-           "--output-groups", str(jobs), "--output-split-cfuncs", "1000",
+           "--output-groups", str(groups), "--output-split-cfuncs", "1000",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
            "--x-assign", "unique", "--x-initial", "unique",
-           "+incdir+" + os.path.join(ROOT, "rtl", "include"),
-           "+incdir+" + os.path.join(ROOT, "dv", "tb", "common"),
-           "-CFLAGS", "-I" + os.path.join(ROOT, "dv", "model"),
-           "-Mdir", mdir, "-F", files_f, "--top-module", test["top"], "-o", "sim"]
+           "+incdir+" + os.path.join(tree, "rtl", "include"),
+           "+incdir+" + os.path.join(tree, "dv", "tb", "common"),
+           "-CFLAGS", "-I" + os.path.join(tree, "dv", "model"),
+           "-Mdir", ".", "-F", files_f, "--top-module", test["top"], "-o", "sim"]
     cmd += [f"-G{k}={v}" for k, v in sorted(test["params"].items())]
     cmd += [f"+define+{d}" for d in defines]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
-    cmd += model_sources()
+    cmd += [os.path.join(tree, os.path.relpath(p, ROOT)) for p in model_sources()]
     make_cmd = ["make", "-C", mdir, "-f", f"V{test['top']}.mk", "-j", str(jobs),
                 "OPT_FAST=-O1 -fno-tree-fre -fno-tree-dse", "OPT_SLOW=-O0", "OPT_GLOBAL=-O2"]
+    env = dict(os.environ)
+    if cache_dir and shutil.which("ccache"):
+        make_cmd.append("OBJCACHE=ccache")
+        env["CCACHE_DIR"] = cache_dir
     os.makedirs(mdir, exist_ok=True)
     start = time.time()
     with open(os.path.join(mdir, "build.log"), "w") as log:
         ok = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=mdir).returncode == 0
-        ok = ok and runtime_objects(mdir, make_cmd, runtime_root, versions, log)
         log.flush()
-        ok = ok and subprocess.run(make_cmd + ["sim"], stdout=log, stderr=subprocess.STDOUT).returncode == 0
+        ok = ok and subprocess.run(make_cmd + ["sim"], stdout=log, stderr=subprocess.STDOUT,
+                                   env=env).returncode == 0
     return ok, os.path.join(mdir, "build.log"), time.time() - start
 
 
@@ -246,15 +194,18 @@ class Scheduler:
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--test", help="run only this test (name from a tests.list)")
+    parser.add_argument("--test", action="append", default=[],
+                        help="run only this test (name from a tests.list), more than once for more")
     parser.add_argument("--area", help="run only the tests of dv/tb/AREA")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("-p", "--param", action="append", default=[],
                         help="override NENG, MPAR or LLR_WIDTH, e.g. -p MPAR=2")
     parser.add_argument("-D", "--define", action="append", default=[])
     parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "sim"))
-    parser.add_argument("--runtime-root", help="store of the Verilator runtime objects "
-                        "(default: runtime in the build root)")
+    parser.add_argument("--cache-dir", default=os.path.join(ROOT, "build", "ccache"),
+                        help="ccache folder, used when ccache is installed")
+    parser.add_argument("--incremental", action="store_true",
+                        help="build for reuse of unchanged objects by a copy of the tree")
     parser.add_argument("--jobs", type=int, default=max(1, min(8, os.cpu_count() or 1)))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--coverage", action="store_true",
@@ -264,9 +215,10 @@ def main():
 
     tests = parse_lists(args.area)
     if args.test:
-        tests = [t for t in tests if t["name"] == args.test]
-        if not tests:
-            sys.exit(f"no test named {args.test}")
+        unknown = sorted(set(args.test) - {t["name"] for t in tests})
+        if unknown:
+            sys.exit("no test named " + ", ".join(unknown))
+        tests = [t for t in tests if t["name"] in args.test]
     for override in args.param:
         key, _, value = override.partition("=")
         if key not in PARAM_NAMES or not value:
@@ -286,8 +238,7 @@ def main():
     # A coverage build lives apart, so that switching back and forth never
     # runs a stale model
     build_root = os.path.abspath(args.build_root)
-    runtime_root = os.path.abspath(args.runtime_root or os.path.join(build_root, "runtime"))
-    versions = tool_versions()
+    cache_dir = os.path.abspath(args.cache_dir)
     suffix = "-cov" if args.coverage else ""
     coverage_dir = os.path.join(build_root, "coverage")
     os.makedirs(coverage_dir, exist_ok=True)
@@ -337,7 +288,7 @@ def main():
     def build_action(key, members):
         def action():
             ok, log, seconds = build(key, members[0], build_root, per_build_jobs, args.define,
-                                     args.coverage, runtime_root, versions)
+                                     args.coverage, cache_dir, args.incremental)
             history["build " + key] = seconds
             report(f"build {key}: {'ok' if ok else 'FAILED, see ' + log}")
             for test in members:
