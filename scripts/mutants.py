@@ -243,22 +243,60 @@ def prove_equivalent(row, work):
     return "not proved equivalent"
 
 
-def run_row(row, jobs, seed):
+def copy_tree(work):
+    for folder in ("rtl", "dv", "include"):
+        shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
+                        ignore=shutil.ignore_patterns("build", "__pycache__"))
+
+
+def test_command(work, tests, jobs, seed):
+    cmd = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--seed", str(seed),
+           "--jobs", str(jobs), "--build-root", os.path.join(work, "build"), "--incremental",
+           "--cache-dir", os.path.join(ROOT, "build", "ccache")]
+    for test in tests:
+        cmd += ["--test", test]
+    return cmd
+
+
+# The rows' tests run first on an unmodified copy, laid out like the rows'
+# copies. This fills the compiler cache, so that each row compiles only the
+# files its fault changes, and a row is judged only if its test passes there.
+def run_unmodified(tests, jobs, seed):
+    if not tests:
+        return set()
+    work = tempfile.mkdtemp(prefix="ekt-mutant-base-")
+    try:
+        copy_tree(work)
+        result = subprocess.run(test_command(work, tests, jobs, seed), stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT)
+        try:
+            with open(os.path.join(work, "build", "last_run.json")) as handle:
+                outcomes = {t["name"]: t["outcome"] for t in json.load(handle)["tests"]}
+        except (OSError, ValueError, KeyError):
+            outcomes = {}
+        if result.returncode != 0:
+            print(result.stdout.decode(errors="replace"), end="")
+        passing = {test for test in tests if outcomes.get(test) == "PASS"}
+        print(f"unmodified copy: {len(passing)} of {len(tests)} tests pass", flush=True)
+        return passing
+    finally:
+        shutil.rmtree(work, ignore_errors=True)
+
+
+def run_row(row, jobs, seed, unmodified):
     if row["test"] == "waived":
         return row, "waived: " + row["note"]
+    if row["test"] != "eqy" and row["test"] not in unmodified.result():
+        return row, f"not judged, {row['test']} fails without the fault"
     work = tempfile.mkdtemp(prefix=f"ekt-mutant-{row['id']}-")
     try:
-        for folder in ("rtl", "dv", "include"):
-            shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder),
-                            ignore=shutil.ignore_patterns("build", "__pycache__"))
+        copy_tree(work)
         if not apply(row, work):
             return row, "line gone"
         if row["test"] == "eqy":
             return row, prove_equivalent(row, work)
-        cmd = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--test", row["test"],
-               "--seed", str(seed), "--jobs", str(jobs), "--build-root", os.path.join(work, "build"),
-               "--runtime-root", os.path.join(ROOT, "build", "sim", "runtime")]
-        result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
+        result = subprocess.run(test_command(work, [row["test"]], jobs, seed),
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
         output = result.stdout.decode(errors="replace")
         if "build failed" in output:
             log = re.search(r"FAILED, see (\S+)", output)
@@ -292,13 +330,18 @@ def run(jobs, seed, only_ci, units, ids=None):
             history = json.load(handle)
     except (OSError, ValueError):
         history = {}
-    rows.sort(key=lambda r: -history.get("run " + r["test"], 0))
-    # One row a core, so that an eqy proof or a simulation, which runs on one
+    # The eqy proofs take minutes each, so they start first, beside the run
+    # of the unmodified copy, which every simulated row waits for. The pool
+    # takes tasks in order, so that run has started before any row.
+    rows.sort(key=lambda r: (r["test"] != "eqy", -history.get("run " + r["test"], 0)))
+    # One task a core, so that an eqy proof or a simulation, which runs on one
     # core, leaves no other core idle
     killed = failed = waived = 0
-    workers = max(1, min(len(rows), jobs))
+    tests = sorted({r["test"] for r in rows} - {"eqy", "waived"})
+    workers = max(1, min(len(rows) + 1, jobs))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run_row, row, 1, seed) for row in rows]
+        unmodified = pool.submit(run_unmodified, tests, 1, seed)
+        futures = [pool.submit(run_row, row, 1, seed, unmodified) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, outcome = future.result()
             print(f"mutant {row['id']:>3} {row['unit']:<18} {row['test']:<22} {outcome}", flush=True)
