@@ -1001,10 +1001,10 @@ longest first by the durations of the previous run, so the last builds
 overlap the first tests. Every model is compiled with the evaluation code at
 -O1 and the run-once code at -O0 (see the comment in ``dv/run_tests.py``).
 Verilator's long evaluation functions are split at 1,000 statements, which
-takes about a third off gcc's time on the large models. The Verilator
-runtime library is compiled once for each set of compile flags into
-``build/sim/runtime`` and copied into every model that uses it, the mutant
-rows' models included.
+takes about a third off gcc's time on the large models. When ccache is
+installed (``.ci/run`` installs it), every compile goes through it with the
+cache in ``build/ccache``, so the Verilator runtime library is compiled once
+for each set of compile flags and not once for each model.
 
 Coverage
 --------
@@ -1059,6 +1059,17 @@ the original by eqy, and a waived row carries its reason in the table. The
 script finds each row's line by its old text, nearest to the recorded line
 number, so rows survive edits above them.
 
+Before the simulated rows, the script builds and runs their tests on an
+unmodified copy of the tree. A row is judged only if its test passes there,
+and otherwise it fails the run. Every copy is built with ``--incremental``,
+which keeps Verilator's large evaluation files apart and names the sources
+relative to the model folder, so the copies generate the same C++ text
+except where the fault is. The unmodified copy fills the compiler cache,
+and a row then compiles only the one or two files that its fault changes.
+A fault that changes the model's header recompiles every file that
+includes it. The eqy rows start first, beside the unmodified copy, because
+each of them takes minutes.
+
 Results
 -------
 
@@ -1111,25 +1122,28 @@ CI time
 -------
 
 These are the stage times that ``.ci/run`` printed in a clean clone with an
-empty HOME, pinned to four cores (``taskset -c 0-3``) of an 8-core machine
-whose other cores ran a layout, while other test runs shared the four. The
-whole run took 51 minutes 32 seconds of wall time and 95 minutes of user and
-system CPU time. It has not been run on two cores (see the known issues).
+empty HOME, pinned to two cores (``taskset -c 0,1``) of an 8-core machine
+whose other six cores ran layouts and other test runs. The whole run took 29
+minutes 8 seconds of wall time and 54 minutes of user and system CPU time.
+It has not been timed on all eight cores.
 
 ===========================================  ===========
 stage                                        wall
 ===========================================  ===========
-``make lint`` (six builds)                   41 s
-``make elab`` (default size only)            89 s
+``make lint`` (six builds)                   50 s
+``make elab`` (default size only)            91 s
 ``make galois``                              40 s
-``make test SEED=11`` (104 tests, coverage)  1431 s
-``make coverage``                            6 s
-``make formal`` (five proofs)                127 s
-``make mutants`` (34 rows)                   1356 s
+``make test SEED=11`` (104 tests, coverage)  891 s
+``make coverage``                            3 s
+``make formal`` (five proofs)                58 s
+``make mutants`` (34 rows)                   613 s
 ===========================================  ===========
 
-Most of the test time is gcc on the coverage-instrumented models, and each
-mutant row compiles a whole testbench of its own.
+Most of the test time is gcc on the coverage-instrumented models. The 28
+builds took 1,351 s and the 104 simulations 427 s, and the runner kept both
+cores busy. A simulated mutant row compiles only the files that its fault
+changes, so the four eqy proofs and the builds of the unmodified copy take
+most of the mutant stage.
 
 Of the 59 lines that the CI run missed, 40 are in the encoder's constant
 functions (``rtl/include/ekt_enc_code.vh``), which run only at elaboration
