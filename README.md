@@ -66,12 +66,13 @@ register header for software is `include/ekt_regs.h`.
 | `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
 | `make pnr UNIT=ekt_select PARAMS=MPAR=8` | layout of one unit at the given size (40 to 90 minutes for 2,000 to 14,000 cells on two cores) |
 
-CI runs `.ci/run`, which installs the Python packages and runs lint, elab,
-galois, `make test SEED=11`, coverage, formal and the mutants, and prints
-the time of each stage. In a clean clone with an empty HOME it passed in 52
-minutes pinned to four cores of a machine that a layout and other test runs
-shared (95 CPU-minutes). It has not been measured on two cores. `make synth`,
-`make gates` and `make pnr` run outside CI.
+CI runs `.ci/run`, which installs ccache and the Python packages and runs
+lint, elab, galois, `make test SEED=11`, coverage, formal and the mutants,
+and prints the time of each stage. In a clean clone with an empty HOME,
+pinned to two cores of an 8-core machine whose other six cores ran layouts
+and other test runs, it passed in 29 minutes (54 CPU-minutes). On all eight
+cores it has not been measured. `make synth`, `make gates` and `make pnr`
+run outside CI.
 
 ## Results
 
