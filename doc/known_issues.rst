@@ -51,14 +51,6 @@ carries it today.
        with its enable widened to every cycle in which the input side
        advances is such a fault. It reloads the same row from the unchanged
        beat stage and passes ``enc_rand``. No power run measures the encoder.
-   * - CI time on two cores not measured
-     - ``.ci/run`` passed in 51 minutes 32 seconds and 95 CPU-minutes in a
-       clean clone pinned to four shared cores. On two cores that is near
-       the hour, against the aim of well inside one, and no run pinned to two
-       cores has been made. Most of the cost is gcc on the coverage models
-       and on the mutant rows, each of which compiles a whole testbench. The
-       reductions planned (a shared build of the Verilator runtime, -O0 for
-       short-running models, one mutant row a core) are not in the scripts.
    * - make pnr does not pass
      - Of the 18 layouts of the list, 8 pass (``ekt_lane`` at MPAR = 4,
        ``ekt_sequencer``, ``ekt_algebraic``, ``ekt_emit``,
