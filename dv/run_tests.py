@@ -7,6 +7,7 @@ import heapq
 import json
 import os
 import re
+import shutil
 import subprocess
 import sys
 import threading
@@ -60,31 +61,59 @@ def build_key(test):
     return f"{test['area']}-{test['top']}" + (f"-{params}" if params else "")
 
 
-# The model's run-once code holds every coverage point's registration, and
-# gcc takes many minutes over it at -O1 or above, so it is built at -O0. The
-# evaluation code at -O1 runs the tests about as fast as at -O2 and compiles
-# in about half the time.
-def build(key, test, build_root, jobs, defines, coverage):
+# The model's run-once code holds every coverage point's registration and
+# compiles at -O0. The evaluation code at -O1 runs the tests about as fast as
+# at -O2 and compiles in about half the time.
+#
+# Verilator writes evaluation functions of up to 15,000 lines, and gcc's time
+# grows faster than their length, so they are split at 1,000 statements.
+# Leaving FRE and DSE, which spend their time walking aliases, out of -O1
+# saves a sixth more, and the tests run no slower. Together this takes close
+# to half off the gcc time of a large model, and -O0 would then save too
+# little to pay for tests that run three to ten times slower.
+#
+# Every model links the same Verilator runtime, which takes gcc about 20 s.
+# With ccache installed, it is compiled once for each set of flags, in
+# build/ccache unless told otherwise.
+#
+# Verilator's files are grouped into one per build job, which compiles
+# fastest. Incremental builds ask for four groups, which leaves every large
+# evaluation file on its own and gathers only the small ones, and name every
+# source relative to the model folder, so that a copy of the tree generates
+# the same text. A copy with one RTL line changed then finds all but one or
+# two of its objects in ccache.
+def build(key, test, build_root, jobs, defines, coverage, cache_dir, incremental=False):
     mdir = os.path.join(build_root, key)
-    files_f = os.path.join(ROOT, "dv", "tb", test["area"], "files.f")
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-j", str(jobs),
+    tree = os.path.relpath(ROOT, mdir) if incremental else ROOT
+    files_f = os.path.join(tree, "dv", "tb", test["area"], "files.f")
+    groups = 4 if incremental else jobs
+    cmd = ["verilator", "--main", "--exe", "--timing", "--assert", "-j", str(jobs),
+           "--output-groups", str(groups), "--output-split-cfuncs", "1000",
            "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-MULTIDRIVEN",
            "--x-assign", "unique", "--x-initial", "unique",
-           "+incdir+" + os.path.join(ROOT, "rtl", "include"),
-           "+incdir+" + os.path.join(ROOT, "dv", "tb", "common"),
-           "-CFLAGS", "-I" + os.path.join(ROOT, "dv", "model"),
-           "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2",
-           "-Mdir", mdir, "-F", files_f, "--top-module", test["top"], "-o", "sim"]
+           "+incdir+" + os.path.join(tree, "rtl", "include"),
+           "+incdir+" + os.path.join(tree, "dv", "tb", "common"),
+           "-CFLAGS", "-I" + os.path.join(tree, "dv", "model"),
+           "-Mdir", ".", "-F", files_f, "--top-module", test["top"], "-o", "sim"]
     cmd += [f"-G{k}={v}" for k, v in sorted(test["params"].items())]
     cmd += [f"+define+{d}" for d in defines]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
-    cmd += model_sources()
+    cmd += [os.path.join(tree, os.path.relpath(p, ROOT)) for p in model_sources()]
+    make_cmd = ["make", "-C", mdir, "-f", f"V{test['top']}.mk", "-j", str(jobs),
+                "OPT_FAST=-O1 -fno-tree-fre -fno-tree-dse", "OPT_SLOW=-O0", "OPT_GLOBAL=-O2"]
+    env = dict(os.environ)
+    if cache_dir and shutil.which("ccache"):
+        make_cmd.append("OBJCACHE=ccache")
+        env["CCACHE_DIR"] = cache_dir
     os.makedirs(mdir, exist_ok=True)
     start = time.time()
     with open(os.path.join(mdir, "build.log"), "w") as log:
-        result = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=mdir)
-    return result.returncode == 0, os.path.join(mdir, "build.log"), time.time() - start
+        ok = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=mdir).returncode == 0
+        log.flush()
+        ok = ok and subprocess.run(make_cmd + ["sim"], stdout=log, stderr=subprocess.STDOUT,
+                                   env=env).returncode == 0
+    return ok, os.path.join(mdir, "build.log"), time.time() - start
 
 
 def run(test, key, build_root, seed, timeout, coverage):
@@ -165,13 +194,18 @@ class Scheduler:
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--test", help="run only this test (name from a tests.list)")
+    parser.add_argument("--test", action="append", default=[],
+                        help="run only this test (name from a tests.list), more than once for more")
     parser.add_argument("--area", help="run only the tests of dv/tb/AREA")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("-p", "--param", action="append", default=[],
                         help="override NENG, MPAR or LLR_WIDTH, e.g. -p MPAR=2")
     parser.add_argument("-D", "--define", action="append", default=[])
     parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "sim"))
+    parser.add_argument("--cache-dir", default=os.path.join(ROOT, "build", "ccache"),
+                        help="ccache folder, used when ccache is installed")
+    parser.add_argument("--incremental", action="store_true",
+                        help="build for reuse of unchanged objects by a copy of the tree")
     parser.add_argument("--jobs", type=int, default=max(1, min(8, os.cpu_count() or 1)))
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--coverage", action="store_true",
@@ -181,9 +215,10 @@ def main():
 
     tests = parse_lists(args.area)
     if args.test:
-        tests = [t for t in tests if t["name"] == args.test]
-        if not tests:
-            sys.exit(f"no test named {args.test}")
+        unknown = sorted(set(args.test) - {t["name"] for t in tests})
+        if unknown:
+            sys.exit("no test named " + ", ".join(unknown))
+        tests = [t for t in tests if t["name"] in args.test]
     for override in args.param:
         key, _, value = override.partition("=")
         if key not in PARAM_NAMES or not value:
@@ -203,6 +238,7 @@ def main():
     # A coverage build lives apart, so that switching back and forth never
     # runs a stale model
     build_root = os.path.abspath(args.build_root)
+    cache_dir = os.path.abspath(args.cache_dir)
     suffix = "-cov" if args.coverage else ""
     coverage_dir = os.path.join(build_root, "coverage")
     os.makedirs(coverage_dir, exist_ok=True)
@@ -252,7 +288,7 @@ def main():
     def build_action(key, members):
         def action():
             ok, log, seconds = build(key, members[0], build_root, per_build_jobs, args.define,
-                                     args.coverage)
+                                     args.coverage, cache_dir, args.incremental)
             history["build " + key] = seconds
             report(f"build {key}: {'ok' if ok else 'FAILED, see ' + log}")
             for test in members:
