@@ -11,6 +11,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -215,6 +216,11 @@ def apply(row, copy_root):
     return True
 
 
+# An eqy proof of a register-block row takes about 5 GB, so at most two run
+# at once, which keeps the stage inside 24 GB on eight cores.
+EQY_SLOTS = threading.BoundedSemaphore(2)
+
+
 def prove_equivalent(row, work):
     # A row may bring its own eqy script (dv/mutants/eqy/ROW.eqy) to prove a
     # large module at a reduced size; @GOLD@ and @GATE@ name the two rtl folders.
@@ -234,9 +240,10 @@ def prove_equivalent(row, work):
         text += "[strategy sat]\nuse sat\ndepth 3\n"
     with open(config, "w") as handle:
         handle.write(text)
-    result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), config],
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=work,
-                            env=dict(os.environ, TMPDIR="/tmp"))
+    with EQY_SLOTS:
+        result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), config],
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=work,
+                                env=dict(os.environ, TMPDIR="/tmp"))
     output = result.stdout.decode(errors="replace")
     if result.returncode == 0 and "Successfully proved designs equivalent" in output:
         return "equivalent (eqy)"
