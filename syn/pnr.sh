@@ -12,15 +12,17 @@ cores=${PNR_CORES:-2}
 
 # The whole ekt_top is far past what the flow routes here, so every unit with
 # logic is laid out on its own, at MPAR=8 where it stays near 40,000 cells.
-# The lane, the iteration control and ingress are laid out at MPAR=4, and one
-# word check at MPAR=8 stands for the eight of the iteration control. Egress
-# at MPAR=8 reads four 768-bit words and has more pins than the die edge holds,
-# so it is laid out at MPAR=4 with its four engines.
+# The lane is laid out whole at MPAR=4, with its clock gates, and its
+# algebraic and emit stages also at MPAR=8. The select and receive stages
+# clock most of their registers from their gate, and laid out without it they
+# get two unbalanced clock trees that the design never has, so they are laid
+# out only inside the lane. The iteration control is laid out at MPAR=4, with
+# one word check at MPAR=8 standing for its eight. Ingress is past 40,000
+# cells at MPAR=4 and is laid out at MPAR=2, and egress, whose pins outgrow
+# the die edge at MPAR=8, at MPAR=4, both with their four engines.
 units=(
   "ekt_lane MPAR=4"
-  "ekt_receive MPAR=8"
   "ekt_algebraic MPAR=8"
-  "ekt_select MPAR=8"
   "ekt_emit MPAR=8"
   "ekt_sequencer MPAR=8"
   "ekt_rprime_stage MPAR=8"
@@ -31,7 +33,7 @@ units=(
   "ekt_emit_feed MPAR=8"
   "ekt_write_back MPAR=8"
   "ekt_frame_store MPAR=8"
-  "ekt_ingress NENG=4 MPAR=4"
+  "ekt_ingress NENG=4 MPAR=2"
   "ekt_egress NENG=4 MPAR=4"
   "ekt_csr NENG=4 MPAR=8"
   "ekt_encoder MPAR=8"
