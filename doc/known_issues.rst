@@ -3,8 +3,8 @@ Known issues
 
 This is the one list of failing tests, missed targets and features that are
 not built yet, with the reason for each. A failing test stays in its test list
-with the ``known_failure`` mark (see the verification chapter), and no test
-carries it today.
+with the ``known_failure`` mark (see the verification chapter), and
+``top_rand_resets_e4`` carries it today.
 
 .. list-table::
    :header-rows: 1
@@ -111,6 +111,20 @@ carries it today.
        and only 1 delivered, the rest lost to five resets. The test
        therefore asks for a quarter of the frames that no reset lost,
        which such a seed meets with one frame.
+   * - top_rand_resets misses its first-cycle beat at some seeds
+     - The test requires an input beat accepted in the first cycle after a
+       reset (first_cycle_beat). The frame sent after the forced reset can
+       still be held back there by the source's random gap, and no frame is
+       lined up after a random reset at all, so the cover point is then
+       missed and the test fails. TREADY was high in each of those cycles
+       and TVALID low. Of seeds 1 to 20 without 11 this happened at seed 10
+       (``top_rand_resets``) and seed 15 (``top_rand_resets_m8``) at the
+       listed sizes, at none at NENG = 1 and MPAR = 2, and at seeds 1, 4, 9
+       and 14 at NENG = 2 and MPAR = 4. ``top_rand_resets_e4`` keeps the
+       case at NENG = 4 and MPAR = 8, where it fails at seed 11. A test list
+       cannot fix a seed, because the runner's ``+seed`` comes ahead of the
+       list's plusargs and the first match is taken, so that entry passes at
+       seeds 1 to 3 and is reported there as an unexpected pass.
    * - oldest-READY rule reached only through the testbench
      - In normal operation a free context takes a slot in the cycle it
        becomes READY, so two READY slots are never offered together.
