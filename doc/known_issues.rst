@@ -4,7 +4,7 @@ Known issues
 This is the one list of failing tests, missed targets and features that are
 not built yet, with the reason for each. A failing test stays in its test list
 with the ``known_failure`` mark (see the verification chapter), and
-``top_rand_resets_e4`` carries it today.
+``top_rand_resets_e4`` and ``top_lenerr_stall_e2`` carry it today.
 
 .. list-table::
    :header-rows: 1
@@ -125,6 +125,14 @@ with the ``known_failure`` mark (see the verification chapter), and
        cannot fix a seed, because the runner's ``+seed`` comes ahead of the
        list's plusargs and the first match is taken, so that entry passes at
        seeds 1 to 3 and is reported there as an unexpected pass.
+   * - top_lenerr_stall misses status_in_and_out_frames at some seeds
+     - The test reads STATUS once per frame, after holding the TLAST beat
+       for a random 0 to 2,500 cycles, and leaves to timing whether an input
+       frame is then in progress. At seed 13 of ``top_lenerr_stall_m8`` (of
+       seeds 1 to 20 without 11) no read landed inside an input frame, so
+       the cover point was missed and the test failed, with all 16 frames
+       delivered and checked. ``top_lenerr_stall_e2`` keeps the case at
+       NENG = 2 and MPAR = 8, where it fails at seed 11 in the same way.
    * - oldest-READY rule reached only through the testbench
      - In normal operation a free context takes a slot in the cycle it
        becomes READY, so two READY slots are never offered together.
