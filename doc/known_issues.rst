@@ -116,12 +116,15 @@ with the ``known_failure`` mark (see the verification chapter), and
        reset (first_cycle_beat). The frame sent after the forced reset can
        still be held back there by the source's random gap, and no frame is
        lined up after a random reset at all, so the cover point is then
-       missed and the test fails. TREADY was high in each of those cycles
-       and TVALID low. Of seeds 1 to 20 without 11 this happened at seed 10
-       (``top_rand_resets``) and seed 15 (``top_rand_resets_m8``) at the
-       listed sizes, at none at NENG = 1 and MPAR = 2, and at seeds 1, 4, 9
-       and 14 at NENG = 2 and MPAR = 4. ``top_rand_resets_e4`` keeps the
-       case at NENG = 4 and MPAR = 8, where it fails at seed 11. A test list
+       missed and the test fails. Of seeds 1 to 20 without 11 this happened
+       at seed 10 (``top_rand_resets``) and seed 15 (``top_rand_resets_m8``)
+       at the listed sizes, at none at NENG = 1 and MPAR = 2, and at seeds
+       1, 4, 9 and 14 at NENG = 2 and MPAR = 4. At seeds 21 to 40 at the
+       listed sizes it happened at seed 39 and at seeds 22, 26, 28, 32, 34
+       and 35 of ``_m8``. ``top_rand_resets_e4`` keeps the case at
+       NENG = 4 and MPAR = 8, where it fails at seed 11. In that case and the
+       seven of seeds 1 to 20, a port monitor showed TREADY high and TVALID
+       low in every first cycle after a reset. A test list
        cannot fix a seed, because the runner's ``+seed`` comes ahead of the
        list's plusargs and the first match is taken, so that entry passes at
        seeds 1 to 3 and is reported there as an unexpected pass.
