@@ -172,23 +172,23 @@ section).
 ================================  ===============
 figure                            NENG=4, MPAR=8
 ================================  ===============
-cells, macros included            2,177,982
+cells, macros included            2,180,066
 fakeregfile_128x64 macros         360
-registers (OpenSTA count)         253,472
-area (um^2, macros included)      372,920
+registers (OpenSTA count)         253,512
+area (um^2, macros included)      373,400
 worst setup slack                 +298 ps
 total negative slack              0
-lane part, wall time and peak     1 min 13 s, 0.2 GB
-engine part, wall time and peak   2 min 47 s, 3.1 GB
-top part, wall time and peak      7 min 18 s, 4.7 GB
-linked timing, wall time, peak    3 min 10 s, 7.6 GB
+lane part, wall time and peak     2 min 51 s, 0.2 GB
+engine part, wall time and peak   5 min 15 s, 2.9 GB
+top part, wall time and peak      10 min 50 s, 4.7 GB
+linked timing, wall time, peak    3 min 14 s, 7.6 GB
 ================================  ===============
 
-The figures were measured with ``make synth`` on an 8-core machine with four
-cores for the flow. The part times are Yosys's own, and the three parts ran
-side by side, so the whole target took about 11 minutes. The worst path runs
-from PENABLE to PSLVERR, an input-to-output path that has only 20% of the
-cycle. No path failed, so no RTL change was needed for timing and the SDC
+The figures were measured with ``make synth`` on an 8-core machine, with
+four cores for the flow that layouts also used. The part times are Yosys's
+own, and the three parts ran side by side, so the whole target took 14
+minutes. The worst path runs from PENABLE to PSLVERR, an input-to-output
+path that has only 20% of the cycle. No path failed, so no RTL change was needed for timing and the SDC
 holds no exception beyond the two above. The worst slack of each unit is
 below. The units the block was expected to find hardest (the algebraic first
 stage, the receive rank network and merge, the select compare, the ingress
@@ -208,7 +208,7 @@ algebraic, with its inverse and tables   +827
 egress                                   +1099
 emit                                     +1345
 frame store                              +1357
-write-back                               +1358
+write-back                               +1380
 select                                   +1393
 iteration control                        +1459
 receive                                  +1481
