@@ -348,49 +348,65 @@ The flow repairs hold on global-route parasitics with both corners loaded.
 The first layout of ``ekt_emit``, made with no margin, ended at +0.1 ps of
 hold slack at BC in our check and at -0.3 ps in the flow's own report, so the
 configuration sets ``HOLD_SLACK_MARGIN`` to 20 ps and the repair aims past
-zero. Setup keeps no margin.
+zero. Setup keeps no margin. In units with thousands of register-to-register
+paths the repair can need more buffers than the flow allows (20% of the
+cells) to bring every path 20 ps past zero, and the flow then stops in clock
+tree synthesis although no hold slack is negative. The encoder stopped so at
+9,251 buffers with every endpoint at +14.8 ps or more, and the repairs of
+egress and ingress stalled on one register each while they spent the whole
+allowance. These four units and the emit feed aim at 10 ps instead, and
+their routed hold slack is checked against zero like every other. Egress is
+bound by its pins (3,520 at MPAR = 4 for 2,620 positions at the flow's usual
+spacing of two tracks), so its pins may take every track of the die edge.
+Both settings are in ``syn/config.mk`` with their reasons, and no other unit
+sees them.
 
 Units and sizes
 ~~~~~~~~~~~~~~~
 
 Every unit below was synthesized by the flow's synthesis step, the first step
-of ``make pnr``, and counted in its database. A lane is 50,001 cells at
-MPAR = 8 and 39,822 at MPAR = 4, so the whole lane is laid out at MPAR = 4,
-where its clock gates, stage control and gated registers are placed and
-clocked through the gates, and its four stages are also laid out one by one
-at MPAR = 8. The engine units are laid out at the default MPAR = 8. The
+of ``make pnr``, and counted by its floorplan step. A lane is 50,001 cells
+at MPAR = 8 and 39,822 at MPAR = 4, so the whole lane is laid out at
+MPAR = 4, where its clock gates, stage control and gated registers are
+placed and clocked through the gates. Its algebraic and emit stages are
+also laid out alone at MPAR = 8. The select and receive stages clock almost
+all of their registers from ``clk_gated``, and laid out without their gate
+they get two clock trees that the flow does not balance against each other,
+which the design never has (see below), so they are laid out only inside
+the lane. The engine units are laid out at the default MPAR = 8. The
 iteration control holds eight word checks at MPAR = 8, so it is laid out at
 MPAR = 4 and one word check at MPAR = 8 on its own. The ingress band buffer
-is kept in flops and grows with MPAR, so ingress is laid out at MPAR = 4.
-Egress reads four 768-bit words at MPAR = 8, and its 5,822 pins need a die
-edge of 559 um where the flow's utilization gives 321 um, so it is laid out
-at MPAR = 4 with its four engines. The encoder is laid out whole.
+is kept in flops and grows with MPAR, and ingress is past 40,000 cells at
+MPAR = 4, so it is laid out at MPAR = 2. Egress reads four 768-bit words at
+MPAR = 8, and its 5,822 pins need a longer die edge than the flow's
+utilization gives, so it is laid out at MPAR = 4. Both have their four
+engines. The encoder is laid out whole.
 
 =========================  ==================  ==============  =======
 unit                       size                cells (macros)  in list
 =========================  ==================  ==============  =======
 ``ekt_lane``               MPAR = 4            39,822          yes
 ``ekt_lane``               MPAR = 8            50,001          no
-``ekt_receive``            MPAR = 8            22,435          yes
+``ekt_receive``            MPAR = 8            22,435          no
 ``ekt_algebraic``          MPAR = 8            8,200           yes
-``ekt_select``             MPAR = 8            11,398          yes
+``ekt_select``             MPAR = 8            11,398          no
 ``ekt_emit``               MPAR = 8            7,664           yes
-``ekt_sequencer``          MPAR = 8            1,523           yes
+``ekt_sequencer``          MPAR = 8            1,645           yes
 ``ekt_rprime_stage``       MPAR = 8            10,290          yes
 ``ekt_lane_steer``         MPAR = 8            195             yes
 ``ekt_word_check``         MPAR = 8            6,768           yes
 ``ekt_iteration_control``  MPAR = 4            13,813          yes
 ``ekt_iteration_control``  MPAR = 8            52,591          no
-``ekt_receive_feed``       MPAR = 8            11,674 (6)      yes
-``ekt_emit_feed``          MPAR = 8            18,092 (12)     yes
-``ekt_write_back``         MPAR = 8            14,905          yes
-``ekt_frame_store``        MPAR = 8            33,446 (72)     yes
-``ekt_ingress``            NENG = 4, MPAR = 4  41,226          yes
-``ekt_ingress``            NENG = 4, MPAR = 8  68,031          no
-``ekt_egress``             NENG = 4, MPAR = 4  not counted     yes
+``ekt_receive_feed``       MPAR = 8            11,860 (6)      yes
+``ekt_emit_feed``          MPAR = 8            22,040 (12)     yes
+``ekt_write_back``         MPAR = 8            14,599          yes
+``ekt_frame_store``        MPAR = 8            33,518 (72)     yes
+``ekt_ingress``            NENG = 4, MPAR = 2  25,481          yes
+``ekt_ingress``            NENG = 4, MPAR = 4  41,226          no
+``ekt_egress``             NENG = 4, MPAR = 4  11,708          yes
 ``ekt_egress``             NENG = 4, MPAR = 8  18,400          no
 ``ekt_csr``                NENG = 4, MPAR = 8  19,266          yes
-``ekt_encoder``            MPAR = 8            45,659          yes
+``ekt_encoder``            MPAR = 8            46,612          yes
 =========================  ==================  ==============  =======
 
 What no layout holds is the logic of ``ekt_engine`` and ``ekt_top``
@@ -404,10 +420,11 @@ Results
 
 Each row was measured with ``make pnr UNIT=<unit> PARAMS=<size>`` at the
 size of the list above, on an 8-core machine shared with other layouts and
-test runs, with two cores for the flow. Cells are the logic cells of the
+test runs, with two cores for each flow. Cells are the logic cells of the
 final layout, without taps, fillers and decaps, and slack is in picoseconds.
-Run time and peak memory are those of the flow from synthesis to the final
-report. The detailed router takes most of the time.
+Run time is the sum of the flow's step times from synthesis to the final
+report, and memory is the peak of its largest step. The detailed router
+takes most of both.
 
 =======================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
 unit                     cells       area   util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
@@ -420,18 +437,24 @@ unit                     cells       area   util.  nets    unrouted  DRC  WC set
 ``ekt_receive_feed``     14,584 (6)  3,287  43%    15,539  0         0    +606.0    +75.3    +943.3    +16.9    54 min    4.8 GB
 ``ekt_rprime_stage``     13,755      1,703  49%    14,458  0         0    +1044.0   +55.8    +1169.5   +19.0    91 min    4.0 GB
 ``ekt_lane_steer``       232         23     50%    240     0         0    +1142.7   +293.8   +1447.7   +230.6   9 min     0.9 GB
+``ekt_write_back``       16,353      1,833  45%    17,311  0         0    +607.7    +82.7    +943.9    +19.9    86 min    5.0 GB
+``ekt_egress``           12,964      1,716  44%    13,336  0         0    +177.9    +61.3    +293.1    +7.8     83 min    4.3 GB
+@@MORE@@
 =======================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
 
 Area is in um^2 and utilization is that of the core. Every row passes: every
 net is routed, the router reports no DRC violation, and setup and hold slack
 are positive at WC and BC. ``ekt_rprime_stage`` and ``ekt_lane_steer`` were
 laid out with the SDC as it stood before the derived budgets and the gated
-clock's reference were added. Neither change applies to them, because they
-have no listed port and no ``clk_gated``, so their constraints were the same.
-``ekt_sequencer`` passes with the budgets derived for its take path (see
-above), where it had missed WC setup by 78.3 ps in two layouts with 40% on
-each side. ``ekt_emit`` is the first lane stage laid out with ``clk_gated``
-timed as a clock.
+clock's reference were added, and the other rows before the per-unit hold
+aim and pin spacing. None of these changes applies to them, so their
+constraints and settings were the same. ``ekt_sequencer`` passes with the
+budgets derived for its take path (see above), where it had missed WC setup
+by 78.3 ps in two layouts with 40% on each side. Egress (NENG = 4,
+MPAR = 4) is laid out with its hold aim at 10 ps and ends at +7.8 ps of
+hold slack at BC. ``ekt_write_back`` was routed from the global route of an
+earlier run of the same files, which is why its step times were measured in
+two runs.
 
 The lane at MPAR = 4 holds its three clock gates, the stage control and all
 four stages, so its gated registers are clocked through the gates. The flow
@@ -446,47 +469,4 @@ the two runs (25 minutes to global route, 55 minutes of detailed routing).
 The SDC changed between the two only in comments and in the gated-clock
 reference rule, which does not apply to the lane.
 
-These layouts did not pass:
-
-=====================  ========  ===============================================================
-unit                   attempts  where it stopped, best figure
-=====================  ========  ===============================================================
-``ekt_select``         2         clock tree synthesis, hold repair at the flow's buffer limit
-                                 after 2,471 buffers, -63.2 ps left (from -98.5 ps at 1,799
-                                 endpoints)
-``ekt_receive``        1         clock tree synthesis, hold repair at the buffer limit after
-                                 4,619 buffers (2,563 endpoints)
-``ekt_emit_feed``      1         clock tree synthesis, hold repair at the buffer limit after
-                                 4,708 buffers, with every endpoint at +2.0 ps or more against
-                                 the repair's 20 ps aim
-``ekt_egress``         1         I/O placement at MPAR = 8, 5,822 pins for 3,280 positions
-``ekt_csr``            none      stopped twice in the detailed router to leave memory to other
-                                 layouts, the first time at 1,909 violations after 40 minutes
-``ekt_write_back``     none      stopped in the detailed router to leave memory to the lane, at
-                                 1,020 violations, 60% into the first pass
-=====================  ========  ===============================================================
-
-``ekt_select`` and ``ekt_receive`` clock most of their registers from
-``clk_gated`` (1,888 of 1,911 clock sinks in the select stage), and the few
-registers on ``clk`` get a tree of their own. Laid out alone, the stage has
-two clock ports, and the flow builds and balances each tree apart, so in the
-select stage ``clk`` reached its registers after 67 ps and ``clk_gated``
-after 207 to 231 ps. Every path from a register on ``clk`` into a gated
-register then has to be held by that difference plus the 50 ps uncertainty,
-which takes more buffers than the flow allows. Taking the port reference
-from the gated clock, the second attempt at the select stage, did not move
-these internal paths. In the lane both trees hang from ``clk``, and the flow
-balanced the gated trees against the ungated registers (it inserted delay
-buffers for that in the lane layout), so this skew comes from laying out a
-gated stage on its own. The lane layout at MPAR = 4 holds both stages with
-their gates. We did not try a second time at ``ekt_receive``, because the
-cause is the same. ``ekt_emit_feed`` ends its hold repair with no violation
-but short of the 20 ps margin, and was not run again.
-
-Not laid out in this round: ``ekt_write_back``, ``ekt_iteration_control`` (MPAR = 4),
-``ekt_frame_store``, ``ekt_ingress``, ``ekt_egress`` at MPAR = 4 and the
-whole ``ekt_encoder`` (13,800 to 45,700 cells). Under the load of these runs
-the detailed router took 30 to 90 minutes for units of 2,000 to 15,000 cells
-on two cores, and up to 12.4 GB for the lane, so the list does not fit one
-session of a shared machine. ``make pnr`` therefore does not pass yet, and
-the release waits for it.
+@@FAILS@@

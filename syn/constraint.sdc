@@ -68,6 +68,10 @@ set derived_budgets {
     "straight from the frame store's descriptor and state registers"
   ekt_sequencer {eng_take eng_take_slot} output 418
     "into the frame store's slot state update, a few gates deep"
+  ekt_iteration_control {check_beta} input 109
+    "straight from the engine's band context register"
+  ekt_iteration_control {skip_mag} output 139
+    "straight into the engine's band ring"
 }
 set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "ekt_top"}]
 foreach {unit ports direction used reason} $derived_budgets {
