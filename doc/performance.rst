@@ -244,13 +244,13 @@ step (NENG = 1, MPAR = 2, seed 1)          result
 =========================================  ==========
 ``top_smoke`` on the flattened netlist     passed
 reset from X in Icarus, 3,080 checks       passed
-synthesis and timing                       14 min
-netlist flattening, Verilator build, run   22 min
+synthesis and timing                       5 min
+netlist flattening, Verilator build, run   8 min
 Icarus build and run                       1 min
 =========================================  ==========
 
 The times are wall-clock times that ``make gates`` printed on a shared
-8-core machine, so the whole target takes about 40 minutes. The netlist is
+8-core machine, so the whole target took 13 minutes and 4.7 GB. The netlist is
 the linked netlist of ``make synth`` (lane, engine and top joined).
 
 Layout
@@ -314,14 +314,21 @@ output's driver), over every instance of the unit and every bit of the port.
 A port then gets that figure plus 10% of the cycle for wiring in place of
 40%, but only where its unit misses its layout with 40%. Each such port group
 is listed in the SDC with its figure and its reason, and every other port
-keeps 40%. The minimum delays stay at 5%. Today one unit uses the rule:
+keeps 40%. The minimum delays stay at 5%. Today two units use the rule:
 
-=================  ===============================  =========  ======  ======
-unit               ports                            direction  in top  budget
-=================  ===============================  =========  ======  ======
-``ekt_sequencer``  ``slot_desc``, ``slot_state``    input      114 ps  336 ps
-``ekt_sequencer``  ``eng_take``, ``eng_take_slot``  output     418 ps  640 ps
-=================  ===============================  =========  ======  ======
+=========================  ===============================  =========  ======  ======
+unit                       ports                            direction  in top  budget
+=========================  ===============================  =========  ======  ======
+``ekt_sequencer``          ``slot_desc``, ``slot_state``    input      114 ps  336 ps
+``ekt_sequencer``          ``eng_take``, ``eng_take_slot``  output     418 ps  640 ps
+``ekt_iteration_control``  ``check_beta``                   input      109 ps  331 ps
+``ekt_iteration_control``  ``skip_mag``                     output     139 ps  361 ps
+=========================  ===============================  =========  ======  ======
+
+The iteration control's skip magnitude is formed from the band's beta
+through about 560 ps of logic, which the 20% left between two 40% budgets
+could not hold. Its first layout missed WC setup by 167.8 ps on exactly
+these five paths, and in the top both ends are engine registers.
 
 The figures come from the full-size ``make synth`` run. Note that the rule
 works in one direction only. At some outputs the logic of the next unit takes

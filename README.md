@@ -62,7 +62,7 @@ register header for software is `include/ekt_regs.h`.
 | `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound, the egress drain time and the GF(2^7) inverse |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 | `make synth` | OpenROAD flow synthesis of the lane, the engine and the top, linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given, about 15 minutes) |
-| `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 40 minutes) |
+| `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 15 minutes) |
 | `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
 | `make pnr UNIT=ekt_select PARAMS=MPAR=8` | layout of one unit at the given size (40 to 90 minutes for 2,000 to 14,000 cells on two cores) |
 
