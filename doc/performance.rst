@@ -446,7 +446,6 @@ unit                     cells       area   util.  nets    unrouted  DRC  WC set
 ``ekt_lane_steer``       232         23     50%    240     0         0    +1142.7   +293.8   +1447.7   +230.6   9 min     0.9 GB
 ``ekt_write_back``       16,353      1,833  45%    17,311  0         0    +607.7    +82.7    +943.9    +19.9    86 min    5.0 GB
 ``ekt_egress``           12,964      1,716  44%    13,336  0         0    +177.9    +61.3    +293.1    +7.8     83 min    4.3 GB
-@@MORE@@
 =======================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
 
 Area is in um^2 and utilization is that of the core. Every row passes: every
@@ -476,4 +475,52 @@ the two runs (25 minutes to global route, 55 minutes of detailed routing).
 The SDC changed between the two only in comments and in the gated-clock
 reference rule, which does not apply to the lane.
 
-@@FAILS@@
+These layouts did not pass or did not finish:
+
+=========================  ========  ============================================================
+unit                       attempts  where it stopped, best figure
+=========================  ========  ============================================================
+``ekt_iteration_control``  1         routed with no DRC violation, WC setup -167.8 ps (TNS
+                                     -810.9 ps) on five paths from ``check_beta`` to
+                                     ``skip_mag``, hold +54.1/+15.7, BC setup +122.8
+``ekt_emit_feed``          1         clock tree synthesis, hold repair at the buffer limit after
+                                     4,708 buffers, with every endpoint at +2.0 ps or more
+                                     against the 20 ps aim
+``ekt_encoder``            1         clock tree synthesis, hold repair at the buffer limit after
+                                     9,251 buffers, every endpoint at +14.8 ps or more
+``ekt_ingress``            1         clock tree synthesis at MPAR = 2, hold repair stalled at
+                                     -1.6 ps on ``wr_eng_reg[0]`` until the buffer limit
+``ekt_frame_store``        1         global routing, congestion not cleared after 19 of its 30
+                                     extra iterations
+``ekt_csr``                none      stopped in the detailed router three times, twice to leave
+                                     memory to other layouts and once by the out-of-memory
+                                     killer at 7.4 GB while other jobs shared the machine
+``ekt_select``             2         outside the list, clock tree synthesis, hold repair at the
+                                     buffer limit after 2,471 buffers, -63.2 ps left (from
+                                     -98.5 ps at 1,799 endpoints)
+``ekt_receive``            1         outside the list, clock tree synthesis, hold repair at the
+                                     buffer limit after 4,619 buffers (2,563 endpoints)
+=========================  ========  ============================================================
+
+The iteration control now has derived budgets on the two ports of its
+failing paths (see above), and the emit feed holds its words in a ring that
+is written once (see the design chapter), where it had a five-stage shift
+line of 448-bit words that needed a hold buffer on every stage. The emit
+feed, the encoder and ingress also aim their hold repair at 10 ps. Their
+second layouts were not finished in this round.
+
+``ekt_select`` and ``ekt_receive`` clock most of their registers from
+``clk_gated`` (1,888 of 1,911 clock sinks in the select stage), and the few
+registers on ``clk`` get a tree of their own. Laid out alone, the stage has
+two clock ports, and the flow builds and balances each tree apart, so in the
+select stage ``clk`` reached its registers after 67 ps and ``clk_gated``
+after 207 to 231 ps. Every path from a register on ``clk`` into a gated
+register then has to be held by that difference plus the 50 ps uncertainty,
+which takes more buffers than the flow allows. Taking the port reference
+from the gated clock, the second attempt at the select stage, did not move
+these internal paths. In the lane both trees hang from ``clk``, and the flow
+balanced the gated trees against the ungated registers (it inserted delay
+buffers for that in the lane layout), so this skew comes from laying out a
+gated stage on its own. The two stages are therefore laid out only inside
+the lane at MPAR = 4, and their MPAR = 8 width is timed only by ``make
+synth``, without wires.
