@@ -862,13 +862,31 @@ class tb_top_test_lenerr_stall extends tb_top_flight_test;
     return 16;
   endfunction
 
+  // A STATUS read inside an input frame while a TLAST beat is held. Up to
+  // 2,500 cycles are given for an input frame with at least 32 beats left, so
+  // the read completes before it ends.
+  task status_in_input_frame();
+    bit [31:0] value;
+    for (int wait_count = 0; wait_count < 2500; wait_count++) begin
+      if (env.sb.in_frame && env.source.current != null &&
+          env.source.current.beats() - env.source.beat >= 32) begin
+        read_raw(`EKT_REG_STATUS, value);
+        return;
+      end
+      @(posedge env.vif.clk);
+    end
+  endtask
+
   // Each TLAST beat is held for a while and then meets a read, a W1C or a
-  // clear, in turn
+  // clear, in turn. Until a STATUS read has landed inside an input frame, one
+  // is aimed there first, because the random wait alone can miss every input
+  // frame at some seeds.
   task held_access(int count, bit clear_allowed);
     tb_top_expect head;
     bit [31:0] value;
     wait_last_pending(40 * half_cycles);
     env.sink.mode = SINK_HOLD;
+    if (env.sb.hits("status_in_and_out_frames") == 0) status_in_input_frame();
     env.wait_cycles($urandom_range(2500, 0));
     read_raw(`EKT_REG_STATUS, value);
     head = env.sb.expected[0];
