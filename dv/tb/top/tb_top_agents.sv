@@ -61,7 +61,8 @@ class tb_top_source;
       current = queue.pop_front();
       beat = 0;
       gap = current.lead_gap;
-      if (gap == 0 && $urandom_range(99, 0) < gap_pct) gap = $urandom_range(max_gap, 1);
+      if (gap == 0 && !current.start_at_once && $urandom_range(99, 0) < gap_pct)
+        gap = $urandom_range(max_gap, 1);
     end
 
     if (current == null || gap > 0) begin

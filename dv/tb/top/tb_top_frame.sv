@@ -159,6 +159,7 @@ class tb_top_frame;
   tb_top_noise_e noise;
   int hard_errors;
   int lead_gap;
+  bit start_at_once;
   int pause_beat;
   int pause_cycles;
   logic [MAX_DATA_W-1:0] data[$];

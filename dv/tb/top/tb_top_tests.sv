@@ -220,7 +220,7 @@ class tb_top_test_rand_profiles extends tb_top_test;
     if (!$value$plusargs("random_resets=%d", random_resets)) random_resets = 0;
     if (random_resets == 0)
       required = '{"profile_switch", "frame_lenerr", "apb_write_error", "half_16"};
-    else required = '{"apb_write_error", "reset_in_traffic", "first_cycle_beat"};
+    else required = '{"apb_write_error", "reset_in_traffic", "first_cycle_beat", "apb_first_cycle"};
   endfunction
 
   virtual function int default_frames();
@@ -275,8 +275,7 @@ class tb_top_test_rand_profiles extends tb_top_test;
 
   // Short runs can miss every random reset while frames are in flight, so
   // halfway through we reset after a random number of cycles in flight. A
-  // frame that leaves before then is followed by another. We return inside
-  // the reset, so that the next frame starts in its first cycle.
+  // frame that leaves before then is followed by another.
   task forced_reset();
     longint start = env.cycle;
     int delay = $urandom_range(int'(half_cycles), 0);
@@ -294,14 +293,27 @@ class tb_top_test_rand_profiles extends tb_top_test;
              env.sb.outstanding());
     env.sb.hit("reset_in_traffic");
     reset_now();
-    while (env.vif.rst_n !== 1'b0) @(posedge env.vif.clk);
+    env.wait_reset_done();
   endtask
 
-  // Counts the frames in flight or still queued as lost
+  // Counts the frames in flight or still queued as lost. A frame of the reset
+  // profile and a register read are queued behind the reset, so both start
+  // in its first cycle. The frame skips the source's random lead gap, and the
+  // other threads see a busy source and queue behind it.
   function void reset_now();
+    tb_top_profile reset_profile = new(q);
+    tb_top_frame frame = new(q, $urandom_range(7, 0));
+    tb_top_apb_req req;
     lost += env.sb.outstanding() + env.source.queue.size() +
         ((env.source.current != null && env.source.beat == 0) ? 1 : 0);
     env.reset_start($urandom_range(12, 4));
+
+    frame.build(reset_profile, random_noise(), $urandom_range(3, 0), random_length(20));
+    frame.start_at_once = 1;
+    env.source.queue.push_back(frame);
+    sent++;
+    req = new(0, 12'($urandom_range(12'h3FF, 0)) & 12'hFFC, 0, 0, 1);
+    env.apb.queue.push_back(req);
   endfunction
 
   // Staging writes, commits, reads and errors beside the frames
