@@ -344,6 +344,10 @@ class tb_top_test_rand_profiles extends tb_top_test;
         read(`EKT_REG_IRQ_STATUS, value);
       end
     end
+
+    // A short run at a large build can send its last frame before the
+    // random picks made any bad write, so one is made then
+    if (env.sb.hits("apb_write_error") == 0) bad_write();
   endtask
 
   // Any mask, and now and then zero for a while
