@@ -3,8 +3,8 @@ Known issues
 
 This is the one list of failing tests, missed targets and features that are
 not built yet, with the reason for each. A failing test stays in its test list
-with the ``known_failure`` mark (see the verification chapter), and
-``top_rand_resets_e4`` and ``top_lenerr_stall_e2`` carry it today.
+with the ``known_failure`` mark (see the verification chapter), and no test
+carries it today.
 
 .. list-table::
    :header-rows: 1
@@ -99,35 +99,9 @@ with the ``known_failure`` mark (see the verification chapter), and
      - Profile 7 keeps eight iterations with early termination off, so at
        MPAR = 2 a frame of it holds back every younger frame for 65,000
        cycles or more, longer than the usual time between two random
-       resets. At seed 3 at the listed size 25 frames were accepted
-       and only 1 delivered, the rest lost to five resets. The test
-       therefore asks for a quarter of the frames that no reset lost,
-       which such a seed meets with one frame.
-   * - top_rand_resets misses its first-cycle beat at some seeds
-     - The test requires an input beat accepted in the first cycle after a
-       reset (first_cycle_beat). The frame sent after the forced reset can
-       still be held back there by the source's random gap, and no frame is
-       lined up after a random reset at all, so the cover point is then
-       missed and the test fails. Of seeds 1 to 20 without 11 this happened
-       at seed 10 (``top_rand_resets``) and seed 15 (``top_rand_resets_m8``)
-       at the listed sizes, at none at NENG = 1 and MPAR = 2, and at seeds
-       1, 4, 9 and 14 at NENG = 2 and MPAR = 4. At seeds 21 to 40 at the
-       listed sizes it happened at seed 39 and at seeds 22, 26, 28, 32, 34
-       and 35 of ``_m8``. ``top_rand_resets_e4`` keeps the case at
-       NENG = 4 and MPAR = 8, where it fails at seed 11. In that case and the
-       seven of seeds 1 to 20, a port monitor showed TREADY high and TVALID
-       low in every first cycle after a reset. A test list
-       cannot fix a seed, because the runner's ``+seed`` comes ahead of the
-       list's plusargs and the first match is taken, so that entry passes at
-       seeds 1 to 3 and is reported there as an unexpected pass.
-   * - top_lenerr_stall misses status_in_and_out_frames at some seeds
-     - The test reads STATUS once per frame, after holding the TLAST beat
-       for a random 0 to 2,500 cycles, and leaves to timing whether an input
-       frame is then in progress. At seed 13 of ``top_lenerr_stall_m8`` (of
-       seeds 1 to 20 without 11) no read landed inside an input frame, so
-       the cover point was missed and the test failed, with all 16 frames
-       delivered and checked. ``top_lenerr_stall_e2`` keeps the case at
-       NENG = 2 and MPAR = 8, where it fails at seed 11 in the same way.
+       resets. At seed 3 at the listed size 30 frames were accepted and
+       only 9 delivered, the rest lost to resets. The test therefore asks
+       only for a quarter of the frames that no reset lost.
    * - oldest-READY rule reached only through the testbench
      - In normal operation a free context takes a slot in the cycle it
        becomes READY, so two READY slots are never offered together.

@@ -208,7 +208,8 @@ variant runs the same test class.
        alpha and beta), and so are the frame lengths, the input gaps and the
        output backpressure. Staging writes, commits, bad writes, W1C writes,
        reads and, with NENG above 1, engine mask changes run beside the
-       frames. Profile 7 runs to L = 8 with ET off, so the first frame uses
+       frames, and a bad write is made after the last frame if none was
+       picked. Profile 7 runs to L = 8 with ET off, so the first frame uses
        alpha[16]. A quarter of the seeds hold test_en high.
      - profile_switch, frame_lenerr, apb_write_error, half_16
    * - top_gates_open
@@ -223,10 +224,12 @@ variant runs the same test class.
        register traffic, and without the long first frame. If no reset has
        landed with frames in flight by the middle frame, one is forced once
        frames have been in flight for a random number of cycles, up to a
-       half-iteration, and the next frame starts in its first cycle. At least
-       a quarter of the frames that no reset took out of flight must be
-       delivered. Also at NENG=1 with MPAR=8 (``_m8``).
-     - apb_write_error, reset_in_traffic, first_cycle_beat
+       half-iteration. After every reset, forced or random, a frame of the
+       reset profile (with no lead gap) and an APB read start in the first
+       cycle. At least a quarter of the frames that no reset took out of
+       flight must be delivered. Also at NENG=1 with MPAR=8 (``_m8``) and at
+       NENG=4 with MPAR=8 (``_e4``).
+     - apb_write_error, reset_in_traffic, first_cycle_beat, apb_first_cycle
    * - top_reorder
      - A leading frame is stepped to its TLAST beat and held there. Behind
        it an older frame with ET off and L = 4 is followed by two younger
@@ -356,9 +359,12 @@ variant runs the same test class.
        that it fails. Each TLAST beat is held up to 2,500 cycles, STATUS is
        read, and the beat then meets a read of its HIST bin, FAILURES,
        LENERRS, FRAMES or IRQ_STATUS, a W1C of its causes or a COUNT_CLEAR
-       (always a clear for a failed length-error frame). Two thirds of the
-       way through a clear lands with frames in flight, and the skip
-       counters are then checked against their bounds.
+       (always a clear for a failed length-error frame). Until a STATUS read
+       has landed inside an input frame, each hold starts by waiting up to
+       2,500 cycles for an input frame with at least 32 beats left and
+       reading STATUS there. Two thirds of the way through a clear lands
+       with frames in flight, and the skip counters are then checked against
+       their bounds. Also at NENG=2 with MPAR=8 (``_e2``).
      - all_slots_held, refill_during_drain, length_early, length_late,
        length_single, frame_lenerr, frame_failed, read_meets_frame,
        read_meets_hist, clear_meets_frame, clear_meets_failed_lenerr,
@@ -1106,12 +1112,19 @@ Beyond the CI seed, the ten tests of requests in flight passed at seeds 1
 to 3 at their listed builds, and the five at MPAR=2 at seeds 4 to 15
 (``make test TEST=top_first_cycle SEED=4`` and so on).
 
-``top_status_m8`` passed at seeds 1 to 11, ``top_status_e4`` at seeds 1 to
-5 and 11, ``top_rand_resets_m8`` at seeds 1 to 3 and 11, and
-``top_rand_resets`` at seeds 1 to 5 and 11
-(``make test TEST=top_status_e4 SEED=1 COVERAGE=0`` and so on). In
-``top_status_e4`` at seed 11 the scoreboard checked 20 engine choices, 8 of
-them where the round robin passed over a lower tied engine.
+``top_status_m8`` passed at seeds 1 to 11 and ``top_status_e4`` at seeds 1
+to 5 and 11 (``make test TEST=top_status_e4 SEED=1 COVERAGE=0`` and so on).
+In ``top_status_e4`` at seed 11 the scoreboard checked 20 engine choices, 8
+of them where the round robin passed over a lower tied engine.
+
+``top_rand_resets``, ``top_rand_resets_m8`` and ``top_rand_resets_e4``
+passed at seeds 1 to 40 at their listed builds, and ``top_rand_resets`` also
+at seeds 1, 4, 9 and 14 at NENG=2 with MPAR=4. At seeds 5, 6, 7, 10 and 39
+of ``top_rand_resets`` the resets were counted too, and every one of them
+was followed by a first beat and an APB setup phase in its first cycle.
+``top_lenerr_stall``, ``top_lenerr_stall_m8`` and
+``top_lenerr_stall_e2`` passed at seeds 1 to 20 at their listed builds
+(``python3 dv/run_tests.py --test top_rand_resets --seed 1`` and so on).
 
 ``top_enc_throughput`` measured a mean and a worst interval of 512 cycles
 between TLAST beats of the largest frames against the limit of 516, so the
