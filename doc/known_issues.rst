@@ -52,32 +52,35 @@ carries it today.
        advances is such a fault. It reloads the same row from the unchanged
        beat stage and passes ``enc_rand``. No power run measures the encoder.
    * - make pnr does not pass
-     - Of the 18 layouts of the list, 8 pass (``ekt_lane`` at MPAR = 4,
+     - Of the 16 layouts of the list, 10 pass (``ekt_lane`` at MPAR = 4,
        ``ekt_sequencer``, ``ekt_algebraic``, ``ekt_emit``,
        ``ekt_word_check``, ``ekt_receive_feed``, ``ekt_rprime_stage``,
-       ``ekt_lane_steer``).
-       ``ekt_select`` (two attempts), ``ekt_receive`` and ``ekt_emit_feed``
-       stop in clock tree synthesis at the flow's hold-buffer limit, and
-       egress at MPAR = 8 has more pins than its die edge holds, so it moved
-       to MPAR = 4. ``ekt_csr`` has been stopped twice and ``ekt_write_back``
-       once in the detailed router, and ``ekt_iteration_control``, ``ekt_frame_store``,
-       ``ekt_ingress``, egress at MPAR = 4 and the whole ``ekt_encoder`` have
-       not been laid out. The figures and the reasons are in the layout
-       section of the performance chapter. Release 1.0 waits for this.
-   * - gated lane stages laid out alone see unbalanced clocks
+       ``ekt_lane_steer``, ``ekt_write_back`` and ``ekt_egress`` at
+       MPAR = 4). ``ekt_iteration_control`` missed WC setup by 167.8 ps on
+       its beta-to-skip-magnitude paths and now has derived port budgets
+       there. ``ekt_emit_feed``, the whole ``ekt_encoder`` and ``ekt_ingress``
+       stopped in clock tree synthesis at the flow's hold-buffer limit, and
+       now have a 10 ps hold aim (and the emit feed a ring in place of its
+       shift line). ``ekt_frame_store`` did not clear its global-routing
+       congestion at 40% utilization. ``ekt_csr`` has not finished a detailed
+       route. The second layouts of the first four, a second attempt at the
+       frame store and a whole run of the register block are still to be
+       made. The figures and reasons are in the layout section of the
+       performance chapter. Release 1.0 waits for this.
+   * - select and receive stages laid out only inside the lane
      - A lane stage laid out on its own gets separate trees for ``clk`` and
        ``clk_gated``, which the flow does not balance, so paths from its few
        registers on ``clk`` into its gated registers need 140 to 165 ps of
-       hold buffering (select stage). This stops ``ekt_select`` and
-       ``ekt_receive`` at the buffer limit. The clocks of the assembled lane
-       are not like that, and the lane layout at MPAR = 4 holds these stages
-       with their gates, but the stages at MPAR = 8 are timed only by
+       hold buffering (select stage). This stopped ``ekt_select`` (two
+       attempts) and ``ekt_receive`` (one) at the buffer limit, so the list
+       now lays these two stages out only inside the lane at MPAR = 4, where
+       both trees hang from ``clk``. Their MPAR = 8 width is timed only by
        ``make synth``, without wires.
    * - unit port budgets not checked in both directions
      - The port budget rule takes a smaller budget where the assembled top
-       needs less, and it is used for the sequencer's take path only. At
-       other ports the logic of the next unit takes more than 40% of the
-       cycle in the top (1,285 ps after the outputs of ``ekt_receive``), so a
+       needs less, and it is used for the sequencer's take path and the
+       iteration control's skip magnitude only. At other ports the logic of
+       the next unit takes more than 40% of the cycle in the top (1,285 ps after the outputs of ``ekt_receive``), so a
        unit that passes its layout has not covered those paths with wires.
        The skew between units of the assembled top is not known either.
    * - parts of the design in no layout

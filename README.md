@@ -94,7 +94,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 5 of 5 PASS: slot_owner, frame_order, exit_bound, gf_inv, egress_drain | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +298 ps, 2,180,066 cells, 360 macros, all 4 engines and 32 lanes linked and timed in one run | 0 or more | `make synth` |
-| layout at WC and BC, unit by unit | 8 of the 18 layouts of the list pass (`ekt_lane` at MPAR=4 with its clock gates, `ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`; worst slack 0.0 ps setup on a latch that borrows, +12.6 ps hold); `ekt_select`, `ekt_receive` and `ekt_emit_feed` stop in clock tree synthesis at the hold-buffer limit; 7 not laid out (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other seven) |
+| layout at WC and BC, unit by unit | 10 of the 16 layouts of the list pass (`ekt_lane` at MPAR=4 with its clock gates, `ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_write_back`, `ekt_egress` at MPAR=4; worst slack 0.0 ps setup on a latch that borrows, +7.8 ps hold); `ekt_iteration_control` missed WC setup by 167.8 ps; `ekt_emit_feed`, `ekt_encoder` and `ekt_ingress` stopped in clock tree synthesis at the hold-buffer limit; `ekt_frame_store` stopped in global routing; `ekt_csr` not finished (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 10 control outputs known after reset from X (3,080 checks) | pass | `make gates JOBS=2` |
 | planted faults (34 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 28 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
@@ -113,14 +113,14 @@ of `doc/performance.rst`.
 
 The whole `ekt_top` is too large for the layout flow on our machines, so
 `make pnr` lays out the design unit by unit from the one `syn/config.mk` and
-`syn/constraint.sdc`: the whole lane at MPAR=4, its four stages and the
-engine units at MPAR=8, the iteration control and ingress at MPAR=4, egress
-at NENG=4 and MPAR=4, the register block at NENG=4, and the encoder whole.
-A unit's ports keep 40% of the cycle outside unless the full-size `make
-synth` run shows that the logic around them needs less. The list, the sizes,
-the port budget rule, the results and the units not yet laid out are in the
-layout section of `doc/performance.rst`. `make pnr` does not pass yet, so
-there is no release.
+`syn/constraint.sdc`: the whole lane at MPAR=4 with its clock gates, its
+algebraic and emit stages and the engine units at MPAR=8, the iteration
+control at MPAR=4, ingress at MPAR=2 and egress at MPAR=4 with four engines,
+the register block at NENG=4, and the encoder whole. A unit's ports keep 40%
+of the cycle outside unless the full-size `make synth` run shows that the
+logic around them needs less. The list, the sizes, the port budget rule, the
+results and the units not yet laid out are in the layout section of
+`doc/performance.rst`. `make pnr` does not pass yet, so there is no release.
 
 Open items, missed targets and features not yet built are listed in
 `doc/known_issues.rst`.
