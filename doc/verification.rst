@@ -1126,6 +1126,21 @@ was followed by a first beat and an APB setup phase in its first cycle.
 ``top_lenerr_stall_e2`` passed at seeds 1 to 20 at their listed builds
 (``python3 dv/run_tests.py --test top_rand_resets --seed 1`` and so on).
 
+A seed sweep before this round ran every top-level random, reset and
+backpressure test at seeds 1 to 40 (11 left out) at its listed build and
+at seeds 1 to 20 at NENG=1 with MPAR=2 and at NENG=2 with MPAR=4, the other
+top-level tests at seeds 1 to 20 and the encoder tests at seeds 1 to 10,
+1,898 runs in all (``python3 dv/run_tests.py --test top_reset --seed 12 -p
+NENG=2 -p MPAR=4`` and so on). No run showed a scoreboard mismatch, an
+assertion, a watchdog or a time-out. The 24 failures were cover points
+that the tests left to chance. Those of ``top_rand_resets`` and
+``top_lenerr_stall`` led to the changes above. ``top_gates_open_m8`` missed
+``apb_write_error`` at seed 4, which the final bad write now covers (it
+passes there now), and
+``top_enc_random`` missed ``enc_beat_engines_off`` at seed 15 at NENG=2
+with MPAR=4 (see the known issues). The sweep ran before the emit feed's
+ring and the test changes above, and was not repeated.
+
 ``top_enc_throughput`` measured a mean and a worst interval of 512 cycles
 between TLAST beats of the largest frames against the limit of 516, so the
 encoder left no idle cycle between them
