@@ -1088,9 +1088,9 @@ target                                 result
 ``make lint``                          six builds clean in Verilator and slang
 ``make elab``                          default size clean
 ``make galois``                        44,241 passed, 0 failed
-``make test SEED=11``                  104 of 104 passed
-``make coverage``                      lines 2,661 of 2,720 (97.8%), branches 1,520 of
-                                       1,541 (98.6%), scoreboard cover points 101 of 101,
+``make test SEED=11``                  106 of 106 passed
+``make coverage``                      lines 2,673 of 2,732 (97.8%), branches 1,524 of
+                                       1,545 (98.6%), scoreboard cover points 101 of 101,
                                        cover properties 7 of 7
 ``make formal``                        5 of 5 PASS
 ``make mutants``                       34 rows: 28 killed by their test, 4 proved
@@ -1149,35 +1149,36 @@ encoder left no idle cycle between them
 CI time
 -------
 
-These are the stage times that ``.ci/run`` printed in a clean clone with an
-empty HOME, pinned to two cores (``taskset -c 0,1``) of an 8-core machine
-whose other six cores ran layouts and other test runs. The whole run took 29
-minutes 8 seconds of wall time and 54 minutes of user and system CPU time.
-It has not been timed on all eight cores.
+These are the stage times that ``.ci/run`` printed in a clean clone of
+main with an empty HOME, pinned to two cores (``taskset -c 0,1``) of an
+8-core machine whose other six cores ran layouts and a test run. The whole
+run took 41 minutes of wall time and 76 minutes of user and system CPU time.
+An earlier clean run of the same scripts with 104 tests, on the same machine
+under a lighter load, took 29 minutes and 54 CPU-minutes. It has not been
+timed on all eight cores, because layouts held most of the machine's memory
+and cores throughout.
 
 ===========================================  ===========
 stage                                        wall
 ===========================================  ===========
-``make lint`` (six builds)                   50 s
-``make elab`` (default size only)            91 s
-``make galois``                              40 s
-``make test SEED=11`` (104 tests, coverage)  891 s
-``make coverage``                            3 s
-``make formal`` (five proofs)                58 s
-``make mutants`` (34 rows)                   613 s
+``make lint`` (six builds)                   52 s
+``make elab`` (default size only)            99 s
+``make galois``                              59 s
+``make test SEED=11`` (106 tests, coverage)  1194 s
+``make coverage``                            4 s
+``make formal`` (five proofs)                93 s
+``make mutants`` (34 rows)                   957 s
 ===========================================  ===========
 
-Most of the test time is gcc on the coverage-instrumented models. The 28
-builds took 1,351 s and the 104 simulations 427 s, and the runner kept both
-cores busy. A simulated mutant row compiles only the files that its fault
-changes, so the four eqy proofs and the builds of the unmodified copy take
-most of the mutant stage.
+Most of the test time is gcc on the 28 coverage-instrumented models, and
+the runner keeps both cores busy. A simulated mutant row compiles only the
+files that its fault changes, so the four eqy proofs and the builds of the
+unmodified copy take most of the mutant stage.
 
 Of the 59 lines that the CI run missed, 40 are in the encoder's constant
 functions (``rtl/include/ekt_enc_code.vh``), which run only at elaboration
 and so are never counted as executed, 13 are in the register block, one is
 in the frame store and five are the default arms of the generated GF tables.
-The 22 branch misses are 14 arms of the same constant functions and single
-arms in the algebraic unit, the register block, the frame store and the GF
-tables. ``python3 scripts/coverage.py --files`` lists them by file. They are
+The 21 branch misses are 14 arms of the same constant functions and single
+arms in the algebraic unit, the frame store and the five GF tables. ``python3 scripts/coverage.py --files`` lists them by file. They are
 counted as misses, not excluded.

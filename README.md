@@ -68,11 +68,10 @@ register header for software is `include/ekt_regs.h`.
 
 CI runs `.ci/run`, which installs ccache and the Python packages and runs
 lint, elab, galois, `make test SEED=11`, coverage, formal and the mutants,
-and prints the time of each stage. In a clean clone with an empty HOME,
-pinned to two cores of an 8-core machine whose other six cores ran layouts
-and other test runs, it passed in 29 minutes (54 CPU-minutes). On all eight
-cores it has not been measured. `make synth`, `make gates` and `make pnr`
-run outside CI.
+and prints the time of each stage. In a clean clone of main with an empty
+HOME, pinned to two cores of an 8-core machine whose other six cores ran
+layouts, it passed in 41 minutes (76 CPU-minutes). It has not been timed on
+all eight cores. `make synth`, `make gates` and `make pnr` run outside CI.
 
 ## Results
 
@@ -88,8 +87,8 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 104 passed, 0 failed | all pass | `make test SEED=11` |
-| line and branch coverage of `rtl/` | lines 97.8% (2,661 of 2,720), branches 98.6% (1,520 of 1,541) | 90% each | `make coverage` |
+| unit and top-level tests | 106 passed, 0 failed | all pass | `make test SEED=11` |
+| line and branch coverage of `rtl/` | lines 97.8% (2,673 of 2,732), branches 98.6% (1,524 of 1,545) | 90% each | `make coverage` |
 | test plan cover points and checker cover properties | 101 of 101 and 7 of 7 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 5 of 5 PASS: slot_owner, frame_order, exit_bound, gf_inv, egress_drain | all PASS | `make formal` |
