@@ -262,9 +262,10 @@ synthesis to the final report, using the same ``syn/config.mk`` and
 cells at NENG = 1, MPAR = 2 and 696,216 at NENG = 1, MPAR = 8 (``make
 synth``), while the flow took about an hour and up to 4.2 GB for each unit
 of 8,000 to 11,500 cells below. So we lay it out unit by unit. The
-configuration takes the top module and its parameters from ``UNIT`` and ``UNIT_PARAMS`` (``ekt_top`` and
-NENG, MPAR, LLR_WIDTH by default), and ``syn/pnr.sh`` holds the list of units
-and sizes that make up a release run.
+configuration takes the top module and its parameters from ``UNIT`` and
+``UNIT_PARAMS`` (``ekt_top`` and NENG, MPAR, LLR_WIDTH by default), and
+``syn/pnr.sh`` holds the list of units and sizes that make up a release
+run.
 
 ==========================================  ===============================
 command                                     what it lays out
@@ -297,7 +298,9 @@ flow's limit of buffers (see the results). With ideal clocks, as in
 lane's clock gate as the port ``clk_gated``, which clocks most of their
 registers. The SDC makes it a clock of the same period and edges as ``clk``,
 so the flow builds its tree and the paths between the two are timed as one
-clock, and the register reference is taken from a register on ``clk``.
+clock. The register reference is taken from the clock with more registers,
+which is ``clk_gated`` for these stages, because in the lane their ports
+face the gated registers of the neighbouring stages.
 
 A unit with no register of its own (``ekt_lane_steer``) sits between two
 registers of the engine, so it keeps 10% of the cycle on each side. With 40%
