@@ -434,7 +434,11 @@ test runs, with two cores for each flow. Cells are the logic cells of the
 final layout, without taps, fillers and decaps, and slack is in picoseconds.
 Run time is the sum of the flow's step times from synthesis to the final
 report, and memory is the peak of its largest step. The detailed router
-takes most of both.
+takes most of both. Because two or three detailed routers at once can run
+the machine out of memory, the runs of this round were made in two parts,
+the flow's own targets up to global routing with the variables that
+``syn/pnr.sh`` sets, and then ``make pnr`` from there once memory allowed.
+The flow runs the same steps either way.
 
 =======================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
 unit                     cells       area   util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
