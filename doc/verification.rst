@@ -637,7 +637,11 @@ decision for each word of that frame, half-iteration and band, hands the
 decoded words to lanes 0, 1, 2 and so on in word order (its own copy of the
 steering rule), and compares each used lane's W outputs with the model's W for
 its word. A lane that should be idle must give no output. This check runs in
-every engine test. Each test runs at MPAR = 2 and 8 (``_m2``, ``_m8``), most
+every engine test. In every engine and top-level test the bound
+``ekt_emit_feed_checker`` also checks that the pointers of the emit feed's
+held-word ring are one-hot and that the write pointer leads the read pointer
+by one entry plus the words in flight, so that no held word is overwritten
+before write-back takes it. Each test runs at MPAR = 2 and 8 (``_m2``, ``_m8``), most
 of them with three times as many frames above MPAR = 2, and the table names
 the other sizes.
 
