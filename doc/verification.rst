@@ -1158,26 +1158,27 @@ main with an empty HOME, pinned to two cores (``taskset -c 0,1``) of an
 8-core machine whose other six cores ran layouts and a test run. The whole
 run took 41 minutes of wall time and 76 minutes of user and system CPU time.
 An earlier clean run of the same scripts with 104 tests, on the same machine
-under a lighter load, took 29 minutes and 54 CPU-minutes. It has not been
-timed on all eight cores, because layouts held most of the machine's memory
-and cores throughout.
+under a lighter load, took 29 minutes and 54 CPU-minutes. A second clean
+clone of the same code, run on all eight cores while one layout used two of
+them, took 22 minutes 50 seconds and 89 CPU-minutes.
 
-===========================================  ===========
-stage                                        wall
-===========================================  ===========
-``make lint`` (six builds)                   52 s
-``make elab`` (default size only)            99 s
-``make galois``                              59 s
-``make test SEED=11`` (106 tests, coverage)  1194 s
-``make coverage``                            4 s
-``make formal`` (five proofs)                93 s
-``make mutants`` (34 rows)                   957 s
-===========================================  ===========
+===========================================  ===========  ===========
+stage                                        two cores    eight cores
+===========================================  ===========  ===========
+``make lint`` (six builds)                   52 s         74 s
+``make elab`` (default size only)            99 s         110 s
+``make galois``                              59 s         49 s
+``make test SEED=11`` (106 tests, coverage)  1194 s       478 s
+``make coverage``                            4 s          5 s
+``make formal`` (five proofs)                93 s         99 s
+``make mutants`` (34 rows)                   957 s        553 s
+===========================================  ===========  ===========
 
 Most of the test time is gcc on the 28 coverage-instrumented models, and
 the runner keeps both cores busy. A simulated mutant row compiles only the
 files that its fault changes, so the four eqy proofs and the builds of the
-unmodified copy take most of the mutant stage.
+unmodified copy take most of the mutant stage. Lint, elab and formal run
+one job at a time and gain nothing from more cores.
 
 Of the 59 lines that the CI run missed, 40 are in the encoder's constant
 functions (``rtl/include/ekt_enc_code.vh``), which run only at elaboration

@@ -70,8 +70,9 @@ CI runs `.ci/run`, which installs ccache and the Python packages and runs
 lint, elab, galois, `make test SEED=11`, coverage, formal and the mutants,
 and prints the time of each stage. In a clean clone of main with an empty
 HOME, pinned to two cores of an 8-core machine whose other six cores ran
-layouts, it passed in 41 minutes (76 CPU-minutes). It has not been timed on
-all eight cores. `make synth`, `make gates` and `make pnr` run outside CI.
+layouts, it passed in 41 minutes (76 CPU-minutes). On all eight cores, with
+one layout using two of them, it passed in 23 minutes (89 CPU-minutes).
+`make synth`, `make gates` and `make pnr` run outside CI.
 
 ## Results
 
