@@ -64,6 +64,15 @@ endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# The frame store is mostly its 72 register file macros, each with its 212
+# pins along one 33.6 um edge on M4. With 2 um halos and 40% utilization the
+# global router could not clear the overflow between the packed macros, so
+# the frame store gets 10 um of halo beside each macro and 20% utilization.
+ifeq ($(UNIT),ekt_frame_store)
+export CORE_UTILIZATION = 20
+export MACRO_PLACE_HALO = 10 4
+endif
+
 # The flow repairs hold on global-route parasitics, and the extracted routes
 # can be a little faster, so the repair aims 20 ps past zero at both corners.
 export HOLD_SLACK_MARGIN = 20
