@@ -1,9 +1,14 @@
 Interface
 =========
 
-This chapter gives everything that is seen at the ports and registers of
-``ekt_top``, enough to write a testbench from. The numbers of the decoding
-itself are in the decoding algorithm chapter.
+``ekt_top`` has one clock and one synchronous reset. The decoder takes
+frames of soft samples on an AXI4-Stream input of 32 samples a beat and
+delivers the information bits on a 32-bit AXI4-Stream output. The encoder
+has its own pair of streams, and an APB4 slave holds the registers, among
+them the profiles that both directions share. Q is the sample width, set by the
+LLR_WIDTH parameter. The parameters and their ranges are listed in the
+design chapter, and the CONFIG register reports them. The number rules of
+the decoding itself are in the decoding algorithm chapter.
 
 Ports
 -----
@@ -12,14 +17,14 @@ Ports
 port                dir   width          meaning
 ==================  ====  =============  =====================================================
 clk                 in    1              the only clock
-rst_n               in    1              synchronous reset, active low, at least 4 cycles
+rst_n               in    1              synchronous reset, active low
 test_en             in    1              forces every clock gate open (scan and test)
-s_axis_tvalid       in    1              input stream
+s_axis_tvalid       in    1              decoder input stream
 s_axis_tready       out   1
 s_axis_tdata        in    32 x Q         32 samples, sample n in bits [nQ+Q-1 : nQ]
 s_axis_tlast        in    1              last beat of a frame
 s_axis_tuser        in    3              profile number, read on the first beat only
-m_axis_tvalid       out   1              output stream
+m_axis_tvalid       out   1              decoder output stream
 m_axis_tready       in    1
 m_axis_tdata        out   32             32 information bits, bit n is the n-th bit
 m_axis_tlast        out   1              last beat of a frame
@@ -34,7 +39,7 @@ s_apb_pprot         in    3              ignored
 s_apb_pready        out   1
 s_apb_prdata        out   32
 s_apb_pslverr       out   1
-irq                 out   1              level interrupt, high while any enabled cause is set
+irq                 out   1              level interrupt
 s_enc_axis_tvalid   in    1              encoder input stream
 s_enc_axis_tready   out   1
 s_enc_axis_tdata    in    32             32 information bits, bit n is the n-th bit
@@ -51,47 +56,54 @@ Input stream
 ------------
 
 A frame is the transmitted region of its matrix, rows s_r to 127 by columns
-s_c to 127, row by row, packed 32 samples to a beat with no gap at row ends.
-A sample is Q bits, sign-magnitude, sign 1 for bit 1. The frame expects
+s_c to 127, sent row by row and packed 32 samples to a beat with no gap at
+row ends. Sample 0 of the first beat is position (s_r, s_c). A sample is Q
+bits in sign-magnitude form. Bit Q-1 is the sign, 1 for a received bit 1,
+and bits Q-2 to 0 are the magnitude. The frame expects
 N = (128 - s_r)(128 - s_c) samples in E = ceil(N / 32) beats, and the
-samples of the last beat past N are ignored.
+samples of the last beat past N are ignored. For example, a frame without
+shortening is 512 beats, and one with s_r = s_c = 48 has 6,400 samples in
+200 beats.
 
 The first beat after reset or after a TLAST beat is the frame's first beat,
-and its TUSER names the profile (0 to 7). TUSER on other beats is ignored.
-The frame takes the profile's active copy as it was before the cycle in
-which the first beat is accepted.
+and its TUSER names the profile (0 to 7). The frame uses the profile's
+active copy as it stands in the cycle in which its first beat is accepted.
 
 Length errors:
 
-* TLAST on beat b < E: the samples of beats 1 to b are used and every later
-  position is an erasure (R = 0). TLAST on the first beat is such a case.
-* no TLAST on beat E: the beats after beat E up to and including the next
-  TLAST beat are accepted and dropped.
+* TLAST on beat b < E. The samples of beats 1 to b are used, and every later
+  transmitted position becomes an erasure. TLAST on the first beat is such a
+  case.
+* No TLAST on beat E. The beats after beat E, up to and including the next
+  TLAST beat, are accepted and dropped.
 
-In both cases the frame is decoded and delivered with the length-error flag
-set. A frame of exactly E beats with TLAST on beat E has the flag clear.
+In both cases the frame is decoded and delivered with LENERR set in its
+status. A frame of exactly E beats with TLAST on beat E has LENERR clear.
 
-TREADY is low while ``rst_n`` is low, and low when no enabled engine has a
-FREE slot at a first beat. It can be low on any beat, so a source must hold
-TVALID and TDATA until TREADY.
+TREADY is low while ``rst_n`` is low, and low at a first beat whenever no
+enabled engine has a free slot. Apart from these cases it can be low on any
+beat.
 
 Output stream
 -------------
 
-Each frame gives (k - s_r)(k - s_c) information bits, D over rows s_r to
-k-1 and columns s_c to k-1, row by row, packed 32 to a beat from bit 0.
-Bits of the last beat past the end are zero. TLAST marks the last beat, and
-its TUSER carries the frame status; TUSER is zero on every other beat.
-Frames leave in the order their first beats were accepted, whatever order
-they finish in. TVALID, TDATA, TLAST and TUSER are held while TREADY is low.
+Each frame gives (k - s_r)(k - s_c) information bits, the final D over rows
+s_r to k-1 and columns s_c to k-1, row by row, packed 32 to a beat from bit
+0 with no gap at row ends. Bits of the last beat past the end are zero. For
+example, the (128,106) code without shortening gives 11,236 bits in 352
+beats, and the last beat carries 4 of them. Frames leave in the order their
+first beats were accepted, whatever order they finish decoding in.
+
+The status word on TUSER of the TLAST beat has these fields. HALF, CORR and
+FAIL are defined under "Stopping, limits and status" in the decoding
+algorithm chapter.
 
 ======  ======  ==============================================================
 bits    field   meaning
 ======  ======  ==============================================================
-4:0     HALF    half-iterations used, 2 to 16
-19:5    CORR    corrected bits, positions where the final D differs from
-                sign(R) over the whole matrix, 0 to 16,384
-20      FAIL    failure, as defined by the stopping rule
+4:0     HALF    half-iterations run
+19:5    CORR    corrected bits
+20      FAIL    failure
 21      LENERR  the input frame had a length error
 24:22   PROF    the profile number the frame named
 31:25   -       zero
@@ -100,18 +112,23 @@ bits    field   meaning
 Registers
 ---------
 
-Every register is 32 bits at a word address. The APB slave has no wait
-states: PREADY is high in every access phase except while ``rst_n`` is low,
-when it is low. A transfer is complete when PSEL, PENABLE and PREADY are
-high. PSLVERR is high in that cycle, and the write changes nothing, for:
+Every register is 32 bits wide at a word address. The slave has no wait
+states, and PREADY is high except while ``rst_n`` is low. A transfer
+completes in its access phase, the cycle in which PSEL, PENABLE and PREADY
+are high. A read returns the register as it stands in that cycle, so it does
+not see an event of the same cycle, and a write takes effect from the next
+cycle. Reads have no side effects. Bits that the tables below do not list
+read zero and ignore writes.
 
-* an address that no register below has;
-* a write to a read-only register, or a write with any PSTRB bit low;
-* a write to a profile register with a value that is out of range, as given
-  in the profile tables.
+PSLVERR is high in the access phase, and the write changes nothing, for:
 
-A read of an unmapped address returns zero with PSLVERR. Reads never have a
-side effect. Bits marked reserved read zero and ignore writes.
+* an address that no register below has, such as 0x034, 0x080 or offset
+  0x28 of a profile
+* a write to a read-only register, or a write with any PSTRB bit low
+* a write to a profile register with a field out of the range given below
+
+A read with PSLVERR returns zero. A read of a write-only register returns
+zero without PSLVERR.
 
 ==========  =============  ======  ====================================================
 address     name           access  contents
@@ -119,13 +136,12 @@ address     name           access  contents
 0x000       ID             RO      0x454B5401
 0x004       CONFIG         RO      [3:0] NENG, [7:4] MPAR, [11:8] LLR_WIDTH
 0x008       ENGINE_EN      RW      [NENG-1:0] engine enable mask, reset all ones
-0x00C       COMMIT         WO      [7:0] one bit per profile, 1 commits it; reads 0
-0x010       IRQ_STATUS     W1C     [0] FRAME, [1] FAIL, [2] LENERR
-0x014       IRQ_ENABLE     RW      [2:0], reset 0
-0x018       STATUS         RO      [NENG-1:0] engine is decoding a frame, [8]
-                                   ingress inside a frame, [9] egress inside a
-                                   frame or output beats pending
-0x01C       COUNT_CLEAR    WO      [0] 1 clears every counter and histogram bin; reads 0
+0x00C       COMMIT         WO      [7:0] bit p set commits profile p
+0x010       IRQ_STATUS     W1C     [0] FRAME, [1] FAIL, [2] LENERR, reset 0
+0x014       IRQ_ENABLE     RW      [2:0] enable of each IRQ_STATUS bit, reset 0
+0x018       STATUS         RO      [NENG-1:0] engine decoding, [8] ingress in a
+                                   frame, [9] egress busy, as described below
+0x01C       COUNT_CLEAR    WO      [0] set clears every counter and histogram bin
 0x020       FRAMES         RO      frames delivered (TLAST beats accepted)
 0x024       FAILURES       RO      frames delivered with FAIL
 0x028       LENERRS        RO      frames delivered with LENERR
@@ -139,37 +155,55 @@ address     name           access  contents
 0x118+64p   PROF[p].BETA   RW      four registers, beta[4i+1] to beta[4i+4] at +4i
 ==========  =============  ======  ====================================================
 
-All counters are 32 bits, reset to 0, and stop at 2^32 - 1. An interrupt
-cause is set when a frame's TLAST beat is accepted on the output (FRAME), and
-when that frame has FAIL or LENERR set. ``irq`` is high when any bit is set
-in both IRQ_STATUS and IRQ_ENABLE. It comes from a register, so it follows
-IRQ_STATUS and IRQ_ENABLE by at most one cycle.
+Every counter and histogram bin is 32 bits, resets to 0 and stops at
+2^32 - 1. HIST[0] stays zero, because a frame runs at least two
+half-iterations. SKIP_ROWS and SKIP_COLS count the skipped words of every
+engine and every half-iteration, and skips of several engines in one cycle
+all count.
 
-PROF[p].CTRL:
+The STATUS bits show the state in the access cycle:
+
+* Bit e is set while engine e is decoding a frame, from taking it from its
+  slot to marking it done.
+* Bit 8 is set from the cycle after a first beat without TLAST is accepted
+  up to and including the cycle in which the frame's TLAST beat is accepted.
+* Bit 9 is set while egress holds a frame or has output beats waiting, so it
+  is set in every cycle in which ``m_axis_tvalid`` is high.
+
+A TLAST beat accepted on the output sets FRAME in IRQ_STATUS, and also FAIL
+or LENERR when the frame's status has them set. ``irq`` comes from a
+register and equals, in every cycle, the OR of the bits set in both
+IRQ_STATUS and IRQ_ENABLE as they read in that cycle. It therefore rises in
+the cycle after the TLAST beat that sets an enabled cause, and falls in the
+cycle after the write that clears the last such cause or its enable.
+
+PROF[p].CTRL, where VMAX is as defined under "Symbols" in the decoding
+algorithm chapter:
 
 ======  ======  ========  ==================================================
 bits    field   reset     values
 ======  ======  ========  ==================================================
-1:0     CODE    0         0 (128,106), 1 (128,113), 2 (128,120); 3 rejected
+1:0     CODE    0         0 (128,106), 1 (128,113), 2 (128,120), 3 rejected
 10:8    LIMIT   3         iteration limit L minus 1, so L is 1 to 8
 16      ET      1         early termination on
-29:24   THR     VMAX      skip threshold, 0 to VMAX; larger values rejected
+29:24   THR     VMAX      skip threshold, 0 to VMAX, larger values rejected
 ======  ======  ========  ==================================================
 
 PROF[p].SHORT:
 
-======  ======  ======  ====================================
+======  ======  ======  ======================================
 bits    field   reset   values
-======  ======  ======  ====================================
-5:0     SROW    0       s_r, 0 to 48; larger values rejected
-21:16   SCOL    0       s_c, 0 to 48; larger values rejected
-======  ======  ======  ====================================
+======  ======  ======  ======================================
+5:0     SROW    0       s_r, 0 to 48, larger values rejected
+21:16   SCOL    0       s_c, 0 to 48, larger values rejected
+======  ======  ======  ======================================
 
 PROF[p].ALPHA i holds alpha[4i+1] in bits 4:0, alpha[4i+2] in bits 12:8,
 alpha[4i+3] in bits 20:16 and alpha[4i+4] in bits 28:24, each 0 to 16 with
 larger values rejected. PROF[p].BETA i holds beta[4i+1] to beta[4i+4] in the
-same bytes, bits 6:0 of each, each 0 to 2^(Q+1) - 1 with larger values
-rejected. The reset tables, for h = 1 to 16, are
+same bytes, in bits 6:0 of each, each 0 to 2^(Q+1) - 1 with larger values
+rejected. A write with one field out of range is rejected whole. The reset
+tables, for h = 1 to 16, are
 
 =====  ==  ==  ==  ==  ==  ==  ==  ==  ====================
 h      1   2   3   4   5   6   7   8   9 to 16
@@ -179,109 +213,117 @@ beta   B1  B2  B3  B4  B5  B6  B7  B8  B8
 =====  ==  ==  ==  ==  ==  ==  ==  ==  ====================
 
 where B1 to B8 are 3, 5, 7, 9, 11, 13, 14, 15 scaled by 2^(Q-4) (so 6, 10,
-..., 30 at Q = 5). Every profile resets to these values, with CODE 0, no
+..., 30 at Q = 5). Every profile resets to these tables, with CODE 0, no
 shortening, LIMIT 3 (four iterations), ET on and THR = VMAX (no skipping).
 
-Reads of a profile register return its staging value. A commit copies the
-staging registers of each selected profile into its active copy in the cycle
-the COMMIT write completes, and the active copy is used by frames whose first
-beat is accepted from the next cycle on.
+Reads of a profile register return its staging value, and frames never use
+the staging registers. A COMMIT write copies the staging registers of every
+profile whose bit is set into its active copy, and frames whose first beat
+is accepted from the next cycle on use the new copy.
 
 Meeting requests
 ----------------
 
-=======================================================  =============================================
-requests that meet                                       outcome
-=======================================================  =============================================
-a commit of profile p and the first beat of a frame      the frame gets the old active copy
-naming p, in one cycle (decoder or encoder input)
-a staging write to profile p while frames that named p   no effect on those frames, even after a
-are in flight                                            commit. Later frames see it once committed.
-an APB read of a counter in the cycle it increments      the read returns the value before the increment
-a COUNT_CLEAR write in the cycle a counter increments    the clear wins, so that event is not counted
-a W1C write to IRQ_STATUS in the cycle a cause is set    the cause stays set
-TLAST on the first beat of a frame                       an early TLAST, as above
-an ENGINE_EN write that disables an engine holding       the engine finishes and delivers them; it gets
-frames                                                   no new frame while disabled
-ENGINE_EN = 0                                            TREADY stays low at a first beat until an
-                                                         engine is enabled
-an ENGINE_EN write and a first beat within one cycle     the engine choice may use the old mask for a
-                                                         first beat accepted in the cycle the write
-                                                         completes or the next one; later first beats
-                                                         use the new mask
-=======================================================  =============================================
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - requests that meet
+     - outcome
+   * - a COMMIT of profile p completes in the cycle in which a first beat
+       naming p is accepted, on the decoder or the encoder input
+     - the frame gets the old active copy
+   * - a staging write or a commit of profile p while frames that named p
+       are in flight
+     - no effect on those frames, because each keeps the copy it took at its
+       first beat
+   * - a register read in the cycle in which an event changes the register
+       (a counter increment, an interrupt cause)
+     - the read returns the value before the event
+   * - a COUNT_CLEAR write in the cycle in which a counter or histogram bin
+       increments
+     - the clear wins, so the event is not counted
+   * - a W1C write to IRQ_STATUS in the cycle in which a cause is set
+     - the cause stays set, and the other bits written 1 are cleared
+   * - an ENGINE_EN write that disables an engine holding frames, one still
+       being received included
+     - the engine finishes and delivers them, and gets no new frame while
+       disabled
+   * - an ENGINE_EN write that completes in cycle t, and first beats
+     - a first beat accepted in cycle t or t+1 can go to the engine chosen
+       under the old mask, but from cycle t+1 on none goes to an engine the
+       new mask disables. With ENGINE_EN = 0, TREADY stays low at a first
+       beat until an engine is enabled.
 
 Reset
 -----
 
-``rst_n`` must be low for at least four cycles. A reset clears every control
-register: slots become FREE, frames in flight are lost, the order FIFO and
-every stream port empty, and every register takes the reset value above.
-While ``rst_n`` is low, both input TREADYs, PREADY and both output TVALIDs
-are low. In the first cycle after ``rst_n`` rises the block accepts a beat on
-either input and an APB access, and a frame started then uses the reset
-profile values.
+There is one clock domain, so ``rst_n`` resets the whole block, and it must
+be low for at least four cycles. A reset clears all control state. Every
+slot becomes free, frames in flight in either direction are lost, the order
+FIFO and both output streams empty, and every register takes its reset
+value. While ``rst_n`` is low, ``s_axis_tready``, ``s_enc_axis_tready``,
+PREADY, ``m_axis_tvalid`` and ``m_enc_axis_tvalid`` are low, and from the
+first clock edge of the reset ``irq`` is low as well.
+
+In the first cycle after ``rst_n`` rises, both inputs accept a first beat,
+and a decoder or encoder frame started then uses the reset profile values.
+An APB transfer whose setup phase falls in the last cycle of the reset
+completes in that first cycle.
 
 Encoder
 -------
 
 The encoder turns a frame of information bits into the coded frame that the
-decoder's input expects, as hard bits. It has its own pair of streams and
-shares only the profiles with the decoder, so the two directions run at the
-same time without affecting each other.
+decoder's input expects, as hard bits. It shares only the profiles with the
+decoder, so the two directions run at the same time without affecting each
+other.
 
 A frame on ``s_enc_axis`` carries the information bits in the order of the
-decoder's output: rows s_r to k-1 by columns s_c to k-1, row by row, packed
+decoder's output, rows s_r to k-1 by columns s_c to k-1, row by row, packed
 32 to a beat from bit 0 with no gap at row ends. The first beat after reset
 or after a TLAST beat is the frame's first beat, and its TUSER names the
-profile. The encoder takes the code and the shortening (CODE, SROW, SCOL) of
-the profile's active copy as it was before the cycle in which the first beat
-is accepted, exactly as ingress does, so a commit meeting the first beat
-gives the old copy. The other profile fields are not used. The frame expects
-N_i = (k - s_r)(k - s_c) bits in E_i = ceil(N_i / 32) beats, and the bits of
-the last beat past N_i are ignored.
+profile. The encoder takes the code and the shortening (CODE, SROW and SCOL)
+of the profile's active copy as a decoder frame does, and uses no other
+profile field. The frame expects N_i = (k - s_r)(k - s_c) bits in
+E_i = ceil(N_i / 32) beats, and the bits of the last beat past N_i are
+ignored.
 
 The coded frame on ``m_enc_axis`` is the transmitted region of the matrix,
-rows s_r to 127 by columns s_c to 127, row by row, packed 32 to a beat from
-bit 0 with no gap at row ends, which is the order of the decoder's input
-samples. It has N_c = (128 - s_r)(128 - s_c) bits in E_c = ceil(N_c / 32)
-beats, and the bits of the last beat past N_c are zero. Bit 1 of the output
-maps to a decoder sample with sign 1.
+rows s_r to 127 by columns s_c to 127, in the order and packing of the
+decoder's input samples. It has N_c = (128 - s_r)(128 - s_c) bits in
+E_c = ceil(N_c / 32) beats, and the bits of the last beat past N_c are zero.
+Bit 1 of the output maps to a decoder sample with sign 1. For example, the
+(128,106) code without shortening takes 11,236 bits in 352 beats and sends
+16,384 bits in 512 beats.
 
 Information bit n is placed at row s_r + n div (k - s_c), column
 s_c + n mod (k - s_c). Every row s_r to k-1 is then completed as a codeword
-of the component code: positions k to 126 hold the BCH parity, so that the
+of the component code. Positions k to 126 hold the BCH checks, so that the
 polynomial with coefficient c_j at x^(126-j) is a multiple of the generator
 polynomial, and position 127 makes the row's parity even. Rows k to 127 are
 the checks of the columns by the same rule, position i of a column being
 row i. The shortened rows and columns are zeros and are not sent. The checks
-on checks (rows and columns k to 127) come out the same whether they are
-computed from the rows or from the columns, because both codes are linear.
-The RTL computes them from the columns (its column registers take every
-transmitted column, parity columns included), and the C model computes them
-by encoding the parity rows as rows, so each checks the other.
+on checks (rows and columns k to 127) are the same whether they are computed
+from the rows or from the columns, because both codes are linear.
 
-Length errors follow the rules of the input stream:
+Length errors follow the rules of the decoder input:
 
-* TLAST on beat b < E_i: the bits of beats 1 to b are used and every later
+* TLAST on beat b < E_i. The bits of beats 1 to b are used and every later
   information bit is zero. TLAST on the first beat is such a case.
-* no TLAST on beat E_i: the beats after beat E_i up to and including the
-  next TLAST beat are accepted and dropped.
+* No TLAST on beat E_i. The beats after beat E_i, up to and including the
+  next TLAST beat, are accepted and dropped.
 
 In both cases the full coded frame of E_c beats is sent, and TUSER of its
 TLAST beat is 1. A frame of exactly E_i beats with TLAST on beat E_i has
 TUSER 0 on every beat.
 
-Coded frames leave in the order their first beats were accepted. TVALID,
-TDATA, TLAST and TUSER are held while TREADY is low, and the input may be
-throttled by TREADY low on any beat. When the input offers every beat as
-soon as it is accepted and the output is always ready, the output sends a
-beat on every cycle from a frame's first beat to its TLAST beat, and leaves
-at most 4 idle cycles between the TLAST beat of one frame and the first beat
-of the next. Back-to-back frames of the largest size (no shortening, 512
-output beats) therefore leave one every 516 cycles or fewer. The latency from
-the first input beat to the first output beat is not specified.
-
-While ``rst_n`` is low, ``s_enc_axis_tready`` and ``m_enc_axis_tvalid`` are
-low. A reset loses an encoder frame in flight, in part or whole, and the
-encoder accepts a first beat in the first cycle after ``rst_n`` rises.
+Coded frames leave in the order their first beats were accepted, and the
+input can be throttled by TREADY low on any beat. When the input offers
+every beat as soon as it is accepted and the output is always ready, the
+output sends a beat in every cycle from a frame's first beat to its TLAST
+beat, and leaves at most 4 idle cycles between the TLAST beat of one frame
+and the first beat of the next. Back-to-back frames of the largest size
+(512 output beats) therefore leave one every 516 cycles or fewer. The
+latency from the first input beat to the first output beat is not
+specified.
