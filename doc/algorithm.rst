@@ -1,17 +1,18 @@
 Decoding algorithm
 ==================
 
-This chapter fixes every number rule of the decoder, so that the C reference
-model and the RTL produce the same bits. The method is the Chase-Pyndiah
-turbo decoding of product codes, as described in "Turbo décodage de code
-produit haut débit utilisant un code BCH étendu (128,106,8) t=3" (Cuevas,
-Adde, Kerouédan, Arzel, Le Masson), sections II.2 and II.3. Where this
-chapter and that paper differ, this chapter is right.
+The decoder runs the Chase-Pyndiah turbo decoding of product codes, as
+described in "Turbo décodage de code produit haut débit utilisant un code
+BCH étendu (128,106,8) t=3" (Cuevas, Adde, Kerouédan, Arzel, Le Masson),
+sections II.2 and II.3. The rules below are bit exact, so the C reference
+model and the RTL produce the same bits. Where this chapter and that paper
+differ, this chapter is right. The floating-point model that ``make ber``
+runs beside these rules is described in the reference model chapter.
 
 Symbols
 -------
 
-Q is the sample width (the ``LLR_WIDTH`` parameter, 4 to 6). We write
+Q is the sample width (the ``LLR_WIDTH`` parameter). We write
 
 =========  =====================  ===========================
 name       value                  at Q = 5
@@ -61,12 +62,13 @@ its code are zero and its parity is even.
 Shortening
 ----------
 
-A frame is shortened by s_r rows and s_c columns, each 0 to 48. Matrix
-position (i, j) is *shortened* when i < s_r or j < s_c. Shortened positions
-carry known zeros. In a row pass the word is row i and its shortened
-positions are j < s_c, so its shortening is s = s_c. In a column pass the
-word is column j and s = s_r. A row with i < s_r (in a row pass) or a
-column with j < s_c (in a column pass) is *wholly shortened*.
+A frame is shortened by s_r rows and s_c columns, the SROW and SCOL fields
+of its profile. Matrix position (i, j) is *shortened* when i < s_r or
+j < s_c. Shortened positions carry known zeros. In a row pass the word is
+row i and its shortened positions are j < s_c, so its shortening is
+s = s_c. In a column pass the word is column j and s = s_r. A row with
+i < s_r (in a row pass) or a column with j < s_c (in a column pass) is
+*wholly shortened*.
 
 Stored values
 -------------
@@ -81,12 +83,12 @@ V      (Q+1)-bit two's complement                 -VMAX to +VMAX
 D      1 bit                                      0 or 1
 =====  =========================================  ==================
 
-An input sample is Q bits, sign-magnitude: bit Q-1 is the sign (1 means
-bit 1) and bits Q-2 to 0 are the magnitude. It converts to R = +magnitude
-when the sign is 0 and R = -magnitude when it is 1, so a negative zero
-becomes R = 0. A loaded frame starts with V = 0 and D = sign(R) at every
-position. A shortened position starts with R = +RMAX, V = 0 and D = 0. An
-erasure (a position missing after an early TLAST) is R = 0, V = 0, D = 0.
+An input sample, in the sign-magnitude form of the interface chapter,
+converts to R = +magnitude when its sign is 0 and R = -magnitude when it is
+1, so a negative zero becomes R = 0. A loaded frame starts with V = 0 and
+D = sign(R) at every position. A shortened position starts with R = +RMAX,
+V = 0 and D = 0. An erasure (a position missing after an early TLAST) is
+R = 0, V = 0, D = 0.
 
 Saturation to a range of -X to +X is written ``sat_X``. Every saturation in
 the decoder is symmetric, so the most negative two's complement value is
@@ -96,17 +98,18 @@ Half-iterations
 ---------------
 
 A frame is decoded in half-iterations h = 1, 2, 3 and so on, at most 2L,
-where L (1 to 8) is the profile's iteration limit. Odd half-iterations decode
+where L is the profile's iteration limit. Odd half-iterations decode
 the 128 rows and even ones the 128 columns. Every word of half-iteration h
 reads the values written by half-iteration h-1 (the loaded values for
 h = 1), so the order of words within a half-iteration does not matter.
 
 The profile gives for every h from 1 to 16 a feedback coefficient
-``alpha[h]`` (unsigned, 1/16 units, 0 to 16) and a reliability ``beta[h]``
-(unsigned, R' units, 0 to 2^(Q+1) - 1). ``alpha[1]`` is never used, because
-V is zero in half-iteration 1. Half-iteration h writes V scaled by
-``alpha[a]`` with a = h + 1, except a = 16 at h = 16. The V written by the
-frame's last half-iteration is never read.
+``alpha[h]``, unsigned in units of 1/16, and a reliability ``beta[h]``,
+unsigned in units of R'. Their ranges are those of the profile registers in
+the interface chapter. Half-iteration h writes V scaled by ``alpha[a]`` with
+a = h + 1, except a = 16 at h = 16, so the V that half-iteration h reads
+carries ``alpha[h]``. ``alpha[1]`` is therefore never used, and neither is
+the V written by the frame's last half-iteration.
 
 Decoding one word
 -----------------
@@ -124,16 +127,17 @@ Step 2: word check. S1, S3, S5 and the parity of y, and
 
 Step 3: skip rule. The word is *skipped* when it is wholly shortened, or when
 y is a codeword of the frame's code and ``minmag > thr``, where thr is the
-profile's skip threshold (0 to VMAX; thr = VMAX never skips a word that is
-not wholly shortened). A skipped word is written as described under
-`Write-back`_ with D = y and W_j = beta[h] * pm(y_j), and counts as a
-codeword with its changed flag computed as usual.
+profile's skip threshold. Because ``minmag`` is at most VMAX, thr = VMAX
+never skips a word that is not wholly shortened. A skipped word is written
+as described under `Write-back`_ with D = y and W_j = beta[h] * pm(y_j).
 
 Step 4: least reliable positions. The five least reliable positions
 p0 to p4 are the five unshortened positions (s to 127) with the smallest
 ``|R'_j|``, ordered by ``|R'_j|`` and then by position, lower first. Position 127
 takes part. So p0 is the least reliable, and of two positions with equal
-magnitude the lower one comes first.
+magnitude the lower one comes first. For example, when positions 12 and 40
+both have ``|R'|`` = 3 and every other unshortened position is larger,
+p0 = 12 and p1 = 40.
 
 Step 5: test patterns. Pattern index n from 0 to 15 flips this set F_n of
 positions:
@@ -193,10 +197,10 @@ nonzero, so every root maps to a position in 0 to 126. The pattern also
 fails when any position of E is shortened (below s). A pattern that does not
 fail gives a *candidate*.
 
-These rules are what a correct root finder gives: the RTL finds the roots
-with tables instead of a search, and any method that finds the same roots
-gives the same candidates. Every accepted locator is consistent with all
-the syndromes of the code, so a candidate is always a codeword.
+These are the rules that a correct root finder gives. The RTL finds the
+roots with tables instead of a search, and any method that finds the same
+roots gives the same candidates. Every accepted locator is consistent with
+all the syndromes of the code, so a candidate is always a codeword.
 
 Step 7: candidate. The candidate c of pattern n is z with the positions of
 E inverted (a position both flipped and located returns to its y value), and
@@ -212,8 +216,7 @@ lowest pattern index, the *decision* d is the one with the smallest metric,
 ties going to the lower pattern index. The *competitors* c1, c2, c3 are the
 next distinct codewords in the same order (metric, then pattern index). There
 may be fewer than three. Only the first three count, so a codeword ranked
-fifth or later is never used. The *decision pattern* is the lowest pattern
-index giving d.
+fifth or later is never used.
 
 Step 9: soft output. With a decision, for each position j:
 
@@ -222,7 +225,8 @@ Step 9: soft output. With a decision, for each position j:
   W_j = (M_c - M_d) * pm(d_j) - R'_j;
 * otherwise W_j = beta[h] * pm(d_j).
 
-M_c - M_d is never negative. W needs Q+5 bits and is never saturated.
+M_c - M_d is never negative and at most 6 * VMAX, so ``|W_j|`` is at most
+7 * VMAX. W is held in Q+5 bits and never saturated.
 
 Step 10: no candidate. When all 16 patterns fail, D = y, W_j = 0 at every
 position, and the word is not a codeword.
@@ -232,12 +236,13 @@ Write-back
 
 For every position j of a decoded, skipped or failed word:
 
-* D_j = d_j (decoded word), y_j (skipped or failed word);
-* V_j = pm_sign(W_j) * min(VMAX, (alpha[a] * ``|W_j|`` + 8) >> 4), that is the
-  magnitude alpha[a] * ``|W_j|`` / 16 rounded half up, saturated to VMAX, with
-  the sign of W_j (V_j = 0 when W_j = 0);
-* at a shortened position (j < s, and every position of a wholly shortened
-  word), V_j = 0 and D_j = 0 whatever the rule above gives;
+* D_j = d_j for a decoded word, and y_j for a skipped or failed word.
+* V_j = pm_sign(W_j) * min(VMAX, (alpha[a] * ``|W_j|`` + 8) >> 4), which is
+  the magnitude alpha[a] * ``|W_j|`` / 16 rounded half up, saturated to VMAX,
+  with the sign of W_j (V_j = 0 when W_j = 0). For example, alpha[a] = 8 and
+  W_j = -13 give V_j = -((104 + 8) >> 4) = -7.
+* At a shortened position (j < s, and every position of a wholly shortened
+  word), V_j = 0 and D_j = 0 whatever the rules above give.
 * R_j is never changed.
 
 The word's *changed* flag is set when any D_j differs from the D it read.
@@ -262,32 +267,16 @@ last half-iteration, is:
 ==================  ========================================================
 field               value
 ==================  ========================================================
-half-iterations     h, 2 to 16
-failure             not (cw(h-1) and cw(h) and not chg(h))
-corrected bits      the number of matrix positions where the final D differs
+HALF                h, 2 to 16
+FAIL                not (cw(h-1) and cw(h) and not chg(h))
+CORR                the number of matrix positions where the final D differs
                     from sign(R), 0 to 16,384
-length error        set when the input frame was not exactly its expected
-                    number of beats
 ==================  ========================================================
 
-Failure is clear exactly when the final D is a product codeword proven by
-the last two passes: the pass before the last made its words codewords, and
+A clear FAIL means that the last two passes prove the final D to be a
+product codeword. The pass before the last made its words codewords, and
 the last pass confirmed its own words without changing a bit. This is
 weaker than the stopping rule, so a frame run to its limit whose last pass
 changed nothing is not reported as failed. A converged frame always has
-failure clear.
-
-Output
-------
-
-The decoded information is D over rows s_r to k-1 and columns s_c to k-1,
-taken row by row, which is (k - s_r)(k - s_c) bits.
-
-Floating-point model
---------------------
-
-The floating-point model runs the same steps without the fixed formats. R is
-the channel value scaled as described with the stimulus, V, W, alpha and beta
-are real numbers (alpha[h] / 16, beta[h] scaled alike), R' is R + V without
-saturation, and shortened positions take a very large R'. The metrics,
-decision, competitors and stopping rule are as above.
+FAIL clear. The layout of the status word and its LENERR and PROF fields are
+given with the output stream in the interface chapter.
