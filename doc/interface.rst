@@ -268,8 +268,10 @@ first clock edge of the reset ``irq`` is low as well.
 
 In the first cycle after ``rst_n`` rises, both inputs accept a first beat,
 and a decoder or encoder frame started then uses the reset profile values.
-An APB transfer whose setup phase falls in the last cycle of the reset
-completes in that first cycle.
+An APB transfer that is in its setup phase in the last cycle of the reset,
+or whose access phase the master holds through the reset (PREADY is low
+then), completes in that first cycle with the effect of a transfer made
+outside reset. A write is applied, and a read returns the register.
 
 Encoder
 -------

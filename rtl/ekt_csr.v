@@ -195,7 +195,7 @@ module ekt_csr #(
   reg [1:0] setup_group_reg;
   reg [3:0] setup_hist_reg;
 
-  wire setup_phase = s_apb_psel && !s_apb_penable;
+  wire setup_phase = s_apb_psel && (!s_apb_penable || !rst_n);
   wire access_done = s_apb_psel && s_apb_penable && rst_n && setup_valid_reg;
   wire write_done = access_done && s_apb_pwrite && !setup_error_reg;
 
@@ -345,8 +345,8 @@ module ekt_csr #(
   end
 
   // Setup-phase registers. The setup decode also runs while rst_n is low, so
-  // a transfer whose setup phase falls in the last reset cycle completes
-  // normally in the first cycle after reset.
+  // a transfer that is in its setup or access phase in the last reset cycle
+  // completes normally in the first cycle after reset.
   always @(posedge clk) begin
     setup_valid_reg <= setup_phase;
     setup_read_reg  <= setup_phase && !s_apb_pwrite;
