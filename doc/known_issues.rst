@@ -105,13 +105,6 @@ carries it today.
        resets. At seed 3 at the listed size 30 frames were accepted and
        only 9 delivered, the rest lost to resets. The test therefore asks
        only for a quarter of the frames that no reset lost.
-   * - encoder beat with the engines off left to chance
-     - ``top_enc_random`` requires the cover point ``enc_beat_engines_off``
-       (an encoder beat accepted while ENGINE_EN is zero), but it does not
-       place one there on purpose. At seed 15 at NENG = 2 with MPAR = 4 all
-       three windows with the engines off fell inside stalls of the encoder
-       output, so the test failed with every frame delivered and checked. It
-       passes at seed 11 at every size tried.
    * - oldest-READY rule reached only through the testbench
      - In normal operation a free context takes a slot in the cycle it
        becomes READY, so two READY slots are never offered together.

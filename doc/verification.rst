@@ -414,7 +414,10 @@ variant runs the same test class.
        input pauses of up to 800 cycles. The decoder runs its own noisy
        frames at the same time, profiles 4 to 7 are rewritten and committed,
        and ENGINE_EN is now and then zero for up to 1,500 cycles, which must
-       not hold up the encoder.
+       not hold up the encoder. In the first of these windows the encoder
+       output is held ready until an input beat is accepted, and the random
+       length of the window starts after that beat. Output stalls could
+       otherwise cover every window.
      - enc_code_0, enc_code_1, enc_code_2, enc_max_shortening,
        enc_no_shortening, enc_profile_switch, enc_input_gap,
        enc_input_pause_100, enc_input_throttled, enc_output_stall_100,
@@ -1142,7 +1145,9 @@ that the tests left to chance. Those of ``top_rand_resets`` and
 ``apb_write_error`` at seed 4, which the final bad write now covers (it
 passes there now), and
 ``top_enc_random`` missed ``enc_beat_engines_off`` at seed 15 at NENG=2
-with MPAR=4 (see the known issues). The sweep ran before the emit feed's
+with MPAR=4, where every window with the engines off fell inside a stall of
+the encoder output. That test now holds the output ready in its first
+window and passes there. The sweep ran before the emit feed's
 ring and the test changes above, and was not repeated.
 
 ``top_enc_throughput`` measured a mean and a worst interval of 512 cycles

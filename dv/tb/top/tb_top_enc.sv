@@ -146,6 +146,7 @@ class tb_top_enc_sink;
   int stall_per_10k;
   int max_stall;
   int stall_left;
+  bit hold_ready;
 
   function new(virtual tb_top_if vif);
     this.vif = vif;
@@ -156,7 +157,9 @@ class tb_top_enc_sink;
 
   function void drive(bit rst_next);
     bit ready;
-    if (stall_left > 0) begin
+    if (hold_ready) begin
+      ready = 1;
+    end else if (stall_left > 0) begin
       stall_left--;
       ready = 0;
     end else if ($urandom_range(9999, 0) < stall_per_10k) begin

@@ -54,6 +54,7 @@ endclass
 
 class tb_top_test_enc_random extends tb_top_enc_test;
   bit enc_done;
+  bit enc_sent_all;
 
   function new(tb_top_env env, string name);
     super.new(env, name);
@@ -97,6 +98,7 @@ class tb_top_test_enc_random extends tb_top_enc_test;
     random_enc_traffic(1);
 
     enc_done = 0;
+    enc_sent_all = 0;
     fork
       enc_thread();
       decoder_thread();
@@ -132,6 +134,7 @@ class tb_top_test_enc_random extends tb_top_enc_test;
       enc_send(frame);
       if ($urandom_range(3, 0) == 0) random_enc_traffic($urandom_range(4, 0) == 0);
     end
+    enc_sent_all = 1;
     wait_enc_delivered(frames, longint'(frames) * 20000);
     enc_done = 1;
   endtask
@@ -159,6 +162,7 @@ class tb_top_test_enc_random extends tb_top_enc_test;
         read(`EKT_REG_FRAMES, value);
       end else if (pick == 1) begin
         write(`EKT_REG_ENGINE_EN, 0);
+        if (round == 1) beat_with_engines_off();
         env.wait_cycles($urandom_range(1500, 300));
         write(`EKT_REG_ENGINE_EN, all_engines());
       end else begin
@@ -167,6 +171,26 @@ class tb_top_test_enc_random extends tb_top_enc_test;
         commit(8'(1 << p));
       end
     end
+  endtask
+
+  // Output stalls can cover every window with the engines off, so in the
+  // first one we hold the encoder output ready until an input beat is taken.
+  // A short run that has already sent all its frames sends one more.
+  task beat_with_engines_off();
+    int count = env.sb.hits("enc_beat_engines_off");
+    longint start = env.cycle;
+    bit taken = 0;
+    env.enc.sink.hold_ready = 1;
+    while (!taken) begin
+      if (enc_sent_all && env.enc.source.idle()) enc_send(make_enc_frame($urandom_range(7, 0)));
+      @(posedge env.vif.clk);
+      taken = (env.sb.hits("enc_beat_engines_off") != count);
+      if (!taken && env.cycle - start > 20000)
+        fail_case("no encoder beat taken with the engines off");
+    end
+    env.enc.sink.hold_ready = 0;
+    $display("encoder beat taken with the engines off at cycle %0d, %0d cycles after the write",
+             env.cycle, env.cycle - start);
   endtask
 endclass
 
