@@ -160,6 +160,24 @@ class tb_top_test;
     send(frame);
   endtask
 
+  // A frame of the reset profile and a register read are queued behind the
+  // reset, so both start in its first cycle. The frame skips the source's
+  // random lead gap, and other threads see a busy source and queue behind it.
+  task reset_with_frame_and_read(int cycles, int p, tb_top_noise_e noise, int flips,
+                                 tb_top_length_e length, bit [11:0] addr);
+    tb_top_profile reset_profile = new(q);
+    tb_top_frame   frame = new(q, p);
+    tb_top_apb_req req;
+    env.reset_start(cycles);
+    frame.build(reset_profile, noise, flips, length);
+    frame.start_at_once = 1;
+    send(frame);
+    req = new(0, addr, 0, 0, 1);
+    env.apb.queue.push_back(req);
+    env.wait_reset_done();
+    while (!req.done) @(posedge env.vif.clk);
+  endtask
+
   task set_traffic(int gap_pct, int max_gap, int ready_pct, int stall_per_10k, int max_stall);
     env.source.gap_pct = gap_pct;
     env.source.max_gap = max_gap;
@@ -293,28 +311,17 @@ class tb_top_test_rand_profiles extends tb_top_test;
              env.sb.outstanding());
     env.sb.hit("reset_in_traffic");
     reset_now();
-    env.wait_reset_done();
   endtask
 
-  // Counts the frames in flight or still queued as lost. A frame of the reset
-  // profile and a register read are queued behind the reset, so both start
-  // in its first cycle. The frame skips the source's random lead gap, and the
-  // other threads see a busy source and queue behind it.
-  function void reset_now();
-    tb_top_profile reset_profile = new(q);
-    tb_top_frame frame = new(q, $urandom_range(7, 0));
-    tb_top_apb_req req;
+  // Frames in flight or still queued count as lost
+  task reset_now();
     lost += env.sb.outstanding() + env.source.queue.size() +
         ((env.source.current != null && env.source.beat == 0) ? 1 : 0);
-    env.reset_start($urandom_range(12, 4));
-
-    frame.build(reset_profile, random_noise(), $urandom_range(3, 0), random_length(20));
-    frame.start_at_once = 1;
-    env.source.queue.push_back(frame);
     sent++;
-    req = new(0, 12'($urandom_range(12'h3FF, 0)) & 12'hFFC, 0, 0, 1);
-    env.apb.queue.push_back(req);
-  endfunction
+    reset_with_frame_and_read($urandom_range(12, 4), $urandom_range(7, 0), random_noise(),
+                              $urandom_range(3, 0), random_length(20),
+                              12'($urandom_range(12'h3FF, 0)) & 12'hFFC);
+  endtask
 
   // Staging writes, commits, reads and errors beside the frames
   task apb_thread();
@@ -338,7 +345,6 @@ class tb_top_test_rand_profiles extends tb_top_test;
       end else if (random_resets != 0 && $urandom_range(7, 0) == 0) begin
         if (env.sb.outstanding() != 0) env.sb.hit("reset_in_traffic");
         reset_now();
-        env.wait_reset_done();
       end else begin
         read(`EKT_REG_FRAMES, value);
         read(`EKT_REG_IRQ_STATUS, value);
@@ -543,20 +549,6 @@ class tb_top_test_reset extends tb_top_test;
     required = '{"reset_in_traffic", "first_cycle_beat", "apb_first_cycle"};
   endfunction
 
-  // A frame and a register read queued during reset start in its first cycle
-  task reset_with_first_cycle_traffic(int cycles, int p);
-    tb_top_profile reset_profile = new(q);
-    tb_top_frame frame = new(q, p);
-    tb_top_apb_req req;
-    env.reset_start(cycles);
-    frame.build(reset_profile, NOISE_LIGHT, 1, LEN_EXACT);
-    send(frame);
-    req = new(0, `EKT_REG_ID, 0, 0, 1);
-    env.apb.queue.push_back(req);
-    env.wait_reset_done();
-    while (!req.done) @(posedge env.vif.clk);
-  endtask
-
   virtual task body();
     tb_top_profile prof = new(q);
     bit [31:0] value;
@@ -568,7 +560,8 @@ class tb_top_test_reset extends tb_top_test;
     env.wait_reset_done();
     for (int p = 0; p < 2; p++)
       for (int offset = 0; offset < 10; offset++) read(prof_addr(p, 4 * offset), value);
-    reset_with_first_cycle_traffic($urandom_range(8, 4), $urandom_range(7, 0));
+    reset_with_frame_and_read($urandom_range(8, 4), $urandom_range(7, 0), NOISE_LIGHT, 1, LEN_EXACT,
+                              `EKT_REG_ID);
     env.wait_drained(20 * half_cycles, "frame after reset");
 
     // Reset with input, decode and output all busy
@@ -586,7 +579,7 @@ class tb_top_test_reset extends tb_top_test;
         fail_case("input, decode and output never busy at once");
     end
     env.sb.hit("reset_in_traffic");
-    reset_with_first_cycle_traffic($urandom_range(8, 4), 5);
+    reset_with_frame_and_read($urandom_range(8, 4), 5, NOISE_LIGHT, 1, LEN_EXACT, `EKT_REG_ID);
 
     // No register write since the reset: profile 5 is back to its reset values
     set_traffic(10, 3, 80, 0, 1);
