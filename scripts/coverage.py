@@ -13,7 +13,7 @@ RUN_DIR = os.path.join(ROOT, "build", "sim")
 OUT_DIR = os.path.join(ROOT, "build", "coverage")
 TARGET = 90.0
 
-# Scoreboard cover points of the test plan (doc/verification.rst)
+# Scoreboard cover points of the test plan in the verification chapter
 PLAN_POINTS = [
     "frame_converged", "frame_failed", "frame_lenerr",
     "code_0", "code_1", "code_2",

@@ -41,9 +41,10 @@ decision and three competitors) on 5-bit samples, in Verilog-2005 for one
   and parity rows sent while the next frame is encoded, so back-to-back
   frames leave with no idle cycle between them.
 
-The design is described in `doc/design.rst`, the number rules in
-`doc/algorithm.rst` and the ports and registers in `doc/interface.rst`. The
-register header for software is `include/ekt_regs.h`.
+The documents are in `doc/`. The design chapter describes the design, the
+decoding algorithm chapter gives the number rules and the interface chapter
+the ports and registers. The register header for software is
+`include/ekt_regs.h`.
 
 ## Running
 
@@ -100,7 +101,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
-`doc/performance.rst`, and the model figures in `doc/model.rst`.
+the performance chapter, and the model figures in the reference model chapter.
 
 Synthesis estimates of each unit at the ASAP7 slow corner (Yosys and
 OpenSTA, no wire load) are made with `make timing UNIT=ekt_lane`. The
@@ -109,7 +110,7 @@ OpenSTA before placement, so they carry no wire delay and are not a
 sign-off. The lane and the engine are synthesized once each and linked
 NENG x MPAR and NENG times into the timed netlist. The method, the
 constraints and the worst slack of every unit are in the synthesis section
-of `doc/performance.rst`.
+of the performance chapter.
 
 The whole `ekt_top` is too large for the layout flow on our machines, so
 `make pnr` lays out the design unit by unit from the one `syn/config.mk` and
@@ -117,10 +118,11 @@ The whole `ekt_top` is too large for the layout flow on our machines, so
 algebraic and emit stages and the engine units at MPAR=8, the iteration
 control at MPAR=4, ingress at MPAR=2 and egress at MPAR=4 with four engines,
 the register block at NENG=4, and the encoder whole. A unit's ports keep 40%
-of the cycle outside unless the full-size `make synth` run shows that the
-logic around them needs less. The list, the sizes, the port budget rule, the
-results and the units not yet laid out are in the layout section of
-`doc/performance.rst`. `make pnr` does not pass yet, so there is no release.
+of the cycle outside (10% for the lane steering, which has no register). A
+unit that misses its layout with 40% gets smaller budgets at the ports where
+the full-size `make synth` run shows that the logic around them needs less.
+The list, the sizes, the port budget rule, the results and the units not yet
+laid out are in the layout section of the performance chapter. `make pnr` does not pass yet, so there is no release.
 
-Open items, missed targets and features not yet built are listed in
-`doc/known_issues.rst`.
+Open items, missed targets and features not yet built are listed in the
+known issues chapter.
