@@ -165,6 +165,11 @@ class tb_top_apb;
   int phase;
   bit completed;
 
+  // With this set, a reset neither drops the transfer in progress nor stops
+  // a queued one from starting, so the setup or access phase is held through
+  // it. Off by default, where a reset drops the transfer.
+  bit hold_in_reset;
+
   function new(virtual tb_top_if vif);
     this.vif = vif;
   endfunction
@@ -203,7 +208,7 @@ class tb_top_apb;
       completed = 0;
     end
 
-    if (!rst_next) begin
+    if (!rst_next && !hold_in_reset) begin
       if (current != null) begin
         current.aborted = 1;
         current.done = 1;
