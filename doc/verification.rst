@@ -18,6 +18,12 @@ scoreboard looks at the ports at the falling edge, when everything has
 settled, and works out which transfers the next rising edge will make. Nothing
 in the testbench races the design.
 
+A reset normally makes the APB master drop the transfer it has on the bus.
+A test can set the master's hold option instead, and then the setup or access
+phase stays on the bus through the reset with PSEL, PENABLE, PADDR and PWDATA
+unchanged, and a queued transfer may start inside the reset. No other test
+sets it.
+
 In each cycle the scoreboard handles the events of the coming edge in this
 order:
 
@@ -93,6 +99,10 @@ encoder handshakes                     concurrent assertions: coded beat held un
                                        and the bound ``ekt_encoder_checker``
 first cycle after reset                a first beat offered in the first cycle after a reset must be
                                        accepted then
+APB transfer held through a reset      in ``top_apb_reset_hold``, PSEL, PENABLE and PREADY high with
+                                       the held address in the first cycle after the reset, PSLVERR
+                                       and read data against the reset register model, and the write
+                                       read back
 STATUS bits 8 and 9                    every STATUS read must show bit 8 once an input frame has been
                                        open two cycles, and bit 9 once an output beat has been offered
                                        two cycles. Either must be clear where the ports show that its
@@ -187,8 +197,9 @@ limits up to 8), top_reorder (at NENG=2), top_max_shorten,
 top_backpressure, top_length_errors, top_reset and top_skip_small_alpha.
 ``top_rand_profiles`` also runs at NENG=2 with MPAR=4 (``_m4``), at NENG=4
 with MPAR=8 (``_e4``, 80 frames with limits up to 8) and at LLR_WIDTH 4 and
-6 (``_q4``, ``_q6``), and ``top_engine_mask`` runs again at NENG=4 with
-MPAR=4 (``_e4``). The five tests of requests in flight (``top_first_cycle``
+6 (``_q4``, ``_q6``), ``top_engine_mask`` runs again at NENG=4 with MPAR=4
+(``_e4``), and ``top_apb_reset_hold`` at NENG=2 with MPAR=4 (``_m4``). The
+five tests of requests in flight (``top_first_cycle``
 to ``top_lenerr_stall``) each run again at MPAR=8 with the suffix ``_m8``,
 keeping their NENG. The suffix only selects the parameters, and every
 variant runs the same test class.
@@ -376,6 +387,28 @@ variant runs the same test class.
        then the counters and histogram before and after a clear.
      - apb_write_error, apb_read_error, read_meets_frame,
        clear_meets_frame, w1c_meets_cause, frame_failed, frame_lenerr
+   * - top_apb_reset_hold
+     - 16 resets of 4 to 40 cycles, each with one APB transfer held through
+       it by the master's hold option. In turn, the setup phase is in the
+       last reset cycle, in the cycle before the reset, so that the access
+       phase spans every reset cycle, or in a random earlier reset cycle. No
+       access phase can start before that, because PREADY is high outside
+       reset. The transfers are writes of IRQ_ENABLE, ENGINE_EN, a profile
+       staging register and COMMIT, writes that the register map rejects, and
+       reads of ID, CONFIG and a staging register, at random low address
+       bits. Half the rounds first move the registers off their reset values.
+       Every second round and a quarter of the others send frames first and
+       reset at a random point of their flight, and the test fails if fewer
+       than a quarter of the resets find frames in flight. After each reset
+       every write is read back. An ENGINE_EN mask of zero written through
+       the reset must keep the next first beat out, and a mask of one engine
+       must show that engine decoding the next frame in STATUS. A staging write is committed and a frame of its
+       profile is sent. One or two frames follow every reset and must be
+       delivered, and ``irq`` must then match IRQ_STATUS and IRQ_ENABLE. In
+       half the rounds, except those with an ENGINE_EN write, a decoder frame
+       also starts in the first cycle.
+     - apb_setup_in_last_reset_cycle, apb_access_held_whole_reset,
+       apb_write_error, first_cycle_beat
    * - top_status
      - Runs at NENG=4 with MPAR=2 (``_e4``) and at NENG=2 with MPAR=8
        (``_m8``). In each round one to NENG small frames that decode for
@@ -517,6 +550,10 @@ enc_commit_mid_frame           a commit lands while an encoder frame naming its 
 loopback_code_N                a loopback frame of code N came back equal to its information
 loopback_flipped               such a frame had flipped bits
 apb_first_cycle_write          the APB setup phase in the first cycle after a reset is a write
+apb_setup_in_last_reset_cycle  an APB setup phase in the last cycle of a reset completes in the first
+                               cycle after it
+apb_access_held_whole_reset    an APB access phase held through every cycle of a reset, its setup
+                               phase in the cycle before, completes in the first cycle after it
 first_cycle_both_beats         decoder and encoder first beats are accepted in the first cycle after
                                a reset
 reset_both_inputs_busy         a reset starts with both inputs inside frames and the decoder holding
@@ -1108,6 +1145,10 @@ In that run ``c_drain_ready`` was hit 368 times, 18 of them in
 that the coverage target names for it. ``top_exit_bound`` and
 ``top_exit_bound_m8`` also passed at seeds 1 to 12 at their listed builds
 (``make test TEST=top_exit_bound SEED=1 COVERAGE=0`` and so on).
+
+``top_apb_reset_hold`` and ``top_apb_reset_hold_m4`` are newer than that run.
+They passed at seeds 1, 2 and 11 at their listed builds, without coverage
+(``python3 dv/run_tests.py --test top_apb_reset_hold --seed 1`` and so on).
 
 ``csr_saturation`` and ``csr_saturation_e4`` also passed at seeds 1 to 30
 (``python3 dv/run_tests.py --area csr --seed 1`` and so on).

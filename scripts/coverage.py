@@ -33,7 +33,8 @@ PLAN_POINTS = [
     "enc_commit_meets_first_beat", "enc_commit_before_first_beat", "enc_commit_after_first_beat",
     "enc_commit_mid_frame", "loopback_flipped",
 ] + [f"enc_code_{n}" for n in range(3)] + [f"loopback_code_{n}" for n in range(3)] + [
-    "apb_first_cycle_write", "first_cycle_both_beats", "reset_both_inputs_busy", "reset_during_fill",
+    "apb_first_cycle_write", "apb_setup_in_last_reset_cycle", "apb_access_held_whole_reset",
+    "first_cycle_both_beats", "reset_both_inputs_busy", "reset_during_fill",
     "reset_both_streams", "reset_both_outputs_busy",
     "commit_mid_input", "commit_meets_input_last", "commit_frame_held", "commit_mid_output",
     "both_first_beats_meet_commit", "commit_while_beat_waits",
