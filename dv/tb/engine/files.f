@@ -7,6 +7,8 @@
 ../../sva/ekt_algebraic_checker.sv
 ../../sva/ekt_gf_inv_checker.sv
 ../../sva/ekt_lane_checker.sv
+../../sva/ekt_band_delay_checker.sv
+../../sva/ekt_delay_schedule_checker.sv
 engine_if.sv
 engine_pkg.sv
 tb_engine.sv

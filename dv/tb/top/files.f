@@ -9,6 +9,8 @@
 ../../sva/ekt_encoder_checker.sv
 ../../sva/ekt_gf_inv_checker.sv
 ../../sva/ekt_corner_checker.sv
+../../sva/ekt_band_delay_checker.sv
+../../sva/ekt_delay_schedule_checker.sv
 tb_top_if.sv
 tb_top_frame.sv
 tb_top_agents.sv
