@@ -7,6 +7,7 @@
 ../../sva/ekt_algebraic_checker.sv
 ../../sva/ekt_gf_inv_checker.sv
 ../../sva/ekt_lane_checker.sv
+../../sva/ekt_lane_halves_checker.sv
 ../../sva/ekt_band_delay_checker.sv
 ../../sva/ekt_delay_schedule_checker.sv
 engine_if.sv

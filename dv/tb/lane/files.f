@@ -1,5 +1,6 @@
 -F ../../../rtl/ekt_lane.f
 ../../sva/ekt_lane_checker.sv
+../../sva/ekt_lane_halves_checker.sv
 ../../sva/ekt_algebraic_checker.sv
 ../../sva/ekt_gf_inv_checker.sv
 ../algebraic/bch_reference.sv

@@ -9,6 +9,7 @@
 ../../sva/ekt_encoder_checker.sv
 ../../sva/ekt_gf_inv_checker.sv
 ../../sva/ekt_corner_checker.sv
+../../sva/ekt_lane_halves_checker.sv
 ../../sva/ekt_band_delay_checker.sv
 ../../sva/ekt_delay_schedule_checker.sv
 tb_top_if.sv
