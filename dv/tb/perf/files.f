@@ -10,6 +10,7 @@
 ../../sva/ekt_lane_halves_checker.sv
 ../../sva/ekt_band_delay_checker.sv
 ../../sva/ekt_delay_schedule_checker.sv
+../../sva/ekt_ingress_checker.sv
 ../top/tb_top_if.sv
 perf_probe.sv
 perf_frame.sv
