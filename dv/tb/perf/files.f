@@ -11,6 +11,7 @@
 ../../sva/ekt_band_delay_checker.sv
 ../../sva/ekt_delay_schedule_checker.sv
 ../../sva/ekt_ingress_checker.sv
+../../sva/ekt_egress_checker.sv
 ../top/tb_top_if.sv
 perf_probe.sv
 perf_frame.sv

@@ -13,6 +13,7 @@
 ../../sva/ekt_band_delay_checker.sv
 ../../sva/ekt_delay_schedule_checker.sv
 ../../sva/ekt_ingress_checker.sv
+../../sva/ekt_egress_checker.sv
 tb_top_if.sv
 tb_top_frame.sv
 tb_top_agents.sv
