@@ -826,6 +826,108 @@ the performance chapter. ``perf_power`` needs the AWGN frames that
 ``make power`` writes, so it runs from that target only and is not in the
 tests list.
 
+Buffer and handshake assertions
+-------------------------------
+
+Several buffers of the design have no full or empty flag, because their
+owners move words on a fixed schedule, and several double buffers keep writer
+and reader on the same half only because both toggle their half pointers
+equally often. Nothing lines these pointers up again at a frame or band
+start, so one lost toggle would put every later band in the wrong half. Five
+bound checkers state the rules that keep them correct. The lane checker runs
+in the lane, engine and top-level tests, the two band-delay checkers in the
+engine and top-level tests, and the ingress and egress checkers in the
+top-level tests.
+
+For each double buffer the checker keeps a small model of its own: the
+number of halves filled and not yet emptied (0, 1 or 2) and the oldest of
+them. A writer must fill the half after the one it filled last, a reader must
+take the oldest full half, and the full flags must be exactly those of the
+model. The band-delay checkers count the words pushed and not yet popped,
+with a pop in the same cycle as a push counted first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - assertions (checker)
+     - what they say
+   * - a_delay_not_empty, a_delay_depth (``ekt_band_delay_checker``, bound in
+       every ``ekt_band_delay``)
+     - A pop reads a word pushed in an earlier cycle, and the words in flight
+       never exceed DEPTH.
+   * - a_rcv_lag, a_emit_lag, a_lag_margin (``ekt_delay_schedule_checker``,
+       bound in ``ekt_engine``)
+     - Every word leaves the receive delay RCV_POP - CHECK_OFS cycles and the
+       band-delay FIFO EMIT_POP - CHECK_OFS cycles after it came, so they
+       hold at most that many words: 70 and 159 at m = 2, 38 and 95 at
+       m = 4, 22 and 63 at m = 8, against depths of 128 and 256, 64 and 128,
+       32 and 128. a_lag_margin checks at the start of simulation that each
+       lag is below its depth.
+   * - a_claim_free, a_claim_spacing, a_claim_shown (``ekt_ingress_checker``)
+     - A first beat claims a FREE slot of an existing engine. The frame store
+       shows a claim two cycles after its first beat, and the engine and slot
+       choice is registered from the slot states a cycle later, so no first
+       beat may claim the same slot while the choice can still offer it.
+       Only gear_busy keeps the next first beat away that long.
+   * - a_rec_push_free, a_rec_pop_valid, a_rec_contiguous, a_rec_input,
+       a_rec_gearbox (``ekt_ingress_checker``)
+     - The two-entry record queue is pushed only into a free entry and popped
+       only from a valid one, its valid entries start at the pop pointer, and
+       while a frame comes in or the gearbox works on it, its record is the
+       newest valid entry (without TLAST while the frame comes in).
+   * - a_ring_bound, a_ring_room, a_ring_position, a_ring_idle,
+       a_beat_in_frame, a_gear_done_after_input (``ekt_ingress_checker``)
+     - The gearbox ring holds at most 96 samples, and a beat is written only
+       while it holds at most 64. Until the input ends, the read pointer
+       plus the count is the write pointer (modulo 96). An idle gearbox has
+       an empty ring, beats enter only at a frame start or inside a frame
+       whose input has not ended, and the gearbox finishes a frame only after
+       its input has ended.
+   * - a_half_fill_free, a_half_fill_order, a_half_read_oldest, a_half_flags
+       (``ekt_ingress_checker``)
+     - Gearbox segments never land in a full band buffer half and always go
+       to the half being filled, the tile-word writer reads only the oldest
+       full half, and ``full_reg`` matches the model.
+   * - a_head_stable, a_head_ready_safe (``ekt_egress_checker``)
+     - head_ready_reg is formed from the order FIFO head of the previous
+       cycle. A head that was valid and not popped is still valid and the
+       same in the next cycle, and whenever head_ready_reg is set the head is
+       the one it was formed from and its slot is still DONE.
+   * - a_dbuf_fill_free, a_dbuf_fill_order, a_dbuf_read_oldest, a_dbuf_flags,
+       a_dbuf_frame_aligned (``ekt_egress_checker``)
+     - The D bits of a word never land in a full half and always go to the
+       half being filled, the extractor loads rows only from the oldest full
+       half, ``full_reg`` matches the model, and at every take both halves
+       are empty, the reader is idle and ``read_half_reg`` equals
+       ``x_half_reg``.
+   * - a_result_write_free, a_result_read_held, a_result_sel_aligned,
+       a_result_write_gated (``ekt_lane_halves_checker``)
+     - Select hands a band's result to its half only when that half is free
+       or its last read is in the same cycle, emit reads only a half that
+       holds a result, ``read_sel_reg`` always names the older result, and
+       the handoff comes while the process clock gate is open.
+   * - a_bank_range, a_bank_follows_band, a_bank_bands_in_flight
+       (``ekt_lane_halves_checker``)
+     - ``next_bank_reg`` stays below NBANK, select loads every band's
+       context from the magnitude bank that the band's first word was
+       written to, and no more than NBANK bands are between that write and
+       the context load.
+
+Six cover properties of these checkers mark a bound that the design reaches,
+and the coverage target requires each of them somewhere in the run. The
+receive delay and the band-delay FIFO hold exactly their lag while bands
+follow each other (c_rcv_delay_deepest, c_band_delay_deepest). Back-to-back
+bands hand their select result over in the very cycle that emit reads the
+last word of the band before, which is why the lane needs the second half
+(c_handoff_meets_last). The four lane tests at MPAR = 2 and 8 never held two
+unread results at once at seed 11, so that case has no cover property.
+The gearbox ring fills to 96 samples (c_ring_full) and both band buffer
+halves are full (c_band_halves_full) when the tile-word writer falls behind
+the input. That happens mostly at m = 2, where the writer needs 64 cycles for
+a band that the input delivers in 8 beats. Both egress halves are full
+(c_dbuf_halves_full) under output backpressure.
+
 Formal proofs
 -------------
 
@@ -966,11 +1068,11 @@ c_gate_forced_open      test_en is high, an engine is busy and at least one  top
                         lane gate enable is low                              top_gates_open_m8
 ======================  ===================================================  ======================
 
-The other bound checkers hold four cover properties of their own, and every
+The other bound checkers hold ten cover properties of their own, and every
 one of them must be hit somewhere in the run: both contexts active
 (c_two_contexts), a band merged with a skipped word (c_skipped_lane), a band
-whose decoded words moved to other lanes (c_steered_lane) and a slot freed
-by egress (c_drained).
+whose decoded words moved to other lanes (c_steered_lane), a slot freed by
+egress (c_drained) and the six buffer bounds of the section above.
 
 Running the tests
 -----------------
