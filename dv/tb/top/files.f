@@ -9,6 +9,11 @@
 ../../sva/ekt_encoder_checker.sv
 ../../sva/ekt_gf_inv_checker.sv
 ../../sva/ekt_corner_checker.sv
+../../sva/ekt_lane_halves_checker.sv
+../../sva/ekt_band_delay_checker.sv
+../../sva/ekt_delay_schedule_checker.sv
+../../sva/ekt_ingress_checker.sv
+../../sva/ekt_egress_checker.sv
 tb_top_if.sv
 tb_top_frame.sv
 tb_top_agents.sv
