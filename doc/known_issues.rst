@@ -18,8 +18,9 @@ carries it today.
        buffer. At MPAR = 8 extraction sets the pace and its invariants were
        not written, so the 505-cycle bound rests on a_drain_time, which
        judges only frames whose output stayed ready through the whole drain.
-       Most random tests stall the output in every drain, so at seed 11
-       only 13 of the 51 top-level tests judge any frame, and none at
+       Most random tests stall the output in every drain, so in a seed-11
+       run of the 51 top-level tests that the list then held only 13 judged
+       any frame, and none at
        MPAR = 4 (see the verification chapter). Egress's own requests (reads
        and the free of the slot it took only) are likewise proved at
        MPAR = 2 only, and checked at every size by a_drain_reads and
@@ -51,6 +52,12 @@ carries it today.
        with its enable widened to every cycle in which the input side
        advances is such a fault. It reloads the same row from the unchanged
        beat stage and passes ``enc_rand``. No power run measures the encoder.
+   * - frame interval judged on the mean
+     - ``perf_throughput`` fails when the mean interval over 64 frames is
+       above 560 cycles, and it measures 513.0 at seed 1. Single intervals
+       vary with the phase of the four engines, and the longest one there is
+       741 cycles, so a reading of the target that bounds every single
+       interval is not met.
    * - make pnr does not pass
      - Of the 16 layouts of the list, 10 pass (``ekt_lane`` at MPAR = 4,
        ``ekt_sequencer``, ``ekt_algebraic``, ``ekt_emit``,

@@ -1074,8 +1074,8 @@ about 40 seconds, ``-G MPAR=4`` on the ``read_slang`` line), but not at
 m = 8, where
 extraction sets the pace and has no quiet cycles. At m = 8 the bound of 505
 cycles rests on a_drain_time, which checks only frames during whose drain
-TREADY stayed high. At seed 11 it judged frames in 13 of the 51 top-level
-tests: 103 frames in eight tests at m = 2, every one at most 4,106 cycles and
+TREADY stayed high. In a seed-11 run of the 51 top-level tests that the list
+then held, it judged frames in 13 of them: 103 frames in eight tests at m = 2, every one at most 4,106 cycles and
 some at exactly that, and 61 frames in five tests at m = 8, at most 505
 cycles (``top_rand_profiles_m8``) and 456 or 469 in the others. No test at
 m = 4 kept the output ready through a drain. Most random tests stall the
@@ -1258,7 +1258,7 @@ They passed at seeds 1, 2 and 11 at their listed builds, without coverage
 ``csr_saturation`` and ``csr_saturation_e4`` also passed at seeds 1 to 30
 (``python3 dv/run_tests.py --area csr --seed 1`` and so on).
 
-Beyond the CI seed, the ten tests of requests in flight passed at seeds 1
+Beyond the CI seed, the eleven tests of requests in flight passed at seeds 1
 to 3 at their listed builds, and the five at MPAR=2 at seeds 4 to 15
 (``make test TEST=top_first_cycle SEED=4`` and so on).
 
