@@ -1258,7 +1258,7 @@ They passed at seeds 1, 2 and 11 at their listed builds, without coverage
 ``csr_saturation`` and ``csr_saturation_e4`` also passed at seeds 1 to 30
 (``python3 dv/run_tests.py --area csr --seed 1`` and so on).
 
-Beyond the CI seed, the eleven tests of requests in flight passed at seeds 1
+Beyond the CI seed, the ten tests of requests in flight that the list then held passed at seeds 1
 to 3 at their listed builds, and the five at MPAR=2 at seeds 4 to 15
 (``make test TEST=top_first_cycle SEED=4`` and so on).
 
