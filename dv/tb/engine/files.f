@@ -7,6 +7,11 @@
 ../../sva/ekt_algebraic_checker.sv
 ../../sva/ekt_gf_inv_checker.sv
 ../../sva/ekt_lane_checker.sv
+../../sva/ekt_rprime_checker.sv
+../../sva/ekt_iteration_control_checker.sv
+../../sva/ekt_convergence_checker.sv
+../../sva/ekt_select_checker.sv
+../../sva/ekt_emit_checker.sv
 engine_if.sv
 engine_pkg.sv
 tb_engine.sv

@@ -9,6 +9,11 @@
 ../../sva/ekt_encoder_checker.sv
 ../../sva/ekt_gf_inv_checker.sv
 ../../sva/ekt_corner_checker.sv
+../../sva/ekt_rprime_checker.sv
+../../sva/ekt_iteration_control_checker.sv
+../../sva/ekt_convergence_checker.sv
+../../sva/ekt_select_checker.sv
+../../sva/ekt_emit_checker.sv
 tb_top_if.sv
 tb_top_frame.sv
 tb_top_agents.sv

@@ -1,0 +1,172 @@
+// F, W and V of every emitted position against exact arithmetic
+`include "ekt_defs.vh"
+
+module ekt_emit_checker #(
+    parameter integer MPAR = 8,
+    parameter integer LLR_WIDTH = 5
+) (
+    clk,
+    rst_n,
+    stage_valid,
+    has,
+    pick_slice,
+    beta,
+    deltas,
+    decision,
+    rp_reg,
+    base_reg,
+    reliability_reg,
+    w2_reg,
+    abs2_reg,
+    alpha2_reg,
+    shortened2_reg,
+    v_reg
+);
+
+  `include "ekt_params.vh"
+
+  localparam integer NCOMP = `EKT_NCOMP;
+  localparam integer ALPHA_W = `EKT_ALPHA_W;
+  localparam integer ABS_W = W_W - 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [4:0] stage_valid;
+  input wire has;
+  input wire [2*MPAR-1:0] pick_slice;
+  input wire [BETA_W-1:0] beta;
+  input wire [NCOMP*MET_W-1:0] deltas;
+  input wire [MPAR-1:0] decision;
+  input wire [MPAR*RP_W-1:0] rp_reg;
+  input wire [MPAR*W_W-1:0] base_reg;
+  input wire [MPAR*RP_W-1:0] reliability_reg;
+  input wire [MPAR*W_W-1:0] w2_reg;
+  input wire [MPAR*ABS_W-1:0] abs2_reg;
+  input wire [ALPHA_W-1:0] alpha2_reg;
+  input wire [MPAR-1:0] shortened2_reg;
+  input wire [MPAR*V_W-1:0] v_reg;
+
+  function automatic int signed_field(input logic [31:0] value, input int width);
+    return (value[width-1] && width < 32) ? int'(value) - (1 << width) : int'(value);
+  endfunction
+
+  // Exact values, one pipeline stage behind the design's registers
+  int f_exact[MPAR];
+  int r_exact[MPAR];
+  int w_exact[MPAR];
+  int v_exact3[MPAR];
+  int v_exact4[MPAR];
+  logic [MPAR-1:0] beta_path1;
+  logic [MPAR-1:0] beta_path2;
+  logic decoded_saturated3;
+  logic beta_saturated3;
+  logic decoded_saturated4;
+  logic beta_saturated4;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[0]) begin
+      for (int i = 0; i < MPAR; i++) begin
+        int pick;
+        int term;
+        pick = int'(pick_slice[2*i+:2]);
+        term = !has ? 0 : (pick == 0) ? int'(beta) : int'(deltas[(pick-1)*MET_W+:MET_W]);
+        f_exact[i] <= decision[i] ? -term : term;
+        r_exact[i] <= (has && pick != 0) ? signed_field(32'(rp_reg[i*RP_W+:RP_W]), RP_W) : 0;
+        beta_path1[i] <= has && (pick == 0);
+      end
+    end
+
+    if (stage_valid[1]) begin
+      for (int i = 0; i < MPAR; i++) w_exact[i] <= f_exact[i] - r_exact[i];
+      beta_path2 <= beta_path1;
+    end
+
+    if (stage_valid[2]) begin
+      logic decoded_saturated;
+      logic beta_saturated;
+      decoded_saturated = 1'b0;
+      beta_saturated = 1'b0;
+      for (int i = 0; i < MPAR; i++) begin
+        int magnitude;
+        int scaled;
+        magnitude = (w_exact[i] < 0) ? -w_exact[i] : w_exact[i];
+        scaled = (int'(alpha2_reg) * magnitude + 8) >> 4;
+        if (!shortened2_reg[i] && scaled > VMAX) begin
+          if (beta_path2[i]) beta_saturated = 1'b1;
+          else decoded_saturated = 1'b1;
+        end
+        if (scaled > VMAX) scaled = VMAX;
+        v_exact3[i] <= shortened2_reg[i] ? 0 : (w_exact[i] < 0) ? -scaled : scaled;
+      end
+      decoded_saturated3 <= decoded_saturated;
+      beta_saturated3 <= beta_saturated;
+    end
+
+    if (stage_valid[3]) begin
+      v_exact4 <= v_exact3;
+      decoded_saturated4 <= decoded_saturated3;
+      beta_saturated4 <= beta_saturated3;
+    end
+  end
+
+  logic f_match;
+  logic w_match;
+  logic v_match;
+
+  always_comb begin
+    f_match = 1'b1;
+    w_match = 1'b1;
+    v_match = 1'b1;
+    for (int i = 0; i < MPAR; i++) begin
+      if (signed_field(32'(base_reg[i*W_W+:W_W]), W_W) != f_exact[i]) f_match = 1'b0;
+      if (signed_field(32'(reliability_reg[i*RP_W+:RP_W]), RP_W) != r_exact[i]) f_match = 1'b0;
+      if (signed_field(32'(w2_reg[i*W_W+:W_W]), W_W) != w_exact[i]) w_match = 1'b0;
+      if (int'(abs2_reg[i*ABS_W+:ABS_W]) != ((w_exact[i] < 0) ? -w_exact[i] : w_exact[i]))
+        w_match = 1'b0;
+      if (signed_field(32'(v_reg[i*V_W+:V_W]), V_W) != v_exact4[i]) v_match = 1'b0;
+    end
+  end
+
+  // F = (M_c - M_d) pm(d) or beta pm(d), and W = F - R', never wrapped
+  a_emit_f_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[1] |-> f_match)
+  else $error("emit: F or R' term %h %h off the exact value", base_reg, reliability_reg);
+
+  a_emit_w_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[2] |-> w_match)
+  else $error("emit: W %h, |W| %h off the exact difference", w2_reg, abs2_reg);
+
+  // V = sign(W) min(VMAX, (alpha |W| + 8) >> 4), zero where shortened
+  a_emit_v_saturated :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[4] |-> v_match)
+  else $error("emit: V %h off the saturated exact value", v_reg);
+
+  c_emit_v_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) stage_valid[4] && decoded_saturated4);
+
+  c_beta_v_saturated :
+  cover property (@(posedge clk) disable iff (!rst_n) stage_valid[4] && beta_saturated4);
+
+endmodule
+
+bind ekt_emit ekt_emit_checker #(
+    .MPAR     (MPAR),
+    .LLR_WIDTH(LLR_WIDTH)
+) u_emit_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .stage_valid    (stage_valid_reg),
+    .has            (has),
+    .pick_slice     (pick_slice),
+    .beta           (beta),
+    .deltas         (deltas),
+    .decision       (decision),
+    .rp_reg         (rp_reg),
+    .base_reg       (base_reg),
+    .reliability_reg(reliability_reg),
+    .w2_reg         (w2_reg),
+    .abs2_reg       (abs2_reg),
+    .alpha2_reg     (alpha2_reg),
+    .shortened2_reg (shortened2_reg),
+    .v_reg          (v_reg)
+);
