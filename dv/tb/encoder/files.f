@@ -3,6 +3,7 @@
 ../../../rtl/ekt_enc_output.v
 ../../../rtl/ekt_encoder.v
 ../../sva/ekt_encoder_checker.sv
+../../sva/ekt_fifo_checker.sv
 enc_if.sv
 enc_classes.sv
 tb_encoder.sv

@@ -12,6 +12,7 @@
 ../../sva/ekt_convergence_checker.sv
 ../../sva/ekt_select_checker.sv
 ../../sva/ekt_emit_checker.sv
+../../sva/ekt_fifo_checker.sv
 ../top/tb_top_if.sv
 perf_probe.sv
 perf_frame.sv

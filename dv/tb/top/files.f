@@ -14,6 +14,7 @@
 ../../sva/ekt_convergence_checker.sv
 ../../sva/ekt_select_checker.sv
 ../../sva/ekt_emit_checker.sv
+../../sva/ekt_fifo_checker.sv
 tb_top_if.sv
 tb_top_frame.sv
 tb_top_agents.sv
