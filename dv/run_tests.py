@@ -19,6 +19,8 @@ PARAM_NAMES = ("NENG", "MPAR", "LLR_WIDTH")
 LIST_PARAM_NAMES = PARAM_NAMES + ("QUEUE_DEPTH",)
 # A list word for a test that fails today and is listed in the known issues
 KNOWN_FAILURE = "known_failure"
+# A list word that defines a macro for the test's build, not a plusarg
+DEFINE_PREFIX = "+define+"
 
 
 def parse_lists(area_filter):
@@ -34,11 +36,14 @@ def parse_lists(area_filter):
                     continue
                 words = line.split()
                 if len(words) < 2:
-                    sys.exit(f"{path}:{number}: expected 'name top [PARAM=value] [+arg] [{KNOWN_FAILURE}]'")
-                params, plusargs, known = {}, [], False
+                    sys.exit(f"{path}:{number}: expected 'name top [PARAM=value] [{DEFINE_PREFIX}NAME] "
+                             f"[+arg] [{KNOWN_FAILURE}]'")
+                params, defines, plusargs, known = {}, [], [], False
                 for word in words[2:]:
                     if word == KNOWN_FAILURE:
                         known = True
+                    elif word.startswith(DEFINE_PREFIX) and len(word) > len(DEFINE_PREFIX):
+                        defines.append(word[len(DEFINE_PREFIX):])
                     elif word.startswith("+"):
                         plusargs.append(word)
                     elif "=" in word and word.split("=", 1)[0] in LIST_PARAM_NAMES:
@@ -46,8 +51,8 @@ def parse_lists(area_filter):
                         params[key] = value
                     else:
                         sys.exit(f"{path}:{number}: cannot parse '{word}'")
-                tests.append({"name": words[0], "area": area, "top": words[1],
-                              "params": params, "plusargs": plusargs, "known_failure": known})
+                tests.append({"name": words[0], "area": area, "top": words[1], "params": params,
+                              "defines": defines, "plusargs": plusargs, "known_failure": known})
     return tests
 
 
@@ -58,7 +63,9 @@ def model_sources():
 
 def build_key(test):
     params = "-".join(f"{k}{v}" for k, v in sorted(test["params"].items()))
-    return f"{test['area']}-{test['top']}" + (f"-{params}" if params else "")
+    defines = "-".join(sorted(test.get("defines", [])))
+    return (f"{test['area']}-{test['top']}" + (f"-{params}" if params else "")
+            + (f"-{defines}" if defines else ""))
 
 
 # The model's run-once code holds every coverage point's registration and
@@ -96,7 +103,7 @@ def build(key, test, build_root, jobs, defines, coverage, cache_dir, incremental
            "-CFLAGS", "-I" + os.path.join(tree, "dv", "model"),
            "-Mdir", ".", "-F", files_f, "--top-module", test["top"], "-o", "sim"]
     cmd += [f"-G{k}={v}" for k, v in sorted(test["params"].items())]
-    cmd += [f"+define+{d}" for d in defines]
+    cmd += [f"+define+{d}" for d in defines + test.get("defines", [])]
     if coverage:
         cmd += ["--coverage-line", "--coverage-user"]
     cmd += [os.path.join(tree, os.path.relpath(p, ROOT)) for p in model_sources()]
