@@ -98,6 +98,14 @@ carries it today.
        1. The Verilator run uses cells rebuilt from their Liberty functions,
        and only the Icarus run uses the ASAP7 cell models. The reset test
        holds every input at a known idle value.
+   * - RAM macro branch simulated at one size
+     - ``top_rand_profiles_macros`` builds the ``EKT_ASAP7_MACROS`` branch of
+       the RAM wrapper at NENG = 1 and MPAR = 8 only, with our own model of
+       ``fakeregfile_128x64`` in place of the macro, and ``make lint`` lints
+       it at the default size. Other tilings (at MPAR = 2 a slot is 32 macros
+       of one column, with padded words) are simulated only by the netlist
+       run of ``make gates``. The mutant draw of ``scripts/mutants.py`` still
+       leaves the branch's lines out.
    * - top_rand_resets delivers few frames at some seeds
      - Profile 7 keeps eight iterations with early termination off, so at
        MPAR = 2 a frame of it holds back every younger frame for 65,000

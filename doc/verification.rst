@@ -966,11 +966,97 @@ c_gate_forced_open      test_en is high, an engine is busy and at least one  top
                         lane gate enable is low                              top_gates_open_m8
 ======================  ===================================================  ======================
 
-The other bound checkers hold four cover properties of their own, and every
+The other bound checkers hold nine cover properties of their own, and every
 one of them must be hit somewhere in the run: both contexts active
 (c_two_contexts), a band merged with a skipped word (c_skipped_lane), a band
-whose decoded words moved to other lanes (c_steered_lane) and a slot freed
-by egress (c_drained).
+whose decoded words moved to other lanes (c_steered_lane), a slot freed
+by egress (c_drained) and the five of the invariant checkers below.
+
+Invariant checkers
+------------------
+
+Two invariants of the design are checked by bound checkers of their own in
+simulation: a frame reported as converged has every row and column a
+codeword, and soft values saturate and never wrap. A third checker is bound
+in every ``ekt_fifo``. The lane tests load the select and emit checkers, the
+engine tests every one but the FIFO checker, the top-level and performance
+tests all of them, and the encoder tests the FIFO checker only.
+
+``ekt_convergence_checker`` is bound in each engine. It keeps its own copy
+of every D bit that the engine writes to its slots, by rows and by columns,
+and of the D bits that each engine read returned. At each decision of
+iteration control it works out from these copies, without the lanes' flags,
+whether every word of the pass just finished is a codeword of the frame's
+code (zero at its shortened positions, zero syndromes of the code and even
+parity) and whether any write changed a D bit against the word it read. A
+word without a candidate keeps D = y, which is never a codeword, and every
+other word writes one, so these are cw(h) and chg(h) of the stopping rule in
+the algorithm chapter. The decision is judged in the next cycle.
+
+The soft-value checkers recompute every value that the datapath forms by an
+addition or a scaling, in integers wide enough to hold the exact result, and
+compare it with the register that holds it. F and W never saturate, because
+their widths hold the largest values, so for them the check is that they
+never wrap.
+
+=====================  =============================  ===================================================
+assertion              checker, bound in              checks
+=====================  =============================  ===================================================
+a_stop_converged       convergence, ``ekt_engine``    a stop before half-iteration 2L has ET on, cw(h-1)
+                                                      and cw(h), and no D changed in either pass
+a_converged_stop       convergence                    with ET on, a frame that has converged stops
+a_fail_rule            convergence                    failure at a stop is not (cw(h-1) and cw(h) and
+                                                      not chg(h))
+a_converged_codewords  convergence                    at a stop without failure, every row and every
+                                                      column of the slot's D is a codeword
+a_rprime_saturated     R', ``ekt_rprime_stage``       R' = sat_VMAX(R + V) of the exact sum, +VMAX at
+                                                      shortened positions, R and D passed on
+a_metric_exact         select, ``ekt_select``         each candidate's metric is the exact sum of its six
+                                                      terms
+a_delta_exact          select                         each competitor's M_c - M_d handed to emit is the
+                                                      exact difference, never negative
+a_emit_f_exact         emit, ``ekt_emit``             F = (M_c - M_d) pm(d) or beta pm(d), and the R'
+                                                      that W subtracts
+a_emit_w_exact         emit                           W = F - R' and its magnitude, exact
+a_emit_v_saturated     emit                           V = sign(W) min(VMAX, (alpha ``|W|`` + 8) >> 4),
+                                                      zero at shortened positions
+a_skip_mag_saturated   iteration control,             the skip magnitude is min(VMAX, (alpha beta + 8)
+                       ``ekt_iteration_control``      >> 4)
+a_skip_v_signed        skip path, ``ekt_skip_path``   a skipped word's V is plus or minus that magnitude
+                                                      by y, and zero at shortened positions
+a_push_not_full        FIFO, every ``ekt_fifo``       no push while full, which the FIFO would drop even
+                                                      with a pop in the same cycle
+a_pop_not_empty        FIFO                           no pop while empty
+=====================  =============================  ===================================================
+
+=====================  ==================================================================
+cover property         hit when
+=====================  ==================================================================
+c_converged_frame      a frame stops without failure after two passes of codewords with no
+                       D changed
+c_rprime_saturated     R + V of an unshortened sample lies outside -VMAX to +VMAX
+c_emit_v_saturated     alpha x W / 16 passes VMAX at an unshortened position whose W comes
+                       from a competitor
+c_beta_v_saturated     the same where W comes from beta
+c_skip_v_saturated     alpha x beta / 16 passes VMAX in a band with a skipped word that is
+                       not wholly shortened
+=====================  ==================================================================
+
+Every test passed with these checkers at seed 11 (see the results below).
+Among the engine tests only ``eng_random_profiles`` hit
+``c_beta_v_saturated`` and ``c_skip_v_saturated``. The reset tables keep
+alpha x beta / 16 at 28 or less at Q = 5, so only other tables saturate
+there. At the top level ``c_skip_v_saturated`` was hit in 18 tests.
+
+To see that the checkers fire, one fault at a time was put in a copy of the
+tree. ``eng_one_context_m8`` at seed 11 then failed on a_rprime_saturated
+with the negative saturation of R' removed, on a_emit_v_saturated with the
+saturation of V removed, on a_stop_converged with a stop after one pass of
+codewords, and on a_converged_codewords with every lane codeword flag set
+and failure held clear. ``eng_random_profiles_m8`` failed on
+a_skip_mag_saturated without the skip magnitude's saturation, and
+``top_backpressure`` on a_push_not_full with egress packing a beat without
+looking at the full flag.
 
 Running the tests
 -----------------
@@ -984,7 +1070,8 @@ and the parameters given there override those of the test list::
 
 Each area of ``dv/tb`` has a ``files.f`` and a ``tests.list``. A line of the
 list gives the test's name and the testbench's top module, then any
-parameters (NENG, MPAR, LLR_WIDTH or QUEUE_DEPTH) and plusargs, for example
+parameters (NENG, MPAR, LLR_WIDTH or QUEUE_DEPTH), macros defined for its
+build (``+define+NAME``, which also name the build) and plusargs, for example
 ``top_reorder_m8  tb_top NENG=2 MPAR=8``.
 
 A test that fails and is listed in the known issues stays in its list with
@@ -1040,8 +1127,16 @@ We count as follows:
   arms of one kind on one line. An arm counts once by file, line, column and
   kind, and it is hit when any instance took it.
 * Code that no test build compiles carries no coverage point and is in
-  neither count. This covers the ``EKT_ASAP7_MACROS`` branch of the RAM
-  wrapper and the generate branches of sizes that no test uses.
+  neither count. This covers the generate branches of sizes that no test
+  uses.
+* The ``EKT_ASAP7_MACROS`` branch of the RAM wrapper is compiled by
+  ``top_rand_profiles_macros``, which runs ``top_rand_profiles`` at NENG=1
+  and MPAR=8 with the define set (``+define+EKT_ASAP7_MACROS`` in the test
+  list) and our model of the macro in ``dv/models``. Each frame store slot
+  is then two rows of twelve ``fakeregfile_128x64`` macros and each band
+  delay one row, and the branch's lines count like any other. Other sizes
+  simulate the flop branch only. ``make lint`` also lints the default size
+  with the define.
 
 The target is 90% of lines and 90% of branches, every scoreboard cover point
 of the table above hit in some top-level test, and every cover property of
@@ -1052,8 +1147,9 @@ with its reason.
 Lint, elaboration and planted faults
 ------------------------------------
 
-``make lint`` runs Verilator -Wall and slang on six builds, given as NENG,
-MPAR and LLR_WIDTH: 4 8 5, 1 2 5, 2 4 4, 3 8 6, 1 8 4 and 4 2 6. Any warning
+``make lint`` runs Verilator -Wall and slang on seven builds, given as NENG,
+MPAR and LLR_WIDTH: 4 8 5, 1 2 5, 2 4 4, 3 8 6, 1 8 4 and 4 2 6, and 4 8 5
+again with ``EKT_ASAP7_MACROS`` defined and the macro model added. Any warning
 fails it, so every waiver is a ``lint_off`` comment in the RTL. ``make
 elab`` reads the default size into Yosys and fails on a latch outside
 ``ekt_clock_gate``, on a clock gate without its latch, and on anything that
@@ -1102,6 +1198,25 @@ target                                 result
                                        (rows 18 and 38, each a loop that hangs the
                                        simulator inside one evaluation)
 =====================================  ===================================================
+
+That run came before the invariant checkers, the macro lint build and
+``top_rand_profiles_macros``. Since then ``make lint``, the whole test run
+at seed 11 with coverage and ``make coverage`` were run again, though not in
+a clean clone, and gave these figures. Elab, galois, formal and mutants were
+not run again.
+
+=====================================  ===================================================
+target                                 result
+=====================================  ===================================================
+``make lint``                          seven builds clean in Verilator and slang
+``make test SEED=11``                  107 of 107 passed
+``make coverage``                      lines 2,679 of 2,738 (97.8%), branches 1,528 of
+                                       1,549 (98.6%), scoreboard cover points 101 of 101,
+                                       cover properties 12 of 12
+=====================================  ===================================================
+
+The six lines and four branch arms added to the counts are those of the
+``EKT_ASAP7_MACROS`` branch, and all of them were hit.
 
 In that run ``c_drain_ready`` was hit 368 times, 18 of them in
 ``top_commit_first_beat`` and 11 in ``top_first_cycle_m8``, the two tests
