@@ -10,6 +10,11 @@
 ../../sva/ekt_lane_halves_checker.sv
 ../../sva/ekt_band_delay_checker.sv
 ../../sva/ekt_delay_schedule_checker.sv
+../../sva/ekt_rprime_checker.sv
+../../sva/ekt_iteration_control_checker.sv
+../../sva/ekt_convergence_checker.sv
+../../sva/ekt_select_checker.sv
+../../sva/ekt_emit_checker.sv
 engine_if.sv
 engine_pkg.sv
 tb_engine.sv

@@ -12,6 +12,12 @@
 ../../sva/ekt_delay_schedule_checker.sv
 ../../sva/ekt_ingress_checker.sv
 ../../sva/ekt_egress_checker.sv
+../../sva/ekt_rprime_checker.sv
+../../sva/ekt_iteration_control_checker.sv
+../../sva/ekt_convergence_checker.sv
+../../sva/ekt_select_checker.sv
+../../sva/ekt_emit_checker.sv
+../../sva/ekt_fifo_checker.sv
 ../top/tb_top_if.sv
 perf_probe.sv
 perf_frame.sv

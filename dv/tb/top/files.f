@@ -1,4 +1,5 @@
 -F ../../../rtl/ekt_top.f
+../../models/fakeregfile_128x64.v
 ../../sva/ekt_top_checker.sv
 ../../sva/ekt_frame_store_checker.sv
 ../../sva/ekt_engine_checker.sv
@@ -14,6 +15,12 @@
 ../../sva/ekt_delay_schedule_checker.sv
 ../../sva/ekt_ingress_checker.sv
 ../../sva/ekt_egress_checker.sv
+../../sva/ekt_rprime_checker.sv
+../../sva/ekt_iteration_control_checker.sv
+../../sva/ekt_convergence_checker.sv
+../../sva/ekt_select_checker.sv
+../../sva/ekt_emit_checker.sv
+../../sva/ekt_fifo_checker.sv
 tb_top_if.sv
 tb_top_frame.sv
 tb_top_agents.sv
