@@ -51,7 +51,8 @@ def main():
     test = {"name": "perf_power", "area": "perf", "top": "tb_perf", "params": params,
             "plusargs": [f"+frame_file={frame_file}", f"+frames={args.frames}"]}
     key = run_tests.build_key(test)
-    built, build_log, _ = run_tests.build(key, test, build_root, args.jobs, [], False)
+    built, build_log, _ = run_tests.build(key, test, build_root, args.jobs, [], False,
+                                          os.path.join(ROOT, "build", "ccache"))
     if not built:
         print(f"power: build failed, see {build_log}")
         return 1
