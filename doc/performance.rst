@@ -267,12 +267,12 @@ configuration takes the top module and its parameters from ``UNIT`` and
 ``syn/pnr.sh`` holds the list of units and sizes that make up a release
 run.
 
-==========================================  ===============================
-command                                     what it lays out
-==========================================  ===============================
-``make pnr``                                every unit of the list, in turn
-``make pnr UNIT=ekt_select PARAMS=MPAR=8``  one unit at the given size
-==========================================  ===============================
+==============================================  ===============================
+command                                         what it lays out
+==============================================  ===============================
+``make pnr``                                    every unit of the list, in turn
+``make pnr UNIT=ekt_write_back PARAMS=MPAR=8``  one unit at the given size
+==============================================  ===============================
 
 Each unit is a top of its own, so its ports get the constraints of the top's
 ports: a maximum delay of 40% of the period and a minimum of 5% on every

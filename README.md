@@ -65,7 +65,7 @@ the ports and registers. The register header for software is
 | `make synth` | OpenROAD flow synthesis of the lane, the engine and the top, linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given, about 15 minutes) |
 | `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 15 minutes) |
 | `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
-| `make pnr UNIT=ekt_select PARAMS=MPAR=8` | layout of one unit at the given size (40 to 90 minutes for 2,000 to 14,000 cells on two cores) |
+| `make pnr UNIT=ekt_write_back PARAMS=MPAR=8` | layout of one unit at the given size (10 minutes to about four hours for 200 to 48,000 cells on two to four cores) |
 
 CI runs `.ci/run`, which installs ccache and the Python packages and runs
 lint, elab, galois, `make test SEED=11`, coverage, formal and the mutants,
