@@ -45,10 +45,7 @@ class tb_top_enc_test extends tb_top_test;
   endtask
 
   function tb_top_length_e random_enc_length(int error_pct);
-    int pick;
-    if ($urandom_range(99, 0) >= error_pct) return LEN_EXACT;
-    pick = $urandom_range(2, 0);
-    return (pick == 0) ? LEN_EARLY : (pick == 1) ? LEN_LATE : LEN_SINGLE;
+    return tb_top_frame::random_length(error_pct);
   endfunction
 endclass
 

@@ -1,7 +1,7 @@
 // Top-level tests of requests that meet frames in flight and of the first cycle after reset
 
 class tb_top_flight_test extends tb_top_enc_test;
-  semaphore apb_lock;
+  std::semaphore apb_lock;
 
   function new(tb_top_env env, string name);
     super.new(env, name);

@@ -3,19 +3,117 @@
 `include "ekt_defs.vh"
 `include "ekt_dpi.svh"
 
+// Once a randomize() call has been read, Verilator 5.052 no longer finds
+// semaphore, mailbox or process on their own, so later files write std:: before them
+
+typedef enum int {
+  SHORTEN_NONE,
+  SHORTEN_MAX,
+  SHORTEN_ANY
+} tb_top_shorten_e;
+
+typedef enum int {
+  THRESHOLD_NO_SKIP,
+  THRESHOLD_SMALL,
+  THRESHOLD_ANY
+} tb_top_threshold_e;
+
 class tb_top_profile;
   int q;
-  int code;
-  int s_rows;
-  int s_cols;
-  int limit;
-  int early_term;
-  int threshold;
-  int alpha[17];
-  int beta[17];
+  int max_limit;
+  rand int code;
+  rand int s_rows;
+  rand int s_cols;
+  rand int limit;
+  rand int early_term;
+  rand int threshold;
+  rand int alpha[17];
+  rand int beta[17];
+
+  // Shapes of the mixed distributions
+  rand tb_top_shorten_e row_shape;
+  rand tb_top_shorten_e col_shape;
+  rand tb_top_threshold_e threshold_shape;
+  rand bit ramp_tables;
+
+  // Tables that a quarter of the draws take whole
+  int ramp_alpha[17];
+  int ramp_beta[17];
+
+  // Every range is a dist of equal weights, because Verilator's solver
+  // favours the top of a plain inside range
+  constraint code_dist {
+    code dist {
+      [0 : 2] := 1
+    };
+  }
+
+  constraint shortening_dist {
+    row_shape dist {
+      SHORTEN_NONE := 2,
+      SHORTEN_MAX  := 1,
+      SHORTEN_ANY  := 5
+    };
+    col_shape dist {
+      SHORTEN_NONE := 2,
+      SHORTEN_MAX  := 1,
+      SHORTEN_ANY  := 5
+    };
+    row_shape == SHORTEN_NONE -> s_rows == 0;
+    row_shape == SHORTEN_MAX -> s_rows == 48;
+    row_shape == SHORTEN_ANY -> s_rows dist {[0 : 48] := 1};
+    col_shape == SHORTEN_NONE -> s_cols == 0;
+    col_shape == SHORTEN_MAX -> s_cols == 48;
+    col_shape == SHORTEN_ANY -> s_cols dist {[0 : 48] := 1};
+  }
+
+  constraint limit_dist {
+    limit dist {
+      [1 : max_limit] := 1
+    };
+  }
+
+  constraint early_term_dist {
+    early_term dist {
+      0 := 1,
+      1 := 3
+    };
+  }
+
+  constraint threshold_dist {
+    threshold_shape dist {
+      THRESHOLD_NO_SKIP := 3,
+      THRESHOLD_SMALL := 3,
+      THRESHOLD_ANY := 4
+    };
+    threshold_shape == THRESHOLD_NO_SKIP -> threshold == (1 << q) - 1;
+    threshold_shape == THRESHOLD_SMALL -> threshold dist {[0 : 4] := 1};
+    threshold_shape == THRESHOLD_ANY -> threshold dist {[0 : (1 << q) - 1] := 1};
+  }
+
+  constraint table_dist {
+    ramp_tables dist {
+      1 := 1,
+      0 := 3
+    };
+    alpha[0] == 0;
+    beta[0] == 0;
+    foreach (alpha[h]) {
+      h > 0 && ramp_tables -> alpha[h] == ramp_alpha[h];
+      h > 0 && ramp_tables -> beta[h] == ramp_beta[h];
+      h > 0 && !ramp_tables -> alpha[h] dist {[0 : 16] := 1};
+      h > 0 && !ramp_tables -> beta[h] dist {[0 : (1 << (q + 1)) - 1] := 1};
+    }
+  }
 
   function new(int q);
     this.q = q;
+    max_limit = 8;
+    for (int h = 1; h <= 16; h++) begin
+      ramp_alpha[h] = (h < 9) ? 2 * (h - 1) : 16;
+      ramp_beta[h]  = (h < 9) ? 4 * h : 32;
+      if (ramp_beta[h] > beta_max()) ramp_beta[h] = beta_max();
+    end
     set_reset();
   endfunction
 
@@ -67,35 +165,8 @@ class tb_top_profile;
 
   // Random valid settings; max_limit keeps MPAR=2 runs short
   function void randomize_fields(int max_limit);
-    int pick;
-    code = $urandom_range(2, 0);
-    s_rows = random_shortening();
-    s_cols = random_shortening();
-    limit = $urandom_range(max_limit, 1);
-    early_term = ($urandom_range(3, 0) != 0);
-    pick = $urandom_range(9, 0);
-    if (pick < 3) threshold = vmax();
-    else if (pick < 6) threshold = $urandom_range(4, 0);
-    else threshold = $urandom_range(vmax(), 0);
-
-    pick = $urandom_range(3, 0);
-    for (int h = 1; h <= 16; h++) begin
-      if (pick == 0) begin
-        alpha[h] = (h < 9) ? 2 * (h - 1) : 16;
-        beta[h]  = (h < 9) ? 4 * h : 32;
-        if (beta[h] > beta_max()) beta[h] = beta_max();
-      end else begin
-        alpha[h] = $urandom_range(16, 0);
-        beta[h]  = $urandom_range(beta_max(), 0);
-      end
-    end
-  endfunction
-
-  function int random_shortening();
-    int pick = $urandom_range(7, 0);
-    if (pick < 2) return 0;
-    if (pick == 2) return 48;
-    return $urandom_range(48, 0);
+    this.max_limit = max_limit;
+    if (randomize() != 1) $fatal(1, "profile randomize() failed, max_limit %0d", max_limit);
   endfunction
 
   // Register images, reserved bits zero
@@ -149,14 +220,15 @@ class tb_top_frame;
   localparam integer MAX_DATA_W = 32 * 6;
 
   int q;
-  int profile_idx;
+  rand int profile_idx;
   int code;
   int s_rows;
   int s_cols;
   int samples;
   int expected_beats;
-  tb_top_length_e length_kind;
-  tb_top_noise_e noise;
+  rand tb_top_length_e length_kind;
+  rand tb_top_noise_e noise;
+  int error_pct;
   int hard_errors;
   int lead_gap;
   bit start_at_once;
@@ -165,11 +237,61 @@ class tb_top_frame;
   logic [MAX_DATA_W-1:0] data[$];
   bit [2:0] user[$];
 
+  constraint profile_dist {
+    profile_idx dist {
+      [0 : 7] := 1
+    };
+  }
+
+  constraint noise_dist {
+    noise dist {
+      NOISE_CLEAN  := 2,
+      NOISE_LIGHT  := 3,
+      NOISE_MEDIUM := 3,
+      NOISE_HEAVY  := 1,
+      NOISE_RANDOM := 1
+    };
+  }
+
+  // error_pct percent of the frames get a length error, each kind as often
+  constraint length_dist {
+    length_kind dist {
+      LEN_EXACT  := 3 * (100 - error_pct),
+      LEN_EARLY  := error_pct,
+      LEN_LATE   := error_pct,
+      LEN_SINGLE := error_pct
+    };
+  }
+
   function new(int q, int profile_idx);
     this.q = q;
     this.profile_idx = profile_idx;
     lead_gap = 0;
     pause_beat = -1;
+  endfunction
+
+  // The choices of a frame are drawn on a scratch frame, so that a test can
+  // pass them to build() as before
+  static function tb_top_frame draw(int error_pct);
+    tb_top_frame choice = new(0, 0);
+    choice.error_pct = error_pct;
+    if (choice.randomize() != 1) $fatal(1, "frame randomize() failed, error_pct %0d", error_pct);
+    return choice;
+  endfunction
+
+  static function int random_profile_idx();
+    tb_top_frame choice = draw(0);
+    return choice.profile_idx;
+  endfunction
+
+  static function tb_top_noise_e random_noise();
+    tb_top_frame choice = draw(0);
+    return choice.noise;
+  endfunction
+
+  static function tb_top_length_e random_length(int error_pct);
+    tb_top_frame choice = draw(error_pct);
+    return choice.length_kind;
   endfunction
 
   function int beats();

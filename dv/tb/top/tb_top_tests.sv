@@ -135,19 +135,11 @@ class tb_top_test;
   endfunction
 
   function tb_top_noise_e random_noise();
-    int pick = $urandom_range(9, 0);
-    if (pick < 2) return NOISE_CLEAN;
-    if (pick < 5) return NOISE_LIGHT;
-    if (pick < 8) return NOISE_MEDIUM;
-    if (pick < 9) return NOISE_HEAVY;
-    return NOISE_RANDOM;
+    return tb_top_frame::random_noise();
   endfunction
 
   function tb_top_length_e random_length(int error_pct);
-    int pick;
-    if ($urandom_range(99, 0) >= error_pct) return LEN_EXACT;
-    pick = $urandom_range(2, 0);
-    return (pick == 0) ? LEN_EARLY : (pick == 1) ? LEN_LATE : LEN_SINGLE;
+    return tb_top_frame::random_length(error_pct);
   endfunction
 
   task send(tb_top_frame frame);
@@ -279,7 +271,7 @@ class tb_top_test_rand_profiles extends tb_top_test;
     // Each frame is built when the source is free, so that a commit rarely
     // lands between building and sending it
     for (int i = 0; i < frames; i++) begin
-      int p = $urandom_range(7, 0);
+      int p = tb_top_frame::random_profile_idx();
       env.wait_source_idle();
       send(make_frame(p, random_noise(), $urandom_range(3, 0), random_length(20)));
       sent++;
@@ -300,7 +292,7 @@ class tb_top_test_rand_profiles extends tb_top_test;
     while (env.sb.outstanding() == 0 || delay > 0) begin
       if (env.sb.outstanding() != 0) delay--;
       else if (env.source.idle()) begin
-        send(make_frame($urandom_range(7, 0), random_noise()));
+        send(make_frame(tb_top_frame::random_profile_idx(), random_noise()));
         sent++;
       end
       @(posedge env.vif.clk);
