@@ -53,6 +53,27 @@ profile that the testbench believes is active, a commit that lands between
 building and sending a frame simply turns it into a length-error frame, and
 the model still predicts it correctly.
 
+The choices made once per profile or per frame are drawn by ``randomize()``.
+``tb_top_profile`` holds the component code, both shortenings, the limit, ET,
+the threshold and the alpha and beta tables as rand members, and
+``tb_top_frame`` holds the frame's profile, noise class and length class.
+Their ``dist`` constraints carry the weights. For example, each shortening
+is 0 in two draws of eight, 48 in one and any value from 0 to 48 in the
+other five, a quarter of the profiles take the fixed alpha and beta ramps,
+and a test that asks for 20% length errors gets early, late and single-beat
+frames in a third of those each. The limit is drawn from 1 to ``max_limit``,
+a plain member that the test sets, mostly from ``+max_limit``. Everything
+drawn per beat or per cycle (samples, flips, gaps, TREADY and idle data)
+still comes from ``$urandom``, because Verilator 5.052 manages about 100
+``randomize()`` calls a second, and fewer on the profile class. A failed
+``randomize()`` stops the test with ``$fatal``.
+
+Verilator's solver needs two precautions. It favours the top of a plain
+``inside`` range (in a check of 1,000 draws, ``inside {[0:4]}`` gave 4 half
+of the time), while a ``dist`` of equal weights comes out uniform, so every
+range is written as a ``dist``. And ``randomize()`` runs the SMT solver z3,
+which must be on PATH. Without it every call fails and stops its test.
+
 The encoder ports have a source, a sink and a scoreboard of their own, on
 the same cycle scheme. The encoder scoreboard takes each cycle before the
 decoder's, so a first beat sees the active copy of its profile before a
@@ -196,11 +217,14 @@ again at MPAR=8 with the suffix ``_m8``: top_rand_profiles (60 frames with
 limits up to 8), top_reorder (at NENG=2), top_max_shorten,
 top_backpressure, top_length_errors, top_reset and top_skip_small_alpha.
 ``top_rand_profiles`` also runs at NENG=2 with MPAR=4 (``_m4``), at NENG=4
-with MPAR=8 (``_e4``, 80 frames with limits up to 8) and at LLR_WIDTH 4 and
-6 (``_q4``, ``_q6``), ``top_engine_mask`` runs again at NENG=4 with MPAR=4
-(``_e4``), and ``top_apb_reset_hold`` at NENG=2 with MPAR=4 (``_m4``). The
-five tests of requests in flight (``top_first_cycle``
-to ``top_lenerr_stall``) each run again at MPAR=8 with the suffix ``_m8``,
+with MPAR=8 (``_e4``, 80 frames with limits up to 8), at NENG=3 with MPAR=2
+(``_e3``) and at LLR_WIDTH 4 and 6 (``_q4``, ``_q6``). ``top_engine_mask``
+runs again at NENG=4 with MPAR=4 (``_e4``) and at NENG=3 with MPAR=2
+(``_e3``), and ``top_apb_reset_hold`` at NENG=2 with MPAR=4 (``_m4``).
+``top_engine_balance`` and ``top_status`` run at NENG=3 as well, so every
+engine count of the tested range builds and checks the engine choice. The
+five tests of requests in flight (``top_first_cycle`` to
+``top_lenerr_stall``) each run again at MPAR=8 with the suffix ``_m8``,
 keeping their NENG. The suffix only selects the parameters, and every
 variant runs the same test class.
 
@@ -276,12 +300,13 @@ variant runs the same test class.
      - commit_meets_first_beat, commit_one_before_first_beat,
        commit_one_after_first_beat
    * - top_engine_mask
-     - At NENG=2 (and 4), one engine is disabled while it holds frames, then
-       the other. STATUS is polled to make sure a disabled engine never takes a
-       new frame. A mask of zero then holds a first beat for 400 cycles.
+     - At NENG=2 (and 3 and 4), one engine is disabled while it holds frames,
+       then the other. STATUS is polled to make sure a disabled engine never
+       takes a new frame. A mask of zero then holds a first beat for 400
+       cycles.
      - first_beat_held_by_mask, engine_drained_while_disabled
    * - top_engine_balance
-     - Runs at NENG=2 and NENG=4 (``_e2``, ``_e4``). Engine 0 alone is
+     - Runs at NENG=2, 3 and 4 (``_e2``, ``_e3``, ``_e4``). Engine 0 alone is
        enabled and takes two long frames, then every engine is enabled and
        NENG-1 more frames are sent. The engine choice (fewest frames held)
        must give each idle engine one, so STATUS must show every engine
@@ -410,12 +435,13 @@ variant runs the same test class.
      - apb_setup_in_last_reset_cycle, apb_access_held_whole_reset,
        apb_write_error, first_cycle_beat
    * - top_status
-     - Runs at NENG=4 with MPAR=2 (``_e4``) and at NENG=2 with MPAR=8
-       (``_m8``). In each round one to NENG small frames that decode for
-       thousands of cycles are sent one at a time, a fifth of them with an
-       early TLAST. Half of them, and every one that the mask would send to a
-       busy engine, follow a random mask write that leaves an idle engine
-       enabled. STATUS is read until the scoreboard has placed each frame.
+     - Runs at NENG=4 and NENG=3 with MPAR=2 (``_e4``, ``_e3``) and at NENG=2
+       with MPAR=8 (``_m8``). In each round one to NENG small frames that
+       decode for thousands of cycles are sent one at a time, a fifth of them
+       with an early TLAST. Half of them, and every one that the mask would
+       send to a busy engine, follow a random mask write that leaves an idle
+       engine enabled. STATUS is read until the scoreboard has placed each
+       frame.
        The frames then leave under backpressure with STATUS read every few
        cycles. Six rounds are followed by random frames of three profiles
        with gaps, pauses, length errors, mask changes and output stalls,
