@@ -1387,6 +1387,10 @@ target                                 result
 The six lines and four branch arms added to the counts are those of the
 ``EKT_ASAP7_MACROS`` branch, and all of them were hit.
 
+The runs at other seeds below were made before the top-level testbench drew
+its profile and frame choices with ``randomize()``, so they used other random
+streams than the tests use today, and they were not repeated since.
+
 In that run ``c_drain_ready`` was hit 368 times, 18 of them in
 ``top_commit_first_beat`` and 11 in ``top_first_cycle_m8``, the two tests
 that the coverage target names for it. ``top_exit_bound`` and
