@@ -486,6 +486,13 @@ effect from the next frame that names it after the commit, and never tears.
 The fields are encoded so that no invalid value can be held, and every
 profile resets to a valid value.
 
+The address is decoded in the setup phase into a few registers, so that the
+access phase only applies a write or drives PRDATA from them. PREADY is low
+while ``rst_n`` is low, and a master may hold its transfer through the
+reset. So the decode also runs in every reset cycle in which PSEL is high,
+whatever PENABLE is, and the held transfer completes with its effect in the
+first cycle after the reset.
+
 Encoder
 -------
 
