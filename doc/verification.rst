@@ -323,10 +323,10 @@ variant runs the same test class.
      - skip_decoded_word
    * - top_late_halves
      - L = 8 with ET on. The model decodes noisy candidate frames (medium
-       noise and 150 to 700 hard flips) until it has found one that stops
-       after each of 9 to 15 half-iterations, and only those seven are sent.
-       Random tests reach these counts only now and then.
-     - half_9 to half_15
+       noise and 20 to 700 hard flips) until it has found one that stops
+       after each of 3 to 15 half-iterations, and only those 13 are sent.
+       Random tests reach the odd and the late counts only now and then.
+     - half_3 to half_15
    * - top_first_cycle
      - About 120 resets of 4 to 8 cycles. In the first cycle after each one
        a read or a write of one register (every mapped register once, and

@@ -974,7 +974,8 @@ endclass
 class tb_top_test_late_halves extends tb_top_test;
   function new(tb_top_env env, string name);
     super.new(env, name);
-    required = '{"half_9", "half_10", "half_11", "half_12", "half_13", "half_14", "half_15"};
+    required = '{"half_3", "half_4", "half_5", "half_6", "half_7", "half_8", "half_9", "half_10",
+                 "half_11", "half_12", "half_13", "half_14", "half_15"};
   endfunction
 
   // Half-iterations that the model takes for a frame of the active profile
@@ -991,8 +992,8 @@ class tb_top_test_late_halves extends tb_top_test;
     return ekt_dpi_frame_half();
   endfunction
 
-  // Frames that stop late before the limit are rare, so the model
-  // picks them from many noisy candidates. It must do so before any frame is
+  // Frames that stop at an odd or a late half-iteration before the limit are
+  // rare, so the model picks one for each of 3 to 15 from many noisy candidates. It must do so before any frame is
   // sent, because the prediction uses the model's frame that the scoreboard
   // also fills from the input.
   virtual task body();
@@ -1003,17 +1004,18 @@ class tb_top_test_late_halves extends tb_top_test;
     prof.limit = 8;
     program_profile(1, prof);
     commit(8'h02);
-    for (int half = 9; half <= 15; half++) wanted[half] = 1;
+    for (int half = 3; half <= 15; half++) wanted[half] = 1;
     for (tries = 0; tries < 8000 && wanted.num() != 0; tries++) begin
-      tb_top_frame frame = make_frame(1, NOISE_MEDIUM, $urandom_range(700, 150));
+      tb_top_frame frame = make_frame(1, NOISE_MEDIUM, $urandom_range(700, 20));
       int half = model_half(frame);
       if (wanted.exists(half)) begin
         chosen.push_back(frame);
         wanted.delete(half);
       end
     end
-    $display("%0d candidate frames for %0d late stops", tries, chosen.size());
-    if (wanted.num() != 0) fail_case("the model found no frame for some late half-iterations");
+    $display("%0d candidate frames for %0d stops", tries, chosen.size());
+    foreach (wanted[half]) $display("no frame stops after half-iteration %0d", half);
+    if (wanted.num() != 0) fail_case("the model found no frame for some half-iterations");
     set_traffic(10, 3, 80, 0, 1);
     foreach (chosen[i]) send_next(chosen[i]);
   endtask
