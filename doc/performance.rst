@@ -331,7 +331,8 @@ unit                       ports                            direction  in top  b
 The iteration control's skip magnitude is formed from the band's beta
 through about 560 ps of logic, which the 20% left between two 40% budgets
 could not hold. Its first layout missed WC setup by 167.8 ps on exactly
-these five paths, and in the top both ends are engine registers.
+these five paths, and in the top both ends are engine registers. With the
+derived budgets its second layout passes at +39.0 ps.
 
 The figures come from the full-size ``make synth`` run. Note that the rule
 works in one direction only. At some outputs the logic of the next unit takes
@@ -364,12 +365,15 @@ cells) to bring every path 20 ps past zero, and the flow then stops in clock
 tree synthesis although no hold slack is negative. The encoder stopped so at
 9,251 buffers with every endpoint at +14.8 ps or more, and the repairs of
 egress and ingress stalled on one register each while they spent the whole
-allowance. These four units and the emit feed aim at 10 ps instead, and
+allowance. These three units and the emit feed aim at 10 ps instead, and
 their routed hold slack is checked against zero like every other. Egress is
 bound by its pins (3,520 at MPAR = 4 for 2,620 positions at the flow's usual
 spacing of two tracks), so its pins may take every track of the die edge.
-Both settings are in ``syn/config.mk`` with their reasons, and no other unit
-sees them.
+The frame store is mostly its 72 register file macros, each with its 212
+pins along one edge, and with 2 um halos at 40% utilization the global
+router could not clear the overflow between them, so it gets 10 um halos
+beside each macro and 20% utilization. These settings are in
+``syn/config.mk`` with their reasons, and no other unit sees them.
 
 Units and sizes
 ~~~~~~~~~~~~~~~
@@ -423,14 +427,16 @@ What no layout holds is the logic of ``ekt_engine`` and ``ekt_top``
 themselves. In the full-size ``make synth`` run that is 6,207 cells in each
 engine outside its kept units (the lane feeds' muxes, the band ring and the
 busy and gate-enable logic) and 365 cells in the top (the order FIFO and the
-engine choice fan-out).
+engine choice fan-out). The three units whose layouts did not finish (see
+below) are in no routed layout either.
 
 Results
 ~~~~~~~
 
 Each row was measured with ``make pnr UNIT=<unit> PARAMS=<size>`` at the
 size of the list above, on an 8-core machine shared with other layouts and
-test runs, with two cores for each flow. Cells are the logic cells of the
+test runs, with two cores for each flow (four for the encoder's detailed
+router). Cells are the logic cells of the
 final layout, without taps, fillers and decaps, and slack is in picoseconds.
 Run time is the sum of the flow's step times from synthesis to the final
 report, and memory is the peak of its largest step. The detailed router
@@ -440,20 +446,23 @@ the flow's own targets up to global routing with the variables that
 ``syn/pnr.sh`` sets, and then ``make pnr`` from there once memory allowed.
 The flow runs the same steps either way.
 
-=======================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
-unit                     cells       area   util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
-=======================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
-``ekt_lane`` (MPAR = 4)  44,321      5,519  44%    44,203  0         0    +0.0      +71.1    +64.0     +12.6    80 min    12.4 GB
-``ekt_sequencer``        2,341       249    53%    2,975   0         0    +467.0    +91.3    +555.4    +20.0    9 min     3.3 GB
-``ekt_algebraic``        7,952       927    40%    8,004   0         0    +47.2     +81.5    +681.8    +17.6    40 min    3.0 GB
-``ekt_emit``             9,533       1,120  47%    10,407  0         0    +219.8    +89.2    +308.8    +18.8    32 min    3.4 GB
-``ekt_word_check``       6,227       697    39%    6,265   0         0    +320.3    +58.2    +785.9    +18.5    45 min    2.6 GB
-``ekt_receive_feed``     14,584 (6)  3,287  43%    15,539  0         0    +606.0    +75.3    +943.3    +16.9    54 min    4.8 GB
-``ekt_rprime_stage``     13,755      1,703  49%    14,458  0         0    +1044.0   +55.8    +1169.5   +19.0    91 min    4.0 GB
-``ekt_lane_steer``       232         23     50%    240     0         0    +1142.7   +293.8   +1447.7   +230.6   9 min     0.9 GB
-``ekt_write_back``       16,353      1,833  45%    17,311  0         0    +607.7    +82.7    +943.9    +19.9    86 min    5.0 GB
-``ekt_egress``           12,964      1,716  44%    13,336  0         0    +177.9    +61.3    +293.1    +7.8     83 min    4.3 GB
-=======================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
+=========================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
+unit                       cells       area   util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
+=========================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
+``ekt_lane`` (MPAR = 4)    44,321      5,519  44%    44,203  0         0    +0.0      +71.1    +64.0     +12.6    80 min    12.4 GB
+``ekt_sequencer``          2,341       249    53%    2,975   0         0    +467.0    +91.3    +555.4    +20.0    9 min     3.3 GB
+``ekt_algebraic``          7,952       927    40%    8,004   0         0    +47.2     +81.5    +681.8    +17.6    40 min    3.0 GB
+``ekt_emit``               9,533       1,120  47%    10,407  0         0    +219.8    +89.2    +308.8    +18.8    32 min    3.4 GB
+``ekt_word_check``         6,227       697    39%    6,265   0         0    +320.3    +58.2    +785.9    +18.5    45 min    2.6 GB
+``ekt_receive_feed``       14,584 (6)  3,287  43%    15,539  0         0    +606.0    +75.3    +943.3    +16.9    54 min    4.8 GB
+``ekt_rprime_stage``       13,755      1,703  49%    14,458  0         0    +1044.0   +55.8    +1169.5   +19.0    91 min    4.0 GB
+``ekt_lane_steer``         232         23     50%    240     0         0    +1142.7   +293.8   +1447.7   +230.6   9 min     0.9 GB
+``ekt_write_back``         16,353      1,833  45%    17,311  0         0    +607.7    +82.7    +943.9    +19.9    86 min    5.0 GB
+``ekt_egress``             12,964      1,716  44%    13,336  0         0    +177.9    +61.3    +293.1    +7.8     83 min    4.3 GB
+``ekt_iteration_control``  13,598      1,565  40%    13,720  0         0    +39.0     +57.1    +225.7    +15.8    94 min    4.6 GB
+``ekt_csr``                23,732      3,285  47%    23,630  0         0    +33.4     +83.5    +225.4    +18.3    79 min    7.0 GB
+``ekt_encoder``            47,864      6,892  42%    47,655  0         0    +158.8    +68.0    +284.3    +7.5     221 min   14.3 GB
+=========================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
 
 Area is in um^2 and utilization is that of the core. Every row passes: every
 net is routed, the router reports no DRC violation, and setup and hold slack
@@ -468,6 +477,22 @@ MPAR = 4) is laid out with its hold aim at 10 ps and ends at +7.8 ps of
 hold slack at BC. ``ekt_write_back`` was routed from the global route of an
 earlier run of the same files, which is why its step times were measured in
 two runs.
+
+The last three rows are the second layouts of units that did not pass at
+first. ``ekt_iteration_control`` passes with the budgets derived for
+``check_beta`` and ``skip_mag``, where its first layout had missed WC setup
+by 167.8 ps on exactly those paths. ``ekt_encoder`` aims its hold repair at
+10 ps. Clock tree synthesis then inserted 3,714 hold buffers, where the
+first run stopped at the limit after 9,251, and the routed encoder ends at
++7.5 ps of hold slack at BC. Its detailed router ran on four cores. The
+register block was laid out once to the end, with the register decode of
+transfers held through a reset that the design chapter describes (its
+earlier runs had been stopped in the detailed router). The step times of
+the iteration control include 27 minutes, and those of the encoder 6
+minutes, in which the detailed router was stopped while memory was short.
+The iteration control and the encoder were laid out from a copy of the
+files in which only ``ekt_csr`` and the SDC section of other units
+differed, and neither takes part in them.
 
 The lane at MPAR = 4 holds its three clock gates, the stage control and all
 four stages, so its gated registers are clocked through the gates. The flow
@@ -484,37 +509,44 @@ reference rule, which does not apply to the lane.
 
 These layouts did not pass or did not finish:
 
-=========================  ========  ============================================================
-unit                       attempts  where it stopped, best figure
-=========================  ========  ============================================================
-``ekt_iteration_control``  1         routed with no DRC violation, WC setup -167.8 ps (TNS
-                                     -810.9 ps) on five paths from ``check_beta`` to
-                                     ``skip_mag``, hold +54.1/+15.7, BC setup +122.8
-``ekt_emit_feed``          1         clock tree synthesis, hold repair at the buffer limit after
-                                     4,708 buffers, with every endpoint at +2.0 ps or more
-                                     against the 20 ps aim
-``ekt_encoder``            1         clock tree synthesis, hold repair at the buffer limit after
-                                     9,251 buffers, every endpoint at +14.8 ps or more
-``ekt_ingress``            1         clock tree synthesis at MPAR = 2, hold repair stalled at
-                                     -1.6 ps on ``wr_eng_reg[0]`` until the buffer limit
-``ekt_frame_store``        1         global routing, congestion not cleared after 19 of its 30
-                                     extra iterations
-``ekt_csr``                none      stopped in the detailed router three times, twice to leave
-                                     memory to other layouts and once by the out-of-memory
-                                     killer at 7.4 GB while other jobs shared the machine
-``ekt_select``             2         outside the list, clock tree synthesis, hold repair at the
-                                     buffer limit after 2,471 buffers, -63.2 ps left (from
-                                     -98.5 ps at 1,799 endpoints)
-``ekt_receive``            1         outside the list, clock tree synthesis, hold repair at the
-                                     buffer limit after 4,619 buffers (2,563 endpoints)
-=========================  ========  ============================================================
+=======================  ========  ============================================================
+unit                     attempts  where it stopped, best figure
+=======================  ========  ============================================================
+``ekt_emit_feed``        2         second attempt, with the ring and the 10 ps aim: clock tree
+                                   synthesis passed with 4,067 hold buffers, and global
+                                   routing with setup +561.9 ps and hold +10.2 ps on its
+                                   parasitics. The detailed router was stopped unfinished at
+                                   1,547 violations in its second pass and 10.3 GB, to leave
+                                   memory to other layouts, and was not run again.
+``ekt_ingress``          2         second attempt at MPAR = 2 with the 10 ps aim: clock tree
+                                   synthesis passed with 2,779 hold buffers, and global
+                                   routing with setup +13.8 ps and hold +10.4 ps. The detailed
+                                   router was stopped in its first pass, at 8.7 GB and 6,789
+                                   violations after the initial pass, to leave memory to the
+                                   CI run and the frame store.
+``ekt_frame_store``      2         second attempt at 20% utilization with 10 um halos: global
+                                   routing cleared its overflow (it had not at 40%), with
+                                   setup -1.0 ps on ``ing_wr_slot[0]`` into a macro and hold
+                                   +20.6 ps on its parasitics after 5,338 hold buffers. The
+                                   detailed router needed 20.4 GB within 21 minutes on the
+                                   348 um die, and was stopped before it ran the machine out
+                                   of memory.
+``ekt_select``           2         outside the list, clock tree synthesis, hold repair at the
+                                   buffer limit after 2,471 buffers, -63.2 ps left (from
+                                   -98.5 ps at 1,799 endpoints)
+``ekt_receive``          1         outside the list, clock tree synthesis, hold repair at the
+                                   buffer limit after 4,619 buffers (2,563 endpoints)
+=======================  ========  ============================================================
 
-The iteration control now has derived budgets on the two ports of its
-failing paths (see above), and the emit feed holds its words in a ring that
-is written once (see the design chapter), where it had a five-stage shift
-line of 448-bit words that needed a hold buffer on every stage. The emit
-feed, the encoder and ingress also aim their hold repair at 10 ps. Their
-second layouts were not finished in this round.
+The first attempts of the first three stopped in clock tree synthesis at the
+hold-buffer limit (the emit feed after 4,708 buffers with a shift line of
+448-bit words in place of its ring, ingress stalled at -1.6 ps on
+``wr_eng_reg[0]``) and, for the frame store, in global routing with its
+congestion not cleared at 40% utilization. After two attempts each they are
+listed as misses in the known issues. A third attempt needs a machine with
+more memory for the emit feed and ingress, and a frame store floorplan that
+keeps the die small while it spreads the macro pins, for example with the
+macros placed in rows by hand.
 
 ``ekt_select`` and ``ekt_receive`` clock most of their registers from
 ``clk_gated`` (1,888 of 1,911 clock sinks in the select stage), and the few
