@@ -59,21 +59,21 @@ carries it today.
        741 cycles, so a reading of the target that bounds every single
        interval is not met.
    * - make pnr does not pass
-     - Of the 16 layouts of the list, 10 pass (``ekt_lane`` at MPAR = 4,
+     - Of the 16 layouts of the list, 13 pass (``ekt_lane`` at MPAR = 4,
        ``ekt_sequencer``, ``ekt_algebraic``, ``ekt_emit``,
        ``ekt_word_check``, ``ekt_receive_feed``, ``ekt_rprime_stage``,
-       ``ekt_lane_steer``, ``ekt_write_back`` and ``ekt_egress`` at
-       MPAR = 4). ``ekt_iteration_control`` missed WC setup by 167.8 ps on
-       its beta-to-skip-magnitude paths and now has derived port budgets
-       there. ``ekt_emit_feed``, the whole ``ekt_encoder`` and ``ekt_ingress``
-       stopped in clock tree synthesis at the flow's hold-buffer limit, and
-       now have a 10 ps hold aim (and the emit feed a ring in place of its
-       shift line). ``ekt_frame_store`` did not clear its global-routing
-       congestion at 40% utilization. ``ekt_csr`` has not finished a detailed
-       route. The second layouts of the first four, a second attempt at the
-       frame store and a whole run of the register block are still to be
-       made. The figures and reasons are in the layout section of the
-       performance chapter. Release 1.0 waits for this.
+       ``ekt_lane_steer``, ``ekt_write_back``, ``ekt_egress`` at MPAR = 4,
+       ``ekt_iteration_control`` at MPAR = 4, ``ekt_csr`` and the whole
+       ``ekt_encoder``). Three did not finish after two attempts each.
+       ``ekt_emit_feed`` and ``ekt_ingress`` passed clock tree synthesis and
+       global routing with positive slack (global-route setup +561.9 and
+       +13.8 ps, hold +10.2 and +10.4 ps), but their detailed routers were
+       stopped unfinished at 10.3 and 8.7 GB to leave memory to other runs.
+       ``ekt_frame_store`` cleared its global-routing congestion at 20%
+       utilization with setup -1.0 ps on one input path on global-route
+       parasitics, and its detailed router needed 20.4 GB on the larger die
+       within 21 minutes and was stopped. The figures are in the layout
+       section of the performance chapter.
    * - select and receive stages laid out only inside the lane
      - A lane stage laid out on its own gets separate trees for ``clk`` and
        ``clk_gated``, which the flow does not balance, so paths from its few
@@ -95,8 +95,20 @@ carries it today.
        layout: 6,207 cells in each engine outside its kept units (the lane
        feeds' muxes, the band ring, the busy and gate-enable logic) and 365
        cells in the top (the order FIFO and the engine choice fan-out), as
-       counted in the full-size ``make synth`` run. The units that are not
-       yet laid out (see above) are in none either.
+       counted in the full-size ``make synth`` run. The emit feed, ingress
+       and the frame store, whose layouts did not finish, are in no routed
+       layout either.
+   * - newest assertions partly exercised
+     - Of the buffer and handshake assertions, a_delay_not_empty,
+       a_claim_free, a_claim_spacing, the a_rec group, a_head_stable,
+       a_dbuf_read_oldest, a_dbuf_flags and a_result_write_free were never
+       made to fire by a planted fault, so that they can fail rests on
+       reading. a_claim_spacing flags a second claim of the same slot, not
+       another slot picked from the stale choice. a_emit_f_exact takes the
+       choice of competitor from the same wires as the design, so it checks
+       the sign and width of F, not the choice. The write-back mux into the
+       frame-store word has no soft-value check of its own, and the
+       convergence checker sees only the engine's reads and writes.
    * - one RC corner in layout timing
      - The platform gives one OpenRCX rules file, so the WC and BC timing of
        a layout use the same extracted parasitics.
