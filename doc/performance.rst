@@ -244,13 +244,14 @@ step (NENG = 1, MPAR = 2, seed 1)          result
 =========================================  ==========
 ``top_smoke`` on the flattened netlist     passed
 reset from X in Icarus, 3,080 checks       passed
-synthesis and timing                       5 min
-netlist flattening, Verilator build, run   8 min
+synthesis and timing                       4 min
+netlist flattening, Verilator build, run   9 min
 Icarus build and run                       1 min
 =========================================  ==========
 
 The times are wall-clock times that ``make gates`` printed on a shared
-8-core machine, so the whole target took 13 minutes and 4.7 GB. The netlist is
+8-core machine, so the whole target took 14 minutes and 4.7 GB, at the RTL
+of the release. The netlist is
 the linked netlist of ``make synth`` (lane, engine and top joined).
 
 Layout

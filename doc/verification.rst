@@ -1354,13 +1354,14 @@ stage with these figures.
 =====================================  ===================================================
 target                                 result
 =====================================  ===================================================
-``make lint``                          six builds clean in Verilator and slang
+``make lint``                          seven builds clean in Verilator and slang
 ``make elab``                          default size clean
 ``make galois``                        44,241 passed, 0 failed
-``make test SEED=11``                  106 of 106 passed
-``make coverage``                      lines 2,673 of 2,732 (97.8%), branches 1,524 of
-                                       1,545 (98.6%), scoreboard cover points 101 of 101,
-                                       cover properties 7 of 7
+``make test SEED=11``                  113 of 113 passed
+``make power SEED=3``                  duty 37.7%, every check passed
+``make coverage``                      lines 2,679 of 2,738 (97.8%), branches 1,528 of
+                                       1,549 (98.6%), scoreboard cover points 103 of 103,
+                                       cover properties 18 of 18
 ``make formal``                        5 of 5 PASS
 ``make mutants``                       34 rows: 28 killed by their test, 4 proved
                                        equivalent by eqy (rows 7, 22, 24 and 41), 2 waived
@@ -1368,44 +1369,33 @@ target                                 result
                                        simulator inside one evaluation)
 =====================================  ===================================================
 
-That run came before the invariant checkers, the macro lint build and
-``top_rand_profiles_macros``. Since then ``make lint``, the whole test run
-at seed 11 with coverage and ``make coverage`` were run again, though not in
-a clean clone, and gave these figures. Elab, galois, formal and mutants were
-not run again.
+The six lines and four branch arms of the ``EKT_ASAP7_MACROS`` branch are in
+the counts, and all of them were hit by ``top_rand_profiles_macros``. In this
+run ``c_drain_ready`` was hit 376 times, 18 of them in
+``top_commit_first_beat`` and 10 in ``top_first_cycle_m8``, the two tests
+that the coverage target names for it.
 
-=====================================  ===================================================
-target                                 result
-=====================================  ===================================================
-``make lint``                          seven builds clean in Verilator and slang
-``make test SEED=11``                  107 of 107 passed
-``make coverage``                      lines 2,679 of 2,738 (97.8%), branches 1,528 of
-                                       1,549 (98.6%), scoreboard cover points 101 of 101,
-                                       cover properties 12 of 12
-=====================================  ===================================================
-
-The six lines and four branch arms added to the counts are those of the
-``EKT_ASAP7_MACROS`` branch, and all of them were hit.
+``top_late_halves`` also passed at seeds 1, 2 and 3 at its listed build
+(``python3 dv/run_tests.py --test top_late_halves --seed 1`` and so on),
+after 449 to 2,369 candidate frames a seed.
 
 The runs at other seeds below were made before the top-level testbench drew
 its profile and frame choices with ``randomize()``, so they used other random
 streams than the tests use today, and they were not repeated since.
 
-In that run ``c_drain_ready`` was hit 368 times, 18 of them in
-``top_commit_first_beat`` and 11 in ``top_first_cycle_m8``, the two tests
-that the coverage target names for it. ``top_exit_bound`` and
-``top_exit_bound_m8`` also passed at seeds 1 to 12 at their listed builds
-(``make test TEST=top_exit_bound SEED=1 COVERAGE=0`` and so on).
+``top_exit_bound`` and ``top_exit_bound_m8`` also passed at seeds 1 to 12 at
+their listed builds (``make test TEST=top_exit_bound SEED=1 COVERAGE=0`` and
+so on).
 
-``top_apb_reset_hold`` and ``top_apb_reset_hold_m4`` are newer than that run.
-They passed at seeds 1, 2 and 11 at their listed builds, without coverage
-(``python3 dv/run_tests.py --test top_apb_reset_hold --seed 1`` and so on).
+``top_apb_reset_hold`` and ``top_apb_reset_hold_m4`` also passed at seeds 1,
+2 and 11 at their listed builds, without coverage (``python3
+dv/run_tests.py --test top_apb_reset_hold --seed 1`` and so on).
 
 ``csr_saturation`` and ``csr_saturation_e4`` also passed at seeds 1 to 30
 (``python3 dv/run_tests.py --area csr --seed 1`` and so on).
 
-Beyond the CI seed, the ten tests of requests in flight that the list then held passed at seeds 1
-to 3 at their listed builds, and the five at MPAR=2 at seeds 4 to 15
+Beyond the CI seed, the ten tests of requests in flight that the list then
+held passed at seeds 1 to 3 at their listed builds, and the five at MPAR=2 at seeds 4 to 15
 (``make test TEST=top_first_cycle SEED=4`` and so on).
 
 ``top_status_m8`` passed at seeds 1 to 11 and ``top_status_e4`` at seeds 1
@@ -1448,28 +1438,30 @@ CI time
 -------
 
 These are the stage times that ``.ci/run`` printed in a clean clone of
-main with an empty HOME, pinned to two cores (``taskset -c 0,1``) of an
-8-core machine whose other six cores ran layouts and a test run. The whole
-run took 41 minutes of wall time and 76 minutes of user and system CPU time.
-An earlier clean run of the same scripts with 104 tests, on the same machine
-under a lighter load, took 29 minutes and 54 CPU-minutes. A second clean
-clone of the same code, run on all eight cores while one layout used two of
-them, took 22 minutes 50 seconds and 89 CPU-minutes.
+main with an empty HOME on an 8-core machine, at the code of the release,
+while one layout used four of the cores and ``make gates`` two of them for
+the first 14 minutes. The whole run took 21 minutes 19 seconds of wall time
+and 72 minutes of user and system CPU time. The two-core column comes from
+an earlier clean run, at code with 106 tests and without the power stage
+and the newer checkers, pinned to two cores (``taskset -c 0,1``) while
+layouts ran on the other six. It took 41 minutes and 76 CPU-minutes, and it
+was not repeated at the release code.
 
-===========================================  ===========  ===========
-stage                                        two cores    eight cores
-===========================================  ===========  ===========
-``make lint`` (six builds)                   52 s         74 s
-``make elab`` (default size only)            99 s         110 s
-``make galois``                              59 s         49 s
-``make test SEED=11`` (106 tests, coverage)  1194 s       478 s
-``make coverage``                            4 s          5 s
-``make formal`` (five proofs)                93 s         99 s
-``make mutants`` (34 rows)                   957 s        553 s
-===========================================  ===========  ===========
+===========================================  =====================  ===========
+stage                                        two cores, earlier     eight cores
+===========================================  =====================  ===========
+``make lint``                                52 s (six builds)      64 s
+``make elab`` (default size only)            99 s                   83 s
+``make galois``                              59 s                   32 s
+``make test SEED=11`` (coverage)             1194 s (106 tests)     541 s
+``make power SEED=3``                        not in CI then         41 s
+``make coverage``                            4 s                    4 s
+``make formal`` (five proofs)                93 s                   63 s
+``make mutants`` (34 rows)                   957 s                  449 s
+===========================================  =====================  ===========
 
-Most of the test time is gcc on the 28 coverage-instrumented models, and
-the runner keeps both cores busy. A simulated mutant row compiles only the
+Most of the test time is gcc on the coverage-instrumented models, and the
+runner keeps every core busy. A simulated mutant row compiles only the
 files that its fault changes, so the four eqy proofs and the builds of the
 unmodified copy take most of the mutant stage. Lint, elab and formal run
 one job at a time and gain nothing from more cores.
