@@ -157,6 +157,12 @@ carries it today.
        choice among engines that all hold frames is not checked. The check
        of the round robin rests on reading "the last one chosen" as the
        engine that took the previous first beat.
+   * - irq and STATUS timing checked with a cycle of lag
+     - The interface chapter gives the exact cycle in which ``irq`` follows
+       IRQ_STATUS and IRQ_ENABLE and in which STATUS bits 8 and 9 follow the
+       ports. The scoreboard still allows each of them a cycle of lag, as it
+       did when the chapter left room, so a one-cycle slip of these outputs
+       would pass the tests.
    * - ENGINE_EN one cycle after a narrowing write
      - A first beat offered in the cycle after an ENGINE_EN write that
        narrows the mask is accepted a cycle later, which the interface

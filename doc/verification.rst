@@ -142,7 +142,10 @@ cover points                           each test lists the cover points it must 
                                        fails it
 =====================================  ============================================================
 
-Three timing choices were made where the interface chapter leaves room. The
+Three timing choices were made where the interface chapter used to leave
+room. It now gives the exact cycle of ``irq`` and of STATUS bits 8 and 9, and
+the scoreboard still checks them with the lag below, so it is looser than
+the chapter (see the known issues). The
 ``irq`` output may follow IRQ_STATUS and IRQ_ENABLE in the same cycle or one
 cycle later, because "from a register" allows either. A first beat accepted
 in the first cycle after an ENGINE_EN write of zero is allowed, and from the
