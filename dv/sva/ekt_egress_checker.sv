@@ -47,21 +47,20 @@ module ekt_egress_checker (
   // the full flags must follow the halves filled and not yet emptied.
   int filled;
   logic oldest;
-  wire fill_half = oldest ^ (filled == 1);
+  wire fill_half;
+  wire [1:0] model_full;
   wire release_half = row_load && x_half_end;
-  wire [1:0] model_full = (filled == 0) ? 2'b00 : (filled == 1) ? (2'b01 << oldest) : 2'b11;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      filled <= 0;
-      oldest <= 1'b0;
-    end else begin
-      filled <= filled + int'(capture_band_end) - int'(release_half);
-      if (release_half) begin
-        oldest <= !oldest;
-      end
-    end
-  end
+  ekt_two_half_model u_halves (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fill_done (capture_band_end),
+      .empty_done(release_half),
+      .filled    (filled),
+      .oldest    (oldest),
+      .fill_half (fill_half),
+      .full      (model_full)
+  );
 
   a_dbuf_fill_free :
   assert property (@(posedge clk) disable iff (!rst_n) capture_info |-> !full[capture_half])

@@ -139,20 +139,19 @@ module ekt_ingress_checker #(
   // are full must be exactly those that the two toggle counts leave.
   int filled;
   logic oldest;
-  wire fill_half = oldest ^ (filled == 1);
-  wire [1:0] model_full = (filled == 0) ? 2'b00 : (filled == 1) ? (2'b01 << oldest) : 2'b11;
+  wire fill_half;
+  wire [1:0] model_full;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      filled <= 0;
-      oldest <= 1'b0;
-    end else begin
-      filled <= filled + int'(seg_band_done) - int'(release_half);
-      if (release_half) begin
-        oldest <= !oldest;
-      end
-    end
-  end
+  ekt_two_half_model u_halves (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fill_done (seg_band_done),
+      .empty_done(release_half),
+      .filled    (filled),
+      .oldest    (oldest),
+      .fill_half (fill_half),
+      .full      (model_full)
+  );
 
   a_half_fill_free :
   assert property (@(posedge clk) disable iff (!rst_n) seg_valid |-> !full[seg_half])

@@ -10,6 +10,7 @@
 ../../sva/ekt_lane_halves_checker.sv
 ../../sva/ekt_band_delay_checker.sv
 ../../sva/ekt_delay_schedule_checker.sv
+../../sva/ekt_two_half_model.sv
 ../../sva/ekt_ingress_checker.sv
 ../../sva/ekt_egress_checker.sv
 ../../sva/ekt_rprime_checker.sv
