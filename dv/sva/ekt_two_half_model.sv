@@ -1,13 +1,13 @@
 // Reference of a double buffer whose halves are filled and emptied in turn
 module ekt_two_half_model (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       fill_done,
-    input  wire       empty_done,
-    output int        filled,
-    output logic      oldest,
-    output wire       fill_half,
-    output wire [1:0] full
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        fill_done,
+    input  wire        empty_done,
+    output int         filled,
+    output logic       oldest,
+    output wire        fill_half,
+    output wire  [1:0] full
 );
 
   assign fill_half = oldest ^ (filled == 1);
