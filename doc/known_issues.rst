@@ -59,16 +59,16 @@ carries it today.
        741 cycles, so a reading of the target that bounds every single
        interval is not met.
    * - make pnr does not pass
-     - Of the 16 layouts of the list, 13 pass (``ekt_lane`` at MPAR = 4,
+     - Of the 16 layouts of the list, 14 pass (``ekt_lane`` at MPAR = 4,
        ``ekt_sequencer``, ``ekt_algebraic``, ``ekt_emit``,
        ``ekt_word_check``, ``ekt_receive_feed``, ``ekt_rprime_stage``,
        ``ekt_lane_steer``, ``ekt_write_back``, ``ekt_egress`` at MPAR = 4,
-       ``ekt_iteration_control`` at MPAR = 4, ``ekt_csr`` and the whole
-       ``ekt_encoder``). Three did not finish after two attempts each.
-       ``ekt_emit_feed`` and ``ekt_ingress`` passed clock tree synthesis and
-       global routing with positive slack (global-route setup +561.9 and
-       +13.8 ps, hold +10.2 and +10.4 ps), but their detailed routers were
-       stopped unfinished at 10.3 and 8.7 GB to leave memory to other runs.
+       ``ekt_iteration_control`` at MPAR = 4, ``ekt_csr``, ``ekt_ingress``
+       at MPAR = 2 and the whole ``ekt_encoder``). Two did not finish after
+       two attempts each. ``ekt_emit_feed`` passed clock tree synthesis and
+       global routing with positive slack (setup +561.9 ps, hold +10.2 ps on
+       global-route parasitics), but its detailed router was stopped
+       unfinished at 10.3 GB to leave memory to other runs.
        ``ekt_frame_store`` cleared its global-routing congestion at 20%
        utilization with setup -1.0 ps on one input path on global-route
        parasitics, and its detailed router needed 20.4 GB on the larger die
@@ -95,9 +95,9 @@ carries it today.
        layout: 6,207 cells in each engine outside its kept units (the lane
        feeds' muxes, the band ring, the busy and gate-enable logic) and 365
        cells in the top (the order FIFO and the engine choice fan-out), as
-       counted in the full-size ``make synth`` run. The emit feed, ingress
-       and the frame store, whose layouts did not finish, are in no routed
-       layout either.
+       counted in the full-size ``make synth`` run. The emit feed and the
+       frame store, whose layouts did not finish, are in no routed layout
+       either.
    * - newest assertions partly exercised
      - Of the buffer and handshake assertions, a_delay_not_empty,
        a_claim_free, a_claim_spacing, the a_rec group, a_head_stable,

@@ -428,7 +428,7 @@ What no layout holds is the logic of ``ekt_engine`` and ``ekt_top``
 themselves. In the full-size ``make synth`` run that is 6,207 cells in each
 engine outside its kept units (the lane feeds' muxes, the band ring and the
 busy and gate-enable logic) and 365 cells in the top (the order FIFO and the
-engine choice fan-out). The three units whose layouts did not finish (see
+engine choice fan-out). The two units whose layouts did not finish (see
 below) are in no routed layout either.
 
 Results
@@ -436,8 +436,8 @@ Results
 
 Each row was measured with ``make pnr UNIT=<unit> PARAMS=<size>`` at the
 size of the list above, on an 8-core machine shared with other layouts and
-test runs, with two cores for each flow (four for the encoder's detailed
-router). Cells are the logic cells of the
+test runs, with two cores for each flow (four for the detailed routers of the
+encoder and ingress). Cells are the logic cells of the
 final layout, without taps, fillers and decaps, and slack is in picoseconds.
 Run time is the sum of the flow's step times from synthesis to the final
 report, and memory is the peak of its largest step. The detailed router
@@ -462,6 +462,7 @@ unit                       cells       area   util.  nets    unrouted  DRC  WC s
 ``ekt_egress``             12,964      1,716  44%    13,336  0         0    +177.9    +61.3    +293.1    +7.8     83 min    4.3 GB
 ``ekt_iteration_control``  13,598      1,565  40%    13,720  0         0    +39.0     +57.1    +225.7    +15.8    94 min    4.6 GB
 ``ekt_csr``                23,732      3,285  47%    23,630  0         0    +33.4     +83.5    +225.4    +18.3    79 min    7.0 GB
+``ekt_ingress``            28,947      3,776  45%    30,544  0         0    +26.7     +69.5    +220.7    +7.5     77 min    9.2 GB
 ``ekt_encoder``            47,864      6,892  42%    47,655  0         0    +158.8    +68.0    +284.3    +7.5     221 min   14.3 GB
 =========================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
 
@@ -479,21 +480,24 @@ hold slack at BC. ``ekt_write_back`` was routed from the global route of an
 earlier run of the same files, which is why its step times were measured in
 two runs.
 
-The last three rows are the second layouts of units that did not pass at
+The last four rows are the second layouts of units that did not pass at
 first. ``ekt_iteration_control`` passes with the budgets derived for
 ``check_beta`` and ``skip_mag``, where its first layout had missed WC setup
 by 167.8 ps on exactly those paths. ``ekt_encoder`` aims its hold repair at
 10 ps. Clock tree synthesis then inserted 3,714 hold buffers, where the
 first run stopped at the limit after 9,251, and the routed encoder ends at
-+7.5 ps of hold slack at BC. Its detailed router ran on four cores. The
++7.5 ps of hold slack at BC. Its detailed router ran on four cores. Ingress (NENG = 4, MPAR = 2) also aims at 10 ps, and clock tree synthesis
+inserted 2,779 hold buffers. Its detailed router was stopped once in its
+first pass to leave memory to other runs and then run again from the same
+global route on four cores, and the run time counts the second run. The
 register block was laid out once to the end, with the register decode of
 transfers held through a reset that the design chapter describes (its
 earlier runs had been stopped in the detailed router). The step times of
 the iteration control include 27 minutes, and those of the encoder 6
 minutes, in which the detailed router was stopped while memory was short.
-The iteration control and the encoder were laid out from a copy of the
-files in which only ``ekt_csr`` and the SDC section of other units
-differed, and neither takes part in them.
+The iteration control, the encoder and ingress were laid out from a copy
+of the files in which only ``ekt_csr``, the SDC section of other units and
+the frame store's settings differed, and none of them takes part in these.
 
 The lane at MPAR = 4 holds its three clock gates, the stage control and all
 four stages, so its gated registers are clocked through the gates. The flow
@@ -519,12 +523,6 @@ unit                     attempts  where it stopped, best figure
                                    parasitics. The detailed router was stopped unfinished at
                                    1,547 violations in its second pass and 10.3 GB, to leave
                                    memory to other layouts, and was not run again.
-``ekt_ingress``          2         second attempt at MPAR = 2 with the 10 ps aim: clock tree
-                                   synthesis passed with 2,779 hold buffers, and global
-                                   routing with setup +13.8 ps and hold +10.4 ps. The detailed
-                                   router was stopped in its first pass, at 8.7 GB and 6,789
-                                   violations after the initial pass, to leave memory to the
-                                   CI run and the frame store.
 ``ekt_frame_store``      2         second attempt at 20% utilization with 10 um halos: global
                                    routing cleared its overflow (it had not at 40%), with
                                    setup -1.0 ps on ``ing_wr_slot[0]`` into a macro and hold
@@ -539,15 +537,15 @@ unit                     attempts  where it stopped, best figure
                                    buffer limit after 4,619 buffers (2,563 endpoints)
 =======================  ========  ============================================================
 
-The first attempts of the first three stopped in clock tree synthesis at the
-hold-buffer limit (the emit feed after 4,708 buffers with a shift line of
-448-bit words in place of its ring, ingress stalled at -1.6 ps on
-``wr_eng_reg[0]``) and, for the frame store, in global routing with its
+The first attempt of the emit feed stopped in clock tree synthesis at the
+hold-buffer limit, after 4,708 buffers with a shift line of 448-bit words in
+place of its ring, and that of the frame store in global routing with its
 congestion not cleared at 40% utilization. After two attempts each they are
 listed as misses in the known issues. A third attempt needs a machine with
-more memory for the emit feed and ingress, and a frame store floorplan that
-keeps the die small while it spreads the macro pins, for example with the
-macros placed in rows by hand.
+more memory for the emit feed, and a frame store floorplan that keeps the
+die small while it spreads the macro pins, for example with the macros
+placed in rows by hand. The first attempt of ingress had stopped in clock
+tree synthesis with its hold repair stalled at -1.6 ps on ``wr_eng_reg[0]``.
 
 ``ekt_select`` and ``ekt_receive`` clock most of their registers from
 ``clk_gated`` (1,888 of 1,911 clock sinks in the select stage), and the few
