@@ -172,22 +172,22 @@ section).
 ================================  ===============
 figure                            NENG=4, MPAR=8
 ================================  ===============
-cells, macros included            2,180,066
+cells, macros included            2,179,680
 fakeregfile_128x64 macros         360
 registers (OpenSTA count)         253,512
-area (um^2, macros included)      373,400
-worst setup slack                 +298 ps
+area (um^2, macros included)      373,401
+worst setup slack                 +277 ps
 total negative slack              0
-lane part, wall time and peak     2 min 51 s, 0.2 GB
-engine part, wall time and peak   5 min 15 s, 2.9 GB
-top part, wall time and peak      10 min 50 s, 4.7 GB
-linked timing, wall time, peak    3 min 14 s, 7.6 GB
+lane part, wall time and peak     1 min 44 s, 0.2 GB
+engine part, wall time and peak   3 min 48 s, 2.9 GB
+top part, wall time and peak      9 min 05 s, 4.7 GB
+linked timing, wall time, peak    4 min 08 s, 7.6 GB
 ================================  ===============
 
-The figures were measured with ``make synth`` on an 8-core machine, with
-four cores for the flow that layouts also used. The part times are Yosys's
-own, and the three parts ran side by side, so the whole target took 14
-minutes. The worst path runs from PENABLE to PSLVERR, an input-to-output
+The figures were measured with ``make synth`` at the RTL of the release, on
+an 8-core machine that a layout and a CI run also used. The part times are
+Yosys's own, and the three parts ran side by side, so the whole target took
+13 minutes. The worst path runs from PENABLE to PSLVERR, an input-to-output
 path that has only 20% of the cycle. No path failed, so no RTL change was needed for timing and the SDC
 holds no exception beyond the two above. The worst slack of each unit is
 below. The units the block was expected to find hardest (the algebraic first
@@ -198,16 +198,16 @@ mask fan-out to 32 lanes) all keep more than a quarter of the cycle.
 =======================================  ========
 unit (worst register or output)          slack
 =======================================  ========
-PENABLE to PSLVERR, input to output      +298
-encoder, from TUSER to its frame fields  +636
+PENABLE to PSLVERR, input to output      +277
+encoder, from TUSER to its frame fields  +598
+ingress                                  +709
+register block                           +710
 lane clock-gate enables                  +711
-register block                           +717
-ingress                                  +780
-ingress gearbox                          +805
+ingress gearbox                          +748
 algebraic, with its inverse and tables   +827
-egress                                   +1099
+egress                                   +1092
 emit                                     +1345
-frame store                              +1357
+frame store                              +1377
 write-back                               +1380
 select                                   +1393
 iteration control                        +1459
@@ -335,7 +335,9 @@ could not hold. Its first layout missed WC setup by 167.8 ps on exactly
 these five paths, and in the top both ends are engine registers. With the
 derived budgets its second layout passes at +39.0 ps.
 
-The figures come from the full-size ``make synth`` run. Note that the rule
+The figures come from a full-size ``make synth`` run made before the
+register block's last change, whose RTL differs from the release only in
+that block. Note that the rule
 works in one direction only. At some outputs the logic of the next unit takes
 more than 40% of the cycle in the top (for example 1,285 ps after the outputs
 of ``ekt_receive``, which feed the select stage's sort), so a unit that passes
