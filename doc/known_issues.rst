@@ -95,7 +95,8 @@ carries it today.
        layout: 6,207 cells in each engine outside its kept units (the lane
        feeds' muxes, the band ring, the busy and gate-enable logic) and 365
        cells in the top (the order FIFO and the engine choice fan-out), as
-       counted in the full-size ``make synth`` run. The emit feed and the
+       counted in a full-size ``make synth`` run before the register
+       block's last change, which is not in these parts. The emit feed and the
        frame store, whose layouts did not finish, are in no routed layout
        either.
    * - newest assertions partly exercised

@@ -427,7 +427,8 @@ unit                       size                cells (macros)  in list
 =========================  ==================  ==============  =======
 
 What no layout holds is the logic of ``ekt_engine`` and ``ekt_top``
-themselves. In the full-size ``make synth`` run that is 6,207 cells in each
+themselves. In a full-size ``make synth`` run before the register block's
+last change, which is not in these parts, that is 6,207 cells in each
 engine outside its kept units (the lane feeds' muxes, the band ring and the
 busy and gate-enable logic) and 365 cells in the top (the order FIFO and the
 engine choice fan-out). The two units whose layouts did not finish (see
