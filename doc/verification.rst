@@ -1442,9 +1442,10 @@ CI time
 
 These are the stage times that ``.ci/run`` printed in a clean clone of
 main with an empty HOME on an 8-core machine, at the code of the release,
-while one layout used four of the cores and ``make gates`` two of them for
-the first 14 minutes. The whole run took 21 minutes 19 seconds of wall time
-and 72 minutes of user and system CPU time. The two-core column comes from
+with no other job after its first minute. The whole run took 17 minutes 48
+seconds of wall time and 75 minutes of user and system CPU time. A clean run
+of the code before the last testbench change, while a layout used four of
+the cores, took 21 minutes 19 seconds and 72 CPU-minutes. The two-core column comes from
 an earlier clean run, at code with 106 tests and without the power stage
 and the newer checkers, pinned to two cores (``taskset -c 0,1``) while
 layouts ran on the other six. It took 41 minutes and 76 CPU-minutes, and it
@@ -1453,14 +1454,14 @@ was not repeated at the release code.
 ===========================================  =====================  ===========
 stage                                        two cores, earlier     eight cores
 ===========================================  =====================  ===========
-``make lint``                                52 s (six builds)      64 s
-``make elab`` (default size only)            99 s                   83 s
-``make galois``                              59 s                   32 s
-``make test SEED=11`` (coverage)             1194 s (106 tests)     541 s
-``make power SEED=3``                        not in CI then         41 s
-``make coverage``                            4 s                    4 s
-``make formal`` (five proofs)                93 s                   63 s
-``make mutants`` (34 rows)                   957 s                  449 s
+``make lint``                                52 s (six builds)      70 s
+``make elab`` (default size only)            99 s                   87 s
+``make galois``                              59 s                   39 s
+``make test SEED=11`` (coverage)             1194 s (106 tests)     394 s
+``make power SEED=3``                        not in CI then         31 s
+``make coverage``                            4 s                    5 s
+``make formal`` (five proofs)                93 s                   67 s
+``make mutants`` (34 rows)                   957 s                  373 s
 ===========================================  =====================  ===========
 
 Most of the test time is gcc on the coverage-instrumented models, and the

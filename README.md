@@ -70,8 +70,8 @@ the ports and registers. The register header for software is
 CI runs `.ci/run`, which installs ccache, z3 and the Python packages and
 runs lint, elab, galois, `make test SEED=11`, `make power SEED=3`, coverage,
 formal and the mutants, and prints the time of each stage. In a clean clone
-of main with an empty HOME, on an 8-core machine of which a layout used four
-cores, it passed in 21 minutes (72 CPU-minutes) at the code of the release.
+of main with an empty HOME, on an otherwise idle 8-core machine, it passed
+in 18 minutes (75 CPU-minutes) at the code of the release.
 An earlier clean run with 106 tests, pinned to two cores while layouts ran
 on the other six, passed in 41 minutes (76 CPU-minutes).
 `make synth`, `make gates` and `make pnr` run outside CI.
