@@ -43,10 +43,6 @@ class tb_top_enc_test extends tb_top_test;
     $display("encoder frames accepted %0d, delivered %0d", env.enc.sb.accepted,
              env.enc.sb.delivered);
   endtask
-
-  function tb_top_length_e random_enc_length(int error_pct);
-    return tb_top_frame::random_length(error_pct);
-  endfunction
 endclass
 
 class tb_top_test_enc_random extends tb_top_enc_test;
@@ -122,7 +118,7 @@ class tb_top_test_enc_random extends tb_top_enc_test;
 
   task enc_thread();
     for (int i = 0; i < frames; i++) begin
-      tb_top_enc_frame frame = make_enc_frame($urandom_range(7, 0), random_enc_length(15));
+      tb_top_enc_frame frame = make_enc_frame($urandom_range(7, 0), random_length(15));
       if (i == 1) begin
         frame.pause_beat   = 1;
         frame.pause_cycles = 400;

@@ -738,7 +738,7 @@ class tb_top_test_dual_resets extends tb_top_flight_test;
     while (!stop) begin
       while (!stop && !env.enc.source.idle()) @(posedge env.vif.clk);
       if (stop) break;
-      enc_send(make_enc_frame($urandom_range(7, 0), random_enc_length(15)));
+      enc_send(make_enc_frame($urandom_range(7, 0), random_length(15)));
     end
   endtask
 
@@ -830,7 +830,7 @@ class tb_top_test_dual_resets extends tb_top_flight_test;
     for (int i = 0; i < 3; i++) begin
       send_next(make_frame(
                 $urandom_range(7, 0), random_noise(), $urandom_range(2, 0), random_length(15)));
-      enc_send_next(make_enc_frame($urandom_range(7, 0), random_enc_length(15)));
+      enc_send_next(make_enc_frame($urandom_range(7, 0), random_length(15)));
     end
   endtask
 endclass

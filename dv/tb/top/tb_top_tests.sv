@@ -993,9 +993,10 @@ class tb_top_test_late_halves extends tb_top_test;
   endfunction
 
   // Frames that stop at an odd or a late half-iteration before the limit are
-  // rare, so the model picks one for each of 3 to 15 from many noisy candidates. It must do so before any frame is
-  // sent, because the prediction uses the model's frame that the scoreboard
-  // also fills from the input.
+  // rare, so the model picks one for each of 3 to 15 from many noisy
+  // candidates. It must do so before any frame is sent, because the
+  // prediction uses the model's frame that the scoreboard also fills from
+  // the input.
   virtual task body();
     tb_top_profile prof = new(q);
     tb_top_frame chosen[$];
