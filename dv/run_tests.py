@@ -123,6 +123,18 @@ def build(key, test, build_root, jobs, defines, coverage, cache_dir, incremental
     return ok, os.path.join(mdir, "build.log"), time.time() - start
 
 
+# The first error line of a failed build, so that a CI log shows the cause
+def first_error(log):
+    try:
+        with open(log, errors="replace") as handle:
+            for line in handle:
+                if "%Error" in line or "error:" in line or "Killed" in line:
+                    return "\n  " + line.strip()[:200]
+    except OSError:
+        pass
+    return ""
+
+
 def run(test, key, build_root, seed, timeout, coverage):
     mdir = os.path.join(build_root, key)
     log_path = os.path.join(mdir, f"{test['name']}-seed{seed}.log")
@@ -297,7 +309,7 @@ def main():
             ok, log, seconds = build(key, members[0], build_root, per_build_jobs, args.define,
                                      args.coverage, cache_dir, args.incremental)
             history["build " + key] = seconds
-            report(f"build {key}: {'ok' if ok else 'FAILED, see ' + log}")
+            report(f"build {key}: {'ok' if ok else 'FAILED, see ' + log + first_error(log)}")
             for test in members:
                 if ok:
                     scheduler.submit("run " + test["name"], run_action(test, key))
