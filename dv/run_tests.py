@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Build and run the Verilator testbenches listed in dv/tb/*/tests.list."""
+"""Build and run the testbenches listed in dv/tb/*/tests.list, with Verilator or Icarus Verilog."""
 
 import argparse
 import glob
@@ -21,6 +21,8 @@ LIST_PARAM_NAMES = PARAM_NAMES + ("QUEUE_DEPTH",)
 KNOWN_FAILURE = "known_failure"
 # A list word that defines a macro for the test's build, not a plusarg
 DEFINE_PREFIX = "+define+"
+# A list word for a test run by Icarus Verilog, which keeps X and Z
+ICARUS = "iverilog"
 
 
 def parse_lists(area_filter):
@@ -39,9 +41,12 @@ def parse_lists(area_filter):
                     sys.exit(f"{path}:{number}: expected 'name top [PARAM=value] [{DEFINE_PREFIX}NAME] "
                              f"[+arg] [{KNOWN_FAILURE}]'")
                 params, defines, plusargs, known = {}, [], [], False
+                simulator = "verilator"
                 for word in words[2:]:
                     if word == KNOWN_FAILURE:
                         known = True
+                    elif word == ICARUS:
+                        simulator = ICARUS
                     elif word.startswith(DEFINE_PREFIX) and len(word) > len(DEFINE_PREFIX):
                         defines.append(word[len(DEFINE_PREFIX):])
                     elif word.startswith("+"):
@@ -52,7 +57,8 @@ def parse_lists(area_filter):
                     else:
                         sys.exit(f"{path}:{number}: cannot parse '{word}'")
                 tests.append({"name": words[0], "area": area, "top": words[1], "params": params,
-                              "defines": defines, "plusargs": plusargs, "known_failure": known})
+                              "defines": defines, "plusargs": plusargs, "known_failure": known,
+                              "simulator": simulator})
     return tests
 
 
@@ -89,7 +95,40 @@ def build_key(test):
 # source relative to the model folder, so that a copy of the tree generates
 # the same text. A copy with one RTL line changed then finds all but one or
 # two of its objects in ccache.
+# Source files of a Verilator file list, each relative to the list's folder
+def list_files(path):
+    files = []
+    folder = os.path.dirname(path)
+    with open(path) as handle:
+        for line in handle:
+            words = line.split("//", 1)[0].split()
+            if len(words) == 2 and words[0] == "-F":
+                files += list_files(os.path.join(folder, words[1]))
+            elif len(words) == 1:
+                files.append(os.path.normpath(os.path.join(folder, words[0])))
+            elif words:
+                sys.exit(f"{path}: cannot parse '{line.strip()}'")
+    return files
+
+
+def build_icarus(key, test, build_root, defines):
+    mdir = os.path.join(build_root, key)
+    files_f = os.path.join(ROOT, "dv", "tb", test["area"], "files.f")
+    cmd = ["iverilog", "-g2005", "-o", "sim", "-s", test["top"],
+           "-I", os.path.join(ROOT, "rtl", "include")]
+    cmd += [f"-P{test['top']}.{k}={v}" for k, v in sorted(test["params"].items())]
+    cmd += [f"-D{d}" for d in defines + test.get("defines", [])]
+    cmd += list_files(files_f)
+    os.makedirs(mdir, exist_ok=True)
+    start = time.time()
+    with open(os.path.join(mdir, "build.log"), "w") as log:
+        ok = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=mdir).returncode == 0
+    return ok, os.path.join(mdir, "build.log"), time.time() - start
+
+
 def build(key, test, build_root, jobs, defines, coverage, cache_dir, incremental=False):
+    if test["simulator"] == ICARUS:
+        return build_icarus(key, test, build_root, defines)
     mdir = os.path.join(build_root, key)
     tree = os.path.relpath(ROOT, mdir) if incremental else ROOT
     files_f = os.path.join(tree, "dv", "tb", test["area"], "files.f")
@@ -138,8 +177,12 @@ def first_error(log):
 def run(test, key, build_root, seed, timeout, coverage):
     mdir = os.path.join(build_root, key)
     log_path = os.path.join(mdir, f"{test['name']}-seed{seed}.log")
-    cmd = [os.path.join(mdir, "sim"), "+verilator+rand+reset+2",
-           f"+verilator+seed+{seed}", f"+seed={seed}"] + test["plusargs"] + [f"+test={test['name']}"]
+    if test["simulator"] == ICARUS:
+        cmd = ["vvp", "-n", os.path.join(mdir, "sim"), f"+seed={seed}"]
+    else:
+        cmd = [os.path.join(mdir, "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
+               f"+seed={seed}"]
+    cmd += test["plusargs"] + [f"+test={test['name']}"]
     if coverage:
         cmd.append("+verilator+coverage+file+" + coverage)
         if os.path.exists(coverage):
@@ -292,7 +335,8 @@ def main():
 
     def run_action(test, key):
         def action():
-            data = os.path.join(coverage_dir, f"{test['name']}.dat") if args.coverage else None
+            data = (os.path.join(coverage_dir, f"{test['name']}.dat")
+                    if args.coverage and test["simulator"] != ICARUS else None)
             ok, log, seconds, timed_out = run(test, key, build_root, args.seed, args.timeout, data)
             history["run " + test["name"]] = seconds
             label = f"{test['name']} ({key}) seed {args.seed}"
@@ -301,7 +345,7 @@ def main():
                    else f"{result} {label} {seconds:.0f}s, see {log}")
             results.append({"name": test["name"], "build": key, "passed": ok, "log": log,
                             "coverage": data, "known_failure": test["known_failure"],
-                            "outcome": result})
+                            "outcome": result, "simulator": test["simulator"]})
         return action
 
     def build_action(key, members):
@@ -318,7 +362,8 @@ def main():
                     report(f"{result} {test['name']} ({key}): build failed")
                     results.append({"name": test["name"], "build": key, "passed": False,
                                     "log": log, "coverage": None,
-                                    "known_failure": test["known_failure"], "outcome": result})
+                                    "known_failure": test["known_failure"], "outcome": result,
+                                    "simulator": test["simulator"]})
         return action
 
     for key, members in builds.items():

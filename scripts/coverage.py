@@ -194,6 +194,11 @@ def main():
     for name, result in outcomes.items():
         if result == "KNOWN FAILURE":
             print(f"coverage: known failure {name} left out")
+    # Icarus Verilog writes no coverage data, so its four-state tests are left out
+    icarus = sorted(t["name"] for t in tests if t.get("simulator") == "iverilog")
+    for name in icarus:
+        print(f"coverage: four-state test {name} left out, Icarus Verilog writes no coverage data")
+    tests = [t for t in tests if t.get("simulator") != "iverilog"]
     missing = [t["name"] for t in tests if t["passed"] and not (t["coverage"] and os.path.exists(t["coverage"]))]
     print(f"coverage: {len(tests)} tests of the run at seed {manifest['seed']}")
     if missing:

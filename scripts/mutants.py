@@ -19,7 +19,8 @@ HEADER = [
     "# Deliberate test bugs. Each row is a one-line fault applied to a copy of the RTL, never to the",
     "# product, and run against the named test, which must fail (a mismatch, an assertion or its cycle",
     "# watchdog). A build error or a wall-clock time-out is not a kill. Rows are drawn by",
-    "# 'scripts/mutants.py draw' and only added; a row leaves only if it does not build or its line is gone.",
+    "# 'scripts/mutants.py draw' and only added. A fault whose line has gone comes back as a new row on",
+    "# the line that now does the same job, and a row leaves only if it does not build.",
     "# ci = yes once the unit's own tests pass in CI. A test of 'eqy' means the row is proved",
     "# equivalent by eqy in every run, and 'waived' rows (two at most) give their reason as a note.",
 ]
@@ -343,7 +344,7 @@ def run(jobs, seed, only_ci, units, ids=None):
     rows.sort(key=lambda r: (r["test"] != "eqy", -history.get("run " + r["test"], 0)))
     # One task a core, so that an eqy proof or a simulation, which runs on one
     # core, leaves no other core idle
-    killed = failed = waived = 0
+    killed = proved = failed = waived = 0
     tests = sorted({r["test"] for r in rows} - {"eqy", "waived"})
     workers = max(1, min(len(rows) + 1, jobs))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
@@ -352,17 +353,20 @@ def run(jobs, seed, only_ci, units, ids=None):
         for future in concurrent.futures.as_completed(futures):
             row, outcome = future.result()
             print(f"mutant {row['id']:>3} {row['unit']:<18} {row['test']:<22} {outcome}", flush=True)
-            if outcome == "killed" or outcome == "equivalent (eqy)":
+            if outcome == "killed":
                 killed += 1
+            elif outcome == "equivalent (eqy)":
+                proved += 1
             elif outcome.startswith("waived") and row["note"]:
                 waived += 1
-                killed += 1
             else:
                 failed += 1
+    print(f"{len(rows)} rows: {killed} killed, {proved} proved equivalent, {waived} waived, "
+          f"{failed} neither")
     if waived > 2:
         print(f"{waived} rows are waived, and at most two may be")
         failed += 1
-    print(f"{killed} passed, {failed} failed")
+    print(f"{killed + proved + waived} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
 

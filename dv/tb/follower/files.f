@@ -1,0 +1,2 @@
+../../../rtl/ekt_stage_follower.v
+tb_stage_follower.v
