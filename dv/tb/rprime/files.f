@@ -1,0 +1,2 @@
+../../../rtl/ekt_rprime_stage.v
+tb_rprime_stage.v
