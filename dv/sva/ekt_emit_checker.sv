@@ -89,13 +89,13 @@ module ekt_emit_checker #(
       for (int i = 0; i < MPAR; i++) begin
         int magnitude;
         int scaled;
+        bit saturated;
         magnitude = (w_exact[i] < 0) ? -w_exact[i] : w_exact[i];
-        scaled = (int'(alpha2_reg) * magnitude + 8) >> 4;
-        if (!shortened2_reg[i] && scaled > VMAX) begin
+        scaled = ekt_check_pkg::alpha_scale(int'(alpha2_reg), magnitude, VMAX, saturated);
+        if (!shortened2_reg[i] && saturated) begin
           if (beta_path2[i]) beta_saturated = 1'b1;
           else decoded_saturated = 1'b1;
         end
-        if (scaled > VMAX) scaled = VMAX;
         v_exact3[i] <= shortened2_reg[i] ? 0 : (w_exact[i] < 0) ? -scaled : scaled;
       end
       decoded_saturated3 <= decoded_saturated;

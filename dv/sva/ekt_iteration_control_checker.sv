@@ -32,16 +32,17 @@ module ekt_iteration_control_checker #(
   input wire [V_W-1:0] skip_mag;
 
   int   scaled;
+  bit   saturated;
   logic mag_match;
   logic saturated_skip;
 
   always_comb begin
     logic [MPAR-1:0] whole;
-    scaled = (int'(check_alpha) * int'(check_beta) + 8) >> 4;
-    mag_match = int'(skip_mag) == ((scaled > VMAX) ? VMAX : scaled);
+    scaled = ekt_check_pkg::alpha_scale(int'(check_alpha), int'(check_beta), VMAX, saturated);
+    mag_match = int'(skip_mag) == scaled;
     for (int lane = 0; lane < MPAR; lane++)
     whole[lane] = int'(check_index) * MPAR + lane < int'(check_whole);
-    saturated_skip = (scaled > VMAX) && ((skip_lane & ~whole) != '0);
+    saturated_skip = saturated && ((skip_lane & ~whole) != '0);
   end
 
   // The magnitude of V = beta pm(y) scaled by alpha, as for a decoded word

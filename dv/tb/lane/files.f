@@ -1,4 +1,5 @@
 -F ../../../rtl/ekt_lane.f
+../../sva/ekt_check_pkg.sv
 ../../sva/ekt_lane_checker.sv
 ../../sva/ekt_lane_halves_checker.sv
 ../../sva/ekt_algebraic_checker.sv

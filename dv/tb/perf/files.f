@@ -1,4 +1,5 @@
 -F ../../../rtl/ekt_top.f
+../../sva/ekt_check_pkg.sv
 ../../sva/ekt_frame_store_checker.sv
 ../../sva/ekt_engine_checker.sv
 ../../sva/ekt_skip_path_checker.sv

@@ -1,5 +1,6 @@
 -F ../../../rtl/ekt_top.f
 ../../models/fakeregfile_128x64.v
+../../sva/ekt_check_pkg.sv
 ../../sva/ekt_top_checker.sv
 ../../sva/ekt_frame_store_checker.sv
 ../../sva/ekt_engine_checker.sv
