@@ -1378,42 +1378,57 @@ run ``c_drain_ready`` was hit 376 times, 18 of them in
 ``top_commit_first_beat`` and 10 in ``top_first_cycle_m8``, the two tests
 that the coverage target names for it.
 
-``top_late_halves`` also passed at seeds 1, 2 and 3 at its listed build
-(``python3 dv/run_tests.py --test top_late_halves --seed 1`` and so on),
-after 449 to 2,369 candidate frames a seed.
+At the present code every test of the top-level list, 62 tests at their
+listed builds (twelve parameter sets), also passed at seeds 1 to 10 without
+coverage, 620 runs in all. One seed ran at a time on one build folder, with
+three jobs (``python3 dv/run_tests.py --area top --seed 1 --jobs 3``, then
+seeds 2 to 10). No run showed a scoreboard mismatch, an assertion, a missed
+cover point, a watchdog or a time-out. The ten seeds took 30 minutes of wall
+time, 7 of them for the first seed with its builds. Seed 11 is CI's own run
+above. The tests that print figures gave these over the ten seeds.
 
-The runs at other seeds below were made before the top-level testbench drew
-its profile and frame choices with ``randomize()``, so they used other random
-streams than the tests use today, and they were not repeated since.
+=========================  ========================================================
+test                       seeds 1 to 10
+=========================  ========================================================
+``top_late_halves``        449 to 2,369 candidate frames a seed for its 13 stops
+``top_exit_bound``         smallest margin to the exit bound 4,793 cycles (seed 3)
+``top_exit_bound_m8``      smallest margin to the exit bound 546 cycles (seed 2)
+``top_status_e4``          14 to 28 engine choices checked a seed, 1 to 10 of them
+                           where the round robin passed over a lower tied engine
+``top_status_e3``          13 to 19 engine choices checked, 3 to 6 past a lower
+                           tied engine
+``top_status_m8``          11 to 16 engine choices checked, 2 to 5 past a lower
+                           tied engine
+``top_rand_resets``        8 to 24 of the 30 accepted frames delivered (8 at seed 7)
+``top_enc_throughput``     mean and worst interval between TLAST beats of the
+                           largest frames 512 cycles at every seed, against the
+                           limit of 516, so no idle cycle between them
+=========================  ========================================================
 
-``top_exit_bound`` and ``top_exit_bound_m8`` also passed at seeds 1 to 12 at
-their listed builds (``make test TEST=top_exit_bound SEED=1 COVERAGE=0`` and
-so on).
+The runs below were made before the top-level testbench drew its profile and
+frame choices with ``randomize()``, so they used other random streams than
+the tests use today. Their top-level runs at seeds 1 to 10 at the listed
+builds were repeated above, and the rest, with the register block's own
+test, were not repeated since.
 
-``top_apb_reset_hold`` and ``top_apb_reset_hold_m4`` also passed at seeds 1,
-2 and 11 at their listed builds, without coverage (``python3
-dv/run_tests.py --test top_apb_reset_hold --seed 1`` and so on).
+``top_exit_bound`` and ``top_exit_bound_m8`` also passed at seed 12 at their
+listed builds (``make test TEST=top_exit_bound SEED=12 COVERAGE=0``).
 
 ``csr_saturation`` and ``csr_saturation_e4`` also passed at seeds 1 to 30
 (``python3 dv/run_tests.py --area csr --seed 1`` and so on).
 
-Beyond the CI seed, the ten tests of requests in flight that the list then
-held passed at seeds 1 to 3 at their listed builds, and the five at MPAR=2 at seeds 4 to 15
-(``make test TEST=top_first_cycle SEED=4`` and so on).
-
-``top_status_m8`` passed at seeds 1 to 11 and ``top_status_e4`` at seeds 1
-to 5 and 11 (``make test TEST=top_status_e4 SEED=1 COVERAGE=0`` and so on).
-In ``top_status_e4`` at seed 11 the scoreboard checked 20 engine choices, 8
-of them where the round robin passed over a lower tied engine.
+The five tests of requests in flight at MPAR=2 (``top_first_cycle`` to
+``top_lenerr_stall``) also passed at seeds 12 to 15 (``make test
+TEST=top_first_cycle SEED=12`` and so on).
 
 ``top_rand_resets``, ``top_rand_resets_m8`` and ``top_rand_resets_e4``
-passed at seeds 1 to 40 at their listed builds, and ``top_rand_resets`` also
-at seeds 1, 4, 9 and 14 at NENG=2 with MPAR=4. At seeds 5, 6, 7, 10 and 39
-of ``top_rand_resets`` the resets were counted too, and every one of them
-was followed by a first beat and an APB setup phase in its first cycle.
-``top_lenerr_stall``, ``top_lenerr_stall_m8`` and
-``top_lenerr_stall_e2`` passed at seeds 1 to 20 at their listed builds
-(``python3 dv/run_tests.py --test top_rand_resets --seed 1`` and so on).
+passed at seeds 12 to 40 at their listed builds, and ``top_rand_resets`` also
+at seeds 1, 4, 9 and 14 at NENG=2 with MPAR=4. In the earlier runs at seeds
+5, 6, 7, 10 and 39 of ``top_rand_resets`` the resets were counted, and every
+one of them was followed by a first beat and an APB setup phase in its first
+cycle. ``top_lenerr_stall``, ``top_lenerr_stall_m8`` and
+``top_lenerr_stall_e2`` passed at seeds 12 to 20 at their listed builds
+(``python3 dv/run_tests.py --test top_rand_resets --seed 12`` and so on).
 
 A seed sweep before this round ran every top-level random, reset and
 backpressure test at seeds 1 to 40 (11 left out) at its listed build and
@@ -1430,12 +1445,8 @@ passes there now), and
 with MPAR=4, where every window with the engines off fell inside a stall of
 the encoder output. That test now holds the output ready in its first
 window and passes there. The sweep ran before the emit feed's
-ring and the test changes above, and was not repeated.
-
-``top_enc_throughput`` measured a mean and a worst interval of 512 cycles
-between TLAST beats of the largest frames against the limit of 516, so the
-encoder left no idle cycle between them
-(``make test TEST=top_enc_throughput SEED=1``).
+ring and the test changes above, and apart from its top-level runs at seeds 1
+to 10 at the listed builds it was not repeated.
 
 CI time
 -------
