@@ -270,27 +270,25 @@ class tb_top_frame;
     pause_beat = -1;
   endfunction
 
-  // The choices of a frame are drawn on a scratch frame, so that a test can
-  // pass them to build() as before
-  static function tb_top_frame draw(int error_pct);
-    tb_top_frame choice = new(0, 0);
-    choice.error_pct = error_pct;
-    if (choice.randomize() != 1) $fatal(1, "frame randomize() failed, error_pct %0d", error_pct);
-    return choice;
-  endfunction
-
+  // Each choice is drawn alone on a scratch frame, so that a test can pass
+  // it to build() as before
   static function int random_profile_idx();
-    tb_top_frame choice = draw(0);
+    tb_top_frame choice = new(0, 0);
+    if (choice.randomize(profile_idx) != 1) $fatal(1, "frame randomize(profile_idx) failed");
     return choice.profile_idx;
   endfunction
 
   static function tb_top_noise_e random_noise();
-    tb_top_frame choice = draw(0);
+    tb_top_frame choice = new(0, 0);
+    if (choice.randomize(noise) != 1) $fatal(1, "frame randomize(noise) failed");
     return choice.noise;
   endfunction
 
   static function tb_top_length_e random_length(int error_pct);
-    tb_top_frame choice = draw(error_pct);
+    tb_top_frame choice = new(0, 0);
+    choice.error_pct = error_pct;
+    if (choice.randomize(length_kind) != 1)
+      $fatal(1, "frame randomize(length_kind) failed, error_pct %0d", error_pct);
     return choice.length_kind;
   endfunction
 
