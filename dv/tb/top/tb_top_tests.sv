@@ -310,8 +310,8 @@ class tb_top_test_rand_profiles extends tb_top_test;
     lost += env.sb.outstanding() + env.source.queue.size() +
         ((env.source.current != null && env.source.beat == 0) ? 1 : 0);
     sent++;
-    reset_with_frame_and_read($urandom_range(12, 4), $urandom_range(7, 0), random_noise(),
-                              $urandom_range(3, 0), random_length(20),
+    reset_with_frame_and_read($urandom_range(12, 4), tb_top_frame::random_profile_idx(),
+                              random_noise(), $urandom_range(3, 0), random_length(20),
                               12'($urandom_range(12'h3FF, 0)) & 12'hFFC);
   endtask
 
