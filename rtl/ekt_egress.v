@@ -39,7 +39,7 @@ module ekt_egress #(
 
   `include "ekt_params.vh"
 
-  localparam integer ENG_W = 2;
+  localparam integer ENG_W = `EKT_ENG_W;
 
   input wire clk;
   input wire rst_n;
@@ -595,7 +595,8 @@ module ekt_egress #(
   assign m_axis_tvalid = !out_empty && rst_n;
   assign m_axis_tdata = out_head[OUT_W-1:0];
   // The FIFO storage is not reset, so TLAST is masked while it is empty to
-  // keep the port known from the first cycle after reset.
+  // keep it known from the first cycle after reset. TDATA and TUSER can be
+  // X until the first beat, which AXI allows while TVALID is low.
   assign m_axis_tlast = out_head[OUT_W] && !out_empty;
   assign m_axis_tuser = out_head[FIFO_W-1:OUT_W+1];
 

@@ -40,7 +40,7 @@ module ekt_ingress #(
 
   `include "ekt_params.vh"
 
-  localparam integer ENG_W = 2;
+  localparam integer ENG_W = `EKT_ENG_W;
 
   input wire clk;
   input wire rst_n;

@@ -54,7 +54,7 @@ module ekt_top #(
 
   `include "ekt_params.vh"
 
-  localparam integer ENG_W = 2;
+  localparam integer ENG_W = `EKT_ENG_W;
   localparam integer SIDX_W = `EKT_SLOT_IDX_W;
   localparam integer SLOT_W = `EKT_SLOT_W;
   localparam integer ORDER_W = ENG_W + SIDX_W;

@@ -28,6 +28,9 @@
 `define EKT_ALPHA_W 5
 `define EKT_ALPHA_MAX 16
 
+// Engine number, wide enough for the four engines the block allows
+`define EKT_ENG_W 2
+
 // Slot owner states
 `define EKT_NSLOT 3
 `define EKT_SLOT_IDX_W 2
