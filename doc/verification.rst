@@ -1246,6 +1246,16 @@ parameters (NENG, MPAR, LLR_WIDTH or QUEUE_DEPTH), macros defined for its
 build (``+define+NAME``, which also name the build) and plusargs, for example
 ``top_reorder_m8  tb_top NENG=2 MPAR=8``.
 
+A list line with the word ``iverilog`` is built and run by Icarus Verilog
+instead of Verilator. Icarus keeps X and Z, so these four-state tests see a
+read outside an array, or a register used before it is loaded, as X where
+Verilator would give a value. ``follower_4state`` runs the stage follower at
+read latencies 0 to 3 against the expected strobes and payload of every
+band, with resets in any phase. ``rprime_4state`` (MPAR = 2) and
+``rprime_4state_m8`` check every output word of the R' stage against a
+model of its fetch, transpose, shortening and saturation. Icarus writes no
+coverage data, so ``make coverage`` leaves these tests out and says so.
+
 A test that fails and is listed in the known issues stays in its list with
 the word ``known_failure`` at the end of its line. The runner builds and runs
 it as usual, reports it as ``KNOWN FAILURE`` with its seed and log, lists it
@@ -1346,7 +1356,46 @@ except where the fault is. The unmodified copy fills the compiler cache,
 and a row then compiles only the one or two files that its fault changes.
 A fault that changes the model's header recompiles every file that
 includes it. The eqy rows start first, beside the unmodified copy, because
-each of them takes minutes.
+each of them takes minutes. The run prints how many rows were killed,
+proved and waived, and fails if any row is none of these or more than two
+are waived.
+
+The table has changed in these ways since its first draw of 30 rows. Rows
+16, 19 and 39 did not build and left, and rows 31, 32 and 41 were drawn in
+their place. When the engine was split into its stage units, eight rows
+left because their lines had gone: rows 8, 11, 13, 20, 23 and 30, which
+their tests had killed, and rows 12 and 28, which had survived (row 12 was
+by then proved equivalent by eqy and row 28 waived as unobservable). The two
+survivors are back as rows 46 and 47 with their faults unchanged, on the
+lines of ``ekt_stage_follower`` that now do the same jobs. Row 12 had
+carried the band's skip mask through the read latency, which the band's
+steering payload does now (row 46), and row 28 had set the reset value of
+the emit word counter (row 47). The four encoder rows were first numbered
+33 to 36, which the engine rows drawn on another branch also used, and they
+became rows 42 to 45. No fault has been rewritten. Rows 5, 27 and 31 moved
+to tests written to kill them, rows 7, 22 and 24 moved from their tests to
+eqy proofs, and row 41 moved from its test to eqy and then to a four-state
+test.
+
+Rows 41 and 46 read the element after the last of a two-entry pipe.
+Verilator, and the netlist that Yosys makes for eqy, both read the first
+element there, so to them each fault is the unmodified design, and eqy had
+passed row 41 on that reading. slang refuses row 46 outright. The language
+makes the read X, and the four-state tests ``rprime_4state`` and
+``follower_4state`` kill rows 41 and 46 on it.
+
+Row 47 moves the word counter of the stage follower to all ones in reset.
+The counter holds while the stage is idle and is loaded with zero by the
+next band, and ``first`` and ``last`` are gated by the active flag, so no
+test can see the fault. Its own eqy script (``dv/mutants/eqy/47.eqy``)
+places the three units that hold a follower (``ekt_emit_feed``,
+``ekt_receive_feed`` and ``ekt_write_back``) side by side at MPAR = 2, with
+the two counters and the logic that only they drive left unmatched, so eqy
+must show that every other register and every output of the three units
+agrees. The three partitions that hold a counter are proved by PDR from the
+initial state, because only a whole band walk relates the two counters, and
+the others by induction. The same script fails on a real fault, such as an
+active flag that resets to one or a band that ends a word early.
 
 Results
 -------
@@ -1366,8 +1415,8 @@ target                                 result
                                        1,549 (98.6%), scoreboard cover points 103 of 103,
                                        cover properties 18 of 18
 ``make formal``                        5 of 5 PASS
-``make mutants``                       34 rows: 28 killed by their test, 4 proved
-                                       equivalent by eqy (rows 7, 22, 24 and 41), 2 waived
+``make mutants``                       36 rows: 30 killed by their test, 4 proved
+                                       equivalent by eqy (rows 7, 22, 24 and 47), 2 waived
                                        (rows 18 and 38, each a loop that hangs the
                                        simulator inside one evaluation)
 =====================================  ===================================================

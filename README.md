@@ -98,7 +98,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +277 ps, 2,179,680 cells, 360 macros, all 4 engines and 32 lanes linked and timed in one run | 0 or more | `make synth` |
 | layout at WC and BC, unit by unit | 14 of the 16 layouts of the list pass (`ekt_lane` at MPAR=4 with its clock gates, `ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_write_back`, `ekt_egress` at MPAR=4, `ekt_iteration_control` at MPAR=4, `ekt_csr`, `ekt_ingress` at MPAR=2, `ekt_encoder`; worst slack 0.0 ps setup on a latch that borrows, +7.5 ps hold); `ekt_emit_feed` and `ekt_frame_store` did not finish after two attempts each (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 10 control outputs known after reset from X (3,080 checks) | pass | `make gates JOBS=2` |
-| planted faults (34 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 28 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
+| planted faults (36 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 30 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
