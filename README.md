@@ -67,7 +67,7 @@ the ports and registers. The register header for software is
 | `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
 | `make pnr UNIT=ekt_write_back PARAMS=MPAR=8` | layout of one unit at the given size (10 minutes to about four hours for 200 to 48,000 cells on two to four cores) |
 
-CI runs `.ci/run`, which installs ccache, z3 and the Python packages and
+CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python packages and
 runs lint, elab, galois, `make test SEED=11`, `make power SEED=3`, coverage,
 formal and the mutants, and prints the time of each stage. In a clean clone
 of main with an empty HOME, on an otherwise idle 8-core machine, it passed
