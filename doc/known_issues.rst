@@ -130,8 +130,8 @@ carries it today.
      - Profile 7 keeps eight iterations with early termination off, so at
        MPAR = 2 a frame of it holds back every younger frame for 65,000
        cycles or more, longer than the usual time between two random
-       resets. At seed 3 at the listed size 30 frames were accepted and
-       only 9 delivered, the rest lost to resets. The test therefore asks
+       resets. At seed 2 at the listed size 30 frames were accepted and
+       only 8 delivered, the rest lost to resets. The test therefore asks
        only for a quarter of the frames that no reset lost.
    * - oldest-READY rule reached only through the testbench
      - In normal operation a free context takes a slot in the cycle it

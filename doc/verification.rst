@@ -1427,14 +1427,15 @@ run ``c_drain_ready`` was hit 376 times, 18 of them in
 ``top_commit_first_beat`` and 10 in ``top_first_cycle_m8``, the two tests
 that the coverage target names for it.
 
-At the present code every test of the top-level list, 62 tests at their
-listed builds (twelve parameter sets), also passed at seeds 1 to 10 without
-coverage, 620 runs in all. One seed ran at a time on one build folder, with
-three jobs (``python3 dv/run_tests.py --area top --seed 1 --jobs 3``, then
-seeds 2 to 10). No run showed a scoreboard mismatch, an assertion, a missed
-cover point, a watchdog or a time-out. The ten seeds took 30 minutes of wall
-time, 7 of them for the first seed with its builds. Seed 11 is CI's own run
-above. The tests that print figures gave these over the ten seeds.
+With the present RTL and stimulus every test of the top-level list, 62
+tests at their listed builds (twelve parameter sets), also passed at seeds 1
+to 10 without coverage, 620 runs in all. One seed ran at a time on one build
+folder, with four jobs (``python3 dv/run_tests.py --area top --seed 1 --jobs
+4``, then seeds 2 to 10). No run showed a scoreboard mismatch, an assertion,
+a missed cover point, a watchdog or a time-out. The ten seeds took 17
+minutes of wall time, 5 of them for the first seed with its builds. Seed 11
+is CI's own run above. The tests that print figures gave these over the ten
+seeds.
 
 =========================  ========================================================
 test                       seeds 1 to 10
@@ -1448,7 +1449,7 @@ test                       seeds 1 to 10
                            tied engine
 ``top_status_m8``          11 to 16 engine choices checked, 2 to 5 past a lower
                            tied engine
-``top_rand_resets``        8 to 24 of the 30 accepted frames delivered (8 at seed 7)
+``top_rand_resets``        8 to 24 of the 30 accepted frames delivered (8 at seed 2)
 ``top_enc_throughput``     mean and worst interval between TLAST beats of the
                            largest frames 512 cycles at every seed, against the
                            limit of 516, so no idle cycle between them
