@@ -3,6 +3,7 @@
 ../../sva/ekt_frame_store_checker.sv
 ../../sva/ekt_engine_checker.sv
 ../../sva/ekt_skip_path_checker.sv
+../../sva/ekt_write_back_checker.sv
 ../../sva/ekt_emit_feed_checker.sv
 ../../sva/ekt_algebraic_checker.sv
 ../../sva/ekt_gf_inv_checker.sv
