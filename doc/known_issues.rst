@@ -100,16 +100,15 @@ carries it today.
        frame store, whose layouts did not finish, are in no routed layout
        either.
    * - newest assertions partly exercised
-     - Of the buffer and handshake assertions, a_delay_not_empty,
-       a_claim_free, a_claim_spacing, the a_rec group, a_head_stable,
-       a_dbuf_read_oldest, a_dbuf_flags and a_result_write_free were never
-       made to fire by a planted fault, so that they can fail rests on
-       reading. a_claim_spacing flags a second claim of the same slot, not
-       another slot picked from the stale choice. a_emit_f_exact takes the
-       choice of competitor from the same wires as the design, so it checks
-       the sign and width of F, not the choice. The write-back mux into the
-       frame-store word has no soft-value check of its own, and the
-       convergence checker sees only the engine's reads and writes.
+     - a_claim_spacing and a_rec_push_free were never made to fire by a
+       planted fault. While gear_busy holds the next first beat back, their
+       cases cannot arise, and a fault that lifts gear_busy is caught first
+       by a_beat_in_frame (see the verification chapter). a_claim_spacing
+       also flags only a second claim of the same slot, not another slot
+       picked from the stale choice. a_emit_f_exact takes the choice of
+       competitor from the same wires as the design, so it checks the sign
+       and width of F, not the choice. The convergence checker sees only the
+       engine's reads and writes.
    * - one RC corner in layout timing
      - The platform gives one OpenRCX rules file, so the WC and BC timing of
        a layout use the same extracted parasitics.

@@ -997,6 +997,103 @@ the input. That happens mostly at m = 2, where the writer needs 64 cycles for
 a band that the input delivers in 8 beats. Both egress halves are full
 (c_dbuf_halves_full) under output backpressure.
 
+To see that these assertions can fail, one fault at a time was planted in a
+throwaway copy of the tree, and the smallest test that reaches it was run at
+seed 11. The table gives each fault by file and line of the present code.
+The last column names the first failure in the log and any check that failed
+in the same cycle or soon after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 16 24
+
+   * - assertion
+     - planted fault
+     - test
+     - first failure
+   * - a_delay_not_empty
+     - ``ekt_receive_feed.v`` line 130, ``.push (push)`` becomes ``.push
+       (push && !rcv_active)``, so the receive delay loses the words that
+       arrive while it is read
+     - ``eng_one_context_m2``
+     - a_delay_not_empty, the scoreboard later
+   * - a_claim_free
+     - ``ekt_ingress.v`` line 145, ``alloc_valid_reg <= choice_valid``
+       becomes ``alloc_valid_reg <= 1'b1``
+     - ``top_rand_profiles``
+     - a_claim_free, a_request_owned and the order FIFO checks a cycle
+       later
+   * - a_rec_pop_valid
+     - ``ekt_band_buffer.v`` line 169, ``(state_reg == ST_READY)`` becomes
+       ``(state_reg != ST_RUN && state_reg != ST_DRAIN)``, so an idle writer
+       reports a frame done from a stale TLAST flag
+     - ``top_smoke``
+     - a_rec_pop_valid, a_rec_contiguous a cycle later
+   * - a_rec_contiguous
+     - ``ekt_ingress.v`` line 239, reset value of ``rec_pop_ptr_reg``
+       ``1'b0`` becomes ``1'b1``
+     - ``top_smoke``
+     - a_rec_contiguous alone, in the first cycle after reset
+   * - a_rec_input
+     - ``ekt_ingress.v`` line 258, ``rec_tlast_reg[rec_push_ptr_reg] <=
+       s_axis_tlast`` becomes ``<= 1'b1``
+     - ``top_smoke``
+     - a_rec_input alone, a cycle after the first beat
+   * - a_rec_gearbox
+     - ``ekt_ingress.v`` line 247, ``if (writer_done)`` becomes ``if
+       (writer_done || input_end)``, so a record leaves at the end of the
+       input
+     - ``top_smoke``
+     - a_rec_gearbox alone, then the watchdog with no mismatch
+   * - a_head_stable
+     - ``ekt_fifo.v`` line 35, ``mem_reg[wr_ptr_reg]`` becomes
+       ``mem_reg[rd_ptr_reg]``, so a push overwrites the head
+     - ``top_rand_profiles``
+     - a_head_stable and a_head_oldest in the same cycle
+   * - a_dbuf_read_oldest
+     - ``ekt_egress.v`` line 444, ``x_half_reg <= !x_half_reg`` becomes
+       ``x_half_reg <= x_half_reg``
+     - ``top_smoke``
+     - a_dbuf_read_oldest, a_dbuf_flags and the scoreboard a few cycles
+       later
+   * - a_dbuf_flags
+     - ``ekt_egress.v`` line 443, ``full_reg[x_half_reg] <= 1'b0`` becomes
+       ``full_reg[!x_half_reg] <= 1'b0``
+     - ``top_smoke``
+     - a_dbuf_flags alone, and the scoreboard saw no mismatch
+   * - a_result_write_free
+     - ``ekt_params.vh`` line 65, ``LANE_EMIT_OFS = TILES + ALG_LAT + 21``
+       becomes ``2 * TILES + ALG_LAT + 22``, so emit reads each result a
+       band and a cycle later
+     - ``lane_backtoback_m8``
+     - a_result_write_free, a_result_sel_aligned and the lane scoreboard
+       later
+
+With emit a whole band later (``2 * TILES + ALG_LAT + 21``),
+``lane_backtoback_m8`` and ``lane_rand_m8`` still passed, because the second
+half holds the extra result. One more cycle makes a handoff meet two unread
+results.
+
+a_claim_spacing and a_rec_push_free were not made to fire, because while
+gear_busy works their cases cannot arise. A first beat within two cycles of
+the one before would find the gearbox still active, because it stays active
+until the last row of the frame. The gearbox also finishes a frame only after
+its last band is in the band buffer, and with two halves the writer must
+then have read the frame's other bands, so it is done with the frame before
+and its record has left the queue. With ``!rec_valid_reg[rec_push_ptr_reg]``
+removed from ``first_ok`` (``ekt_ingress.v`` line 177), nine top-level tests
+still passed at seed 11 (``top_rand_profiles``, ``top_backpressure``,
+``top_length_errors``, ``top_max_shorten``, ``top_first_cycle``,
+``top_lenerr_stall``, ``top_reorder``, ``top_rand_profiles_m8`` and
+``top_max_shorten_m8``). With ``!gear_busy`` removed as well,
+a_beat_in_frame fired first in ``top_rand_profiles``, ``top_length_errors``,
+``top_backpressure`` and ``top_first_cycle``. Reruns that report every
+failure instead of stopping at the first (``+verilator+error+limit``), of
+these four at seed 11 and of ``top_length_errors`` at seeds 1 to 8, never
+showed a_claim_spacing or a_rec_push_free. None of them had a first beat
+within two cycles of a single-beat frame, or two records queued at a first
+beat.
+
 Formal proofs
 -------------
 
@@ -1170,6 +1267,9 @@ addition or a scaling, in integers wide enough to hold the exact result, and
 compare it with the register that holds it. F and W never saturate, because
 their widths hold the largest values, so for them the check is that they
 never wrap.
+The write-back checker has no arithmetic to redo. It rebuilds each word
+that the merge writes from the sources of its samples, so a wrong lane, skip
+choice or tile position in the merge fails at the write itself.
 
 =====================  =============================  ===================================================
 assertion              checker, bound in              checks
@@ -1196,6 +1296,10 @@ a_skip_mag_saturated   iteration control,             the skip magnitude is min(
                        ``ekt_iteration_control``      >> 4)
 a_skip_v_signed        skip path, ``ekt_skip_path``   a skipped word's V is plus or minus that magnitude
                                                       by y, and zero at shortened positions
+a_merge_word           write-back,                    each sample of a word written to the frame store
+                       ``ekt_write_back``             has the V and D of its word's source (the skip path
+                                                      or lane dst[i]) and its own R, at i m + k of a row
+                                                      word or k m + i of a column word
 a_push_not_full        FIFO, every ``ekt_fifo``       no push while full, which the FIFO would drop even
                                                       with a pop in the same cycle
 a_pop_not_empty        FIFO                           no pop while empty
@@ -1229,6 +1333,17 @@ and failure held clear. ``eng_random_profiles_m8`` failed on
 a_skip_mag_saturated without the skip magnitude's saturation, and
 ``top_backpressure`` on a_push_not_full with egress packing a beat without
 looking at the full flag.
+
+a_merge_word was added after the CI run of the results below. The 31 engine
+tests, the 62 top-level tests and ``perf_throughput`` passed with it at seed
+11, without coverage. With V taken from lane i instead of lane dst[i]
+(``ekt_write_back.v`` line 261, ``lane_out_v[(from*MPAR+k)*V_W+:V_W]``
+becomes ``lane_out_v[(lane*MPAR+k)*V_W+:V_W]``), ``eng_steer_m8`` and
+``eng_two_contexts_m8`` failed first on a_merge_word and the engine
+scoreboard later. With column words left untransposed (line 266,
+``COL_TILE`` becomes ``ROW_TILE``), ``eng_two_contexts_m8`` and
+``top_smoke`` failed first on a_merge_word, and ``top_smoke`` on the
+convergence checker and the scoreboard later.
 
 Running the tests
 -----------------
