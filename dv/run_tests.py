@@ -127,7 +127,7 @@ def build_icarus(key, test, build_root, defines):
 
 
 def build(key, test, build_root, jobs, defines, coverage, cache_dir, incremental=False):
-    if test["simulator"] == ICARUS:
+    if test.get("simulator") == ICARUS:
         return build_icarus(key, test, build_root, defines)
     mdir = os.path.join(build_root, key)
     tree = os.path.relpath(ROOT, mdir) if incremental else ROOT
@@ -177,7 +177,7 @@ def first_error(log):
 def run(test, key, build_root, seed, timeout, coverage):
     mdir = os.path.join(build_root, key)
     log_path = os.path.join(mdir, f"{test['name']}-seed{seed}.log")
-    if test["simulator"] == ICARUS:
+    if test.get("simulator") == ICARUS:
         cmd = ["vvp", "-n", os.path.join(mdir, "sim"), f"+seed={seed}"]
     else:
         cmd = [os.path.join(mdir, "sim"), "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
@@ -336,7 +336,7 @@ def main():
     def run_action(test, key):
         def action():
             data = (os.path.join(coverage_dir, f"{test['name']}.dat")
-                    if args.coverage and test["simulator"] != ICARUS else None)
+                    if args.coverage and test.get("simulator") != ICARUS else None)
             ok, log, seconds, timed_out = run(test, key, build_root, args.seed, args.timeout, data)
             history["run " + test["name"]] = seconds
             label = f"{test['name']} ({key}) seed {args.seed}"
