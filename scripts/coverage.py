@@ -43,7 +43,9 @@ PLAN_POINTS = [
     "mask_zero_holds_waiting_beat", "read_meets_hist", "clear_meets_failed_lenerr",
     "status_in_and_out_frames", "status_input_frame_only", "status_output_frame_only",
     "status_ports_idle_decoding", "engine_status_matched", "engine_choice_checked",
-    "engine_choice_round_robin",
+    "engine_choice_round_robin", "status_meets_first_beat", "status_after_first_beat",
+    "status_meets_input_last", "status_after_input_last", "status_meets_output_first",
+    "status_after_output_last",
 ]
 
 # Bound-checker cover properties that named tests must hit in their own run

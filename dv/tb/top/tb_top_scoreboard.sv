@@ -6,7 +6,7 @@ typedef struct {
   longint cycle;
   bit [31:0] value;
   int delivered;
-  bit bit8_judged;
+  bit ports_idle;
 } tb_top_status_read_t;
 
 class tb_top_scoreboard;
@@ -20,7 +20,6 @@ class tb_top_scoreboard;
   tb_top_expect history[$];
   longint cycle;
   int since_reset;
-  bit prev_irq;
 
   // Input side
   bit in_frame;
@@ -50,14 +49,16 @@ class tb_top_scoreboard;
   int clear_oldest;
   int clear_first_after;
 
-  // Cycles an input frame has been open and an output beat offered, for STATUS
-  int in_frame_cycles;
+  // Cycles an output beat has been offered, for the engine bits of STATUS
   int out_valid_cycles;
+  int beat_wait_cycles;
 
-  // STATUS falling edges and engine bits
-  int out_quiet_cycles;
-  int egress_empty_cycles;
-  longint ingress_idle_from;
+  // Cycles of the last TLAST beat that closed an input frame of two beats or
+  // more, and of the last output TLAST beat
+  longint last_input_last;
+  longint last_output_last;
+
+  // STATUS reads with the output quiet, judged by later engine bits
   tb_top_status_read_t status_reads[$];
   int in_engine;
   bit in_choice_open;
@@ -89,7 +90,8 @@ class tb_top_scoreboard;
     last_mask_write = -10;
     last_first_beat_any = -10;
     mask_before_write = (1 << neng) - 1;
-    ingress_idle_from = -1;
+    last_input_last = -10;
+    last_output_last = -10;
   endfunction
 
   // +max_errors=N lets a debug run print N mismatches before it stops
@@ -137,18 +139,16 @@ class tb_top_scoreboard;
     in_frame = 0;
     out_beat = 0;
     out_stall = 0;
-    in_frame_cycles = 0;
     out_valid_cycles = 0;
+    beat_wait_cycles = 0;
+    last_input_last = -10;
+    last_output_last = -10;
     regs.reset();
     ekt_dpi_profile_reset(q);
     since_reset = -1;
-    prev_irq = 0;
     mask_zero_cycles = 0;
     mask_block_cycles = 0;
     last_delivered_profile = -1;
-    out_quiet_cycles = 0;
-    egress_empty_cycles = 0;
-    ingress_idle_from = -1;
     status_reads.delete();
     last_accepted = null;
     last_mask_write = -10;
@@ -176,23 +176,14 @@ class tb_top_scoreboard;
     since_reset++;
     for (int n = 0; n < 16; n++) half_counts[n] = 0;
 
-    // Interrupt line
+    // Interrupt line, in the same cycle as the registers
     irq_now = regs.irq_expected();
-    if (vif.irq !== irq_now && vif.irq !== prev_irq)
+    if (vif.irq !== irq_now)
       fail($sformatf("irq: expected %0d, got %0d (IRQ_STATUS %b, IRQ_ENABLE %b)", irq_now, vif.irq,
                      regs.irq_status, regs.irq_enable));
-    prev_irq = irq_now;
 
-    in_frame_cycles = in_frame ? in_frame_cycles + 1 : 0;
     out_valid_cycles = vif.m_axis_tvalid ? out_valid_cycles + 1 : 0;
-    out_quiet_cycles = (!vif.m_axis_tvalid && out_beat == 0) ? out_quiet_cycles + 1 : 0;
-    egress_empty_cycles = (!vif.m_axis_tvalid && out_beat == 0 && expected.size() == 0) ?
-        egress_empty_cycles + 1 : 0;
-
-    // Ingress is done with every frame once the newest one has reached egress
-    if (!in_frame && ingress_idle_from < 0 &&
-        (expected.size() == 0 || (expected.size() == 1 && (vif.m_axis_tvalid || out_beat != 0))))
-      ingress_idle_from = cycle;
+    beat_wait_cycles = vif.m_axis_tvalid ? beat_wait_cycles + 1 : 0;
 
     // APB
     if (vif.s_apb_psel && !vif.s_apb_penable && since_reset == 0) begin
@@ -228,7 +219,10 @@ class tb_top_scoreboard;
       out_stall = 0;
     end
     out_fire = vif.m_axis_tvalid && vif.m_axis_tready;
-    if (out_fire) output_beat(frames_done, fails_done, lenerrs_done, half_counts, causes);
+    if (out_fire) begin
+      output_beat(frames_done, fails_done, lenerrs_done, half_counts, causes);
+      beat_wait_cycles = 0;
+    end
 
     // Events of this edge
     if (apb_done != null && apb_done.write && !apb_done.slverr) begin
@@ -262,16 +256,7 @@ class tb_top_scoreboard;
           {req.addr[11:2], 2'b00} == `EKT_REG_HIST_BASE + 12'(4 * (expected[0].half() - 1)))
         hit("read_meets_hist");
     end
-    if (!req.write && req.addr[11:2] == `EKT_REG_STATUS >> 2) begin
-      if (in_frame_cycles >= 2 && !req.rdata[8])
-        fail($sformatf("STATUS 0x%08h: bit 8 clear %0d cycles into an input frame", req.rdata,
-                       in_frame_cycles));
-      if (out_valid_cycles >= 2 && !req.rdata[9])
-        fail($sformatf("STATUS 0x%08h: bit 9 clear with an output beat offered for %0d cycles",
-                       req.rdata, out_valid_cycles));
-      if (in_frame_cycles >= 2 && out_valid_cycles >= 2) hit("status_in_and_out_frames");
-      check_status(req.rdata);
-    end
+    if (!req.write && req.addr[11:2] == `EKT_REG_STATUS >> 2) check_status(req.rdata);
     if (expect_err) hit(req.write ? "apb_write_error" : "apb_read_error");
     if (req.write && !expect_err) begin
       if (req.addr[11:2] == `EKT_REG_ENGINE_EN >> 2) begin
@@ -370,6 +355,7 @@ class tb_top_scoreboard;
       regs.skip_cols += exp.skip_cols;
       expected.push_back(exp);
       in_frame = 0;
+      if (in_beats > 1) last_input_last = cycle;
 
       if (in_beats == in_expected_beats) hit("length_exact");
       else if (in_beats == 1) hit("length_single");
@@ -396,7 +382,6 @@ class tb_top_scoreboard;
     in_choice_delivered = delivered;
     in_choice_open = (neng > 1 && out_beat == 0 && cycle - last_first_beat_any >= 3);
     last_first_beat_any = cycle;
-    ingress_idle_from = -1;
   endfunction
 
   // Enabled engine with a free slot holding the fewest frames, ties broken
@@ -477,15 +462,19 @@ class tb_top_scoreboard;
     if (tie_above_lowest) hit("engine_choice_round_robin");
   endfunction
 
-  // A STATUS read. Bits may lag the ports by a cycle. An engine bit can only
-  // come from a frame whose TLAST beat was accepted and which has not started
-  // to leave, and when there are as many engine bits as such frames, each of
-  // them is decoding on an engine of its own.
+  // A STATUS read. Bit 8 follows the input port in the same cycle, and bit 9
+  // is set with every output beat offered and clear while no accepted frame
+  // waits to leave. An engine bit can only come from a frame whose TLAST beat
+  // was accepted and which has not started to leave (we allow the engine bits
+  // a cycle of lag at the first output beat), and when there are as many
+  // engine bits as such frames, each of them is decoding on an engine of its
+  // own.
   function void check_status(bit [31:0] value);
     int engines = value & ((1 << neng) - 1);
     int known = 0;
     int unknown = 0;
-    bit bit8_judged = 0;
+    bit out_quiet = !vif.m_axis_tvalid && out_beat == 0;
+    bit egress_empty = out_quiet && expected.size() == 0;
     tb_top_expect decoding[$];
     tb_top_expect unplaced;
     tb_top_status_read_t read;
@@ -493,20 +482,35 @@ class tb_top_scoreboard;
     if ((value & ~(32'h300 | ((1 << neng) - 1))) != 0)
       fail($sformatf("STATUS 0x%08h: reserved bits set", value));
 
-    // Bit 8 once ingress is done with every frame, bit 9 with nothing to send
-    if (!in_frame && ingress_idle_from >= 0 && cycle >= ingress_idle_from + 2) begin
-      bit8_judged = 1;
-      if (value[8])
-        fail($sformatf("STATUS 0x%08h: bit 8 set %0d cycles after ingress was done with frame %0d",
-                       value, cycle - ingress_idle_from, accepted - 1));
-      if (out_valid_cycles >= 2) hit("status_output_frame_only");
-    end
-    if (egress_empty_cycles >= 2) begin
-      if (value[9])
-        fail($sformatf("STATUS 0x%08h: bit 9 set with no output frame for %0d cycles", value,
-                       egress_empty_cycles));
-      if (in_frame_cycles >= 2) hit("status_input_frame_only");
-    end
+    // Bit 8 from the cycle after a first beat up to the TLAST beat
+    if (value[8] !== in_frame)
+      fail($sformatf("STATUS 0x%08h: bit 8 %0d, expected %0d (%s)", value, value[8], in_frame,
+                     in_frame ? $sformatf("input frame open, %0d beats accepted", in_beats) :
+                     "no input frame open"));
+
+    // Bit 9 with an output beat offered, clear with nothing to send
+    if (vif.m_axis_tvalid && !value[9])
+      fail($sformatf("STATUS 0x%08h: bit 9 clear with an output beat offered for %0d cycles",
+                     value, out_valid_cycles));
+    if (egress_empty && value[9])
+      fail($sformatf("STATUS 0x%08h: bit 9 set with no frame left to deliver (%0d delivered)",
+                     value, delivered));
+
+    if (in_frame && vif.m_axis_tvalid) hit("status_in_and_out_frames");
+    if (in_frame && egress_empty) hit("status_input_frame_only");
+    if (!in_frame && vif.m_axis_tvalid) hit("status_output_frame_only");
+
+    // Reads in the cycles where the two bits change
+    if (!in_frame && vif.s_axis_tvalid && vif.s_axis_tready && !vif.s_axis_tlast)
+      hit("status_meets_first_beat");
+    if (in_frame && in_beats == 1 && last_first_beat_any == cycle - 1)
+      hit("status_after_first_beat");
+    if (in_frame && vif.s_axis_tvalid && vif.s_axis_tready && vif.s_axis_tlast)
+      hit("status_meets_input_last");
+    if (!in_frame && last_input_last == cycle - 1) hit("status_after_input_last");
+    if (vif.m_axis_tvalid && out_beat == 0 && beat_wait_cycles == 1)
+      hit("status_meets_output_first");
+    if (egress_empty && last_output_last == cycle - 1) hit("status_after_output_last");
 
     // Frames that may be decoding
     foreach (expected[i]) begin
@@ -527,11 +531,11 @@ class tb_top_scoreboard;
     else if (decoding.size() != 0 && $countones(engines) == decoding.size())
       every_frame_decoding(value, engines, decoding, unknown, unplaced);
 
-    if (out_quiet_cycles >= 2) begin
+    if (out_quiet) begin
       read.cycle = cycle;
       read.value = value;
       read.delivered = delivered;
-      read.bit8_judged = bit8_judged && decoding.size() != 0;
+      read.ports_idle = !in_frame && decoding.size() != 0;
       status_reads.push_back(read);
       if (status_reads.size() > 256) void'(status_reads.pop_front());
     end
@@ -552,16 +556,17 @@ class tb_top_scoreboard;
     if (unknown == 1) unplaced.engine = $clog2(engines & ~placed);
     if (unknown <= 1) hit("engine_status_matched");
 
-    // Ingress has passed on the newest frame, and egress has nothing to take
-    if (!in_frame && decoding[$] == expected[$] && ingress_idle_from < 0) ingress_idle_from = cycle;
+    // Egress cannot have held the next frame while it was still decoding. The
+    // read a cycle back is the latest one judged, because an engine bit may
+    // lag by a cycle.
     if (decoding[0] == expected[0]) begin
-      while (status_reads.size() != 0 && status_reads[0].cycle <= cycle - 2) begin
+      while (status_reads.size() != 0 && status_reads[0].cycle <= cycle - 1) begin
         tb_top_status_read_t read = status_reads.pop_front();
         if (read.delivered != delivered) continue;
         if (read.value[9])
           fail($sformatf({"STATUS 0x%08h at cycle %0d: bit 9 set while frame %0d, next to leave,",
                           " was still decoding"}, read.value, read.cycle, expected[0].number));
-        else if (read.bit8_judged) hit("status_ports_idle_decoding");
+        else if (read.ports_idle) hit("status_ports_idle_decoding");
       end
     end
 
@@ -592,6 +597,7 @@ class tb_top_scoreboard;
 
     void'(expected.pop_front());
     status_reads.delete();
+    last_output_last = cycle;
     exp.data.delete();
     history.push_back(exp);
     out_beat = 0;

@@ -761,7 +761,32 @@ class tb_top_test_regs extends tb_top_test;
     super.new(env, name);
     required = '{"apb_write_error", "apb_read_error", "read_meets_frame", "clear_meets_frame",
                  "w1c_meets_cause", "frame_failed", "frame_lenerr"};
+    foreach (status_edges[i]) required.push_back(status_edges[i]);
   endfunction
+
+  string status_edges[] = '{"status_meets_first_beat", "status_after_first_beat",
+                            "status_meets_input_last", "status_after_input_last",
+                            "status_meets_output_first", "status_after_output_last"};
+  bit status_stream;
+
+  function bit status_edges_hit();
+    foreach (status_edges[i]) if (env.sb.hits(status_edges[i]) == 0) return 0;
+    return 1;
+  endfunction
+
+  // STATUS reads back to back, with now and then an idle cycle between two
+  // of them so that their phase against the frames drifts
+  task stream_status_reads();
+    tb_top_apb_req req;
+    while (status_stream) begin
+      @(negedge env.vif.clk);
+      if (env.apb.queue.size() == 0 && $urandom_range(7, 0) != 0) begin
+        req = new(0, `EKT_REG_STATUS, 0, 4'h0, 0);
+        env.apb.queue.push_back(req);
+      end
+    end
+    while (!env.apb.idle()) @(posedge env.vif.clk);
+  endtask
 
   task read_all();
     bit [31:0] value;
@@ -901,6 +926,35 @@ class tb_top_test_regs extends tb_top_test;
       env.sink.mode = SINK_RANDOM;
       env.wait_drained(20 * half_cycles, "status frame");
       expect_value(`EKT_REG_STATUS, 32'h0);
+    end
+
+    // STATUS read every other cycle while short frames go in and out, until
+    // reads have landed in and just after the cycles where bits 8 and 9 change
+    begin
+      tb_top_profile edges = new(q);
+      edges.code = 2;
+      edges.s_rows = 48;
+      edges.s_cols = 48;
+      edges.limit = 1;
+      program_profile(5, edges);
+      commit(8'h20);
+      set_traffic(10, 2, 70, 0, 1);
+      status_stream = 1;
+      count = 0;
+      fork
+        stream_status_reads();
+        begin
+          while (!status_edges_hit() && count < 40) begin
+            int target = env.sb.delivered + 1;
+            send(make_frame(5, NOISE_LIGHT, 0, (count % 3 == 2) ? LEN_EARLY : LEN_EXACT));
+            count++;
+            wait_until_delivered(target, 20 * half_cycles);
+            env.wait_cycles($urandom_range(4, 1));
+          end
+          status_stream = 0;
+        end
+      join
+      $display("STATUS edges met after %0d frames", count);
     end
 
     // Requests that meet a delivered frame in one cycle
