@@ -149,21 +149,15 @@ carries it today.
        counters only between events. It names the counter registers inside
        ``ekt_csr``, so renaming one breaks its build.
    * - STATUS and the engine choice seen in part
-     - The scoreboard checks STATUS and the engine choice only where the
-       ports fix them (see the verification chapter). No read can require an
-       engine bit to be set. Bit 8 is not judged after a TLAST beat until
-       the frame is seen decoding or leaving, and bit 9 not while frames
-       wait unless a later read shows the next one still decoding. A frame
-       sent to an engine that already decodes one is never placed, so the
-       choice among engines that all hold frames is not checked. The check
-       of the round robin rests on reading "the last one chosen" as the
-       engine that took the previous first beat.
-   * - irq and STATUS timing checked with a cycle of lag
-     - The interface chapter gives the exact cycle in which ``irq`` follows
-       IRQ_STATUS and IRQ_ENABLE and in which STATUS bits 8 and 9 follow the
-       ports. The scoreboard still allows each of them a cycle of lag, as it
-       did when the chapter left room, so a one-cycle slip of these outputs
-       would pass the tests.
+     - The scoreboard checks the engine bits of STATUS and the engine choice
+       only where the ports fix them (see the verification chapter), and it
+       allows an engine bit a cycle of lag at a frame's first output beat.
+       No read can require an engine bit to be set. Bit 9 is not judged
+       while frames wait to leave unless a later read shows the next one
+       still decoding. A frame sent to an engine that already decodes one is
+       never placed, so the choice among engines that all hold frames is not
+       checked. The check of the round robin rests on reading "the last one
+       chosen" as the engine that took the previous first beat.
    * - ENGINE_EN one cycle after a narrowing write
      - A first beat offered in the cycle after an ENGINE_EN write that
        narrows the mask is accepted a cycle later, which the interface

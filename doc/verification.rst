@@ -102,7 +102,8 @@ register read data                     predicted for every read except STATUS, S
                                        SKIP_COLS, which are predicted only when no frame is in flight
 counters and histogram                 FRAMES, FAILURES, LENERRS and HIST from delivered frames,
                                        SKIP_ROWS and SKIP_COLS from the model's skip counts
-irq                                    every cycle, against IRQ_STATUS and IRQ_ENABLE of the model
+irq                                    every cycle, equal to the OR of the bits set in both IRQ_STATUS
+                                       and IRQ_ENABLE of the model in the same cycle
 ENGINE_EN = 0                          a first beat accepted while the mask has been zero fails
 reset                                  TREADY, PREADY and m_axis TVALID low in every reset cycle
 handshakes                             concurrent assertions: output beat held under backpressure,
@@ -124,10 +125,9 @@ APB transfer held through a reset      in ``top_apb_reset_hold``, PSEL, PENABLE 
                                        the held address in the first cycle after the reset, PSLVERR
                                        and read data against the reset register model, and the write
                                        read back
-STATUS bits 8 and 9                    every STATUS read must show bit 8 once an input frame has been
-                                       open two cycles, and bit 9 once an output beat has been offered
-                                       two cycles. Either must be clear where the ports show that its
-                                       side is done (see below)
+STATUS bits 8 and 9                    every STATUS read: bit 8 set exactly while an input frame is
+                                       open, bit 9 set whenever an output beat is offered and clear
+                                       when no accepted frame is left to deliver (see below)
 STATUS engine bits                     no more engine bits than frames that can be decoding, none for
                                        an engine that holds none of them, and the bit of every placed
                                        frame when all of them must be decoding
@@ -142,24 +142,38 @@ cover points                           each test lists the cover points it must 
                                        fails it
 =====================================  ============================================================
 
-Three timing choices were made where the interface chapter used to leave
-room. It now gives the exact cycle of ``irq`` and of STATUS bits 8 and 9, and
-the scoreboard still checks them with the lag below, so it is looser than
-the chapter (see the known issues). The
-``irq`` output may follow IRQ_STATUS and IRQ_ENABLE in the same cycle or one
-cycle later, because "from a register" allows either. A first beat accepted
-in the first cycle after an ENGINE_EN write of zero is allowed, and from the
-second cycle on it is an error. Every STATUS bit may lag the ports by a
-cycle, so bits 8 and 9 are required set only two cycles into a frame or a
-held beat, and required clear only as the next section explains.
+``irq`` and STATUS bits 8 and 9 are checked in the exact cycle that the
+interface chapter gives. In every cycle ``irq`` must equal the OR of the bits
+set in both IRQ_STATUS and IRQ_ENABLE of the register model as a read would
+return them in that cycle, so it must rise in the cycle after the TLAST beat
+that sets an enabled cause and fall in the cycle after the write that clears
+it. A first beat accepted in the first cycle after an ENGINE_EN write of zero
+is allowed, and from the second cycle on it is an error.
 
 STATUS and the engine choice
 ----------------------------
 
-The ports do not show where a frame is, so the scoreboard checks STATUS only
-as far as the ports fix it. A frame can be decoding only between the
-acceptance of its TLAST beat and the cycle before its first output beat is
-offered, and we allow every bit a cycle of lag. The rules are these:
+Bits 8 and 9 follow the ports, and the scoreboard checks them in the cycle
+of the read. The engine bits are checked only as far as the ports fix them,
+because the ports do not show where a frame is. A frame can be decoding only
+between the acceptance of its TLAST beat and the cycle before its first
+output beat is offered, and we allow an engine bit a cycle of lag at that
+first output beat, since the interface chapter ties the engine bits to no
+port. The rules are these:
+
+* Bit 8 must be set in a read exactly when an input frame is open, that is
+  from the cycle after a first beat without TLAST is accepted up to and
+  including the cycle in which its TLAST beat is accepted. A read in the
+  cycle of a first beat sees it clear, and a read in the cycle after the
+  TLAST beat sees it clear.
+* Bit 9 must be set in every read made while an output beat is offered, and
+  clear in every read made while no output beat is offered, no output frame
+  is part way out and no accepted frame waits to leave, the cycle right
+  after the last TLAST beat included. When frames wait, egress may already
+  hold the next one, so a read with the output quiet is judged later. If a
+  read at least a cycle on, with no frame delivered in between, shows the
+  next frame to leave still decoding, the earlier read must have had bit 9
+  clear. The one cycle between the two reads is the engine bits' lag.
 
 * An engine bit needs a frame that can be decoding. A read with more engine
   bits than such frames fails, and so does a bit for an engine that holds
@@ -169,17 +183,6 @@ offered, and we allow every bit a cycle of lag. The rules are these:
   scoreboard then places the one frame whose engine it did not know, and a
   frame already placed whose bit is clear fails. A frame is also placed at
   its first beat when the mask leaves it a single engine, and at NENG = 1.
-* Bit 8 must be clear from two cycles after ingress is known to be done with
-  every accepted frame until the next first beat. That is known when a read
-  shows the newest frame decoding, or when it is the only frame left and
-  starts to leave. Until then bit 8 may stay set after a TLAST beat, because
-  ingress may still be writing the last band or filling erasures.
-* Bit 9 must be clear when no output beat has been offered for two cycles
-  and no accepted frame waits to leave. When frames wait, egress may already
-  hold the next one, so a read with the output quiet for two cycles is
-  judged later. If a read at least two cycles on, with no frame delivered
-  in between, shows the next frame to leave still decoding, the earlier read
-  must have had bit 9 clear.
 * A frame's engine choice is checked once a read shows the frame and every
   frame held at its first beat decoding, with no frame delivered since, so
   the numbers of frames held are exact. The engine must be enabled, have a
@@ -412,9 +415,17 @@ variant runs the same test class.
      - Reset values of every register, the PSLVERR cases, reserved bits, a
        commit with a partial strobe, interrupts and W1C, STATUS inside input
        and output frames, a read, a W1C and a clear that meet a TLAST beat,
-       then the counters and histogram before and after a clear.
+       then the counters and histogram before and after a clear. Between
+       these, STATUS is read back to back (a read every other cycle, with
+       now and then an idle cycle so that the phase drifts) while frames of
+       200 beats go in and out one at a time, until reads have landed on
+       both sides of every change of bits 8 and 9, or 40 frames have been
+       sent.
      - apb_write_error, apb_read_error, read_meets_frame,
-       clear_meets_frame, w1c_meets_cause, frame_failed, frame_lenerr
+       clear_meets_frame, w1c_meets_cause, frame_failed, frame_lenerr,
+       status_meets_first_beat, status_after_first_beat,
+       status_meets_input_last, status_after_input_last,
+       status_meets_output_first, status_after_output_last
    * - top_apb_reset_hold
      - 16 resets of 4 to 40 cycles, each with one APB transfer held through
        it by the master's hold option. In turn, the setup phase is in the
@@ -622,6 +633,15 @@ engine_status_matched          a STATUS read shows every frame that can be decod
                                own, all of them placed or placed by this read
 engine_choice_checked          a frame's engine is checked against the round robin
 engine_choice_round_robin      such a frame went to a tied engine above the lowest tied one
+status_meets_first_beat        a STATUS read shares an edge with the first beat of an input frame
+                               that has more than one beat
+status_after_first_beat        a STATUS read is made in the cycle after such a first beat
+status_meets_input_last        a STATUS read shares an edge with the TLAST beat of such a frame
+status_after_input_last        a STATUS read is made in the cycle after that TLAST beat
+status_meets_output_first      a STATUS read is made in the first cycle in which an output frame's
+                               first beat is offered
+status_after_output_last       a STATUS read is made in the cycle after the TLAST beat of the last
+                               frame outstanding
 =============================  ==================================================================
 
 Encoder unit testbench
@@ -1427,14 +1447,15 @@ run ``c_drain_ready`` was hit 376 times, 18 of them in
 ``top_commit_first_beat`` and 10 in ``top_first_cycle_m8``, the two tests
 that the coverage target names for it.
 
-At the present code every test of the top-level list, 62 tests at their
-listed builds (twelve parameter sets), also passed at seeds 1 to 10 without
-coverage, 620 runs in all. One seed ran at a time on one build folder, with
-three jobs (``python3 dv/run_tests.py --area top --seed 1 --jobs 3``, then
-seeds 2 to 10). No run showed a scoreboard mismatch, an assertion, a missed
-cover point, a watchdog or a time-out. The ten seeds took 30 minutes of wall
-time, 7 of them for the first seed with its builds. Seed 11 is CI's own run
-above. The tests that print figures gave these over the ten seeds.
+Before the exact ``irq`` and STATUS checks described below, every test of the
+top-level list, 62 tests at their listed builds (twelve parameter sets), also
+passed at seeds 1 to 10 without coverage, 620 runs in all. One seed ran at a
+time on one build folder, with three jobs
+(``python3 dv/run_tests.py --area top --seed 1 --jobs 3``, then seeds 2 to
+10). No run showed a scoreboard mismatch, an assertion, a missed cover point,
+a watchdog or a time-out. The ten seeds took 30 minutes of wall time, 7 of
+them for the first seed with its builds. Seed 11 is CI's own run above. The
+tests that print figures gave these over the ten seeds.
 
 =========================  ========================================================
 test                       seeds 1 to 10
@@ -1453,6 +1474,31 @@ test                       seeds 1 to 10
                            largest frames 512 cycles at every seed, against the
                            limit of 516, so no idle cycle between them
 =========================  ========================================================
+
+Once ``irq`` and STATUS bits 8 and 9 were checked in their exact cycle and
+``top_regs`` had its back-to-back STATUS reads, every test of the top-level
+list passed again at seeds 1 to 11 at its listed build without coverage, 682
+runs in all (``python3 dv/run_tests.py --area top --seed 1`` and so on).
+Three faults were then planted in copies of the RTL that were not kept, each
+delaying one port of the register block by a register, and every top-level
+test was run against each at seed 1. With the scoreboard and tests as they
+were before, ``top_regs``, ``top_status_e4``, ``top_rand_profiles`` and
+``top_lenerr_stall`` had passed with all three.
+
+=========================  ================================================================
+delayed by one cycle       tests that failed, and the first error of one of them
+=========================  ================================================================
+``irq``                    25 of 62, every test that enables an interrupt. ``top_regs``:
+                           irq: expected 1, got 0 (IRQ_STATUS 001, IRQ_ENABLE 111)
+STATUS bit 8               8 of 62: ``top_regs``, ``top_status_e3``, ``top_status_e4``,
+                           ``top_status_m8``, ``top_mask_in_flight`` and its ``_m8``,
+                           ``top_first_cycle_m8`` and ``top_apb_reset_hold_m4``.
+                           ``top_status_e4``: STATUS 0x00000000: bit 8 0, expected 1 (input
+                           frame open, 1 beats accepted)
+STATUS bit 9               4 of 62: ``top_regs``, ``top_mask_in_flight`` and its ``_m8``,
+                           and ``top_status_m8``. ``top_regs``: STATUS 0x00000200: bit 9 set
+                           with no frame left to deliver (8 delivered)
+=========================  ================================================================
 
 The runs below were made before the top-level testbench drew its profile and
 frame choices with ``randomize()``, so they used other random streams than
