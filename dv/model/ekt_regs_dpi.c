@@ -1,39 +1,108 @@
-/* Register header values, for the testbench that compares them with the RTL map */
+/* Register header values by macro name, for the test that compares them */
+#include <string.h>
+
 #include "../../include/ekt_regs.h"
 
 #ifdef __cplusplus
 extern "C" {
 #endif
 
-int ekt_dpi_regs_header(int which, int index);
+int ekt_dpi_regs_macro(const char *name, int a, int b, int *found);
 
-int ekt_dpi_regs_header(int which, int index)
-{
-    switch (which) {
-    case 0: return (int)EKT_REG_ID;
-    case 1: return (int)EKT_REG_CONFIG;
-    case 2: return (int)EKT_REG_ENGINE_EN;
-    case 3: return (int)EKT_REG_COMMIT;
-    case 4: return (int)EKT_REG_IRQ_STATUS;
-    case 5: return (int)EKT_REG_IRQ_ENABLE;
-    case 6: return (int)EKT_REG_STATUS;
-    case 7: return (int)EKT_REG_COUNT_CLEAR;
-    case 8: return (int)EKT_REG_FRAMES;
-    case 9: return (int)EKT_REG_FAILURES;
-    case 10: return (int)EKT_REG_LENERRS;
-    case 11: return (int)EKT_REG_SKIP_ROWS;
-    case 12: return (int)EKT_REG_SKIP_COLS;
-    case 13: return (int)EKT_REG_HIST(index);
-    case 14: return (int)EKT_REG_PROF_CTRL(index);
-    case 15: return (int)EKT_REG_PROF_SHORT(index);
-    case 16: return (int)EKT_REG_PROF_ALPHA(index, 0);
-    case 17: return (int)EKT_REG_PROF_BETA(index, 0);
-    case 18: return (int)EKT_REG_ID_VALUE;
-    case 19: return (int)EKT_IRQ_FRAME;
-    case 20: return (int)EKT_IRQ_FAIL;
-    case 21: return (int)EKT_IRQ_LENERR;
-    default: return -1;
+/* a and b are the macro's first and second arguments, where it takes any */
+#define MACRO(m, value)             \
+    if (strcmp(name, m) == 0) {     \
+        *found = 1;                 \
+        return (int)(value);        \
     }
+
+int ekt_dpi_regs_macro(const char *name, int a, int b, int *found)
+{
+    *found = 0;
+
+    /* Addresses */
+    MACRO("EKT_REG_ID", EKT_REG_ID);
+    MACRO("EKT_REG_CONFIG", EKT_REG_CONFIG);
+    MACRO("EKT_REG_ENGINE_EN", EKT_REG_ENGINE_EN);
+    MACRO("EKT_REG_COMMIT", EKT_REG_COMMIT);
+    MACRO("EKT_REG_IRQ_STATUS", EKT_REG_IRQ_STATUS);
+    MACRO("EKT_REG_IRQ_ENABLE", EKT_REG_IRQ_ENABLE);
+    MACRO("EKT_REG_STATUS", EKT_REG_STATUS);
+    MACRO("EKT_REG_COUNT_CLEAR", EKT_REG_COUNT_CLEAR);
+    MACRO("EKT_REG_FRAMES", EKT_REG_FRAMES);
+    MACRO("EKT_REG_FAILURES", EKT_REG_FAILURES);
+    MACRO("EKT_REG_LENERRS", EKT_REG_LENERRS);
+    MACRO("EKT_REG_SKIP_ROWS", EKT_REG_SKIP_ROWS);
+    MACRO("EKT_REG_SKIP_COLS", EKT_REG_SKIP_COLS);
+    MACRO("EKT_REG_HIST", EKT_REG_HIST(a));
+    MACRO("EKT_REG_HIST_COUNT", EKT_REG_HIST_COUNT);
+    MACRO("EKT_PROF_COUNT", EKT_PROF_COUNT);
+    MACRO("EKT_PROF_BASE", EKT_PROF_BASE(a));
+    MACRO("EKT_REG_PROF_CTRL", EKT_REG_PROF_CTRL(a));
+    MACRO("EKT_REG_PROF_SHORT", EKT_REG_PROF_SHORT(a));
+    MACRO("EKT_REG_PROF_ALPHA", EKT_REG_PROF_ALPHA(a, b));
+    MACRO("EKT_REG_PROF_BETA", EKT_REG_PROF_BETA(a, b));
+
+    /* Reset values */
+    MACRO("EKT_REG_ID_VALUE", EKT_REG_ID_VALUE);
+    MACRO("EKT_REG_IRQ_ENABLE_RESET", EKT_REG_IRQ_ENABLE_RESET);
+    MACRO("EKT_REG_PROF_SHORT_RESET", EKT_REG_PROF_SHORT_RESET);
+    MACRO("EKT_PROF_CTRL_LIMIT_RESET", EKT_PROF_CTRL_LIMIT_RESET);
+    MACRO("EKT_PROF_CTRL_ET_RESET", EKT_PROF_CTRL_ET_RESET);
+    MACRO("EKT_PROF_CTRL_RESET", EKT_PROF_CTRL_RESET(a));
+    MACRO("EKT_PROF_ALPHA_RESET", EKT_PROF_ALPHA_RESET(a));
+    MACRO("EKT_PROF_BETA_RESET", EKT_PROF_BETA_RESET(a, b));
+
+    /* Global register fields */
+    MACRO("EKT_CONFIG_NENG_LSB", EKT_CONFIG_NENG_LSB);
+    MACRO("EKT_CONFIG_NENG_W", EKT_CONFIG_NENG_W);
+    MACRO("EKT_CONFIG_MPAR_LSB", EKT_CONFIG_MPAR_LSB);
+    MACRO("EKT_CONFIG_MPAR_W", EKT_CONFIG_MPAR_W);
+    MACRO("EKT_CONFIG_LLR_WIDTH_LSB", EKT_CONFIG_LLR_WIDTH_LSB);
+    MACRO("EKT_CONFIG_LLR_WIDTH_W", EKT_CONFIG_LLR_WIDTH_W);
+    MACRO("EKT_ENGINE_EN_LSB", EKT_ENGINE_EN_LSB);
+    MACRO("EKT_COMMIT_PROF", EKT_COMMIT_PROF(a));
+    MACRO("EKT_IRQ_FRAME", EKT_IRQ_FRAME);
+    MACRO("EKT_IRQ_FAIL", EKT_IRQ_FAIL);
+    MACRO("EKT_IRQ_LENERR", EKT_IRQ_LENERR);
+    MACRO("EKT_STATUS_ENGINE_BUSY_LSB", EKT_STATUS_ENGINE_BUSY_LSB);
+    MACRO("EKT_STATUS_INGRESS_BUSY", EKT_STATUS_INGRESS_BUSY);
+    MACRO("EKT_STATUS_EGRESS_BUSY", EKT_STATUS_EGRESS_BUSY);
+    MACRO("EKT_COUNT_CLEAR_ALL", EKT_COUNT_CLEAR_ALL);
+
+    /* Profile fields */
+    MACRO("EKT_PROF_CTRL_CODE_LSB", EKT_PROF_CTRL_CODE_LSB);
+    MACRO("EKT_PROF_CTRL_CODE_W", EKT_PROF_CTRL_CODE_W);
+    MACRO("EKT_PROF_CTRL_LIMIT_LSB", EKT_PROF_CTRL_LIMIT_LSB);
+    MACRO("EKT_PROF_CTRL_LIMIT_W", EKT_PROF_CTRL_LIMIT_W);
+    MACRO("EKT_PROF_CTRL_ET_LSB", EKT_PROF_CTRL_ET_LSB);
+    MACRO("EKT_PROF_CTRL_ET_W", EKT_PROF_CTRL_ET_W);
+    MACRO("EKT_PROF_CTRL_THR_LSB", EKT_PROF_CTRL_THR_LSB);
+    MACRO("EKT_PROF_CTRL_THR_W", EKT_PROF_CTRL_THR_W);
+    MACRO("EKT_PROF_CODE_128_106", EKT_PROF_CODE_128_106);
+    MACRO("EKT_PROF_CODE_128_113", EKT_PROF_CODE_128_113);
+    MACRO("EKT_PROF_CODE_128_120", EKT_PROF_CODE_128_120);
+    MACRO("EKT_PROF_SHORT_SROW_LSB", EKT_PROF_SHORT_SROW_LSB);
+    MACRO("EKT_PROF_SHORT_SROW_W", EKT_PROF_SHORT_SROW_W);
+    MACRO("EKT_PROF_SHORT_SCOL_LSB", EKT_PROF_SHORT_SCOL_LSB);
+    MACRO("EKT_PROF_SHORT_SCOL_W", EKT_PROF_SHORT_SCOL_W);
+    MACRO("EKT_PROF_SHORT_MAX", EKT_PROF_SHORT_MAX);
+    MACRO("EKT_PROF_TABLE_LSB", EKT_PROF_TABLE_LSB(a));
+    MACRO("EKT_PROF_ALPHA_W", EKT_PROF_ALPHA_W);
+    MACRO("EKT_PROF_ALPHA_MAX", EKT_PROF_ALPHA_MAX);
+    MACRO("EKT_PROF_BETA_W", EKT_PROF_BETA_W);
+
+    /* Output status word */
+    MACRO("EKT_FRAME_ST_HALF_LSB", EKT_FRAME_ST_HALF_LSB);
+    MACRO("EKT_FRAME_ST_HALF_W", EKT_FRAME_ST_HALF_W);
+    MACRO("EKT_FRAME_ST_CORR_LSB", EKT_FRAME_ST_CORR_LSB);
+    MACRO("EKT_FRAME_ST_CORR_W", EKT_FRAME_ST_CORR_W);
+    MACRO("EKT_FRAME_ST_FAIL", EKT_FRAME_ST_FAIL);
+    MACRO("EKT_FRAME_ST_LENERR", EKT_FRAME_ST_LENERR);
+    MACRO("EKT_FRAME_ST_PROF_LSB", EKT_FRAME_ST_PROF_LSB);
+    MACRO("EKT_FRAME_ST_PROF_W", EKT_FRAME_ST_PROF_W);
+
+    return 0;
 }
 
 #ifdef __cplusplus

@@ -1,1 +1,2 @@
+-F ../../../rtl/ekt_top.f
 tb_regs_header.sv

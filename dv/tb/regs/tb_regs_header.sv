@@ -1,46 +1,758 @@
-// Register header for software against the RTL register map
+// Register header for software against the interface chapter and the RTL
 `include "ekt_defs.vh"
+`include "ekt_dpi.svh"
 
-module tb_regs_header;
+module tb_regs_header #(
+    parameter integer NENG = 1,
+    parameter integer MPAR = 2,
+    parameter integer LLR_WIDTH = 5
+);
 
-  import "DPI-C" function int ekt_dpi_regs_header(input int which, input int index);
+  import "DPI-C" function int ekt_dpi_regs_macro(
+    input string name,
+    input int a,
+    input int b,
+    output int found
+  );
+
+  localparam integer Q = LLR_WIDTH;
+  localparam integer VMAX = (1 << Q) - 1;
+  localparam integer BETA_MAX = (1 << (Q + 1)) - 1;
 
   int errors = 0;
+  int comparisons = 0;
+  string source_name = "";
 
-  task automatic check(input string name, input int which, input int index, input int expected);
-    int got;
-    got = ekt_dpi_regs_header(which, index);
-    if (got !== expected) begin
-      $display("mismatch %s[%0d]: header 0x%03x, RTL map 0x%03x", name, index, got, expected);
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic s_axis_tvalid = 1'b0;
+  wire s_axis_tready;
+  logic [32*Q-1:0] s_axis_tdata = '0;
+  logic s_axis_tlast = 1'b0;
+  logic [2:0] s_axis_tuser = '0;
+  wire m_axis_tvalid;
+  logic m_axis_tready = 1'b1;
+  wire [31:0] m_axis_tdata;
+  wire m_axis_tlast;
+  wire [31:0] m_axis_tuser;
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [11:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  wire pready;
+  wire [31:0] prdata;
+  wire pslverr;
+  wire irq;
+  wire s_enc_axis_tready;
+  wire m_enc_axis_tvalid;
+  wire [31:0] m_enc_axis_tdata;
+  wire m_enc_axis_tlast;
+  wire m_enc_axis_tuser;
+
+  always #5 clk = ~clk;
+
+  ekt_top #(
+      .NENG(NENG),
+      .MPAR(MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .test_en(1'b0),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tlast(s_axis_tlast),
+      .s_axis_tuser(s_axis_tuser),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .s_apb_psel(psel),
+      .s_apb_penable(penable),
+      .s_apb_pwrite(pwrite),
+      .s_apb_paddr(paddr),
+      .s_apb_pwdata(pwdata),
+      .s_apb_pstrb(pstrb),
+      .s_apb_pprot(3'b000),
+      .s_apb_pready(pready),
+      .s_apb_prdata(prdata),
+      .s_apb_pslverr(pslverr),
+      .irq(irq),
+      .s_enc_axis_tvalid(1'b0),
+      .s_enc_axis_tready(s_enc_axis_tready),
+      .s_enc_axis_tdata(32'h0),
+      .s_enc_axis_tlast(1'b0),
+      .s_enc_axis_tuser(3'b000),
+      .m_enc_axis_tvalid(m_enc_axis_tvalid),
+      .m_enc_axis_tready(1'b1),
+      .m_enc_axis_tdata(m_enc_axis_tdata),
+      .m_enc_axis_tlast(m_enc_axis_tlast),
+      .m_enc_axis_tuser(m_enc_axis_tuser)
+  );
+
+  // Header macros by name, and the names looked up so far
+  bit looked_up[string];
+
+  function automatic int h(string name, int a = 0, int b = 0);
+    int found;
+    int value = ekt_dpi_regs_macro(name, a, b, found);
+    if (found == 0) begin
+      $display("mismatch: the header has no macro %s", name);
       errors++;
+    end
+    looked_up[name] = 1;
+    return value;
+  endfunction
+
+  function automatic void compare(string what, logic [31:0] got, logic [31:0] expected);
+    comparisons++;
+    if (got !== expected) begin
+      $display("mismatch %s%s: got 0x%08x, expected 0x%08x", what, source_name, got, expected);
+      errors++;
+    end
+  endfunction
+
+  function automatic int mask(int width);
+    return (width >= 32) ? -1 : (1 << width) - 1;
+  endfunction
+
+  // Macro arguments shown in messages
+  function automatic string args(string name, int a, int b = -1);
+    return (b < 0) ? $sformatf("%s(%0d)", name, a) : $sformatf("%s(%0d, %0d)", name, a, b);
+  endfunction
+
+  // Addresses, bits and field constants against the RTL's own defines
+  task automatic rtl_map();
+    source_name = " against ekt_defs.vh";
+    compare("EKT_REG_ID", h("EKT_REG_ID"), `EKT_REG_ID);
+    compare("EKT_REG_CONFIG", h("EKT_REG_CONFIG"), `EKT_REG_CONFIG);
+    compare("EKT_REG_ENGINE_EN", h("EKT_REG_ENGINE_EN"), `EKT_REG_ENGINE_EN);
+    compare("EKT_REG_COMMIT", h("EKT_REG_COMMIT"), `EKT_REG_COMMIT);
+    compare("EKT_REG_IRQ_STATUS", h("EKT_REG_IRQ_STATUS"), `EKT_REG_IRQ_STATUS);
+    compare("EKT_REG_IRQ_ENABLE", h("EKT_REG_IRQ_ENABLE"), `EKT_REG_IRQ_ENABLE);
+    compare("EKT_REG_STATUS", h("EKT_REG_STATUS"), `EKT_REG_STATUS);
+    compare("EKT_REG_COUNT_CLEAR", h("EKT_REG_COUNT_CLEAR"), `EKT_REG_COUNT_CLEAR);
+    compare("EKT_REG_FRAMES", h("EKT_REG_FRAMES"), `EKT_REG_FRAMES);
+    compare("EKT_REG_FAILURES", h("EKT_REG_FAILURES"), `EKT_REG_FAILURES);
+    compare("EKT_REG_LENERRS", h("EKT_REG_LENERRS"), `EKT_REG_LENERRS);
+    compare("EKT_REG_SKIP_ROWS", h("EKT_REG_SKIP_ROWS"), `EKT_REG_SKIP_ROWS);
+    compare("EKT_REG_SKIP_COLS", h("EKT_REG_SKIP_COLS"), `EKT_REG_SKIP_COLS);
+    compare("EKT_REG_HIST_COUNT", h("EKT_REG_HIST_COUNT"), `EKT_NHALF);
+    for (int n = 0; n < `EKT_NHALF; n++)
+      compare(args("EKT_REG_HIST", n), h("EKT_REG_HIST", n), `EKT_REG_HIST_BASE + 4 * n);
+    compare("EKT_PROF_COUNT", h("EKT_PROF_COUNT"), `EKT_NPROF);
+    for (int p = 0; p < `EKT_NPROF; p++) begin
+      int base = `EKT_REG_PROF_BASE + p * `EKT_REG_PROF_STRIDE;
+      compare(args("EKT_PROF_BASE", p), h("EKT_PROF_BASE", p), base);
+      compare(args("EKT_REG_PROF_CTRL", p), h("EKT_REG_PROF_CTRL", p), base + `EKT_PROF_CTRL);
+      compare(args("EKT_REG_PROF_SHORT", p), h("EKT_REG_PROF_SHORT", p), base + `EKT_PROF_SHORTEN);
+      for (int i = 0; i < 4; i++) begin
+        compare(args("EKT_REG_PROF_ALPHA", p, i), h("EKT_REG_PROF_ALPHA", p, i),
+                base + `EKT_PROF_ALPHA0 + 4 * i);
+        compare(args("EKT_REG_PROF_BETA", p, i), h("EKT_REG_PROF_BETA", p, i),
+                base + `EKT_PROF_BETA0 + 4 * i);
+      end
+    end
+    compare("EKT_REG_ID_VALUE", h("EKT_REG_ID_VALUE"), `EKT_ID_VALUE);
+    compare("EKT_IRQ_FRAME", h("EKT_IRQ_FRAME"), 1 << `EKT_IRQ_FRAME);
+    compare("EKT_IRQ_FAIL", h("EKT_IRQ_FAIL"), 1 << `EKT_IRQ_FAIL);
+    compare("EKT_IRQ_LENERR", h("EKT_IRQ_LENERR"), 1 << `EKT_IRQ_LENERR);
+
+    // Field constants of the RTL
+    compare("EKT_PROF_CTRL_CODE_W", h("EKT_PROF_CTRL_CODE_W"), `EKT_CODE_W);
+    compare("EKT_PROF_CODE_128_106", h("EKT_PROF_CODE_128_106"), `EKT_CODE_T3);
+    compare("EKT_PROF_CODE_128_113", h("EKT_PROF_CODE_128_113"), `EKT_CODE_T2);
+    compare("EKT_PROF_CODE_128_120", h("EKT_PROF_CODE_128_120"), `EKT_CODE_T1);
+    compare("EKT_PROF_CTRL_LIMIT_W", h("EKT_PROF_CTRL_LIMIT_W"), `EKT_LIMIT_W);
+    compare("EKT_PROF_SHORT_SROW_W", h("EKT_PROF_SHORT_SROW_W"), `EKT_SHORT_W);
+    compare("EKT_PROF_SHORT_SCOL_W", h("EKT_PROF_SHORT_SCOL_W"), `EKT_SHORT_W);
+    compare("EKT_PROF_SHORT_MAX", h("EKT_PROF_SHORT_MAX"), `EKT_SMAX);
+    compare("EKT_PROF_ALPHA_W", h("EKT_PROF_ALPHA_W"), `EKT_ALPHA_W);
+    compare("EKT_PROF_ALPHA_MAX", h("EKT_PROF_ALPHA_MAX"), `EKT_ALPHA_MAX);
+    compare("EKT_FRAME_ST_HALF_LSB", h("EKT_FRAME_ST_HALF_LSB"), `EKT_ST_HALF_LSB);
+    compare("EKT_FRAME_ST_HALF_W", h("EKT_FRAME_ST_HALF_W"), `EKT_HALF_W);
+    compare("EKT_FRAME_ST_CORR_LSB", h("EKT_FRAME_ST_CORR_LSB"), `EKT_ST_CORR_LSB);
+    compare("EKT_FRAME_ST_CORR_W", h("EKT_FRAME_ST_CORR_W"), `EKT_ST_CORR_W);
+    compare("EKT_FRAME_ST_FAIL", h("EKT_FRAME_ST_FAIL"), 1 << `EKT_ST_FAIL_BIT);
+    compare("EKT_FRAME_ST_LENERR", h("EKT_FRAME_ST_LENERR"), 1 << `EKT_ST_LENERR_BIT);
+    compare("EKT_FRAME_ST_PROF_LSB", h("EKT_FRAME_ST_PROF_LSB"), `EKT_ST_PROF_LSB);
+    compare("EKT_FRAME_ST_PROF_W", h("EKT_FRAME_ST_PROF_W"), `EKT_PROF_W);
+    source_name = "";
+  endtask
+
+  // Reset words of the interface chapter
+  function automatic int chapter_ctrl_reset(int q);
+    return (3 << 8) | (1 << 16) | (((1 << q) - 1) << 24);
+  endfunction
+
+  function automatic int chapter_alpha(int half);
+    int table_value[8] = '{0, 4, 6, 8, 10, 12, 13, 14};
+    return (half <= 8) ? table_value[half-1] : 15;
+  endfunction
+
+  function automatic int chapter_beta(int half, int q);
+    int table_value[8] = '{3, 5, 7, 9, 11, 13, 14, 15};
+    return table_value[(half<=8)?half-1 : 7] << (q - 4);
+  endfunction
+
+  function automatic int chapter_table_word(bit beta, int i, int q);
+    int word = 0;
+    for (int n = 0; n < 4; n++)
+      word |= (beta ? chapter_beta(4 * i + n + 1, q) : chapter_alpha(4 * i + n + 1)) << (8 * n);
+    return word;
+  endfunction
+
+  task automatic chapter_field(string prefix, int lsb, int width);
+    compare({prefix, "_LSB"}, h({prefix, "_LSB"}), lsb);
+    compare({prefix, "_W"}, h({prefix, "_W"}), width);
+  endtask
+
+  // Fields and reset values as the interface chapter gives them
+  task automatic chapter();
+    source_name = " against the interface chapter";
+    chapter_field("EKT_CONFIG_NENG", 0, 4);
+    chapter_field("EKT_CONFIG_MPAR", 4, 4);
+    chapter_field("EKT_CONFIG_LLR_WIDTH", 8, 4);
+    compare("EKT_ENGINE_EN_LSB", h("EKT_ENGINE_EN_LSB"), 0);
+    for (int p = 0; p < 8; p++) compare(args("EKT_COMMIT_PROF", p), h("EKT_COMMIT_PROF", p), 1 << p);
+    compare("EKT_IRQ_FRAME", h("EKT_IRQ_FRAME"), 1 << 0);
+    compare("EKT_IRQ_FAIL", h("EKT_IRQ_FAIL"), 1 << 1);
+    compare("EKT_IRQ_LENERR", h("EKT_IRQ_LENERR"), 1 << 2);
+    compare("EKT_STATUS_ENGINE_BUSY_LSB", h("EKT_STATUS_ENGINE_BUSY_LSB"), 0);
+    compare("EKT_STATUS_INGRESS_BUSY", h("EKT_STATUS_INGRESS_BUSY"), 1 << 8);
+    compare("EKT_STATUS_EGRESS_BUSY", h("EKT_STATUS_EGRESS_BUSY"), 1 << 9);
+    compare("EKT_COUNT_CLEAR_ALL", h("EKT_COUNT_CLEAR_ALL"), 1 << 0);
+
+    chapter_field("EKT_PROF_CTRL_CODE", 0, 2);
+    chapter_field("EKT_PROF_CTRL_LIMIT", 8, 3);
+    chapter_field("EKT_PROF_CTRL_ET", 16, 1);
+    chapter_field("EKT_PROF_CTRL_THR", 24, 6);
+    compare("EKT_PROF_CODE_128_106", h("EKT_PROF_CODE_128_106"), 0);
+    compare("EKT_PROF_CODE_128_113", h("EKT_PROF_CODE_128_113"), 1);
+    compare("EKT_PROF_CODE_128_120", h("EKT_PROF_CODE_128_120"), 2);
+    chapter_field("EKT_PROF_SHORT_SROW", 0, 6);
+    chapter_field("EKT_PROF_SHORT_SCOL", 16, 6);
+    compare("EKT_PROF_SHORT_MAX", h("EKT_PROF_SHORT_MAX"), 48);
+    for (int j = 0; j < 4; j++)
+      compare(args("EKT_PROF_TABLE_LSB", j), h("EKT_PROF_TABLE_LSB", j), 8 * j);
+    compare("EKT_PROF_ALPHA_W", h("EKT_PROF_ALPHA_W"), 5);
+    compare("EKT_PROF_ALPHA_MAX", h("EKT_PROF_ALPHA_MAX"), 16);
+    compare("EKT_PROF_BETA_W", h("EKT_PROF_BETA_W"), 7);
+
+    chapter_field("EKT_FRAME_ST_HALF", 0, 5);
+    chapter_field("EKT_FRAME_ST_CORR", 5, 15);
+    compare("EKT_FRAME_ST_FAIL", h("EKT_FRAME_ST_FAIL"), 1 << 20);
+    compare("EKT_FRAME_ST_LENERR", h("EKT_FRAME_ST_LENERR"), 1 << 21);
+    chapter_field("EKT_FRAME_ST_PROF", 22, 3);
+
+    // Reset values, at every sample width the block allows
+    compare("EKT_REG_ID_VALUE", h("EKT_REG_ID_VALUE"), 32'h454B_5401);
+    compare("EKT_REG_IRQ_ENABLE_RESET", h("EKT_REG_IRQ_ENABLE_RESET"), 0);
+    compare("EKT_REG_PROF_SHORT_RESET", h("EKT_REG_PROF_SHORT_RESET"), 0);
+    compare("EKT_PROF_CTRL_LIMIT_RESET", h("EKT_PROF_CTRL_LIMIT_RESET"), 3);
+    compare("EKT_PROF_CTRL_ET_RESET", h("EKT_PROF_CTRL_ET_RESET"), 1);
+    for (int q = 4; q <= 6; q++) begin
+      compare(args("EKT_PROF_CTRL_RESET", q), h("EKT_PROF_CTRL_RESET", q), chapter_ctrl_reset(q));
+      for (int i = 0; i < 4; i++)
+        compare(args("EKT_PROF_BETA_RESET", i, q), h("EKT_PROF_BETA_RESET", i, q),
+                chapter_table_word(1, i, q));
+    end
+    for (int i = 0; i < 4; i++)
+      compare(args("EKT_PROF_ALPHA_RESET", i), h("EKT_PROF_ALPHA_RESET", i),
+              chapter_table_word(0, i, 5));
+    source_name = "";
+  endtask
+
+  // APB transfer, PSLVERR checked against the expectation
+  task automatic apb(bit write, int addr, int wdata, bit expect_error, output int rdata);
+    @(posedge clk);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= 12'(addr);
+    pwdata <= wdata;
+    pstrb <= write ? 4'hF : 4'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(negedge clk);
+    rdata = prdata;
+    if (!pready) begin
+      $display("mismatch: PREADY low in the access phase at 0x%03x", addr);
+      errors++;
+    end
+    if (pslverr !== expect_error) begin
+      $display("mismatch: %s 0x%03x = 0x%08x, PSLVERR %0d, expected %0d", write ? "write" : "read",
+               addr, wdata, pslverr, expect_error);
+      errors++;
+    end
+    @(posedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic write_reg(int addr, int data, bit expect_error = 0);
+    int unused;
+    apb(1, addr, data, expect_error, unused);
+  endtask
+
+  task automatic read_reg(int addr, output int data, input bit expect_error = 0);
+    apb(0, addr, 0, expect_error, data);
+  endtask
+
+  task automatic expect_reg(string what, int addr, int expected);
+    int value;
+    read_reg(addr, value);
+    compare(what, value, expected);
+  endtask
+
+  // Reset values read at the ports, each against its header macro
+  task automatic reset_values();
+    int value;
+    expect_reg("ID against EKT_REG_ID_VALUE", h("EKT_REG_ID"), h("EKT_REG_ID_VALUE"));
+    read_reg(h("EKT_REG_CONFIG"), value);
+    compare("CONFIG", value, (NENG << h("EKT_CONFIG_NENG_LSB")) |
+            (MPAR << h("EKT_CONFIG_MPAR_LSB")) | (LLR_WIDTH << h("EKT_CONFIG_LLR_WIDTH_LSB")));
+    compare("CONFIG NENG field", (value >> h("EKT_CONFIG_NENG_LSB")) & mask(h("EKT_CONFIG_NENG_W")),
+            NENG);
+    compare("CONFIG MPAR field", (value >> h("EKT_CONFIG_MPAR_LSB")) & mask(h("EKT_CONFIG_MPAR_W")),
+            MPAR);
+    compare("CONFIG LLR_WIDTH field",
+            (value >> h("EKT_CONFIG_LLR_WIDTH_LSB")) & mask(h("EKT_CONFIG_LLR_WIDTH_W")), LLR_WIDTH);
+    expect_reg("ENGINE_EN after reset", h("EKT_REG_ENGINE_EN"),
+               mask(NENG) << h("EKT_ENGINE_EN_LSB"));
+    expect_reg("IRQ_ENABLE against EKT_REG_IRQ_ENABLE_RESET", h("EKT_REG_IRQ_ENABLE"),
+               h("EKT_REG_IRQ_ENABLE_RESET"));
+    for (int p = 0; p < 8; p++) begin
+      read_reg(h("EKT_REG_PROF_CTRL", p), value);
+      compare($sformatf("PROF[%0d].CTRL against EKT_PROF_CTRL_RESET(%0d)", p, Q), value,
+              h("EKT_PROF_CTRL_RESET", Q));
+      compare($sformatf("PROF[%0d].CTRL CODE field after reset", p),
+              (value >> h("EKT_PROF_CTRL_CODE_LSB")) & mask(h("EKT_PROF_CTRL_CODE_W")),
+              h("EKT_PROF_CODE_128_106"));
+      compare($sformatf("PROF[%0d].CTRL LIMIT field after reset", p),
+              (value >> h("EKT_PROF_CTRL_LIMIT_LSB")) & mask(h("EKT_PROF_CTRL_LIMIT_W")),
+              h("EKT_PROF_CTRL_LIMIT_RESET"));
+      compare($sformatf("PROF[%0d].CTRL ET field after reset", p),
+              (value >> h("EKT_PROF_CTRL_ET_LSB")) & mask(h("EKT_PROF_CTRL_ET_W")),
+              h("EKT_PROF_CTRL_ET_RESET"));
+      compare($sformatf("PROF[%0d].CTRL THR field after reset", p),
+              (value >> h("EKT_PROF_CTRL_THR_LSB")) & mask(h("EKT_PROF_CTRL_THR_W")), VMAX);
+      expect_reg($sformatf("PROF[%0d].SHORT against EKT_REG_PROF_SHORT_RESET", p),
+                 h("EKT_REG_PROF_SHORT", p), h("EKT_REG_PROF_SHORT_RESET"));
+      for (int i = 0; i < 4; i++) begin
+        expect_reg($sformatf("PROF[%0d].ALPHA %0d against EKT_PROF_ALPHA_RESET(%0d)", p, i, i),
+                   h("EKT_REG_PROF_ALPHA", p, i), h("EKT_PROF_ALPHA_RESET", i));
+        expect_reg($sformatf("PROF[%0d].BETA %0d against EKT_PROF_BETA_RESET(%0d, %0d)", p, i, i,
+                             Q), h("EKT_REG_PROF_BETA", p, i), h("EKT_PROF_BETA_RESET", i, Q));
+      end
     end
   endtask
 
-  initial begin
-    check("ID", 0, 0, `EKT_REG_ID);
-    check("CONFIG", 1, 0, `EKT_REG_CONFIG);
-    check("ENGINE_EN", 2, 0, `EKT_REG_ENGINE_EN);
-    check("COMMIT", 3, 0, `EKT_REG_COMMIT);
-    check("IRQ_STATUS", 4, 0, `EKT_REG_IRQ_STATUS);
-    check("IRQ_ENABLE", 5, 0, `EKT_REG_IRQ_ENABLE);
-    check("STATUS", 6, 0, `EKT_REG_STATUS);
-    check("COUNT_CLEAR", 7, 0, `EKT_REG_COUNT_CLEAR);
-    check("FRAMES", 8, 0, `EKT_REG_FRAMES);
-    check("FAILURES", 9, 0, `EKT_REG_FAILURES);
-    check("LENERRS", 10, 0, `EKT_REG_LENERRS);
-    check("SKIP_ROWS", 11, 0, `EKT_REG_SKIP_ROWS);
-    check("SKIP_COLS", 12, 0, `EKT_REG_SKIP_COLS);
-    for (int n = 0; n < 16; n++) check("HIST", 13, n, `EKT_REG_HIST_BASE + 4 * n);
-    for (int p = 0; p < `EKT_NPROF; p++) begin
-      check("PROF_CTRL", 14, p, `EKT_REG_PROF_BASE + p * `EKT_REG_PROF_STRIDE + `EKT_PROF_CTRL);
-      check("PROF_SHORT", 15, p, `EKT_REG_PROF_BASE + p * `EKT_REG_PROF_STRIDE + `EKT_PROF_SHORTEN);
-      check("PROF_ALPHA", 16, p, `EKT_REG_PROF_BASE + p * `EKT_REG_PROF_STRIDE + `EKT_PROF_ALPHA0);
-      check("PROF_BETA", 17, p, `EKT_REG_PROF_BASE + p * `EKT_REG_PROF_STRIDE + `EKT_PROF_BETA0);
+  // Access types and the ends of the register arrays
+  task automatic addresses_at_ports();
+    string read_only[$] = '{"EKT_REG_ID", "EKT_REG_CONFIG", "EKT_REG_STATUS", "EKT_REG_FRAMES",
+                           "EKT_REG_FAILURES", "EKT_REG_LENERRS", "EKT_REG_SKIP_ROWS",
+                           "EKT_REG_SKIP_COLS"};
+    int value;
+
+    foreach (read_only[n]) write_reg(h(read_only[n]), -1, 1);
+    for (int n = 0; n < h("EKT_REG_HIST_COUNT"); n++) write_reg(h("EKT_REG_HIST", n), -1, 1);
+    expect_reg("ID after a rejected write", h("EKT_REG_ID"), h("EKT_REG_ID_VALUE"));
+    expect_reg("COMMIT read", h("EKT_REG_COMMIT"), 0);
+    expect_reg("COUNT_CLEAR read", h("EKT_REG_COUNT_CLEAR"), 0);
+
+    write_reg(h("EKT_REG_ENGINE_EN"), -1);
+    expect_reg("ENGINE_EN after a write of all ones", h("EKT_REG_ENGINE_EN"),
+               mask(NENG) << h("EKT_ENGINE_EN_LSB"));
+    write_reg(h("EKT_REG_IRQ_ENABLE"), -1);
+    expect_reg("IRQ_ENABLE after a write of all ones", h("EKT_REG_IRQ_ENABLE"),
+               h("EKT_IRQ_FRAME") | h("EKT_IRQ_FAIL") | h("EKT_IRQ_LENERR"));
+    write_reg(h("EKT_REG_IRQ_ENABLE"), 0);
+
+    read_reg(h("EKT_REG_HIST", h("EKT_REG_HIST_COUNT")), value, 1);
+    read_reg(h("EKT_PROF_BASE", h("EKT_PROF_COUNT")), value, 1);
+    read_reg(h("EKT_REG_PROF_BETA", 0, 4), value, 1);
+  endtask
+
+  // One profile register and its fields as the header places them, with the
+  // largest value the interface chapter allows in each
+  typedef struct {
+    string name;
+    int lsb;
+    int width;
+    int max;
+  } field_t;
+
+  // Every bit alone, then each field at its largest value and one above.
+  // A bit outside the fields must read back zero, a bit inside must read
+  // back or, where it alone exceeds the field's range, be rejected.
+  task automatic walk_register(string name, int addr, field_t fields[$]);
+    int value;
+    for (int b = 0; b < 32; b++) begin
+      int owner = -1;
+      bit reject = 0;
+      foreach (fields[f]) if (b >= fields[f].lsb && b < fields[f].lsb + fields[f].width) owner = f;
+      if (owner >= 0) reject = (1 << (b - fields[owner].lsb)) > fields[owner].max;
+      write_reg(addr, 0);
+      write_reg(addr, 1 << b, reject);
+      read_reg(addr, value);
+      compare($sformatf("%s bit %0d alone (%s) read back", name, b,
+                        (owner < 0) ? "no field" : fields[owner].name), value,
+              (owner < 0 || reject) ? 0 : 1 << b);
     end
-    check("ID_VALUE", 18, 0, `EKT_ID_VALUE);
-    check("IRQ_FRAME", 19, 0, 1 << `EKT_IRQ_FRAME);
-    check("IRQ_FAIL", 20, 0, 1 << `EKT_IRQ_FAIL);
-    check("IRQ_LENERR", 21, 0, 1 << `EKT_IRQ_LENERR);
+    foreach (fields[f]) begin
+      write_reg(addr, 0);
+      write_reg(addr, fields[f].max << fields[f].lsb);
+      read_reg(addr, value);
+      compare($sformatf("%s %s at its largest value read back", name, fields[f].name), value,
+              fields[f].max << fields[f].lsb);
+      if (fields[f].max < mask(fields[f].width)) begin
+        write_reg(addr, (fields[f].max + 1) << fields[f].lsb, 1);
+        read_reg(addr, value);
+        compare($sformatf("%s %s one above its range read back", name, fields[f].name), value,
+                fields[f].max << fields[f].lsb);
+      end
+    end
+  endtask
+
+  function automatic field_t field(string name, string prefix, int max);
+    field_t result;
+    result.name = name;
+    result.lsb = h({prefix, "_LSB"});
+    result.width = h({prefix, "_W"});
+    result.max = max;
+    return result;
+  endfunction
+
+  function automatic field_t table_field(string name, int j, bit beta);
+    field_t result;
+    result.name = $sformatf("%s %0d", name, j);
+    result.lsb = h("EKT_PROF_TABLE_LSB", j);
+    result.width = beta ? h("EKT_PROF_BETA_W") : h("EKT_PROF_ALPHA_W");
+    result.max = beta ? BETA_MAX : h("EKT_PROF_ALPHA_MAX");
+    return result;
+  endfunction
+
+  task automatic profile_fields(int p);
+    field_t fields[$];
+    int code_max = h("EKT_PROF_CODE_128_106");
+    if (h("EKT_PROF_CODE_128_113") > code_max) code_max = h("EKT_PROF_CODE_128_113");
+    if (h("EKT_PROF_CODE_128_120") > code_max) code_max = h("EKT_PROF_CODE_128_120");
+    fields.push_back(field("CODE", "EKT_PROF_CTRL_CODE", code_max));
+    fields.push_back(field("LIMIT", "EKT_PROF_CTRL_LIMIT", mask(h("EKT_PROF_CTRL_LIMIT_W"))));
+    fields.push_back(field("ET", "EKT_PROF_CTRL_ET", 1));
+    fields.push_back(field("THR", "EKT_PROF_CTRL_THR", VMAX));
+    walk_register($sformatf("PROF[%0d].CTRL", p), h("EKT_REG_PROF_CTRL", p), fields);
+    fields.delete();
+    fields.push_back(field("SROW", "EKT_PROF_SHORT_SROW", h("EKT_PROF_SHORT_MAX")));
+    fields.push_back(field("SCOL", "EKT_PROF_SHORT_SCOL", h("EKT_PROF_SHORT_MAX")));
+    walk_register($sformatf("PROF[%0d].SHORT", p), h("EKT_REG_PROF_SHORT", p), fields);
+    for (int i = 0; i < 4; i++) begin
+      fields.delete();
+      for (int j = 0; j < 4; j++) fields.push_back(table_field("alpha", j, 0));
+      walk_register($sformatf("PROF[%0d].ALPHA %0d", p, i), h("EKT_REG_PROF_ALPHA", p, i), fields);
+      fields.delete();
+      for (int j = 0; j < 4; j++) fields.push_back(table_field("beta", j, 1));
+      walk_register($sformatf("PROF[%0d].BETA %0d", p, i), h("EKT_REG_PROF_BETA", p, i), fields);
+    end
+  endtask
+
+  // Output beats and the status of each TLAST beat
+  int out_data[$];
+  int out_user[$];
+  int out_frame_beats[$];
+  int out_beat_count = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && m_axis_tvalid && m_axis_tready) begin
+      out_data.push_back(m_axis_tdata);
+      out_beat_count++;
+      if (m_axis_tlast) begin
+        out_user.push_back(m_axis_tuser);
+        out_frame_beats.push_back(out_beat_count);
+        out_beat_count = 0;
+      end
+    end
+  end
+
+  task automatic send_beats(logic [32*Q-1:0] beats[$], int first, int last, int p);
+    for (int b = first; b <= last; b++) begin
+      @(posedge clk);
+      s_axis_tvalid <= 1'b1;
+      s_axis_tdata <= beats[b];
+      s_axis_tlast <= (b == beats.size() - 1);
+      s_axis_tuser <= 3'(p);
+      @(negedge clk);
+      while (!s_axis_tready) @(negedge clk);
+    end
+    @(posedge clk);
+    s_axis_tvalid <= 1'b0;
+    s_axis_tlast <= 1'b0;
+  endtask
+
+  // Samples of a frame, packed 32 to a beat, and the same samples in the model
+  task automatic build_frame(int p, int s_rows, int s_cols, int beats_sent, bit random_data,
+                             int flips, output logic [32*Q-1:0] beats[$]);
+    int samples = (128 - s_rows) * (128 - s_cols);
+    int expected_beats = (samples + 31) / 32;
+    int rmax = (1 << (Q - 1)) - 1;
+    int flipped[$];
+    for (int k = 0; k < flips; k++) flipped.push_back(k * (128 - s_cols + 1) + 3);
+    ekt_dpi_frame_begin(Q, p);
+    for (int b = 0; b < beats_sent; b++) begin
+      logic [32*Q-1:0] beat = '0;
+      for (int n = 0; n < 32; n++) begin
+        int index = 32 * b + n;
+        int code;
+        if (random_data) begin
+          code = $urandom_range(mask(Q), 0);
+        end else begin
+          code = rmax;
+          foreach (flipped[k]) if (flipped[k] == index) code |= 1 << (Q - 1);
+        end
+        if (index >= samples) code = 0;
+        beat[n*Q+:Q] = Q'(code);
+        ekt_dpi_frame_sample(code);
+      end
+      beats.push_back(beat);
+    end
+    ekt_dpi_frame_end();
+    if (beats_sent > expected_beats) $fatal(1, "frame longer than its profile allows");
+  endtask
+
+  int status_seen[string];
+  int halves[$];
+  int failures = 0;
+  int skip_rows = 0;
+  int skip_cols = 0;
+
+  // A decoded frame against the model, and its status word against the
+  // header's fields
+  task automatic check_frame(int p, bit lenerr);
+    int user = out_user[$];
+    int beats = out_frame_beats[$];
+    int half = ekt_dpi_frame_half();
+    int corrected = ekt_dpi_frame_corrected();
+    int failure = ekt_dpi_frame_failure();
+    int composed;
+    int wrong_beats = 0;
+    if (beats != ekt_dpi_out_beats() || user != ekt_dpi_out_user()) begin
+      $display("mismatch: frame of profile %0d has %0d beats and status 0x%08x, model %0d and 0x%08x",
+               p, beats, user, ekt_dpi_out_beats(), ekt_dpi_out_user());
+      errors++;
+    end
+    for (int b = 0; b < beats && b < ekt_dpi_out_beats(); b++) begin
+      int got = out_data[out_data.size()-beats+b];
+      if (got != ekt_dpi_out_data(b)) begin
+        if (wrong_beats == 0)
+          $display("mismatch: frame of profile %0d beat %0d: got 0x%08x, expected 0x%08x", p, b,
+                   got, ekt_dpi_out_data(b));
+        wrong_beats++;
+      end
+    end
+    if (wrong_beats != 0) begin
+      $display("mismatch: frame of profile %0d has %0d wrong beats", p, wrong_beats);
+      errors++;
+    end
+    composed = ((half & mask(h("EKT_FRAME_ST_HALF_W"))) << h("EKT_FRAME_ST_HALF_LSB")) |
+        ((corrected & mask(h("EKT_FRAME_ST_CORR_W"))) << h("EKT_FRAME_ST_CORR_LSB")) |
+        (failure ? h("EKT_FRAME_ST_FAIL") : 0) | (lenerr ? h("EKT_FRAME_ST_LENERR") : 0) |
+        ((p & mask(h("EKT_FRAME_ST_PROF_W"))) << h("EKT_FRAME_ST_PROF_LSB"));
+    compare($sformatf("status word of profile %0d (HALF %0d, CORR %0d, FAIL %0d, LENERR %0d)", p,
+                      half, corrected, failure, lenerr), user, composed);
+    halves.push_back(half);
+    failures += failure;
+    for (int pass = 1; pass <= 16; pass++) begin
+      if (pass % 2 == 1) skip_rows += ekt_dpi_frame_skipped(pass);
+      else skip_cols += ekt_dpi_frame_skipped(pass);
+    end
+    if (half != 0) status_seen["HALF"] = 1;
+    if (corrected != 0) status_seen["CORR"] = 1;
+    status_seen[failure ? "FAIL set" : "FAIL clear"] = 1;
+    status_seen[lenerr ? "LENERR set" : "LENERR clear"] = 1;
+    for (int k = 0; k < 3; k++) if (p[k]) status_seen[$sformatf("PROF bit %0d", k)] = 1;
+  endtask
+
+  task automatic wait_frames(int count);
+    int cycles = 0;
+    while (out_user.size() < count) begin
+      @(posedge clk);
+      if (++cycles > 500000) $fatal(1, "frame %0d not delivered", count - 1);
+    end
+  endtask
+
+  // A profile programmed through the header's fields, and the same in the model
+  task automatic program_profile(int p, int code_macro, int model_code, int s_rows, int s_cols,
+                                 int limit, bit early_term);
+    write_reg(h("EKT_REG_PROF_CTRL", p), (code_macro << h("EKT_PROF_CTRL_CODE_LSB")) |
+              ((limit - 1) << h("EKT_PROF_CTRL_LIMIT_LSB")) |
+              (int'(early_term) << h("EKT_PROF_CTRL_ET_LSB")) | (VMAX << h("EKT_PROF_CTRL_THR_LSB")));
+    write_reg(h("EKT_REG_PROF_SHORT", p), (s_rows << h("EKT_PROF_SHORT_SROW_LSB")) |
+              (s_cols << h("EKT_PROF_SHORT_SCOL_LSB")));
+    for (int i = 0; i < 4; i++) begin
+      write_reg(h("EKT_REG_PROF_ALPHA", p, i), h("EKT_PROF_ALPHA_RESET", i));
+      write_reg(h("EKT_REG_PROF_BETA", p, i), h("EKT_PROF_BETA_RESET", i, Q));
+    end
+    ekt_dpi_profile(p, model_code, s_rows, s_cols, limit, early_term, VMAX);
+  endtask
+
+  // Two frames whose status words between them set and clear every field,
+  // with STATUS read while each side holds one of them
+  task automatic frames();
+    logic [32*Q-1:0] beats[$];
+    int value;
+    bit seen_engine = 0;
+    int all_causes = h("EKT_IRQ_FRAME") | h("EKT_IRQ_FAIL") | h("EKT_IRQ_LENERR");
+    string counters[$] = '{"EKT_REG_FRAMES", "EKT_REG_FAILURES", "EKT_REG_LENERRS",
+                          "EKT_REG_SKIP_ROWS", "EKT_REG_SKIP_COLS"};
+
+    ekt_dpi_profile_reset(Q);
+    program_profile(5, h("EKT_PROF_CODE_128_120"), 2, 48, 48, 1, 1);
+    program_profile(2, h("EKT_PROF_CODE_128_113"), 1, 40, 44, 2, 0);
+    write_reg(h("EKT_REG_COMMIT"), h("EKT_COMMIT_PROF", 5) | h("EKT_COMMIT_PROF", 2));
+    write_reg(h("EKT_REG_ENGINE_EN"), 1 << h("EKT_ENGINE_EN_LSB"));
+    write_reg(h("EKT_REG_IRQ_ENABLE"), all_causes);
+
+    // Clean frame with three wrong samples, paused inside its input
+    build_frame(5, 48, 48, 200, 0, 3, beats);
+    send_beats(beats, 0, 3, 5);
+    expect_reg("STATUS inside an input frame against EKT_STATUS_INGRESS_BUSY", h("EKT_REG_STATUS"),
+               h("EKT_STATUS_INGRESS_BUSY"));
+    m_axis_tready <= 1'b0;
+    send_beats(beats, 4, beats.size() - 1, 5);
+
+    // Engine 0 decoding, then egress holding the frame
+    while (!m_axis_tvalid) begin
+      int allowed = (1 << h("EKT_STATUS_ENGINE_BUSY_LSB")) | h("EKT_STATUS_EGRESS_BUSY");
+      read_reg(h("EKT_REG_STATUS"), value);
+      if (value == (1 << h("EKT_STATUS_ENGINE_BUSY_LSB"))) seen_engine = 1;
+      if ((value & ~allowed) != 0) begin
+        $display("mismatch: STATUS 0x%08x while the frame decodes, allowed bits 0x%08x", value,
+                 allowed);
+        errors++;
+      end
+    end
+    if (!seen_engine) begin
+      $display("mismatch: STATUS never showed engine 0 at EKT_STATUS_ENGINE_BUSY_LSB");
+      errors++;
+    end
+    expect_reg("STATUS with an output beat held against EKT_STATUS_EGRESS_BUSY",
+               h("EKT_REG_STATUS"), h("EKT_STATUS_EGRESS_BUSY"));
+    m_axis_tready <= 1'b1;
+    wait_frames(1);
+    check_frame(5, 0);
+    expect_reg("IRQ_STATUS after the first frame", h("EKT_REG_IRQ_STATUS"),
+               h("EKT_IRQ_FRAME") | (ekt_dpi_frame_failure() ? h("EKT_IRQ_FAIL") : 0));
+    if (irq !== 1'b1) begin
+      $display("mismatch: irq low with EKT_IRQ_FRAME set and enabled");
+      errors++;
+    end
+    write_reg(h("EKT_REG_IRQ_STATUS"), all_causes);
+    expect_reg("IRQ_STATUS after a write of every cause", h("EKT_REG_IRQ_STATUS"), 0);
+    if (irq !== 1'b0) begin
+      $display("mismatch: irq high with IRQ_STATUS cleared");
+      errors++;
+    end
+
+    // Random samples, cut short
+    build_frame(2, 40, 44, 100, 1, 0, beats);
+    send_beats(beats, 0, beats.size() - 1, 2);
+    wait_frames(2);
+    check_frame(2, 1);
+    expect_reg("IRQ_STATUS after the second frame", h("EKT_REG_IRQ_STATUS"),
+               h("EKT_IRQ_FRAME") | h("EKT_IRQ_LENERR") |
+               (ekt_dpi_frame_failure() ? h("EKT_IRQ_FAIL") : 0));
+
+    foreach (status_seen[name]) $display("status word: %s seen", name);
+    if (status_seen.num() != 9) begin
+      $display("mismatch: the two frames left some status fields unexercised");
+      errors++;
+    end
+
+    // Counters by the header's addresses, then a clear
+    expect_reg("FRAMES", h("EKT_REG_FRAMES"), 2);
+    expect_reg("FAILURES", h("EKT_REG_FAILURES"), failures);
+    expect_reg("LENERRS", h("EKT_REG_LENERRS"), 1);
+    expect_reg("SKIP_ROWS", h("EKT_REG_SKIP_ROWS"), skip_rows);
+    expect_reg("SKIP_COLS", h("EKT_REG_SKIP_COLS"), skip_cols);
+    for (int n = 0; n < 16; n++) begin
+      int count = 0;
+      foreach (halves[i]) if (halves[i] == n + 1) count++;
+      expect_reg($sformatf("HIST[%0d] at EKT_REG_HIST(%0d)", n, n), h("EKT_REG_HIST", n), count);
+    end
+    write_reg(h("EKT_REG_COUNT_CLEAR"), h("EKT_COUNT_CLEAR_ALL"));
+    foreach (counters[n])
+      expect_reg({counters[n], " after EKT_COUNT_CLEAR_ALL"}, h(counters[n]), 0);
+    for (int n = 0; n < 16; n++)
+      expect_reg($sformatf("HIST[%0d] after EKT_COUNT_CLEAR_ALL", n), h("EKT_REG_HIST", n), 0);
+  endtask
+
+  // The header is read again here, so that a macro added to it fails this
+  // test until a check looks it up. The include guard is the one exception.
+  task automatic every_macro_looked_up();
+    string source = `__FILE__;
+    string path;
+    string line;
+    string name;
+    string value;
+    string guard = "";
+    int file;
+    int macros = 0;
+
+    path = "include/ekt_regs.h";
+    for (int n = source.len() - 1; n >= 0; n--) begin
+      if (source[n] == "/") begin
+        path = {source.substr(0, n), "../../../include/ekt_regs.h"};
+        break;
+      end
+    end
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    while ($fgets(line, file) > 0) begin
+      bit is_guard;
+      if ($sscanf(line, " #ifndef %s", name) == 1) begin
+        guard = name;
+        continue;
+      end
+      if ($sscanf(line, " #define %s", name) != 1) begin
+        guard = "";
+        continue;
+      end
+      for (int n = 0; n < name.len(); n++) begin
+        if (name[n] == "(") begin
+          name = name.substr(0, n - 1);
+          break;
+        end
+      end
+      macros++;
+      is_guard = (name == guard) && ($sscanf(line, " #define %s %s", name, value) < 2);
+      guard = "";
+      if (!is_guard && !looked_up.exists(name)) begin
+        $display("mismatch: macro %s of %s is checked by no step of this test", name, path);
+        errors++;
+      end
+    end
+    $fclose(file);
+    if (macros < looked_up.num()) $fatal(1, "%s holds %0d macros, fewer than were looked up", path,
+                                         macros);
+    $display("%0d macros of %s, %0d looked up", macros, path, looked_up.num());
+  endtask
+
+  initial begin
+    chapter();
+    rtl_map();
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_values();
+    addresses_at_ports();
+    profile_fields(3);
+    frames();
+    every_macro_looked_up();
+    $display("%0d comparisons, %0d mismatches", comparisons, errors);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d register header mismatches", errors);
     $finish;
