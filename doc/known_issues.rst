@@ -168,9 +168,3 @@ carries it today.
      - The scoreboard cover points that ``make coverage`` requires are listed
        in ``scripts/coverage.py`` and in the test plan of the verification
        chapter, and the two lists must be kept in step by hand.
-   * - register header fields not compared
-     - ``regs_header`` compares the register addresses, the ID value and the
-       interrupt bits of ``include/ekt_regs.h`` with the RTL. The field
-       positions and widths of CONFIG, STATUS, the profile registers and the
-       output status word, and the reset-value macros, were compared with
-       ``ekt_csr`` and the interface chapter by reading only, and matched.

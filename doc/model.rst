@@ -17,7 +17,7 @@ ekt_model.h, .c          GF(2^7), the algebraic decoder, one word, one frame,
                          the input stream rules, the output packing and the encoder
 ekt_float.c              the floating-point model
 ekt_dpi.c                the functions imported by ``ekt_dpi.svh``
-ekt_regs_dpi.c           the register header's values, for ``regs_header``
+ekt_regs_dpi.c           the register header's values by macro name, for ``regs_header``
 ekt_cli_main.c           command-line program, also the engine of ``ber.py``
 awgn.py                  AWGN frames with NumPy, and the frame file writer
 ber.py                   BER, FER and iterations of both models, sweeps, skip rates

@@ -907,10 +907,53 @@ only.
 Register header and performance tests
 -------------------------------------
 
-``regs_header`` compares the addresses of every register of
-``include/ekt_regs.h``, the ID value and the interrupt bits with the RTL's
-register map in ``ekt_defs.vh``. It does not compare the field positions,
-a gap listed in the known issues. ``perf_throughput`` is described in
+``regs_header`` checks every macro of ``include/ekt_regs.h``.
+``ekt_regs_dpi.c`` returns each macro's value by name, and the test compares
+it with the interface chapter and, wherever the RTL can show it, uses it at
+the ports of ``ekt_top``:
+
+* reset values are read over APB after reset, and CONFIG must give the
+  build's NENG, MPAR and LLR_WIDTH
+* every bit of a profile register is written alone and read back, and each
+  field is written at its largest value and one above, which must be
+  rejected
+* read-only registers must reject writes, and the first address past HIST
+  and past the profiles must be unmapped
+* two frames, one with three wrong samples and one of random samples cut
+  short, must carry the model's status values packed by the header's
+  fields, and between them they set and clear every field. The counters,
+  the interrupt bits and STATUS are read at the header's addresses on the
+  way.
+
+Addresses, interrupt bits and field constants are also compared with
+``ekt_defs.vh``. At the end the test reads the header again and fails on any
+``#define`` other than the include guard that no step has looked up, so a new
+macro fails until a check is written for it. The test runs at NENG=1 with
+MPAR=2 and at LLR_WIDTH 4 (``_q4``, NENG=3, MPAR=4) and 6 (``_q6``, NENG=2,
+MPAR=8), which covers the threshold and beta reset values at every sample
+width. The two variants came after the CI run of the results section, and
+the three tests passed at seed 11 with and without coverage
+(``python3 dv/run_tests.py --area regs --seed 11 --jobs 2``). Faults planted
+in copies of the header that were not kept each made ``regs_header`` fail at
+seed 11:
+
+================================  =========================================================
+fault                             first error
+================================  =========================================================
+EKT_PROF_SHORT_SCOL_LSB 17        EKT_PROF_SHORT_SCOL_LSB against the interface chapter:
+                                  got 0x00000011, expected 0x00000010 (15 mismatches, among
+                                  them the bit walk, both frames and the counters)
+EKT_PROF_CTRL_LIMIT_RESET 4u      EKT_PROF_CTRL_LIMIT_RESET against the interface chapter:
+                                  got 0x00000004, expected 0x00000003 (9 mismatches, the
+                                  others the LIMIT field of each profile read after reset)
+EKT_FRAME_ST_PROF_LSB 23          EKT_FRAME_ST_PROF_LSB against the interface chapter: got
+                                  0x00000017, expected 0x00000016 (4 mismatches, two of them
+                                  the status words of both frames)
+a new EKT_PROF_CTRL_SPARE_LSB     macro EKT_PROF_CTRL_SPARE_LSB of include/ekt_regs.h is
+                                  checked by no step of this test
+================================  =========================================================
+
+``perf_throughput`` is described in
 the performance chapter. ``perf_power`` needs the AWGN frames that
 ``make power`` writes, so it runs from that target only and is not in the
 tests list.
