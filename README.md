@@ -86,14 +86,14 @@ cycles, because wall-clock timings on the development machines are noisy.
 | frame interval, NENG=4, MPAR=8, four iterations, early termination off | mean 513.0 cycles, worst 741 | 560 or fewer | `make test TEST=perf_throughput SEED=1` |
 | Eb/N0 for BER 1e-5 after four iterations | float 3.41 dB, fixed 3.49 dB, distance 0.09 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000` |
 | BER, FER and iterations at 3.0 dB, 20,000 frames | fixed 4.66e-2, 0.957, 4.00; float 4.32e-2, 0.913, 4.00 | none | `make ber EBN0=3.0 FRAMES=20000` |
-| encoder frame interval, back-to-back largest frames, output always ready | 512 cycles, no idle cycle between frames | 516 or fewer | `make test TEST=enc_rate SEED=1` |
+| encoder frame interval, back-to-back largest frames, output always ready | 512 cycles, no idle cycle between frames | none (the interface chapter allows 516) | `make test TEST=enc_rate SEED=1` |
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
 | unit and top-level tests | 113 passed, 0 failed | all pass | `make test SEED=11` |
 | line and branch coverage of `rtl/` | lines 97.8% (2,679 of 2,738), branches 98.6% (1,528 of 1,549) | 90% each | `make coverage` |
 | test plan cover points and checker cover properties | 103 of 103 and 18 of 18 hit | all hit | `make coverage` |
-| encoder frame interval at the top level, largest frames | mean and worst 512 cycles | 516 or fewer | `make test TEST=top_enc_throughput SEED=1` |
+| encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 5 of 5 PASS: slot_owner, frame_order, exit_bound, gf_inv, egress_drain | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +277 ps, 2,179,680 cells, 360 macros, all 4 engines and 32 lanes linked and timed in one run | 0 or more | `make synth` |
 | layout at WC and BC, unit by unit | 14 of the 16 layouts of the list pass (`ekt_lane` at MPAR=4 with its clock gates, `ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_write_back`, `ekt_egress` at MPAR=4, `ekt_iteration_control` at MPAR=4, `ekt_csr`, `ekt_ingress` at MPAR=2, `ekt_encoder`; worst slack 0.0 ps setup on a latch that borrows, +7.5 ps hold); `ekt_emit_feed` and `ekt_frame_store` did not finish after two attempts each (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
@@ -134,9 +134,9 @@ Version 1.0 is the decoder and the encoder with every feature listed above,
 the testbench, the C and floating-point models, the proofs and the flow
 scripts, at the commit that carries this section. Every feature is in the
 RTL and tested at the top level. Every target of the requirements is
-measured in the results table above, with the make target that measured it,
-and the frame interval, the distance to the floating-point model, the
-encoder rate, the clock-enable duty and the gate drop time are met. The
+measured in the results table above, with the make target that measured it.
+The distance to the floating-point model, the clock-enable duty and the gate
+drop time are met, and the frame interval is met on the mean. The
 known issues list no data corruption and no hang, and `.ci/run` passed in a
 clean clone at this code.
 
