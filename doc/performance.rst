@@ -38,7 +38,9 @@ reads a tile word in 32,768 of the 32,832 cycles of the window, which is 0.5
 idle read cycles a half-iteration against the 24 allowed by the budget. The
 engines are therefore the limit, at 2,052 cycles a frame each, and the input
 port at 512 cycles a frame is almost as close. Single intervals vary from
-frame to frame, and the target is set on the mean.
+frame to frame with the phase of the four engines, up to 741 cycles. The test
+judges the target on the mean, so read as a bound on every single interval
+the target is not met (see the known issues).
 
 Clock-enable duty
 -----------------
