@@ -263,8 +263,8 @@ Layout
 synthesis to the final report, using the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as ``make synth``. The whole ``ekt_top`` is 216,959
 cells at NENG = 1, MPAR = 2 and 696,216 at NENG = 1, MPAR = 8 (``make
-synth``), while the flow took about an hour and up to 4.2 GB for each unit
-of 8,000 to 11,500 cells below. So we lay it out unit by unit. The
+synth``), while the flow took 32 to 91 minutes and up to 4.8 GB for each unit
+of 7,600 to 11,900 cells that passed below. So we lay it out unit by unit. The
 configuration takes the top module and its parameters from ``UNIT`` and
 ``UNIT_PARAMS`` (``ekt_top`` and NENG, MPAR, LLR_WIDTH by default), and
 ``syn/pnr.sh`` holds the list of units and sizes that make up a release
