@@ -190,12 +190,13 @@ The figures were measured with ``make synth`` at the RTL of the release, on
 an 8-core machine that a layout and a CI run also used. The part times are
 Yosys's own, and the three parts ran side by side, so the whole target took
 13 minutes. The worst path runs from PENABLE to PSLVERR, an input-to-output
-path that has only 20% of the cycle. No path failed, so no RTL change was needed for timing and the SDC
-holds no exception beyond the two above. The worst slack of each unit is
-below. The units the block was expected to find hardest (the algebraic first
-stage, the receive rank network and merge, the select compare, the ingress
-engine choice, the egress packer, the register read mux and the profile and
-mask fan-out to 32 lanes) all keep more than a quarter of the cycle.
+path that has only 20% of the cycle. No path failed, so no RTL change was
+needed for timing and the SDC holds no exception beyond the two above. The
+worst slack of each unit is below. The units the block was expected to find
+hardest (the algebraic first stage, the receive rank network and merge, the
+select compare, the ingress engine choice, the egress packer, the register
+read mux and the profile and mask fan-out to 32 lanes) all keep more than a
+quarter of the cycle.
 
 =======================================  ========
 unit (worst register or output)          slack
@@ -253,8 +254,8 @@ Icarus build and run                       1 min
 
 The times are wall-clock times that ``make gates`` printed on a shared
 8-core machine, so the whole target took 14 minutes and 4.7 GB, at the RTL
-of the release. The netlist is
-the linked netlist of ``make synth`` (lane, engine and top joined).
+of the release. The netlist is the linked netlist of ``make synth`` (lane,
+engine and top joined).
 
 Layout
 ------
@@ -263,12 +264,12 @@ Layout
 synthesis to the final report, using the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as ``make synth``. The whole ``ekt_top`` is 216,959
 cells at NENG = 1, MPAR = 2 and 696,216 at NENG = 1, MPAR = 8 (``make
-synth``), while the flow took 32 to 91 minutes and up to 4.8 GB for each unit
-of 7,600 to 11,900 cells that passed below. So we lay it out unit by unit. The
-configuration takes the top module and its parameters from ``UNIT`` and
-``UNIT_PARAMS`` (``ekt_top`` and NENG, MPAR, LLR_WIDTH by default), and
-``syn/pnr.sh`` holds the list of units and sizes that make up a release
-run.
+synth``), while the flow took 32 to 91 minutes and up to 4.8 GB for each
+unit of 7,600 to 11,900 cells that passed below. So we lay it out unit by
+unit. The configuration takes the top module and its parameters from
+``UNIT`` and ``UNIT_PARAMS`` (``ekt_top`` and NENG, MPAR, LLR_WIDTH by
+default), and ``syn/pnr.sh`` holds the list of units and sizes that make up
+a release run.
 
 ==============================================  ===============================
 command                                         what it lays out
@@ -339,12 +340,12 @@ derived budgets its second layout passes at +39.0 ps.
 
 The figures come from a full-size ``make synth`` run made before the
 register block's last change, whose RTL differs from the release only in
-that block. Note that the rule
-works in one direction only. At some outputs the logic of the next unit takes
-more than 40% of the cycle in the top (for example 1,285 ps after the outputs
-of ``ekt_receive``, which feed the select stage's sort), so a unit that passes
-its layout with 40% on such a port has not covered that path. The full-size
-synthesis times those paths whole, without wires.
+that block. Note that the rule works in one direction only. At some outputs
+the logic of the next unit takes more than 40% of the cycle in the top (for
+example 1,285 ps after the outputs of ``ekt_receive``, which feed the select
+stage's sort), so a unit that passes its layout with 40% on such a port has
+not covered that path. The full-size synthesis times those paths whole,
+without wires.
 
 A unit passes when every net is routed, the detailed router ends with no DRC
 violation, and setup and hold slack are zero or more at both corners. After
@@ -491,7 +492,8 @@ first. ``ekt_iteration_control`` passes with the budgets derived for
 by 167.8 ps on exactly those paths. ``ekt_encoder`` aims its hold repair at
 10 ps. Clock tree synthesis then inserted 3,714 hold buffers, where the
 first run stopped at the limit after 9,251, and the routed encoder ends at
-+7.5 ps of hold slack at BC. Its detailed router ran on four cores. Ingress (NENG = 4, MPAR = 2) also aims at 10 ps, and clock tree synthesis
++7.5 ps of hold slack at BC. Its detailed router ran on four cores.
+Ingress (NENG = 4, MPAR = 2) also aims at 10 ps, and clock tree synthesis
 inserted 2,779 hold buffers. Its detailed router was stopped once in its
 first pass to leave memory to other runs and then run again from the same
 global route on four cores, and the run time counts the second run. The
