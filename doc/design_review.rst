@@ -87,7 +87,8 @@ words onto the lowest lanes.
      - target missed
      - Separate receive, process and emit gates, an ungated skip path, and
        the skip threshold chosen from the C model's skip rates.
-     - make power, make ber SWEEP=1
+     - make power, and ``make ber`` with ``--power-point`` (reference model
+       chapter)
    * - 8
      - From a cold start the mean frame interval stays above 560 cycles for
        about 40 frames, so a short measurement reports a miss.
