@@ -33,10 +33,10 @@ carries it today.
        per-frame bound and checked in simulation (a_exit_bound). Ingress is
        in no proof, so its part of the whole exit bound (I, from the TLAST
        beat to READY) is argued and checked by a_ingress_time, and a frame
-       cut short by an early TLAST is not covered by I at all. The proofs
-       run at small sizes, all at LLR_WIDTH = 4 (slot_owner at MPAR = 2,
-       frame_order at MPAR = 2 with two engines, exit_bound at MPAR = 8 with
-       one engine, egress_drain at MPAR = 2 with two engines).
+       cut short by an early TLAST is not covered by I at all. The four
+       control proofs run at small sizes, all at LLR_WIDTH = 4 (slot_owner
+       at MPAR = 2, frame_order at MPAR = 2 with two engines, exit_bound at
+       MPAR = 8 with one engine, egress_drain at MPAR = 2 with two engines).
    * - proofs read internal names
      - The helper invariants of the formal wrappers name signals inside
        ``ekt_sequencer``, ``ekt_iteration_control``, ``ekt_frame_store``,

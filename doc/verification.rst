@@ -147,8 +147,8 @@ interface chapter gives. In every cycle ``irq`` must equal the OR of the bits
 set in both IRQ_STATUS and IRQ_ENABLE of the register model as a read would
 return them in that cycle, so it must rise in the cycle after the TLAST beat
 that sets an enabled cause and fall in the cycle after the write that clears
-it. A first beat accepted in the first cycle after an ENGINE_EN write of zero
-is allowed, and from the second cycle on it is an error.
+it. A first beat accepted in the cycle in which an ENGINE_EN write of zero
+completes is allowed, and from the next cycle on it is an error.
 
 STATUS and the engine choice
 ----------------------------
@@ -189,7 +189,13 @@ port. The rules are these:
   free slot and hold the fewest frames, and when the previous frame's
   engine is known it must be the one that the round robin from the engine
   after it gives. A first beat accepted in the cycle an ENGINE_EN write
-  completes or in the next may use either mask.
+  completes or in the next may use either mask, but from the next cycle on
+  the frame's engine, whenever the mask or STATUS shows it, must be enabled
+  in the new mask. With the mask delayed by a register in front of the
+  ingress engine choice (planted in a copy, not kept), ``top_mask_in_flight``
+  at seed 1 fails at a narrowing write with "frame 5 went to engine 1, which
+  ENGINE_EN 0x1 disables". Before this rule the same fault was caught only
+  two cycles after a later widening write, by the test's own check.
 
 For example, at NENG = 4 with the previous frame on engine 1, engines 1 and
 2 each holding a frame and engines 0 and 3 idle, the next frame must go to

@@ -417,6 +417,10 @@ class tb_top_expect;
   int choice_masks[$];
   int choice_delivered;
 
+  // Engines the frame may go to: both masks at the edge of an ENGINE_EN
+  // write, the new one from the next cycle on
+  int allowed_engines;
+
   function int half();
     return user[4:0];
   endfunction

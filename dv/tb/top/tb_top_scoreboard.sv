@@ -66,6 +66,7 @@ class tb_top_scoreboard;
   tb_top_expect in_choice_previous;
   int in_choice_masks[$];
   int in_choice_delivered;
+  int in_allowed_engines;
   tb_top_expect last_accepted;
   longint last_first_beat_any;
   bit [31:0] mask_before_write;
@@ -306,7 +307,7 @@ class tb_top_scoreboard;
       in_s_rows = prof.s_rows;
       in_s_cols = prof.s_cols;
       in_image = (source_frame != null) ? source_frame.image() : "unknown source frame";
-      if (mask_zero_cycles >= 2)
+      if (mask_zero_cycles >= 1)
         fail($sformatf("first beat accepted while ENGINE_EN has been 0 for %0d cycles",
                        mask_zero_cycles));
       mask_block_cycles = 0;
@@ -345,6 +346,8 @@ class tb_top_scoreboard;
       exp.choice_previous = in_choice_previous;
       exp.choice_masks = in_choice_masks;
       exp.choice_delivered = in_choice_delivered;
+      exp.allowed_engines = in_allowed_engines;
+      check_allowed(exp);
       last_accepted = exp;
 
       // Skips beyond the wholly shortened words come from the skip rule itself
@@ -372,6 +375,8 @@ class tb_top_scoreboard;
     in_choice_masks.delete();
     if (cycle - last_mask_write <= 1) in_choice_masks.push_back(int'(mask_before_write));
     in_choice_masks.push_back(int'(regs.engine_en));
+    in_allowed_engines = int'(regs.engine_en);
+    if (cycle == last_mask_write) in_allowed_engines |= int'(mask_before_write);
     single = in_choice_masks[0];
     foreach (in_choice_masks[i]) if (in_choice_masks[i] != single) single = 0;
     in_engine = -1;
@@ -398,6 +403,14 @@ class tb_top_scoreboard;
   function bit holds(tb_top_expect frames[$], tb_top_expect frame);
     foreach (frames[i]) if (frames[i] == frame) return 1;
     return 0;
+  endfunction
+
+  // From the cycle after an ENGINE_EN write, no frame goes to an engine
+  // that the new mask disables
+  function void check_allowed(tb_top_expect frame);
+    if (frame.engine >= 0 && !frame.allowed_engines[frame.engine])
+      fail($sformatf("frame %0d went to engine %0d, which ENGINE_EN 0x%0h disables", frame.number,
+                     frame.engine, frame.allowed_engines));
   endfunction
 
   // Called while every frame of `decoding` is known to be decoding, so every
@@ -553,7 +566,10 @@ class tb_top_scoreboard;
                        $countones(engines)));
       placed |= 1 << e;
     end
-    if (unknown == 1) unplaced.engine = $clog2(engines & ~placed);
+    if (unknown == 1) begin
+      unplaced.engine = $clog2(engines & ~placed);
+      check_allowed(unplaced);
+    end
     if (unknown <= 1) hit("engine_status_matched");
 
     // Egress cannot have held the next frame while it was still decoding. The
