@@ -58,6 +58,32 @@ TEST_COVERS = {
 # Lines left out of the figures, with the reason for each: (file, first, last, reason)
 EXCLUSIONS = []
 
+# Encoder data registers, each with the covers of ekt_encoder_checker that
+# count the cycles in which its stage takes a value: (instance below the
+# encoder, file, registers, covers)
+ENCODER_CHECKER = ".u_encoder_checker"
+ENCODER_RESET_COVER = "c_enc_reset_cycle"
+ENABLE_BOUNDS = [
+    ("", "rtl/ekt_encoder.v", ["frame_code_reg", "frame_scol_reg", "frame_width_reg"], ["c_enc_first_beat"]),
+    ("", "rtl/ekt_encoder.v",
+     ["beat_data_reg", "beat_start_reg", "beat_end_reg", "beat_bits_reg", "beat_place_reg", "beat_row_zero_reg",
+      "beat_last_reg", "beat_lenerr_reg", "beat_code_reg", "beat_scol_reg"], ["c_enc_beat_take"]),
+    ("", "rtl/ekt_encoder.v", ["row_reg"], ["c_enc_row_take"]),
+    ("", "rtl/ekt_encoder.v",
+     ["info_row_reg", "info_row_zero_reg", "info_last_reg", "info_lenerr_reg", "info_code_reg", "info_scol_reg"],
+     ["c_enc_row_done"]),
+    ("", "rtl/ekt_encoder.v",
+     ["coded_row_reg", "coded_row_zero_reg", "coded_last_reg", "coded_lenerr_reg", "coded_code_reg",
+      "coded_width_reg"], ["c_enc_coded_take"]),
+    (".u_row_queue", "rtl/ekt_fifo.v", ["mem_reg"], ["c_enc_queue_take"]),
+    (".u_columns", "rtl/ekt_enc_columns.v", ["check_reg", "parity_reg"], ["c_enc_queue_take"]),
+    (".u_columns", "rtl/ekt_enc_columns.v", ["snap_width_reg", "snap_lenerr_reg", "snap_parity_reg"],
+     ["c_enc_snap_load"]),
+    (".u_columns", "rtl/ekt_enc_columns.v", ["snap_check_reg"], ["c_enc_snap_load", "c_enc_snap_shift"]),
+    (".u_output", "rtl/ekt_enc_output.v", ["cur_row_reg", "cur_lenerr_reg"], ["c_enc_gearbox_take"]),
+    (".u_output", "rtl/ekt_enc_output.v", ["out_data_reg", "out_last_reg", "out_user_reg"], ["c_enc_output_take"]),
+]
+
 
 def fail(message):
     print(f"coverage: FAILED, {message}")
@@ -159,6 +185,117 @@ def scoreboard_hits(log_path):
     return hits
 
 
+def span_lines(span):
+    """Line numbers of a coverage point's span, such as '12-14,20'."""
+    lines = set()
+    for part in span.split(","):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def assignment_lines(path, register):
+    """Lines of a file that start a nonblocking assignment to the register."""
+    pattern = re.compile(r"^\s*" + re.escape(register) + r"(\s*\[[^\]]*\])*\s*<=")
+    with open(path) as handle:
+        return [number for number, text in enumerate(handle, 1) if pattern.match(text)]
+
+
+def enable_bounds(data_path):
+    """Load cycles of every encoder data register against its stage's takes.
+
+    A register loads in the cycles in which the branch arm that holds its
+    assignment runs, which Verilator counts per arm. Each arm is the innermost
+    one whose span holds the assignment, leaving out the arms of ?: inside it.
+    The takes are counted outside reset, so every reset cycle allows one more
+    load. Returns rows of (instance, register, loads, takes, resets) and the
+    problems found, or None when the data holds no encoder checker."""
+    points = read_points(data_path)
+    covers = {}
+    for fields, count in points:
+        name = fields.get("o", "").split(".")[-1]
+        hierarchy = fields.get("h", "")
+        if hierarchy.endswith("." + name):
+            hierarchy = hierarchy[:-len(name) - 1]
+        if fields.get("page", "").startswith("v_user") and hierarchy.endswith(ENCODER_CHECKER):
+            key = (hierarchy[:-len(ENCODER_CHECKER)], name)
+            covers[key] = covers.get(key, 0) + count
+    encoders = sorted({key[0] for key in covers})
+    if not encoders:
+        return None
+
+    arms = {}
+    for fields, count in points:
+        if fields.get("t") not in ("line", "branch") or "S" not in fields:
+            continue
+        if fields.get("o", "").startswith("cond"):
+            continue
+        # Sources may be named relative to the model folder
+        key = (os.path.normpath(fields["f"]).replace(os.sep, "/"), fields["h"])
+        arms.setdefault(key, []).append(((fields["l"], fields.get("n"), fields.get("o")),
+                                         span_lines(fields["S"]), count))
+
+    rows, problems = [], []
+    for encoder in encoders:
+        resets = covers.get((encoder, ENCODER_RESET_COVER))
+        if resets is None:
+            problems.append(f"{encoder}: no {ENCODER_RESET_COVER} in the coverage data")
+            continue
+        for instance, file_name, registers, names in ENABLE_BOUNDS:
+            missing = [name for name in names if (encoder, name) not in covers]
+            if missing:
+                problems.append(f"{encoder}: no {', '.join(missing)} in the coverage data")
+                continue
+            takes = sum(covers[(encoder, name)] for name in names)
+            source = os.path.join(ROOT, file_name)
+            candidates = [arm for (name, hierarchy), found in arms.items()
+                          if hierarchy == encoder + instance and name.endswith("/" + file_name)
+                          for arm in found]
+            for register in registers:
+                lines = assignment_lines(source, register)
+                if not lines:
+                    problems.append(f"{file_name}: no assignment to {register}")
+                    continue
+                used = {}
+                for line in lines:
+                    holding = [arm for arm in candidates if line in arm[1]]
+                    if not holding:
+                        problems.append(f"{encoder + instance}: no branch arm holds {file_name}:{line}")
+                        continue
+                    key, _, count = min(holding, key=lambda arm: len(arm[1]))
+                    used[key] = count
+                loads = sum(used.values())
+                rows.append((encoder + instance, register, loads, takes, resets))
+                if loads > takes + resets:
+                    problems.append(f"{register} of {encoder + instance} loaded in {loads} cycles, "
+                                    f"its stage took a value in {takes} and reset lasted {resets}")
+    return rows, problems
+
+
+def check_enables(tests, verbose):
+    """Encoder register enables of every test with coverage data that holds the encoder."""
+    problems = []
+    checked = 0
+    print("encoder register loads (cycles loaded, taken by the stage, in reset)")
+    for test in tests:
+        if not test["passed"] or not test.get("coverage"):
+            continue
+        result = enable_bounds(test["coverage"])
+        if result is None:
+            continue
+        rows, found = result
+        checked += 1
+        loads = sum(row[2] for row in rows)
+        print(f"  {test['name']:<32} {len(rows)} registers, {loads} loads, {len(found)} problems")
+        if verbose:
+            for instance, register, count, takes, resets in rows:
+                print(f"    {instance + '.' + register:<40} {count:>9} {takes:>9} {resets:>6}")
+        problems += [f"test {test['name']}: {problem}" for problem in found]
+    if not checked:
+        problems.append("no test with the encoder left coverage data")
+    return problems
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -168,7 +305,27 @@ def main():
     parser.add_argument("--seed", type=int, default=11)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--files", action="store_true", help="print the figures of every file")
+    parser.add_argument("--enables", action="store_true",
+                        help="check only the encoder register loads of the last run with coverage, full or not")
     args = parser.parse_args()
+
+    if args.enables:
+        manifest_path = os.path.join(RUN_DIR, "last_run.json")
+        if not os.path.exists(manifest_path):
+            fail("no test run in build/sim")
+        with open(manifest_path) as handle:
+            manifest = json.load(handle)
+        if not manifest.get("coverage"):
+            fail("the last test run was not built with coverage")
+        tests = [t for t in manifest["tests"] if t.get("simulator") != "iverilog"]
+        problems = [f"test {t['name']}: {t.get('outcome', 'FAIL').lower()}" for t in tests if not t["passed"]]
+        problems += check_enables(tests, True)
+        if not any(t["passed"] and t.get("coverage") for t in tests):
+            problems.append("no test left coverage data")
+        for problem in problems:
+            print(f"coverage: {problem}")
+        print("coverage: " + ("FAILED" if problems else "passed"))
+        return 1 if problems else 0
 
     # The data of the last full run with coverage, or a new run
     manifest_path = os.path.join(RUN_DIR, "last_run.json")
@@ -285,6 +442,9 @@ def main():
             print(f"  {name:<32} {count} in {test_name}")
             if not count:
                 problems.append(f"cover property {name} was not hit by {test_name}")
+
+    # Encoder data registers load only when their stage takes a value
+    problems += check_enables(tests, args.files)
 
     for problem in problems:
         print(f"coverage: {problem}")

@@ -1,4 +1,4 @@
-// Stream handshakes, row queue, snapshot, idle registers and frame count of ekt_encoder
+// Stream handshakes, row queue, snapshot, idle registers, stage loads and frame count of ekt_encoder
 `include "ekt_defs.vh"
 
 module ekt_encoder_checker #(
@@ -32,6 +32,7 @@ module ekt_encoder_checker #(
     input logic advance,
     input logic coded_valid,
     input logic coded_last,
+    input logic [`EKT_CODE_W-1:0] coded_code,
     input logic row_accept,
     input logic queue_full,
     input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
@@ -44,6 +45,7 @@ module ekt_encoder_checker #(
     input logic beat_end,
     input logic info_valid,
     input logic cur_valid,
+    input logic out_valid,
     input logic [INPUT_STATE_W-1:0] input_state,
     input logic [BEAT_STATE_W-1:0] beat_state,
     input logic [ROW_W-1:0] row_state,
@@ -64,6 +66,15 @@ module ekt_encoder_checker #(
   // The frame leaving, the frame whose last row waits for the snapshot, and
   // one more in the input pipeline
   localparam int MAX_IN_FLIGHT = 3;
+
+  // Parity rows of a frame, the code's check rows and the overall parity row
+  function automatic logic [4:0] parity_rows(logic [`EKT_CODE_W-1:0] code);
+    case (code)
+      `EKT_CODE_T2: return 5'd15;
+      `EKT_CODE_T1: return 5'd8;
+      default: return 5'd22;
+    endcase
+  endfunction
 
   // Nothing moves while in reset
   a_no_input_in_reset :
@@ -160,6 +171,81 @@ module ekt_encoder_checker #(
       output_state
   ));
 
+  // Stage contents from the handshakes alone
+  // The valid bits and the parity rows left are rebuilt here from the input
+  // beats, the pipeline advance and the snapshot pops, and the design's own
+  // must agree with them.
+  logic beat_take;
+  logic beat_full;
+  logic info_full;
+  logic coded_full;
+  logic snap_take;
+  logic [4:0] parity_left;
+  logic output_free_before;
+
+  assign beat_take = (input_transfer && in_state != ST_DROP) || fill_beat;
+  assign snap_take = coded_full && advance && coded_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_full   <= 1'b0;
+      info_full   <= 1'b0;
+      coded_full  <= 1'b0;
+      parity_left <= 5'd0;
+    end else begin
+      if (advance) begin
+        beat_full  <= beat_take;
+        info_full  <= beat_full && beat_end;
+        coded_full <= info_full;
+      end
+      if (snap_take) begin
+        parity_left <= parity_rows(coded_code);
+      end else if (parity_pop) begin
+        parity_left <= parity_left - 5'd1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    output_free_before <= rst_n && (!out_valid || m_tready);
+  end
+
+  a_stage_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid == beat_full && info_valid == info_full && coded_valid == coded_full);
+  a_snapshot_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_busy == (parity_left != 5'd0));
+
+  // Stage loads
+  // Each cover counts the cycles in which a group of data registers must
+  // take a new value. The coverage report bounds the cycles in which the
+  // RTL's enable of each register is high by these counts, which catches a
+  // register that reloads the value it already holds. Reset cycles are left
+  // out here and allowed for there, because the data registers have no reset.
+  c_enc_first_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) input_transfer && in_state == ST_IDLE);
+  c_enc_beat_take :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_take);
+  c_enc_row_take :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_full && advance);
+  c_enc_row_done :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_full && beat_end && advance);
+  c_enc_coded_take :
+  cover property (@(posedge clk) disable iff (!rst_n) info_full && advance);
+  c_enc_queue_take :
+  cover property (@(posedge clk) disable iff (!rst_n) coded_full && advance);
+  c_enc_snap_load :
+  cover property (@(posedge clk) disable iff (!rst_n) snap_take);
+  c_enc_snap_shift :
+  cover property (@(posedge clk) disable iff (!rst_n) parity_pop && parity_left != 5'd1);
+  c_enc_gearbox_take :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_pop || parity_pop);
+  // Counted a cycle late, when the output register shows the beat it took
+  c_enc_output_take :
+  cover property (@(posedge clk) output_free_before && out_valid);
+  c_enc_reset_cycle :
+  cover property (@(posedge clk) !rst_n);
+
   // Frames leave no faster than they came, and only a few are held
   int frames_in;
   int frames_out;
@@ -201,6 +287,7 @@ bind ekt_encoder ekt_encoder_checker #(
     .advance(advance),
     .coded_valid(coded_valid_reg),
     .coded_last(coded_last_reg),
+    .coded_code(coded_code_reg),
     .row_accept(row_accept),
     .queue_full(queue_full),
     .queue_count(queue_count),
@@ -213,6 +300,7 @@ bind ekt_encoder ekt_encoder_checker #(
     .beat_end(beat_end_reg),
     .info_valid(info_valid_reg),
     .cur_valid(u_output.cur_valid_reg),
+    .out_valid(u_output.out_valid_reg),
     .input_state({
       frame_code_reg, frame_scol_reg, frame_width_reg, offset_reg, rows_left_reg, row_zero_reg
     }),
