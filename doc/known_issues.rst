@@ -45,13 +45,16 @@ carries it today.
        invariants also fix egress's cycle timing (reads from the second cycle
        after the take, the count 7 cycles after the last read), so a change
        of a pipeline stage there needs them rewritten as well.
-   * - encoder idle registers checked by value only
-     - ``ekt_encoder_checker`` asserts that every data register of the
-       encoder keeps its value while its stage takes nothing, but it cannot
-       see a load that writes back the value already held. The row register
-       with its enable widened to every cycle in which the input side
-       advances is such a fault. It reloads the same row from the unchanged
-       beat stage and passes ``enc_rand``. No power run measures the encoder.
+   * - encoder register loads bounded per test
+     - The loads of the encoder's data registers are counted from each
+       test's coverage data as a whole and bounded by ``make coverage``
+       only (see the encoder unit testbench in the verification chapter).
+       The bound names no cycle, and it allows one load per reset cycle, so
+       extra loads up to that count pass (9 reset cycles in most encoder
+       tests, 228 in ``enc_reset`` at seed 11). The control registers
+       (valid bits, input state, offsets, counts and pointers) are outside
+       the bound, so one loaded in more cycles than it needs is not caught.
+       No power run measures the encoder.
    * - frame interval judged on the mean
      - ``perf_throughput`` fails when the mean interval over 64 frames is
        above 560 cycles, and it measures 513.0 at seed 1. Single intervals

@@ -119,6 +119,9 @@ encoder reset                          s_enc TREADY and m_enc TVALID low in ever
 encoder handshakes                     concurrent assertions: coded beat held under backpressure,
                                        TUSER zero without TLAST, the testbench's own input held,
                                        and the bound ``ekt_encoder_checker``
+encoder register loads                 each data register loads in no more cycles than its stage
+                                       takes values, plus the reset cycles (``make coverage``, see
+                                       the encoder unit testbench)
 first cycle after reset                a first beat offered in the first cycle after a reset must be
                                        accepted then
 APB transfer held through a reset      in ``top_apb_reset_hold``, PSEL, PENABLE and PREADY high with
@@ -660,9 +663,12 @@ bits past the end of a last beat and the TUSER of later beats. The bound
 checker ``ekt_encoder_checker`` runs in every test. Beside the handshakes,
 the row queue and the snapshot, it asserts that each stage's data registers
 keep their values in every cycle in which the stage takes nothing, so an
-encoder with no frame inside and no input beat does not toggle them. It
-compares values, so a register reloaded with the value it already holds is
-not caught.
+encoder with no frame inside and no input beat does not toggle them. It also
+rebuilds the valid bits of the beat, information and coded stages and the
+snapshot's count of parity rows from the input beats, the pipeline advance
+and the snapshot pops, and asserts that the design's own agree. A register
+that reloads the value it already holds passes these value checks, so its
+loads are counted as well (see register loads below).
 
 .. list-table::
    :header-rows: 1
@@ -711,6 +717,71 @@ not caught.
        frame's last row can reach the column registers while the previous
        frame's parity rows are still in the snapshot, and must wait there.
      - as enc_rand, and a last row waiting for the snapshot
+
+The encoder's data registers are bounded by their loads. Verilator's line
+coverage counts the cycles in which each branch arm runs, so the arm that
+holds a register's assignment gives the number of cycles in which the
+register's enable, as the RTL computes it, was high. The bound checker has a
+cover property for each group of registers that counts the cycles in which
+the group's stage takes a new value, worked out from the handshakes and its
+own stage valid bits (table below). ``make coverage`` then requires, in every
+test that contains the encoder, that no register loads in more cycles than
+its stage took values plus the reset cycles. The reset cycles are allowed
+because the data registers have no reset, so they may load while the
+pipeline is flushed. ``python3 scripts/coverage.py --enables`` runs this
+check alone on the last run with coverage and prints the counts of every
+register. In ``enc_rand`` at seed 11, for example, ``row_reg`` loads in
+73,504 cycles against 73,503 beats taken and 9 reset cycles. With its enable
+widened to every cycle in which the pipeline advances, it loads in 97,212.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - registers
+     - cover property
+     - the stage takes a value when
+   * - ``frame_code_reg``, ``frame_scol_reg``, ``frame_width_reg``
+     - c_enc_first_beat
+     - a first beat is accepted
+   * - beat stage (``beat_data_reg`` to ``beat_scol_reg``)
+     - c_enc_beat_take
+     - a beat is accepted outside the drop state, or a zero beat is made
+       in the fill state while the pipeline advances
+   * - ``row_reg``
+     - c_enc_row_take
+     - the beat stage holds a beat and the pipeline advances
+   * - information stage
+     - c_enc_row_done
+     - the same, with a beat that ends its row
+   * - coded stage
+     - c_enc_coded_take
+     - the information stage holds a row and the pipeline advances
+   * - row queue entries, column check and parity registers
+     - c_enc_queue_take
+     - the coded stage holds a row and the pipeline advances
+   * - snapshot width, length error and parity
+     - c_enc_snap_load
+     - the same, with the frame's last information row
+   * - snapshot checks
+     - c_enc_snap_load, c_enc_snap_shift
+     - a snapshot load, or a pop of any parity row but the frame's last
+   * - gearbox row and length error
+     - c_enc_gearbox_take
+     - a pop from the row queue or the snapshot
+   * - output data, TLAST and TUSER
+     - c_enc_output_take
+     - the output register was free (TVALID low or TREADY high) outside
+       reset, and it holds a beat in the next cycle
+   * - (reset allowance)
+     - c_enc_reset_cycle
+     - every cycle in reset
+
+The control registers (input state, offsets, row counts, valid bits, the
+gearbox position, the snapshot count and the FIFO pointers) are outside the
+bound. The valid bits load in every cycle in which the pipeline advances, by
+design, and a control register loaded in more cycles than it needs is not
+caught (see the known issues).
 
 Engine tests
 ------------
@@ -1157,12 +1228,13 @@ c_gate_forced_open      test_en is high, an engine is busy and at least one  top
                         lane gate enable is low                              top_gates_open_m8
 ======================  ===================================================  ======================
 
-The other bound checkers hold fifteen cover properties of their own, and
+The other bound checkers hold 26 cover properties of their own, and
 every one of them must be hit somewhere in the run: both contexts active
 (c_two_contexts), a band merged with a skipped word (c_skipped_lane), a band
 whose decoded words moved to other lanes (c_steered_lane), a slot freed by
-egress (c_drained), the six buffer bounds of the section above and the five
-of the invariant checkers below.
+egress (c_drained), the six buffer bounds of the section above, the five
+of the invariant checkers below and the eleven load counts of the encoder
+checker (see the encoder unit testbench).
 
 Invariant checkers
 ------------------
@@ -1341,10 +1413,11 @@ We count as follows:
   with the define.
 
 The target is 90% of lines and 90% of branches, every scoreboard cover point
-of the table above hit in some top-level test, and every cover property of
-the bound checkers hit, the two above in each of their named tests. No line
-is excluded today. An exclusion would be listed in ``scripts/coverage.py``
-with its reason.
+of the table above hit in some top-level test, every cover property of the
+bound checkers hit, the two above in each of their named tests, and every
+data register of the encoder within its load bound in every test that
+contains the encoder. No line is excluded today. An exclusion would be
+listed in ``scripts/coverage.py`` with its reason.
 
 Lint, elaboration and planted faults
 ------------------------------------
@@ -1499,6 +1572,48 @@ STATUS bit 9               4 of 62: ``top_regs``, ``top_mask_in_flight`` and its
                            and ``top_status_m8``. ``top_regs``: STATUS 0x00000200: bit 9 set
                            with no frame left to deliver (8 delivered)
 =========================  ================================================================
+
+The load bound of the encoder's data registers came after these runs. With
+it, the encoder tests passed at seed 11 with coverage and at seeds 1 to 3
+without, and every test of the top-level list and ``perf_throughput`` passed
+at seed 11 with coverage, one build at a time (``python3 dv/run_tests.py
+--area encoder --seed 11 --coverage``, then ``python3 scripts/coverage.py
+--enables``, and so on). No test that contains the encoder broke the bound.
+``make coverage`` itself, which runs the whole list on one build folder, was
+not rerun, so the figures of the results table predate the eleven new cover
+properties. Four faults were then planted in copies of the RTL that were not
+kept, and the encoder tests were run against each at seed 11, with the
+checker as it was before and with the bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 16 52
+
+   * - planted fault
+     - before
+     - with the load bound
+   * - ``row_reg`` loaded whenever the pipeline advances
+     - 8 of 8 passed
+     - bound broken in all 8 tests. ``enc_rand``: row_reg of
+       tb_encoder.dut loaded in 97212 cycles, its stage took a value in
+       73503 and reset lasted 9
+   * - coded stage loaded whenever the pipeline advances
+     - 8 of 8 passed
+     - bound broken in all 8 tests. ``enc_rand``: coded_row_reg loaded in
+       97212 cycles, its stage took a value in 26584
+   * - snapshot checks also shifted on the last parity pop
+     - 8 of 8 passed
+     - bound broken in all 8 tests. ``enc_rand``: snap_check_reg loaded in
+       4996 cycles, its stage took a value in 4696
+   * - output data loaded whenever the output register is free
+     - 8 of 8 failed
+     - 8 of 8 failed as before. ``enc_rand``: a_output_hold failed at 31
+       ns, so the value check already catches it
+
+The first three write back values that are held or dead, so the scoreboard
+and the hold assertions pass. The coded and row faults reload the row that
+the stage before still holds, and the snapshot fault shifts checks that are
+never read again before the next frame's load.
 
 The runs below were made before the top-level testbench drew its profile and
 frame choices with ``randomize()``, so they used other random streams than
