@@ -54,7 +54,9 @@ carries it today.
        tests, 228 in ``enc_reset`` at seed 11). The control registers
        (valid bits, input state, offsets, counts and pointers) are outside
        the bound, so one loaded in more cycles than it needs is not caught.
-       No power run measures the encoder.
+       The bound finds each register by its name in ``scripts/coverage.py``,
+       so renaming one fails ``make coverage`` until the list follows. No
+       power run measures the encoder.
    * - frame interval judged on the mean
      - ``perf_throughput`` fails when the mean interval over 64 frames is
        above 560 cycles, and it measures 513.0 at seed 1. Single intervals
