@@ -102,8 +102,9 @@ register read data                     predicted for every read except STATUS, S
                                        SKIP_COLS, which are predicted only when no frame is in flight
 counters and histogram                 FRAMES, FAILURES, LENERRS and HIST from delivered frames,
                                        SKIP_ROWS and SKIP_COLS from the model's skip counts
-irq                                    every cycle, equal to the OR of the bits set in both IRQ_STATUS
-                                       and IRQ_ENABLE of the model in the same cycle
+irq                                    every cycle out of reset, equal to the OR of the bits set in
+                                       both IRQ_STATUS and IRQ_ENABLE of the model in the same cycle,
+                                       and low in every reset cycle after the first
 ENGINE_EN = 0                          a first beat accepted while the mask has been zero fails
 reset                                  TREADY, PREADY and m_axis TVALID low in every reset cycle
 handshakes                             concurrent assertions: output beat held under backpressure,
@@ -150,8 +151,11 @@ interface chapter gives. In every cycle ``irq`` must equal the OR of the bits
 set in both IRQ_STATUS and IRQ_ENABLE of the register model as a read would
 return them in that cycle, so it must rise in the cycle after the TLAST beat
 that sets an enabled cause and fall in the cycle after the write that clears
-it. A first beat accepted in the cycle in which an ENGINE_EN write of zero
-completes is allowed, and from the next cycle on it is an error.
+it. While ``rst_n`` is low, ``irq`` must be low from the second cycle of the
+reset on, because the first clock edge of the reset clears it. The first
+reset cycle is not checked. A first beat accepted in the cycle in which an
+ENGINE_EN write of zero completes is allowed, and from the next cycle on it
+is an error.
 
 STATUS and the engine choice
 ----------------------------
@@ -162,7 +166,8 @@ because the ports do not show where a frame is. A frame can be decoding only
 between the acceptance of its TLAST beat and the cycle before its first
 output beat is offered, and we allow an engine bit a cycle of lag at that
 first output beat, since the interface chapter ties the engine bits to no
-port. The rules are these:
+port. The lag is allowed also when the first beat follows the previous
+frame's TLAST beat with no idle cycle. The rules are these:
 
 * Bit 8 must be set in a read exactly when an input frame is open, that is
   from the cycle after a first beat without TLAST is accepted up to and
@@ -427,9 +432,9 @@ variant runs the same test class.
        then the counters and histogram before and after a clear. Between
        these, STATUS is read back to back (a read every other cycle, with
        now and then an idle cycle so that the phase drifts) while frames of
-       200 beats go in and out one at a time, until reads have landed on
-       both sides of every change of bits 8 and 9, or 40 frames have been
-       sent.
+       200 beats, every third one ended early, go in and out one at a time,
+       until reads have landed on both sides of every change of bits 8 and
+       9, or 40 frames have been sent.
      - apb_write_error, apb_read_error, read_meets_frame,
        clear_meets_frame, w1c_meets_cause, frame_failed, frame_lenerr,
        status_meets_first_beat, status_after_first_beat,
@@ -1714,8 +1719,13 @@ test                       seeds 1 to 10
 
 Once ``irq`` and STATUS bits 8 and 9 were checked in their exact cycle and
 ``top_regs`` had its back-to-back STATUS reads, every test of the top-level
-list passed again at seeds 1 to 11 at its listed build without coverage, 682
-runs in all (``python3 dv/run_tests.py --area top --seed 1`` and so on).
+list passed again at seeds 1 to 10 at its listed build without coverage, 620
+runs (``python3 dv/run_tests.py --area top --seed 1 --jobs 2`` and so on).
+The list passed seeds 1 to 10 once more after the ENGINE_EN rule of the
+previous section was added, and seeds 1 to 3 after the check of ``irq``
+during reset and the engine bits' lag at a first beat that directly follows
+a TLAST beat. Seeds 4 to 10 were not run with that last change.
+
 Three faults were then planted in copies of the RTL that were not kept, each
 delaying one port of the register block by a register, and every top-level
 test was run against each at seed 1. With the scoreboard and tests as they

@@ -20,6 +20,7 @@ class tb_top_scoreboard;
   tb_top_expect history[$];
   longint cycle;
   int since_reset;
+  int reset_cycles;
 
   // Input side
   bit in_frame;
@@ -49,7 +50,8 @@ class tb_top_scoreboard;
   int clear_oldest;
   int clear_first_after;
 
-  // Cycles an output beat has been offered, for the engine bits of STATUS
+  // Cycles the output has been valid, and cycles the present output beat has
+  // been offered, which bounds the engine bits' lag at a first beat
   int out_valid_cycles;
   int beat_wait_cycles;
 
@@ -170,10 +172,16 @@ class tb_top_scoreboard;
     bit [2:0] causes = 0;
     bit irq_now;
 
+    // irq is low from the first edge of a reset
     if (!vif.rst_n) begin
+      if (reset_cycles > 0 && vif.irq !== 1'b0)
+        fail($sformatf("irq: expected 0 in cycle %0d of a reset, got %0d", reset_cycles + 1,
+                       vif.irq));
+      reset_cycles++;
       handle_reset();
       return;
     end
+    reset_cycles = 0;
     since_reset++;
     for (int n = 0; n < 16; n++) half_counts[n] = 0;
 
@@ -527,7 +535,7 @@ class tb_top_scoreboard;
 
     // Frames that may be decoding
     foreach (expected[i]) begin
-      if (i == 0 && (out_beat != 0 || out_valid_cycles >= 2)) continue;
+      if (i == 0 && (out_beat != 0 || beat_wait_cycles >= 2)) continue;
       decoding.push_back(expected[i]);
       if (expected[i].engine >= 0) known |= 1 << expected[i].engine;
       else begin
