@@ -114,6 +114,17 @@ carries it today.
        competitor from the same wires as the design, so it checks the sign
        and width of F, not the choice. The convergence checker sees only the
        engine's reads and writes.
+   * - CI over an hour on two cores
+     - A clean-clone run of ``.ci/run`` pinned to two cores passed in 65
+       minutes (118 CPU-minutes), at the code before the last scoreboard
+       change, while other test runs of two jobs shared the machine's other
+       cores. The test stage took 2,322 s of it and the mutants 1,071 s. An
+       earlier run with 106 tests took 41 minutes. Since then the list has
+       grown to 118 tests, three of them new builds of the whole top for the
+       register header, and every top-level build carries more checkers. The
+       run was not repeated on an idle machine, so the share of the load in
+       the 65 minutes is not known, and the CPU time alone is close to an
+       hour on two cores.
    * - one RC corner in layout timing
      - The platform gives one OpenRCX rules file, so the WC and BC timing of
        a layout use the same extracted parasitics.

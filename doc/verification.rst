@@ -1671,11 +1671,12 @@ target                                 result
 ``make lint``                          seven builds clean in Verilator and slang
 ``make elab``                          default size clean
 ``make galois``                        44,241 passed, 0 failed
-``make test SEED=11``                  113 of 113 passed
+``make test SEED=11``                  118 of 118 passed
 ``make power SEED=3``                  duty 37.7%, every check passed
 ``make coverage``                      lines 2,679 of 2,738 (97.8%), branches 1,528 of
-                                       1,549 (98.6%), scoreboard cover points 103 of 103,
-                                       cover properties 18 of 18
+                                       1,549 (98.6%), scoreboard cover points 109 of 109,
+                                       cover properties 29 of 29, encoder register loads
+                                       within their bound in 70 tests
 ``make formal``                        5 of 5 PASS
 ``make mutants``                       36 rows: 30 killed by their test, 4 proved
                                        equivalent by eqy (rows 7, 22, 24 and 47), 2 waived
@@ -1835,28 +1836,28 @@ to 10 at the listed builds it was not repeated.
 CI time
 -------
 
-These are the stage times that ``.ci/run`` printed in a clean clone of
-main with an empty HOME on an 8-core machine, at the code of the release,
-with no other job after its first minute. The whole run took 17 minutes 48
-seconds of wall time and 75 minutes of user and system CPU time. A clean run
-of the code before the last testbench change, while a layout used four of
-the cores, took 21 minutes 19 seconds and 72 CPU-minutes. The two-core column comes from
-an earlier clean run, at code with 106 tests and without the power stage
-and the newer checkers, pinned to two cores (``taskset -c 0,1``) while
-layouts ran on the other six. It took 41 minutes and 76 CPU-minutes, and it
-was not repeated at the release code.
+These are the stage times that ``.ci/run`` printed in clean clones of main
+with an empty HOME. The eight-core run was made at the code of the release,
+while another test run of two jobs shared the machine, and took 34 minutes
+18 seconds of wall time and 137 minutes of user and system CPU time. The
+two-core run, pinned with ``taskset -c 6,7``, was made at the code before
+the last scoreboard change (the check of ``irq`` during reset and the engine
+bits' lag after a TLAST beat) with the same kind of load on the other cores,
+and took 65 minutes 2 seconds and 118 CPU-minutes. Neither was repeated on
+an otherwise idle machine. An earlier run at code with 106 tests, pinned to
+two cores, took 41 minutes and 76 CPU-minutes.
 
 ===========================================  =====================  ===========
-stage                                        two cores, earlier     eight cores
+stage                                        two cores              eight cores
 ===========================================  =====================  ===========
-``make lint``                                52 s (six builds)      70 s
-``make elab`` (default size only)            99 s                   87 s
-``make galois``                              59 s                   39 s
-``make test SEED=11`` (coverage)             1194 s (106 tests)     394 s
-``make power SEED=3``                        not in CI then         31 s
-``make coverage``                            4 s                    5 s
-``make formal`` (five proofs)                93 s                   67 s
-``make mutants`` (34 rows)                   957 s                  373 s
+``make lint`` (seven builds)                 78 s                   89 s
+``make elab`` (default size only)            177 s                  150 s
+``make galois``                              78 s                   50 s
+``make test SEED=11`` (coverage, 118 tests)  2322 s                 962 s
+``make power SEED=3``                        62 s                   54 s
+``make coverage``                            9 s                    12 s
+``make formal`` (five proofs)                89 s                   118 s
+``make mutants`` (36 rows)                   1071 s                 621 s
 ===========================================  =====================  ===========
 
 Most of the test time is gcc on the coverage-instrumented models, and the

@@ -70,10 +70,12 @@ the ports and registers. The register header for software is
 CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python packages and
 runs lint, elab, galois, `make test SEED=11`, `make power SEED=3`, coverage,
 formal and the mutants, and prints the time of each stage. In a clean clone
-of main with an empty HOME, on an otherwise idle 8-core machine, it passed
-in 18 minutes (75 CPU-minutes) at the code of the release.
-An earlier clean run with 106 tests, pinned to two cores while layouts ran
-on the other six, passed in 41 minutes (76 CPU-minutes).
+of main with an empty HOME on an 8-core machine, it passed in 34 minutes
+(137 CPU-minutes) at the code of the release, while another test run of two
+jobs shared the machine. Pinned to two cores, at the code before the last
+scoreboard change and with the same kind of load on the other cores, it
+passed in 65 minutes (118 CPU-minutes), which is not within the hour (see
+the known issues).
 `make synth`, `make gates` and `make pnr` run outside CI.
 
 ## Results
@@ -90,9 +92,9 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 113 passed, 0 failed | all pass | `make test SEED=11` |
+| unit and top-level tests | 118 passed, 0 failed | all pass | `make test SEED=11` |
 | line and branch coverage of `rtl/` | lines 97.8% (2,679 of 2,738), branches 98.6% (1,528 of 1,549) | 90% each | `make coverage` |
-| test plan cover points and checker cover properties | 103 of 103 and 18 of 18 hit | all hit | `make coverage` |
+| test plan cover points and checker cover properties | 109 of 109 and 29 of 29 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 5 of 5 PASS: slot_owner, frame_order, exit_bound, gf_inv, egress_drain | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +277 ps, 2,179,680 cells, 360 macros, all 4 engines and 32 lanes linked and timed in one run | 0 or more | `make synth` |
@@ -138,7 +140,7 @@ measured in the results table above, with the make target that measured it.
 The distance to the floating-point model, the clock-enable duty and the gate
 drop time are met, and the frame interval is met on the mean. The
 known issues list no data corruption and no hang, and `.ci/run` passed in a
-clean clone at this code.
+clean clone at this code, before the last changes to the documents.
 
 What did not pass or was not run:
 
@@ -148,5 +150,7 @@ What did not pass or was not run:
   the rule that every unit passes `make pnr`.
 - The frame interval target is met on the mean. Single intervals reach 741
   cycles.
+- `.ci/run` pinned to two cores took 65 minutes with other runs on the
+  machine, more than the hour it should stay well inside.
 - The proofs run at small sizes, and the netlist test at one size and one
   seed. Other limits of the checks are in the known issues.
