@@ -1723,9 +1723,10 @@ Once ``irq`` and STATUS bits 8 and 9 were checked in their exact cycle and
 list passed again at seeds 1 to 10 at its listed build without coverage, 620
 runs (``python3 dv/run_tests.py --area top --seed 1 --jobs 2`` and so on).
 The list passed seeds 1 to 10 once more after the ENGINE_EN rule of the
-previous section was added, and seeds 1 to 3 after the check of ``irq``
-during reset and the engine bits' lag at a first beat that directly follows
-a TLAST beat. Seeds 4 to 10 were not run with that last change.
+previous section was added. The check of ``irq`` during reset and the engine
+bits' lag at a first beat that directly follows a TLAST beat passed seeds 1
+to 10 on a copy of the scoreboard without that rule, and with it they ran
+at seed 11 only, in CI.
 
 Three faults were then planted in copies of the RTL that were not kept, each
 delaying one port of the register block by a register, and every top-level
