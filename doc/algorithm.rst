@@ -108,8 +108,9 @@ The profile gives for every h from 1 to 16 a feedback coefficient
 unsigned in units of R'. Their ranges are those of the profile registers in
 the interface chapter. Half-iteration h writes V scaled by ``alpha[a]`` with
 a = h + 1, except a = 16 at h = 16, so the V that half-iteration h reads
-carries ``alpha[h]``. ``alpha[1]`` is therefore never used, and neither is
-the V written by the frame's last half-iteration.
+carries ``alpha[h]``. ``alpha[1]`` is therefore never used. Decoding never
+reads the V written by the frame's last half-iteration, but an exported
+frame sends it out (see "Exported values" below).
 
 Decoding one word
 -----------------
@@ -280,3 +281,24 @@ weaker than the stopping rule, so a frame run to its limit whose last pass
 changed nothing is not reported as failed. A converged frame always has
 FAIL clear. The layout of the status word and its LENERR and PROF fields are
 given with the output stream in the interface chapter.
+
+Exported values
+---------------
+
+A frame whose profile has EXPORT set sends out, for every information
+position (rows s_r to k-1 by columns s_c to k-1), its final decision D and
+
+  R'_out = sat_VMAX(R + V)
+
+where R and V are the values that the frame store holds for the position
+when the frame stops. V is the one written by the frame's last
+half-iteration h, scaled by ``alpha[h+1]`` (``alpha[16]`` at h = 16), so
+R'_out is exactly the R' that half-iteration h+1 would have read at an
+unshortened position. This holds for decoded, skipped and failed words
+alike. A word with no candidate wrote V = 0, so its positions export R.
+
+For example, a profile with L = 4 and early termination off stops at h = 8,
+so its exported values carry ``alpha[9]``. With the reset tables that is
+15/16. If software sets ``alpha[9]`` to 0, every exported value is R, and
+the sign of R'_out then opposes D at every position that the decoder
+corrected.

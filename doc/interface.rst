@@ -3,7 +3,9 @@ Interface
 
 ``ekt_top`` has one clock and one synchronous reset. The decoder takes
 frames of soft samples on an AXI4-Stream input of 32 samples a beat and
-delivers the information bits on a 32-bit AXI4-Stream output. The encoder
+delivers the information bits on a 32-bit AXI4-Stream output, or, for the
+frames of a profile with EXPORT set, the final decisions and reliabilities on
+a 256-bit soft output stream. The encoder
 has its own pair of streams, and an APB4 slave holds the registers, among
 them the profiles that both directions share. Q is the sample width, set by the
 LLR_WIDTH parameter. The parameters and their ranges are listed in the
@@ -29,6 +31,11 @@ m_axis_tready       in    1
 m_axis_tdata        out   32             32 information bits, bit n is the n-th bit
 m_axis_tlast        out   1              last beat of a frame
 m_axis_tuser        out   32             frame status on the TLAST beat, zero on other beats
+m_soft_axis_tvalid  out   1              soft output stream
+m_soft_axis_tready  in    1
+m_soft_axis_tdata   out   256            32 positions, position n in bits [8n+7 : 8n]
+m_soft_axis_tlast   out   1              last beat of a frame
+m_soft_axis_tuser   out   32             frame status on the TLAST beat, zero on other beats
 s_apb_psel          in    1              APB4 slave
 s_apb_penable       in    1
 s_apb_pwrite        in    1
@@ -91,8 +98,8 @@ Each frame gives (k - s_r)(k - s_c) information bits, the final D over rows
 s_r to k-1 and columns s_c to k-1, row by row, packed 32 to a beat from bit
 0 with no gap at row ends. Bits of the last beat past the end are zero. For
 example, the (128,106) code without shortening gives 11,236 bits in 352
-beats, and the last beat carries 4 of them. Frames leave in the order their
-first beats were accepted, whatever order they finish decoding in.
+beats, and the last beat carries 4 of them. Frames of a profile with EXPORT
+set leave on the soft output stream instead, as described below.
 
 The status word on TUSER of the TLAST beat has these fields. HALF, CORR and
 FAIL are defined under "Stopping, limits and status" in the decoding
@@ -108,6 +115,57 @@ bits    field   meaning
 24:22   PROF    the profile number the frame named
 31:25   -       zero
 ======  ======  ==============================================================
+
+Soft output stream
+------------------
+
+A frame whose profile copy has EXPORT set leaves on ``m_soft_axis`` and
+sends nothing on ``m_axis``. It gives the same (k - s_r)(k - s_c)
+information positions in the same order as the output stream, one byte a
+position, packed 32 positions to a beat from byte 0 (bits 7:0) with no gap
+at row ends. Bytes of the last beat past the end are zero. The (128,120)
+code without shortening, the largest output, gives 14,400 positions in 450
+beats, and the unshortened (128,106) code 11,236 positions in 352 beats.
+
+The byte of a position holds the final decision and the final a-posteriori
+value R'_out of the position, which the decoding algorithm chapter defines
+under "Exported values". The layout does not depend on LLR_WIDTH.
+
+======  ======  ==============================================================
+bits    field   meaning
+======  ======  ==============================================================
+5:0     MAG     ``|R'_out|``, 0 to VMAX (bits above bit Q-1 are zero)
+6       SIGN    1 when R'_out is negative, the sign convention of an input
+                sample (a received bit 1), and 0 when R'_out is zero or more
+7       D       the final decision, the bit that the output stream would send
+======  ======  ==============================================================
+
+SIGN and D can differ, because a decision need not agree with the value that
+the next half-iteration would have read. TUSER carries the status word of
+the output stream on the TLAST beat and is zero on every other beat.
+
+R'_out is scaled by ``alpha[a]`` of the frame's profile copy, where a = h + 1
+for a frame that stopped after half-iteration h, and a = 16 at h = 16. With
+early termination off a frame of limit L stops at h = 2L, so only
+``alpha[2L+1]`` (``alpha[16]`` at L = 8) scales its exported values. With
+early termination on it can stop at any h from 2 to 2L, so every one of
+``alpha[3]`` to ``alpha[2L+1]`` can. Software that exports a profile must
+set these alphas for that purpose. A zero there exports R'_out = R, the
+channel value, for every position of a frame that stops at that point.
+
+Output order
+------------
+
+Frames leave in the order their first beats were accepted, over both output
+streams together and whatever order they finish decoding in. A frame has
+left when its TLAST beat is accepted. The beats of a frame are offered only
+after the TLAST beat of the frame before it has been accepted, on either
+stream. So a stalled ``m_soft_axis`` holds back the hard frames behind an
+exported frame, and a stalled ``m_axis`` holds back the exported frames
+behind a hard frame. In every cycle at most one of ``m_axis_tvalid`` and
+``m_soft_axis_tvalid`` is high, and so at most one TLAST beat is accepted.
+On both streams a beat that has been offered stays offered, unchanged, until
+it is accepted.
 
 Registers
 ---------
@@ -142,7 +200,8 @@ address     name           access  contents
 0x018       STATUS         RO      [NENG-1:0] engine decoding, [8] ingress in a
                                    frame, [9] egress busy, as described below
 0x01C       COUNT_CLEAR    WO      [0] set clears every counter and histogram bin
-0x020       FRAMES         RO      frames delivered (TLAST beats accepted)
+0x020       FRAMES         RO      frames delivered (TLAST beats accepted on either
+                                   output stream)
 0x024       FAILURES       RO      frames delivered with FAIL
 0x028       LENERRS        RO      frames delivered with LENERR
 0x02C       SKIP_ROWS      RO      row decodes skipped, wholly shortened rows included
@@ -167,11 +226,13 @@ The STATUS bits show the state in the access cycle:
   slot to marking it done.
 * Bit 8 is set from the cycle after a first beat without TLAST is accepted
   up to and including the cycle in which the frame's TLAST beat is accepted.
-* Bit 9 is set while egress holds a frame or has output beats waiting, so it
-  is set in every cycle in which ``m_axis_tvalid`` is high.
+* Bit 9 is set while egress holds a frame or has output beats waiting on
+  either stream, so it is set in every cycle in which ``m_axis_tvalid`` or
+  ``m_soft_axis_tvalid`` is high.
 
-A TLAST beat accepted on the output sets FRAME in IRQ_STATUS, and also FAIL
-or LENERR when the frame's status has them set. ``irq`` comes from a
+A TLAST beat accepted on either output stream sets FRAME in IRQ_STATUS, and
+also FAIL or LENERR when the frame's status has them set. FAILURES,
+LENERRS and the histogram count such beats in the same way. ``irq`` comes from a
 register and equals, in every cycle, the OR of the bits set in both
 IRQ_STATUS and IRQ_ENABLE as they read in that cycle. It therefore rises in
 the cycle after the TLAST beat that sets an enabled cause, and falls in the
@@ -186,6 +247,7 @@ bits    field   reset     values
 1:0     CODE    0         0 (128,106), 1 (128,113), 2 (128,120), 3 rejected
 10:8    LIMIT   3         iteration limit L minus 1, so L is 1 to 8
 16      ET      1         early termination on
+17      EXPORT  0         the profile's frames leave on ``m_soft_axis``
 29:24   THR     VMAX      skip threshold, 0 to VMAX, larger values rejected
 ======  ======  ========  ==================================================
 
@@ -214,7 +276,8 @@ beta   B1  B2  B3  B4  B5  B6  B7  B8  B8
 
 where B1 to B8 are 3, 5, 7, 9, 11, 13, 14, 15 scaled by 2^(Q-4) (so 6, 10,
 ..., 30 at Q = 5). Every profile resets to these tables, with CODE 0, no
-shortening, LIMIT 3 (four iterations), ET on and THR = VMAX (no skipping).
+shortening, LIMIT 3 (four iterations), ET on, EXPORT off and THR = VMAX (no
+skipping).
 
 Reads of a profile register return its staging value, and frames never use
 the staging registers. A COMMIT write copies the staging registers of every
@@ -237,6 +300,16 @@ Meeting requests
        are in flight
      - no effect on those frames, because each keeps the copy it took at its
        first beat
+   * - a COMMIT that changes EXPORT of profile p while frames that named p
+       are in flight
+     - each frame leaves on the stream that its own copy selects, in
+       acceptance order with the others
+   * - the TLAST beat of a frame waits at the head on one stream, and both
+       TREADYs rise in the same cycle while the next frame's first beat is
+       already waiting
+     - only the head beat is offered, so the TLAST beat is accepted in that
+       cycle and the next frame's first beat is offered from the next cycle
+       on. FRAMES and the interrupt causes count the frame once
    * - a register read in the cycle in which an event changes the register
        (a counter increment, an interrupt cause)
      - the read returns the value before the event
@@ -260,10 +333,11 @@ Reset
 
 There is one clock domain, so ``rst_n`` resets the whole block, and it must
 be low for at least four cycles. A reset clears all control state. Every
-slot becomes free, frames in flight in either direction are lost, the order
-FIFO and both output streams empty, and every register takes its reset
-value. While ``rst_n`` is low, ``s_axis_tready``, ``s_enc_axis_tready``,
-PREADY, ``m_axis_tvalid`` and ``m_enc_axis_tvalid`` are low, and from the
+slot becomes free, frames in flight in either direction are lost on every
+output stream, the order FIFO and the output streams empty, and every
+register takes its reset value. While ``rst_n`` is low, ``s_axis_tready``,
+``s_enc_axis_tready``, PREADY, ``m_axis_tvalid``, ``m_soft_axis_tvalid`` and
+``m_enc_axis_tvalid`` are low, and from the
 first clock edge of the reset ``irq`` is low as well.
 
 In the first cycle after ``rst_n`` rises, both inputs accept a first beat,

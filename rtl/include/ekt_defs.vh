@@ -58,6 +58,15 @@
 `define EKT_IN_SAMPLES 32
 `define EKT_OUT_W 32
 
+// Soft output stream: 32 positions a beat, one byte each
+`define EKT_SOFT_POS 32
+`define EKT_SOFT_BYTE_W 8
+`define EKT_SOFT_W 256
+`define EKT_SB_MAG_LSB 0
+`define EKT_SB_MAG_W 6
+`define EKT_SB_SIGN_BIT 6
+`define EKT_SB_D_BIT 7
+
 // Frame store read latency, flops and macros alike
 `define EKT_RAM_RD_LAT 2
 

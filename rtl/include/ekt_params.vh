@@ -33,7 +33,8 @@ localparam integer PF_ET_BIT = 17;
 localparam integer PF_THR_LSB = 18;
 localparam integer PF_ALPHA_LSB = PF_THR_LSB + THR_W;
 localparam integer PF_BETA_LSB = PF_ALPHA_LSB + `EKT_NHALF * `EKT_ALPHA_W;
-localparam integer PROFILE_W = PF_BETA_LSB + `EKT_NHALF * BETA_W;
+localparam integer PF_EXPORT_BIT = PF_BETA_LSB + `EKT_NHALF * BETA_W;
+localparam integer PROFILE_W = PF_EXPORT_BIT + 1;
 
 // Slot descriptor
 localparam integer DS_PROFILE_LSB = 0;
