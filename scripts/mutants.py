@@ -174,10 +174,31 @@ def mutate(text, tag):
     return None, None
 
 
-def draw(count, units):
+def added_lines(since):
+    # Lines of rtl/ that the commits after `since` added or changed
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", "rtl"], cwd=ROOT, stdout=subprocess.PIPE,
+                          check=True).stdout.decode()
+    added = set()
+    path = None
+    for line in diff.split("\n"):
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            if not match:
+                sys.exit(f"cannot parse diff hunk: {line}")
+            first, length = int(match.group(1)), int(match.group(2) or "1")
+            added.update((path, number) for number in range(first, first + length))
+    return added
+
+
+def draw(count, units, since):
     rows = read_table()
     taken = {(r["file"], r["old"]) for r in rows}
     pool = [c for c in candidates() if (c[0], c[3]) not in taken]
+    if since:
+        fresh = added_lines(since)
+        pool = [c for c in pool if (c[0], c[1]) in fresh]
     if units:
         pool = [c for c in pool if UNITS[os.path.basename(c[0])[:-2]][0] in units]
     per_kind = {"control": count // 2, "data": count - count // 2}
@@ -376,6 +397,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--unit", action="append", default=[], help="draw only on this unit's files")
+    draw_parser.add_argument("--since", help="draw only on lines added or changed since this commit")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     run_parser.add_argument("--seed", type=int, default=1)
@@ -384,7 +406,7 @@ def main():
     run_parser.add_argument("--ids", help="run only these rows, a comma list of ids")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.count, args.unit)
+        draw(args.count, args.unit, args.since)
         return 0
     return run(args.jobs, args.seed, not args.all, args.unit, args.ids.split(",") if args.ids else None)
 
