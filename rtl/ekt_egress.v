@@ -5,6 +5,8 @@
 // band. Every word adds to the corrected-bit count, and the D bits of bands
 // holding information rows go to a double-buffered band buffer, from which
 // the rows are cut into chunks of up to 32 bits and packed into output beats.
+// Beats of both streams share one output queue, and only its head is offered,
+// on the stream its port bit names.
 module ekt_egress #(
     parameter integer NENG = 4,
     parameter integer MPAR = 8,
@@ -30,6 +32,11 @@ module ekt_egress #(
     m_axis_tdata,
     m_axis_tlast,
     m_axis_tuser,
+    m_soft_axis_tvalid,
+    m_soft_axis_tready,
+    m_soft_axis_tdata,
+    m_soft_axis_tlast,
+    m_soft_axis_tuser,
     frame_event,
     frame_half,
     frame_fail,
@@ -70,6 +77,12 @@ module ekt_egress #(
   output wire m_axis_tlast;
   output wire [`EKT_ST_W-1:0] m_axis_tuser;
 
+  output wire m_soft_axis_tvalid;
+  input wire m_soft_axis_tready;
+  output wire [`EKT_SOFT_W-1:0] m_soft_axis_tdata;
+  output wire m_soft_axis_tlast;
+  output wire [`EKT_ST_W-1:0] m_soft_axis_tuser;
+
   output wire frame_event;
   output wire [`EKT_HALF_W-1:0] frame_half;
   output wire frame_fail;
@@ -84,7 +97,11 @@ module ekt_egress #(
   localparam integer OUT_W = `EKT_OUT_W;
   localparam integer CORR_W = `EKT_ST_CORR_W;
   localparam integer ROWCOUNT_W = LOG2M + 1;
-  localparam integer FIFO_W = OUT_W + 1 + `EKT_ST_W;
+  localparam integer SOFT_W = `EKT_SOFT_W;
+  localparam integer ENTRY_LAST_BIT = SOFT_W;
+  localparam integer ENTRY_USER_LSB = SOFT_W + 1;
+  localparam integer ENTRY_PORT_BIT = SOFT_W + 1 + `EKT_ST_W;
+  localparam integer FIFO_W = ENTRY_PORT_BIT + 1;
   localparam integer FIFO_DEPTH = 4;
   localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
   localparam [LOG2M-1:0] LAST_ROW = {LOG2M{1'b1}};
@@ -132,6 +149,7 @@ module ekt_egress #(
   reg lenerr_reg;
   reg fail_reg;
   reg [`EKT_HALF_W-1:0] half_reg;
+  reg export_reg;
 
   always @(posedge clk) begin
     if (take) begin
@@ -144,6 +162,7 @@ module ekt_egress #(
       lenerr_reg <= head_desc[DS_LENERR_BIT];
       fail_reg <= head_desc[DS_FAIL_BIT];
       half_reg <= head_desc[DS_HALF_LSB+:`EKT_HALF_W];
+      export_reg <= head_desc[DS_PROFILE_LSB+PF_EXPORT_BIT];
     end
   end
 
@@ -504,17 +523,19 @@ module ekt_egress #(
     if (flush_reg) begin
       if (!out_full) begin
         push = 1'b1;
-        push_data = {status, 1'b1, acc_reg};
+        push_data = {export_reg, status, 1'b1, {(SOFT_W - OUT_W) {1'b0}}, acc_reg};
         frame_out_done = 1'b1;
       end
     end else if (pack) begin
       if (chunk_frame_last && total <= 7'd32) begin
         push = 1'b1;
-        push_data = {status, 1'b1, combined[OUT_W-1:0]};
+        push_data = {export_reg, status, 1'b1, {(SOFT_W - OUT_W) {1'b0}}, combined[OUT_W-1:0]};
         frame_out_done = 1'b1;
       end else if (total >= 7'd32) begin
         push = 1'b1;
-        push_data = {{`EKT_ST_W{1'b0}}, 1'b0, combined[OUT_W-1:0]};
+        push_data = {
+          export_reg, {`EKT_ST_W{1'b0}}, 1'b0, {(SOFT_W - OUT_W) {1'b0}}, combined[OUT_W-1:0]
+        };
       end
     end
   end
@@ -568,10 +589,10 @@ module ekt_egress #(
     end
   end
 
-  // Output FIFO keeps the port stable under backpressure
+  // Output queue of both streams
   wire out_empty;
   wire [FIFO_W-1:0] out_head;
-  wire out_pop = m_axis_tvalid && m_axis_tready;
+  wire out_pop;
   // The full flag is enough to pace the packer.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(FIFO_DEPTH+1)-1:0] out_count;
@@ -592,18 +613,31 @@ module ekt_egress #(
       .count(out_count)
   );
 
-  assign m_axis_tvalid = !out_empty && rst_n;
-  assign m_axis_tdata = out_head[OUT_W-1:0];
-  // The FIFO storage is not reset, so TLAST is masked while it is empty to
-  // keep it known from the first cycle after reset. TDATA and TUSER can be
-  // X until the first beat, which AXI allows while TVALID is low.
-  assign m_axis_tlast = out_head[OUT_W] && !out_empty;
-  assign m_axis_tuser = out_head[FIFO_W-1:OUT_W+1];
+  // The queue storage is not reset, so the port bit and TLAST are used only
+  // while the queue holds an entry. That keeps both TVALIDs and TLASTs known
+  // from the first cycle after reset. TDATA and TUSER can be X until the
+  // first beat, which AXI allows while TVALID is low.
+  wire head_hard = !out_empty && !out_head[ENTRY_PORT_BIT];
+  wire head_soft = !out_empty && out_head[ENTRY_PORT_BIT];
+  wire head_last = !out_empty && out_head[ENTRY_LAST_BIT];
+  wire [`EKT_ST_W-1:0] head_user = out_head[ENTRY_USER_LSB+:`EKT_ST_W];
 
-  assign frame_event = out_pop && m_axis_tlast;
-  assign frame_half = m_axis_tuser[`EKT_ST_HALF_LSB+:`EKT_HALF_W];
-  assign frame_fail = m_axis_tuser[`EKT_ST_FAIL_BIT];
-  assign frame_lenerr = m_axis_tuser[`EKT_ST_LENERR_BIT];
+  assign m_axis_tvalid = head_hard && rst_n;
+  assign m_axis_tdata = out_head[OUT_W-1:0];
+  assign m_axis_tlast = head_last && head_hard;
+  assign m_axis_tuser = head_user;
+
+  assign m_soft_axis_tvalid = head_soft && rst_n;
+  assign m_soft_axis_tdata = out_head[SOFT_W-1:0];
+  assign m_soft_axis_tlast = head_last && head_soft;
+  assign m_soft_axis_tuser = head_user;
+
+  assign out_pop = (m_axis_tvalid && m_axis_tready) || (m_soft_axis_tvalid && m_soft_axis_tready);
+
+  assign frame_event = out_pop && head_last;
+  assign frame_half = head_user[`EKT_ST_HALF_LSB+:`EKT_HALF_W];
+  assign frame_fail = head_user[`EKT_ST_FAIL_BIT];
+  assign frame_lenerr = head_user[`EKT_ST_LENERR_BIT];
   assign busy = (state_reg != ST_IDLE) || !out_empty;
 
 endmodule
