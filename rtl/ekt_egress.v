@@ -56,12 +56,11 @@ module ekt_egress #(
   output wire order_pop;
 
   input wire [NENG*3*`EKT_SLOT_W-1:0] slot_state;
-  // Egress takes only the descriptor fields it reports, and only D and the
-  // sign of R from each sample.
+  // Egress takes only the descriptor fields it reports.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NENG*3*DESC_W-1:0] slot_desc;
-  input wire [NENG*WORD_W-1:0] egr_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [NENG*WORD_W-1:0] egr_rd_data;
 
   output wire [NENG-1:0] egr_take;
   output wire [`EKT_SLOT_IDX_W-1:0] egr_take_slot;
@@ -162,6 +161,14 @@ module ekt_egress #(
       lenerr_reg <= head_desc[DS_LENERR_BIT];
       fail_reg <= head_desc[DS_FAIL_BIT];
       half_reg <= head_desc[DS_HALF_LSB+:`EKT_HALF_W];
+    end
+  end
+
+  // EXPORT steers every enable below, so it is reset unlike the rest of the copy
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      export_reg <= 1'b0;
+    end else if (take) begin
       export_reg <= head_desc[DS_PROFILE_LSB+PF_EXPORT_BIT];
     end
   end
@@ -284,20 +291,22 @@ module ekt_egress #(
   assign egr_free_slot = slot_reg;
   assign order_pop = take;
 
-  // Read data: D bits and R signs of the frame's engine
-  reg [ENG_MAX*TILE_SAMPLES-1:0] d_bits_all;
-  reg [ENG_MAX*TILE_SAMPLES-1:0] s_bits_all;
-  integer e;
+  // Read word of the frame's engine, its D bits and R signs
+  reg [ENG_MAX*WORD_W-1:0] word_pad;
+  reg [TILE_SAMPLES-1:0] read_d;
+  reg [TILE_SAMPLES-1:0] read_sign;
+  wire [WORD_W-1:0] read_word = word_pad[eng_reg*WORD_W+:WORD_W];
   integer n;
 
   always @(*) begin
-    d_bits_all = {ENG_MAX * TILE_SAMPLES{1'b0}};
-    s_bits_all = {ENG_MAX * TILE_SAMPLES{1'b0}};
-    for (e = 0; e < NENG; e = e + 1) begin
-      for (n = 0; n < TILE_SAMPLES; n = n + 1) begin
-        d_bits_all[e*TILE_SAMPLES+n] = egr_rd_data[e*WORD_W+n*SAMPLE_W+SMP_D_BIT];
-        s_bits_all[e*TILE_SAMPLES+n] = egr_rd_data[e*WORD_W+n*SAMPLE_W+SMP_R_LSB+R_W-1];
-      end
+    word_pad = {ENG_MAX * WORD_W{1'b0}};
+    word_pad[NENG*WORD_W-1:0] = egr_rd_data;
+  end
+
+  always @(*) begin
+    for (n = 0; n < TILE_SAMPLES; n = n + 1) begin
+      read_d[n] = read_word[n*SAMPLE_W+SMP_D_BIT];
+      read_sign[n] = read_word[n*SAMPLE_W+SMP_R_LSB+R_W-1];
     end
   end
 
@@ -318,10 +327,11 @@ module ekt_egress #(
 
   always @(posedge clk) begin
     if (data_valid) begin
-      capture_tag_reg <= data_tag;
-      capture_d_reg <= d_bits_all[eng_reg*TILE_SAMPLES+:TILE_SAMPLES];
-      capture_diff_reg <= d_bits_all[eng_reg*TILE_SAMPLES+:TILE_SAMPLES] ^
-          s_bits_all[eng_reg*TILE_SAMPLES+:TILE_SAMPLES];
+      capture_tag_reg  <= data_tag;
+      capture_diff_reg <= read_d ^ read_sign;
+    end
+    if (data_valid && !export_reg) begin
+      capture_d_reg <= read_d;
     end
   end
 
@@ -336,7 +346,7 @@ module ekt_egress #(
 
   always @(posedge clk) begin : dbuf_write
     integer r;
-    if (capture_info) begin
+    if (capture_info && !export_reg) begin
       for (r = 0; r < MPAR; r = r + 1) begin
         dbuf_reg[{
           capture_half, r[LOG2M-1:0]
@@ -485,12 +495,16 @@ module ekt_egress #(
 
   always @(posedge clk) begin
     if (row_load) begin
-      row_bits_reg <= dbuf_reg[{x_half_reg, x_row}];
       row_frame_end_reg <= x_frame_end;
     end
     if (row_move) begin
-      shifted_reg <= row_bits_reg >> scol_reg;
       chunk_frame_end_reg <= row_frame_end_reg;
+    end
+    if (row_load && !export_reg) begin
+      row_bits_reg <= dbuf_reg[{x_half_reg, x_row}];
+    end
+    if (row_move && !export_reg) begin
+      shifted_reg <= row_bits_reg >> scol_reg;
     end
   end
 
@@ -512,30 +526,35 @@ module ekt_egress #(
   assign status[`EKT_ST_PROF_LSB+:`EKT_PROF_W] = pidx_reg;
   assign status[`EKT_ST_W-1:`EKT_ST_PROF_LSB+`EKT_PROF_W] = {(`EKT_ST_W - `EKT_ST_PROF_LSB - `EKT_PROF_W) {1'b0}};
 
-  reg push;
-  reg [FIFO_W-1:0] push_data;
-  reg frame_out_done;
+  // Beat push and accumulator
+  wire flush_push = flush_reg && !out_full;
+  wire pack_last = pack && chunk_frame_last && (total <= 7'd32);
+  wire pack_carry = pack && !pack_last && (total >= 7'd32);
+  wire pack_append = pack && !pack_last && (total < 7'd32);
+  wire acc_clear = flush_push || pack_last;
+  wire frame_out_done = acc_clear;
+  wire push = acc_clear || pack_carry;
 
-  always @(*) begin
-    push = 1'b0;
-    push_data = {FIFO_W{1'b0}};
-    frame_out_done = 1'b0;
-    if (flush_reg) begin
-      if (!out_full) begin
-        push = 1'b1;
-        push_data = {export_reg, status, 1'b1, {(SOFT_W - OUT_W) {1'b0}}, acc_reg};
-        frame_out_done = 1'b1;
+  wire [OUT_W-1:0] hard_beat = flush_reg ? acc_reg : combined[OUT_W-1:0];
+  wire [SOFT_W-1:0] soft_beat;
+  wire [SOFT_W-1:0] beat = export_reg ? soft_beat : {{(SOFT_W - OUT_W) {1'b0}}, hard_beat};
+  wire [`EKT_ST_W-1:0] beat_user = frame_out_done ? status : {`EKT_ST_W{1'b0}};
+  wire [FIFO_W-1:0] push_data = {export_reg, beat_user, frame_out_done, beat};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_count_reg <= 5'd0;
+      flush_reg <= 1'b0;
+    end else begin
+      if (acc_clear) begin
+        acc_count_reg <= 5'd0;
+      end else if (pack_carry || pack_append) begin
+        acc_count_reg <= total[4:0];
       end
-    end else if (pack) begin
-      if (chunk_frame_last && total <= 7'd32) begin
-        push = 1'b1;
-        push_data = {export_reg, status, 1'b1, {(SOFT_W - OUT_W) {1'b0}}, combined[OUT_W-1:0]};
-        frame_out_done = 1'b1;
-      end else if (total >= 7'd32) begin
-        push = 1'b1;
-        push_data = {
-          export_reg, {`EKT_ST_W{1'b0}}, 1'b0, {(SOFT_W - OUT_W) {1'b0}}, combined[OUT_W-1:0]
-        };
+      if (flush_push) begin
+        flush_reg <= 1'b0;
+      end else if (pack_carry) begin
+        flush_reg <= chunk_frame_last;
       end
     end
   end
@@ -543,30 +562,48 @@ module ekt_egress #(
   always @(posedge clk) begin
     if (!rst_n) begin
       acc_reg <= {OUT_W{1'b0}};
-      acc_count_reg <= 5'd0;
-      flush_reg <= 1'b0;
-    end else begin
-      if (flush_reg) begin
-        if (!out_full) begin
-          flush_reg <= 1'b0;
-          acc_reg <= {OUT_W{1'b0}};
-          acc_count_reg <= 5'd0;
-        end
-      end else if (pack) begin
-        if (chunk_frame_last && total <= 7'd32) begin
-          acc_reg <= {OUT_W{1'b0}};
-          acc_count_reg <= 5'd0;
-        end else if (total >= 7'd32) begin
-          acc_reg <= combined[2*OUT_W-1:OUT_W];
-          acc_count_reg <= total[4:0];
-          flush_reg <= chunk_frame_last;
-        end else begin
-          acc_reg <= combined[OUT_W-1:0];
-          acc_count_reg <= total[4:0];
-        end
+    end else if (!export_reg) begin
+      if (acc_clear) begin
+        acc_reg <= {OUT_W{1'b0}};
+      end else if (pack_carry) begin
+        acc_reg <= combined[2*OUT_W-1:OUT_W];
+      end else if (pack_append) begin
+        acc_reg <= combined[OUT_W-1:0];
       end
     end
   end
+
+  // Soft bytes of exported frames, moved by the same control
+  wire soft_capture = data_valid && export_reg;
+  wire soft_write = capture_info && export_reg;
+  wire soft_row_load = row_load && export_reg;
+  wire soft_row_move = row_move && export_reg;
+
+  ekt_egress_soft #(
+      .MPAR(MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_soft (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_word(read_word),
+      .capture_enable(soft_capture),
+      .write_enable(soft_write),
+      .write_half(capture_half),
+      .write_word(capture_word),
+      .row_load(soft_row_load),
+      .row_half(x_half_reg),
+      .row_index(x_row),
+      .row_move(soft_row_move),
+      .shift(scol_reg),
+      .chunk(chunk_reg),
+      .chunk_length(chunk_length),
+      .acc_count(acc_count_reg),
+      .acc_clear(acc_clear && export_reg),
+      .acc_carry(pack_carry && export_reg),
+      .acc_append(pack_append && export_reg),
+      .beat_from_acc(flush_reg),
+      .beat(soft_beat)
+  );
 
   // Frame sequencing
   always @(posedge clk) begin

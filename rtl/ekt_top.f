@@ -2,6 +2,7 @@
 ekt_fifo.v
 ekt_gearbox.v
 ekt_band_buffer.v
+ekt_egress_soft.v
 ekt_ingress.v
 ekt_egress.v
 ekt_csr.v
