@@ -1,4 +1,4 @@
-// Register block testbench: counter and histogram saturation
+// Register block testbench: counter saturation and the profile registers
 `include "ekt_defs.vh"
 
 module tb_csr #(
@@ -42,6 +42,7 @@ module tb_csr #(
   logic frame_lenerr;
   logic [4*NENG-1:0] skip_row_inc;
   logic [4*NENG-1:0] skip_col_inc;
+  logic [`EKT_NPROF*PROFILE_W-1:0] profiles;
 
   ekt_csr #(
       .NENG(NENG),
@@ -59,7 +60,7 @@ module tb_csr #(
       .s_apb_pready(pready),
       .s_apb_prdata(prdata),
       .s_apb_pslverr(pslverr),
-      .profiles(),
+      .profiles(profiles),
       .engine_en(),
       .frame_event(frame_event),
       .frame_half(frame_half),
@@ -269,26 +270,7 @@ module tb_csr #(
     return missed;
   endfunction
 
-  initial begin
-    void'($value$plusargs("seed=%d", seed));
-    void'($value$plusargs("test=%s", test_name));
-    void'($value$plusargs("rounds=%d", rounds));
-    void'($urandom(seed));
-    if (test_name != "csr_saturation") $fatal(1, "unknown test %s", test_name);
-
-    rst_n        = 1'b0;
-    psel         = 1'b0;
-    penable      = 1'b0;
-    pwrite       = 1'b0;
-    paddr        = '0;
-    pwdata       = '0;
-    pstrb        = '0;
-    frame_event  = 1'b0;
-    frame_half   = '0;
-    frame_fail   = 1'b0;
-    frame_lenerr = 1'b0;
-    skip_row_inc = '0;
-    skip_col_inc = '0;
+  task automatic saturation_test();
     for (int index = 0; index < NCOUNT; index++) expected[index] = 0;
     repeat (6) @(posedge clk);
     rst_n <= 1'b1;
@@ -327,6 +309,295 @@ module tb_csr #(
     if (missed_covers() != 0) $fatal(1, "seed %0d: saturation not reached on every counter", seed);
     $display("seed %0d, %s at NENG=%0d: %0d rounds, %0d reads, every counter and bin held at 2^32 - 1", seed,
              test_name, NENG, rounds, reads);
+  endtask
+
+  // Profile registers: the test keeps each profile's staging and active words
+  // and rebuilds the profile vector from the active words, so a field that
+  // lands on a neighbour's bits in the vector shows up too.
+  localparam integer NPROF = `EKT_NPROF;
+  localparam integer PROF_REGS = 10;
+  localparam integer REG_CTRL = 0;
+  localparam integer REG_SHORT = 1;
+  localparam integer REG_ALPHA = 2;
+  localparam integer REG_BETA = 6;
+  localparam integer EXPORT_BIT = 17;
+  localparam logic [31:0] CTRL_MASK = 32'h3F03_0703;
+  localparam logic [31:0] SHORT_MASK = 32'h003F_003F;
+  localparam logic [31:0] ALPHA_MASK = 32'h1F1F_1F1F;
+  localparam logic [31:0] BETA_MASK = 32'h7F7F_7F7F;
+
+  logic [31:0] staged[NPROF][PROF_REGS];
+  logic [31:0] active[NPROF][PROF_REGS];
+  bit vector_check = 0;
+  int vector_checks = 0;
+  int export_rises = 0;
+  int export_falls = 0;
+  int export_staged_only = 0;
+  int export_rejected = 0;
+
+  function automatic logic [11:0] profile_address(int p, int index);
+    return 12'(`EKT_REG_PROF_BASE + p * `EKT_REG_PROF_STRIDE + 4 * index);
+  endfunction
+
+  function automatic logic [31:0] register_mask(int index);
+    if (index == REG_CTRL) return CTRL_MASK;
+    if (index == REG_SHORT) return SHORT_MASK;
+    if (index < REG_BETA) return ALPHA_MASK;
+    return BETA_MASK;
+  endfunction
+
+  function automatic bit value_allowed(int index, logic [31:0] value);
+    case (index)
+      REG_CTRL:  return value[1:0] != 2'd3 && value[29:24] <= VMAX;
+      REG_SHORT: return value[5:0] <= `EKT_SMAX && value[21:16] <= `EKT_SMAX;
+      default: begin
+        for (int field = 0; field < 4; field++) begin
+          if (index < REG_BETA && value[field*8+:5] > `EKT_ALPHA_MAX) return 0;
+          if (index >= REG_BETA && value[field*8+:7] > (1 << BETA_W) - 1) return 0;
+        end
+        return 1;
+      end
+    endcase
+  endfunction
+
+  // Reset words as the interface chapter gives them
+  task automatic reset_words();
+    int alpha_table[8] = '{0, 4, 6, 8, 10, 12, 13, 14};
+    int beta_table [8] = '{3, 5, 7, 9, 11, 13, 14, 15};
+    for (int p = 0; p < NPROF; p++) begin
+      staged[p][REG_CTRL]  = (3 << 8) | (1 << 16) | (VMAX << 24);
+      staged[p][REG_SHORT] = 0;
+      for (int i = 0; i < 4; i++) begin
+        staged[p][REG_ALPHA+i] = 0;
+        staged[p][REG_BETA+i]  = 0;
+        for (int field = 0; field < 4; field++) begin
+          int h = 4 * i + field;
+          staged[p][REG_ALPHA+i] |= ((h < 8) ? alpha_table[h] : 15) << (8 * field);
+          staged[p][REG_BETA+i] |= (beta_table[(h<8)?h : 7] << (Q - 4)) << (8 * field);
+        end
+      end
+      active[p] = staged[p];
+    end
+  endtask
+
+  function automatic logic [PROFILE_W-1:0] expected_vector(int p);
+    logic [PROFILE_W-1:0] vector = '0;
+    logic [31:0] ctrl = active[p][REG_CTRL];
+    logic [31:0] short_word = active[p][REG_SHORT];
+    vector[PF_CODE_LSB+:`EKT_CODE_W] = ctrl[1:0];
+    vector[PF_LIMIT_LSB+:`EKT_LIMIT_W] = ctrl[10:8];
+    vector[PF_ET_BIT] = ctrl[16];
+    vector[PF_EXPORT_BIT] = ctrl[EXPORT_BIT];
+    vector[PF_THR_LSB+:THR_W] = ctrl[24+:THR_W];
+    vector[PF_SROW_LSB+:`EKT_SHORT_W] = short_word[5:0];
+    vector[PF_SCOL_LSB+:`EKT_SHORT_W] = short_word[21:16];
+    for (int h = 0; h < `EKT_NHALF; h++) begin
+      logic [31:0] alpha_word = active[p][REG_ALPHA+h/4];
+      logic [31:0] beta_word = active[p][REG_BETA+h/4];
+      vector[PF_ALPHA_LSB+h*`EKT_ALPHA_W+:`EKT_ALPHA_W] = alpha_word[(h%4)*8+:`EKT_ALPHA_W];
+      vector[PF_BETA_LSB+h*BETA_W+:BETA_W] = beta_word[(h%4)*8+:BETA_W];
+    end
+    return vector;
+  endfunction
+
+  // Active vectors in every cycle
+  always @(negedge clk) begin
+    if (vector_check) begin
+      for (int p = 0; p < NPROF; p++) begin
+        logic [PROFILE_W-1:0] expected_profile;
+        logic [PROFILE_W-1:0] got_profile;
+        expected_profile = expected_vector(p);
+        got_profile = profiles[p*PROFILE_W+:PROFILE_W];
+        if (got_profile !== expected_profile) begin
+          $display("profile %0d vector: got %h", p, got_profile);
+          $display("profile %0d vector: expected %h", p, expected_profile);
+          $display("profile %0d: EXPORT at bit %0d got %b, expected %b", p, PF_EXPORT_BIT, got_profile[PF_EXPORT_BIT],
+                   expected_profile[PF_EXPORT_BIT]);
+          $fatal(1, "seed %0d, cycle %0d: active profile %0d differs", seed, cycle, p);
+        end
+      end
+      vector_checks++;
+    end
+  end
+
+  task automatic read_profile(int p, int index);
+    logic [31:0] value;
+    logic error;
+    apb(0, profile_address(p, index), $urandom, value, error);
+    reads++;
+    if (error) $fatal(1, "seed %0d: read of profile %0d register %0d ended with PSLVERR", seed, p, index);
+    if (value !== staged[p][index]) begin
+      $display("profile %0d register %0d read 0x%08x, expected 0x%08x", p, index, value, staged[p][index]);
+      if (index == REG_CTRL) $display("EXPORT read %b, expected %b", value[EXPORT_BIT], staged[p][index][EXPORT_BIT]);
+      $fatal(1, "seed %0d, cycle %0d: profile register mismatch", seed, cycle);
+    end
+  endtask
+
+  // The reference is updated in the cycle after the access phase, the first
+  // cycle in which the write is seen.
+  task automatic write_profile(int p, int index, logic [31:0] value);
+    bit allowed = value_allowed(index, value);
+    write(profile_address(p, index), value, !allowed, $sformatf("write of profile %0d register %0d", p, index));
+    if (index == REG_CTRL && value[EXPORT_BIT] != staged[p][index][EXPORT_BIT] && !allowed) export_rejected++;
+    if (allowed) staged[p][index] = value & register_mask(index);
+    if (index == REG_CTRL && staged[p][index][EXPORT_BIT] != active[p][index][EXPORT_BIT]) export_staged_only++;
+  endtask
+
+  task automatic commit(logic [7:0] selected);
+    write(`EKT_REG_COMMIT, {24'($urandom), selected}, 0, "COMMIT");
+    for (int p = 0; p < NPROF; p++) begin
+      if (!selected[p]) continue;
+      if (!active[p][REG_CTRL][EXPORT_BIT] && staged[p][REG_CTRL][EXPORT_BIT]) export_rises++;
+      if (active[p][REG_CTRL][EXPORT_BIT] && !staged[p][REG_CTRL][EXPORT_BIT]) export_falls++;
+      active[p] = staged[p];
+    end
+  endtask
+
+  task automatic read_all_profiles();
+    for (int p = 0; p < NPROF; p++) for (int index = 0; index < PROF_REGS; index++) read_profile(p, index);
+  endtask
+
+  // A legal word with random bits outside the fields, or now and then one
+  // field out of range
+  function automatic logic [31:0] random_word(int index);
+    logic [31:0] value = $urandom;
+    case (index)
+      REG_CTRL: begin
+        value[1:0]   = 2'($urandom_range(2, 0));
+        value[29:24] = 6'($urandom_range(VMAX, 0));
+      end
+      REG_SHORT: begin
+        value[5:0]   = 6'($urandom_range(`EKT_SMAX, 0));
+        value[21:16] = 6'($urandom_range(`EKT_SMAX, 0));
+      end
+      default: begin
+        for (int field = 0; field < 4; field++) begin
+          if (index < REG_BETA) value[field*8+:5] = 5'($urandom_range(`EKT_ALPHA_MAX, 0));
+          else value[field*8+:7] = 7'($urandom_range((1 << BETA_W) - 1, 0));
+        end
+      end
+    endcase
+    // At Q = 6 every THR and beta value is legal
+    if ($urandom_range(9, 0) == 0) begin
+      if (index == REG_CTRL && VMAX < 63 && $urandom_range(1, 0)) value[29:24] = 6'($urandom_range(63, VMAX + 1));
+      else if (index == REG_CTRL) value[1:0] = 2'd3;
+      else if (index == REG_SHORT) value[5:0] = 6'($urandom_range(63, `EKT_SMAX + 1));
+      else if (index < REG_BETA) value[8+:5] = 5'($urandom_range(31, `EKT_ALPHA_MAX + 1));
+      else if (BETA_W < 7) value[16+:7] = 7'($urandom_range(127, 1 << BETA_W));
+    end
+    return value;
+  endfunction
+
+  task automatic reset_pulse();
+    vector_check = 0;
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_words();
+    @(negedge clk);
+    vector_check = 1;
+  endtask
+
+  task automatic export_test();
+    logic [31:0] ctrl;
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_words();
+    @(negedge clk);
+    vector_check = 1;
+
+    // Reset value, EXPORT clear everywhere
+    read_all_profiles();
+
+    // EXPORT alone, then beside each neighbour, staged but not active
+    for (int p = 0; p < NPROF; p++) begin
+      write_profile(p, REG_CTRL, 32'(1) << EXPORT_BIT);
+      read_profile(p, REG_CTRL);
+      write_profile(p, REG_CTRL, (32'(1) << 16) | (32'(1) << 18));
+      read_profile(p, REG_CTRL);
+      write_profile(p, REG_CTRL, 32'(2) | (32'(7) << 8) | (32'(3) << 16) | (32'(VMAX) << 24));
+      read_profile(p, REG_CTRL);
+      write_profile(p, REG_CTRL, 32'hFFFF_FFFF & ~(32'h3F << 24) & ~32'h3);
+      read_profile(p, REG_CTRL);
+      quiet(2);
+    end
+
+    // Commit half of them, then the rest
+    commit(8'h55);
+    read_all_profiles();
+    commit(8'hAA);
+    quiet(2);
+
+    // EXPORT cleared with every other field kept
+    for (int p = 0; p < NPROF; p++) begin
+      ctrl = staged[p][REG_CTRL] & ~(32'(1) << EXPORT_BIT);
+      write_profile(p, REG_CTRL, ctrl);
+      read_profile(p, REG_CTRL);
+    end
+    commit(8'hFF);
+    quiet(2);
+
+    // A rejected write must not set EXPORT
+    for (int p = 0; p < NPROF; p++) begin
+      write_profile(p, REG_CTRL, staged[p][REG_CTRL] | (32'(1) << EXPORT_BIT) | 32'h3);
+      read_profile(p, REG_CTRL);
+    end
+    commit(8'hFF);
+
+    // Random staging writes, reads and commits
+    for (int round = 0; round < rounds * 60; round++) begin
+      int p = $urandom_range(NPROF - 1, 0);
+      int index = ($urandom_range(1, 0) == 0) ? REG_CTRL : $urandom_range(PROF_REGS - 1, 0);
+      int choice = $urandom_range(9, 0);
+      if (choice < 2) commit(8'($urandom));
+      else if (choice < 4) read_profile(p, index);
+      else write_profile(p, index, random_word(index));
+      if ($urandom_range(3, 0) == 0) quiet($urandom_range(3, 1));
+    end
+    read_all_profiles();
+
+    // Reset with EXPORT set in staging and active copies
+    for (int p = 0; p < NPROF; p++) write_profile(p, REG_CTRL, staged[p][REG_CTRL] | (32'(1) << EXPORT_BIT));
+    commit(8'hFF);
+    for (int p = 0; p < NPROF; p += 2) write_profile(p, REG_CTRL, staged[p][REG_CTRL] & ~(32'(1) << EXPORT_BIT));
+    quiet(2);
+    reset_pulse();
+    read_all_profiles();
+
+    $display("EXPORT: %0d commits that set it, %0d that cleared it, %0d writes staged without commit, %0d rejected",
+             export_rises, export_falls, export_staged_only, export_rejected);
+    if (export_rises == 0 || export_falls == 0 || export_staged_only == 0 || export_rejected == 0)
+      $fatal(1, "seed %0d: an EXPORT case was not reached", seed);
+    $display("seed %0d, %s at NENG=%0d LLR_WIDTH=%0d: %0d reads, profile vectors checked in %0d cycles", seed,
+             test_name, NENG, LLR_WIDTH, reads, vector_checks);
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($urandom(seed));
+
+    rst_n        = 1'b0;
+    psel         = 1'b0;
+    penable      = 1'b0;
+    pwrite       = 1'b0;
+    paddr        = '0;
+    pwdata       = '0;
+    pstrb        = '0;
+    frame_event  = 1'b0;
+    frame_half   = '0;
+    frame_fail   = 1'b0;
+    frame_lenerr = 1'b0;
+    skip_row_inc = '0;
+    skip_col_inc = '0;
+
+    case (test_name)
+      "csr_saturation": saturation_test();
+      "csr_export": export_test();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
     $display("TEST PASSED");
     $finish;
   end
