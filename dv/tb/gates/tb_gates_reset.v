@@ -16,6 +16,7 @@ module tb_gates_reset;
   reg s_axis_tlast;
   reg [2:0] s_axis_tuser;
   reg m_axis_tready;
+  reg m_soft_axis_tready;
   reg s_apb_psel;
   reg s_apb_penable;
   reg s_apb_pwrite;
@@ -34,6 +35,10 @@ module tb_gates_reset;
   wire [31:0] m_axis_tdata;
   wire m_axis_tlast;
   wire [31:0] m_axis_tuser;
+  wire m_soft_axis_tvalid;
+  wire [255:0] m_soft_axis_tdata;
+  wire m_soft_axis_tlast;
+  wire [31:0] m_soft_axis_tuser;
   wire s_apb_pready;
   wire [31:0] s_apb_prdata;
   wire s_apb_pslverr;
@@ -58,6 +63,11 @@ module tb_gates_reset;
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser),
+      .m_soft_axis_tvalid(m_soft_axis_tvalid),
+      .m_soft_axis_tready(m_soft_axis_tready),
+      .m_soft_axis_tdata(m_soft_axis_tdata),
+      .m_soft_axis_tlast(m_soft_axis_tlast),
+      .m_soft_axis_tuser(m_soft_axis_tuser),
       .s_apb_psel(s_apb_psel),
       .s_apb_penable(s_apb_penable),
       .s_apb_pwrite(s_apb_pwrite),
@@ -100,6 +110,8 @@ module tb_gates_reset;
       check_known("s_axis_tready", s_axis_tready, 1'b1);
       check_known("m_axis_tvalid", m_axis_tvalid, 1'b1);
       check_known("m_axis_tlast", m_axis_tlast, 1'b0);
+      check_known("m_soft_axis_tvalid", m_soft_axis_tvalid, 1'b1);
+      check_known("m_soft_axis_tlast", m_soft_axis_tlast, 1'b0);
       check_known("s_apb_pready", s_apb_pready, 1'b1);
       check_known("s_apb_pslverr", s_apb_pslverr, 1'b0);
       check_known("irq", irq, 1'b0);
@@ -143,6 +155,7 @@ module tb_gates_reset;
     s_axis_tlast = 1'b0;
     s_axis_tuser = 3'd0;
     m_axis_tready = 1'b1;
+    m_soft_axis_tready = 1'b1;
     s_apb_psel = 1'b0;
     s_apb_penable = 1'b0;
     s_apb_pwrite = 1'b0;
