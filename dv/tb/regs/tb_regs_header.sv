@@ -35,6 +35,11 @@ module tb_regs_header #(
   wire [31:0] m_axis_tdata;
   wire m_axis_tlast;
   wire [31:0] m_axis_tuser;
+  wire m_soft_axis_tvalid;
+  logic m_soft_axis_tready = 1'b1;
+  wire [255:0] m_soft_axis_tdata;
+  wire m_soft_axis_tlast;
+  wire [31:0] m_soft_axis_tuser;
   logic psel = 1'b0;
   logic penable = 1'b0;
   logic pwrite = 1'b0;
@@ -71,6 +76,11 @@ module tb_regs_header #(
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser),
+      .m_soft_axis_tvalid(m_soft_axis_tvalid),
+      .m_soft_axis_tready(m_soft_axis_tready),
+      .m_soft_axis_tdata(m_soft_axis_tdata),
+      .m_soft_axis_tlast(m_soft_axis_tlast),
+      .m_soft_axis_tuser(m_soft_axis_tuser),
       .s_apb_psel(psel),
       .s_apb_penable(penable),
       .s_apb_pwrite(pwrite),
@@ -230,6 +240,7 @@ module tb_regs_header #(
     chapter_field("EKT_PROF_CTRL_CODE", 0, 2);
     chapter_field("EKT_PROF_CTRL_LIMIT", 8, 3);
     chapter_field("EKT_PROF_CTRL_ET", 16, 1);
+    chapter_field("EKT_PROF_CTRL_EXPORT", 17, 1);
     chapter_field("EKT_PROF_CTRL_THR", 24, 6);
     compare("EKT_PROF_CODE_128_106", h("EKT_PROF_CODE_128_106"), 0);
     compare("EKT_PROF_CODE_128_113", h("EKT_PROF_CODE_128_113"), 1);
@@ -255,6 +266,7 @@ module tb_regs_header #(
     compare("EKT_REG_PROF_SHORT_RESET", h("EKT_REG_PROF_SHORT_RESET"), 0);
     compare("EKT_PROF_CTRL_LIMIT_RESET", h("EKT_PROF_CTRL_LIMIT_RESET"), 3);
     compare("EKT_PROF_CTRL_ET_RESET", h("EKT_PROF_CTRL_ET_RESET"), 1);
+    compare("EKT_PROF_CTRL_EXPORT_RESET", h("EKT_PROF_CTRL_EXPORT_RESET"), 0);
     for (int q = 4; q <= 6; q++) begin
       compare(args("EKT_PROF_CTRL_RESET", q), h("EKT_PROF_CTRL_RESET", q), chapter_ctrl_reset(q));
       for (int i = 0; i < 4; i++)
@@ -339,6 +351,9 @@ module tb_regs_header #(
       compare($sformatf("PROF[%0d].CTRL ET field after reset", p),
               (value >> h("EKT_PROF_CTRL_ET_LSB")) & mask(h("EKT_PROF_CTRL_ET_W")),
               h("EKT_PROF_CTRL_ET_RESET"));
+      compare($sformatf("PROF[%0d].CTRL EXPORT field after reset", p),
+              (value >> h("EKT_PROF_CTRL_EXPORT_LSB")) & mask(h("EKT_PROF_CTRL_EXPORT_W")),
+              h("EKT_PROF_CTRL_EXPORT_RESET"));
       compare($sformatf("PROF[%0d].CTRL THR field after reset", p),
               (value >> h("EKT_PROF_CTRL_THR_LSB")) & mask(h("EKT_PROF_CTRL_THR_W")), VMAX);
       expect_reg($sformatf("PROF[%0d].SHORT against EKT_REG_PROF_SHORT_RESET", p),
@@ -445,6 +460,7 @@ module tb_regs_header #(
     fields.push_back(field("CODE", "EKT_PROF_CTRL_CODE", code_max));
     fields.push_back(field("LIMIT", "EKT_PROF_CTRL_LIMIT", mask(h("EKT_PROF_CTRL_LIMIT_W"))));
     fields.push_back(field("ET", "EKT_PROF_CTRL_ET", 1));
+    fields.push_back(field("EXPORT", "EKT_PROF_CTRL_EXPORT", 1));
     fields.push_back(field("THR", "EKT_PROF_CTRL_THR", VMAX));
     walk_register($sformatf("PROF[%0d].CTRL", p), h("EKT_REG_PROF_CTRL", p), fields);
     fields.delete();
@@ -475,6 +491,27 @@ module tb_regs_header #(
         out_user.push_back(m_axis_tuser);
         out_frame_beats.push_back(out_beat_count);
         out_beat_count = 0;
+      end
+    end
+  end
+
+  // Soft output beats, and the status of each TLAST beat
+  logic [255:0] soft_data[$];
+  int soft_user[$];
+  int soft_frame_beats[$];
+  int soft_beat_count = 0;
+  int soft_user_not_zero = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && m_soft_axis_tvalid && m_soft_axis_tready) begin
+      soft_data.push_back(m_soft_axis_tdata);
+      soft_beat_count++;
+      if (m_soft_axis_tlast) begin
+        soft_user.push_back(m_soft_axis_tuser);
+        soft_frame_beats.push_back(soft_beat_count);
+        soft_beat_count = 0;
+      end else if (m_soft_axis_tuser != 0) begin
+        soft_user_not_zero++;
       end
     end
   end
@@ -535,10 +572,6 @@ module tb_regs_header #(
   task automatic check_frame(int p, bit lenerr);
     int user = out_user[$];
     int beats = out_frame_beats[$];
-    int half = ekt_dpi_frame_half();
-    int corrected = ekt_dpi_frame_corrected();
-    int failure = ekt_dpi_frame_failure();
-    int composed;
     int wrong_beats = 0;
     if (beats != ekt_dpi_out_beats() || user != ekt_dpi_out_user()) begin
       $display("mismatch: frame of profile %0d has %0d beats and status 0x%08x, model %0d and 0x%08x",
@@ -558,6 +591,14 @@ module tb_regs_header #(
       $display("mismatch: frame of profile %0d has %0d wrong beats", p, wrong_beats);
       errors++;
     end
+    check_status(p, lenerr, user);
+  endtask
+
+  task automatic check_status(int p, bit lenerr, int user);
+    int half = ekt_dpi_frame_half();
+    int corrected = ekt_dpi_frame_corrected();
+    int failure = ekt_dpi_frame_failure();
+    int composed;
     composed = ((half & mask(h("EKT_FRAME_ST_HALF_W"))) << h("EKT_FRAME_ST_HALF_LSB")) |
         ((corrected & mask(h("EKT_FRAME_ST_CORR_W"))) << h("EKT_FRAME_ST_CORR_LSB")) |
         (failure ? h("EKT_FRAME_ST_FAIL") : 0) | (lenerr ? h("EKT_FRAME_ST_LENERR") : 0) |
@@ -585,12 +626,63 @@ module tb_regs_header #(
     end
   endtask
 
+  task automatic wait_soft_frames(int count);
+    int cycles = 0;
+    while (soft_user.size() < count) begin
+      @(posedge clk);
+      if (++cycles > 500000) $fatal(1, "exported frame %0d not delivered", count - 1);
+    end
+  endtask
+
+  // An exported frame: the D bit of every byte against the model's hard
+  // output, bytes past the end zero, and the status word. The model gives no
+  // R'_out here, so MAG and SIGN are only checked for their range, MAG below
+  // 2^Q and SIGN clear where MAG is zero.
+  task automatic check_soft_frame(int p, int k, int s_rows, int s_cols, bit lenerr);
+    int user = soft_user[$];
+    int beats = soft_frame_beats[$];
+    int positions = (k - s_rows) * (k - s_cols);
+    int wrong_bytes = 0;
+    if (beats != ekt_dpi_out_beats()) begin
+      $display("mismatch: exported frame of profile %0d has %0d beats, model %0d", p, beats,
+               ekt_dpi_out_beats());
+      errors++;
+    end
+    for (int b = 0; b < beats && b < ekt_dpi_out_beats(); b++) begin
+      logic [255:0] got = soft_data[soft_data.size()-beats+b];
+      int hard = ekt_dpi_out_data(b);
+      for (int n = 0; n < 32; n++) begin
+        logic [7:0] byte_value = got[8*n+:8];
+        bit wrong;
+        if (32 * b + n < positions) begin
+          wrong = byte_value[7] != hard[n] || byte_value[5:0] >= (1 << Q) ||
+              (byte_value[5:0] == 0 && byte_value[6]);
+        end else begin
+          wrong = byte_value != 0;
+        end
+        if (wrong && wrong_bytes == 0)
+          $display("mismatch: exported frame of profile %0d beat %0d byte %0d: got 0x%02x, D %0d",
+                   p, b, n, byte_value, hard[n]);
+        if (wrong) wrong_bytes++;
+      end
+    end
+    if (wrong_bytes != 0) begin
+      $display("mismatch: exported frame of profile %0d has %0d wrong bytes", p, wrong_bytes);
+      errors++;
+    end
+    check_status(p, lenerr, user);
+  endtask
+
   // A profile programmed through the header's fields, and the same in the model
   task automatic program_profile(int p, int code_macro, int model_code, int s_rows, int s_cols,
-                                 int limit, bit early_term);
-    write_reg(h("EKT_REG_PROF_CTRL", p), (code_macro << h("EKT_PROF_CTRL_CODE_LSB")) |
-              ((limit - 1) << h("EKT_PROF_CTRL_LIMIT_LSB")) |
-              (int'(early_term) << h("EKT_PROF_CTRL_ET_LSB")) | (VMAX << h("EKT_PROF_CTRL_THR_LSB")));
+                                 int limit, bit early_term, bit export_frames);
+    int ctrl = (code_macro << h("EKT_PROF_CTRL_CODE_LSB")) |
+        ((limit - 1) << h("EKT_PROF_CTRL_LIMIT_LSB")) |
+        (int'(early_term) << h("EKT_PROF_CTRL_ET_LSB")) |
+        (int'(export_frames) << h("EKT_PROF_CTRL_EXPORT_LSB")) |
+        (VMAX << h("EKT_PROF_CTRL_THR_LSB"));
+    write_reg(h("EKT_REG_PROF_CTRL", p), ctrl);
+    expect_reg($sformatf("PROF[%0d].CTRL read back", p), h("EKT_REG_PROF_CTRL", p), ctrl);
     write_reg(h("EKT_REG_PROF_SHORT", p), (s_rows << h("EKT_PROF_SHORT_SROW_LSB")) |
               (s_cols << h("EKT_PROF_SHORT_SCOL_LSB")));
     for (int i = 0; i < 4; i++) begin
@@ -600,19 +692,22 @@ module tb_regs_header #(
     ekt_dpi_profile(p, model_code, s_rows, s_cols, limit, early_term, VMAX);
   endtask
 
-  // Two frames whose status words between them set and clear every field,
-  // with STATUS read while each side holds one of them
+  // Two hard frames whose status words between them set and clear every
+  // field, then an exported frame, with STATUS read while each side holds one
+  // of them
   task automatic frames();
     logic [32*Q-1:0] beats[$];
     int value;
+    int hard_beats;
+    int cycles;
     bit seen_engine = 0;
     int all_causes = h("EKT_IRQ_FRAME") | h("EKT_IRQ_FAIL") | h("EKT_IRQ_LENERR");
     string counters[$] = '{"EKT_REG_FRAMES", "EKT_REG_FAILURES", "EKT_REG_LENERRS",
                           "EKT_REG_SKIP_ROWS", "EKT_REG_SKIP_COLS"};
 
     ekt_dpi_profile_reset(Q);
-    program_profile(5, h("EKT_PROF_CODE_128_120"), 2, 48, 48, 1, 1);
-    program_profile(2, h("EKT_PROF_CODE_128_113"), 1, 40, 44, 2, 0);
+    program_profile(5, h("EKT_PROF_CODE_128_120"), 2, 48, 48, 1, 1, 0);
+    program_profile(2, h("EKT_PROF_CODE_128_113"), 1, 40, 44, 2, 0, 0);
     write_reg(h("EKT_REG_COMMIT"), h("EKT_COMMIT_PROF", 5) | h("EKT_COMMIT_PROF", 2));
     write_reg(h("EKT_REG_ENGINE_EN"), 1 << h("EKT_ENGINE_EN_LSB"));
     write_reg(h("EKT_REG_IRQ_ENABLE"), all_causes);
@@ -666,15 +761,51 @@ module tb_regs_header #(
     expect_reg("IRQ_STATUS after the second frame", h("EKT_REG_IRQ_STATUS"),
                h("EKT_IRQ_FRAME") | h("EKT_IRQ_LENERR") |
                (ekt_dpi_frame_failure() ? h("EKT_IRQ_FAIL") : 0));
+    if (soft_data.size() != 0) begin
+      $display("mismatch: frames of profiles with EXPORT clear sent %0d beats on m_soft_axis",
+               soft_data.size());
+      errors++;
+    end
+
+    // EXPORT set and committed, and the frame held at the soft port
+    write_reg(h("EKT_REG_IRQ_STATUS"), all_causes);
+    program_profile(6, h("EKT_PROF_CODE_128_106"), 0, 40, 36, 2, 1, 1);
+    write_reg(h("EKT_REG_COMMIT"), h("EKT_COMMIT_PROF", 6));
+    hard_beats = out_data.size();
+    build_frame(6, 40, 36, ((128 - 40) * (128 - 36) + 31) / 32, 1, 0, beats);
+    m_soft_axis_tready <= 1'b0;
+    send_beats(beats, 0, beats.size() - 1, 6);
+    cycles = 0;
+    while (!m_soft_axis_tvalid) begin
+      @(posedge clk);
+      if (++cycles > 500000) $fatal(1, "the exported frame never reached m_soft_axis");
+    end
+    repeat (20) @(posedge clk);
+    expect_reg("STATUS with a soft output beat held against EKT_STATUS_EGRESS_BUSY",
+               h("EKT_REG_STATUS"), h("EKT_STATUS_EGRESS_BUSY"));
+    m_soft_axis_tready <= 1'b1;
+    wait_soft_frames(1);
+    check_soft_frame(6, 106, 40, 36, 0);
+    if (out_data.size() != hard_beats) begin
+      $display("mismatch: the exported frame sent %0d beats on m_axis",
+               out_data.size() - hard_beats);
+      errors++;
+    end
+    if (soft_user_not_zero != 0) begin
+      $display("mismatch: %0d soft beats before TLAST had TUSER nonzero", soft_user_not_zero);
+      errors++;
+    end
+    expect_reg("IRQ_STATUS after the exported frame", h("EKT_REG_IRQ_STATUS"),
+               h("EKT_IRQ_FRAME") | (ekt_dpi_frame_failure() ? h("EKT_IRQ_FAIL") : 0));
 
     foreach (status_seen[name]) $display("status word: %s seen", name);
     if (status_seen.num() != 9) begin
-      $display("mismatch: the two frames left some status fields unexercised");
+      $display("mismatch: the frames left some status fields unexercised");
       errors++;
     end
 
     // Counters by the header's addresses, then a clear
-    expect_reg("FRAMES", h("EKT_REG_FRAMES"), 2);
+    expect_reg("FRAMES", h("EKT_REG_FRAMES"), 3);
     expect_reg("FAILURES", h("EKT_REG_FAILURES"), failures);
     expect_reg("LENERRS", h("EKT_REG_LENERRS"), 1);
     expect_reg("SKIP_ROWS", h("EKT_REG_SKIP_ROWS"), skip_rows);
