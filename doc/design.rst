@@ -486,6 +486,14 @@ effect from the next frame that names it after the commit, and never tears.
 The fields are encoded so that no invalid value can be held, and every
 profile resets to a valid value.
 
+EXPORT (bit 17 of PROF[p].CTRL) is staged and committed like every other
+profile field and sits at ``PF_EXPORT_BIT``, the top bit of the profile
+vector, so it reaches the descriptor with the rest of the snapshot and only
+egress reads it. The counters, the histogram and the interrupt causes take
+egress's frame event, which is a TLAST beat accepted on either output stream.
+Egress offers only the head of its one output queue, so there is never more
+than one such beat in a cycle.
+
 The address is decoded in the setup phase into a few registers, so that the
 access phase only applies a write or drives PRDATA from them. PREADY is low
 while ``rst_n`` is low, and a master may hold its transfer through the
