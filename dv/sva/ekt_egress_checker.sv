@@ -1,4 +1,4 @@
-// Egress head of the order FIFO and the halves of its D-bit band buffer
+// Egress head of the order FIFO, its band buffer halves and its output queue
 `include "ekt_defs.vh"
 
 module ekt_egress_checker (
@@ -19,7 +19,25 @@ module ekt_egress_checker (
     input wire                   row_load,
     input wire                   x_half,
     input wire                   x_half_end,
-    input wire                   x_fresh
+    input wire                   x_fresh,
+    input wire                   export_frame,
+    input wire                   soft_write,
+    input wire                   soft_row_load,
+    input wire                   m_axis_tvalid,
+    input wire                   m_axis_tready,
+    input wire [ `EKT_OUT_W-1:0] m_axis_tdata,
+    input wire                   m_axis_tlast,
+    input wire [  `EKT_ST_W-1:0] m_axis_tuser,
+    input wire                   m_soft_axis_tvalid,
+    input wire                   m_soft_axis_tready,
+    input wire [`EKT_SOFT_W-1:0] m_soft_axis_tdata,
+    input wire                   m_soft_axis_tlast,
+    input wire [  `EKT_ST_W-1:0] m_soft_axis_tuser,
+    input wire                   frame_event,
+    input wire [            2:0] out_count,
+    input wire [ `EKT_OUT_W-1:0] hard_acc,
+    input wire [`EKT_SOFT_W-1:0] soft_acc,
+    input wire [            4:0] acc_count
 );
 
   // head_ready_reg is formed from the head of the previous cycle, so the take
@@ -85,25 +103,141 @@ module ekt_egress_checker (
   c_dbuf_halves_full :
   cover property (@(posedge clk) disable iff (!rst_n) full == 2'b11);
 
+  // Soft halves follow the same flags as the D-bit halves
+  a_sbuf_fill_free :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_write |-> !full[capture_half])
+  else $error("egress: soft bytes written into full half %0d", capture_half);
+
+  a_sbuf_read_full :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_row_load |-> full[x_half]);
+
+  // Each accumulator is clear while the other kind of frame runs, and the
+  // soft one holds no byte at or above the fill count
+  a_hard_acc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) export_frame |-> hard_acc == '0);
+
+  a_soft_acc_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !export_frame |-> soft_acc == '0);
+
+  a_soft_acc_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) (soft_acc >> {acc_count, 3'b000}) == '0)
+  else $error("egress: soft accumulator has bytes at or above count %0d", acc_count);
+
+  // Output queue: one head, offered on its own stream until accepted
+  wire hard_accept = m_axis_tvalid && m_axis_tready;
+  wire soft_accept = m_soft_axis_tvalid && m_soft_axis_tready;
+  wire offered = m_axis_tvalid || m_soft_axis_tvalid;
+
+  a_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid && !m_soft_axis_tvalid);
+
+  a_one_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m_axis_tvalid && m_soft_axis_tvalid));
+
+  wire [`EKT_OUT_W+`EKT_ST_W:0] hard_beat = {m_axis_tlast, m_axis_tuser, m_axis_tdata};
+  wire [`EKT_SOFT_W+`EKT_ST_W:0] soft_beat = {
+    m_soft_axis_tlast, m_soft_axis_tuser, m_soft_axis_tdata
+  };
+
+  a_hard_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      hard_beat
+  ))
+  else $error("egress: m_axis beat withdrawn or changed before it was accepted");
+
+  a_soft_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_soft_axis_tvalid && !m_soft_axis_tready |=> m_soft_axis_tvalid && $stable(
+      soft_beat
+  ))
+  else $error("egress: m_soft_axis beat withdrawn or changed before it was accepted");
+
+  a_hard_user_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tlast |-> m_axis_tuser == '0);
+
+  a_soft_user_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_soft_axis_tvalid && !m_soft_axis_tlast |-> m_soft_axis_tuser == '0);
+
+  a_frame_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_event == (hard_accept && m_axis_tlast || soft_accept && m_soft_axis_tlast));
+
+  // The stream may change only after a TLAST beat has been accepted
+  logic after_last;
+  logic last_soft;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      after_last <= 1'b1;
+      last_soft  <= 1'b0;
+    end else if (hard_accept || soft_accept) begin
+      after_last <= hard_accept ? m_axis_tlast : m_soft_axis_tlast;
+      last_soft  <= soft_accept;
+    end
+  end
+
+  a_frame_one_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      offered && !after_last |-> m_soft_axis_tvalid == last_soft)
+  else $error("egress: a frame's beats moved to the other stream before its TLAST");
+
+  c_soft_last_both_ready :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      soft_accept && m_soft_axis_tlast && m_axis_tready && out_count > 3'd1);
+
+  c_soft_last_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_soft_axis_tvalid && m_soft_axis_tlast && !m_soft_axis_tready && m_axis_tready
+      && out_count > 3'd1);
+
+  c_soft_to_hard :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      soft_accept && m_soft_axis_tlast ##1 m_axis_tvalid);
+
+  c_hard_to_soft :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      hard_accept && m_axis_tlast ##1 m_soft_axis_tvalid);
+
 endmodule
 
 bind ekt_egress ekt_egress_checker u_egress_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .order_valid     (order_valid),
-    .order_data      (order_data),
-    .order_pop       (order_pop),
-    .head_state      (head_state),
-    .head_ready      (head_ready_reg),
-    .take            (take),
-    .read_active     (read_active_reg),
-    .read_half       (read_half_reg),
-    .capture_info    (capture_info),
-    .capture_half    (capture_half),
-    .capture_band_end(capture_band_end),
-    .full            (full_reg),
-    .row_load        (row_load),
-    .x_half          (x_half_reg),
-    .x_half_end      (x_half_end),
-    .x_fresh         (x_fresh_reg)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .order_valid       (order_valid),
+    .order_data        (order_data),
+    .order_pop         (order_pop),
+    .head_state        (head_state),
+    .head_ready        (head_ready_reg),
+    .take              (take),
+    .read_active       (read_active_reg),
+    .read_half         (read_half_reg),
+    .capture_info      (capture_info),
+    .capture_half      (capture_half),
+    .capture_band_end  (capture_band_end),
+    .full              (full_reg),
+    .row_load          (row_load),
+    .x_half            (x_half_reg),
+    .x_half_end        (x_half_end),
+    .x_fresh           (x_fresh_reg),
+    .export_frame      (export_reg),
+    .soft_write        (soft_write),
+    .soft_row_load     (soft_row_load),
+    .m_axis_tvalid     (m_axis_tvalid),
+    .m_axis_tready     (m_axis_tready),
+    .m_axis_tdata      (m_axis_tdata),
+    .m_axis_tlast      (m_axis_tlast),
+    .m_axis_tuser      (m_axis_tuser),
+    .m_soft_axis_tvalid(m_soft_axis_tvalid),
+    .m_soft_axis_tready(m_soft_axis_tready),
+    .m_soft_axis_tdata (m_soft_axis_tdata),
+    .m_soft_axis_tlast (m_soft_axis_tlast),
+    .m_soft_axis_tuser (m_soft_axis_tuser),
+    .frame_event       (frame_event),
+    .out_count         (out_count),
+    .hard_acc          (acc_reg),
+    .soft_acc          (u_soft.acc_reg),
+    .acc_count         (acc_count_reg)
 );
