@@ -55,8 +55,10 @@ module                 contents
 ``ekt_frame_store``    three slots of one engine, owner states, descriptors
 ``ekt_ram_1r1w``       RAM wrapper, flops or ASAP7 macros
 ``ekt_engine``         one engine, with the modules listed under Engine
-``ekt_egress``         head slot take, corrected-bit count, extraction, packing
-                       and status
+``ekt_egress``         head slot take, corrected-bit count, extraction, packing,
+                       status and the output queue of both streams
+``ekt_egress_soft``    soft bytes of exported frames, soft band buffer and byte
+                       packer
 ``ekt_csr``            APB registers, profiles, counters, histogram, interrupt
 ``ekt_encoder``        encoder input control, row checks and row queue
 ``ekt_enc_columns``    encoder column registers and snapshot
@@ -359,12 +361,89 @@ Egress waits until the slot at the head of the order FIFO is DONE, so frames
 leave in acceptance order whatever order they finish in. When it takes the
 slot (DONE to DRAINING) it copies the descriptor into its own registers and
 pops the order FIFO in the same cycle, and from then on it uses only the
-copy. It reads the slot band by band into a double-buffered band buffer,
-counts the corrected bits over the whole matrix, extracts the information
-bits of the frame's own profile, packs them 32 to a beat into a four-beat
-output FIFO, and puts the status on TUSER of the TLAST beat. After reading
-the last word it frees the slot, which ingress may refill while the frame's
-last beats are still leaving.
+copy, EXPORT included. It reads the slot band by band, at most one word a
+cycle, and counts the corrected bits over the whole matrix. After reading the
+last word it frees the slot, which ingress may refill while the frame's last
+beats are still leaving.
+
+For a hard frame the D bits of the bands that hold information rows go to a
+double-buffered band buffer of m rows by 128 bits. The extractor takes one
+row at a time, shifts it right by s_c and cuts it into chunks of up to 32
+bits, and the packer appends each chunk to a 32-bit accumulator, so rows
+join with no gap. A full accumulator becomes a beat, and the frame's last
+beat carries the status on TUSER.
+
+An exported frame goes through ``ekt_egress_soft`` instead. There every
+sample of the word read becomes one byte in the capture stage. Bit 7 is D,
+bit 6 is the sign of R + V, and bits 5:0 are min(``|R + V|``, VMAX), which
+equals ``|sat_VMAX(R + V)|`` because the saturation is symmetric. A tile of
+bytes is written into a soft band buffer of 2 halves by m rows by 128 bytes,
+and a row of it is selected, shifted right by s_c bytes, cut into chunks of
+up to 32 bytes and packed into 256-bit beats, with the bytes past the end of
+the last beat zero. The soft unit has no control of its own. A soft position
+and a hard bit are the same position, so egress drives the soft capture,
+buffer writes, row and shift loads and accumulator from the hard path's own
+enables, and a byte moves in the cycle in which the bit of the same position
+would move. For example, a (128,106) frame with s_c = 10 has rows of 96
+positions, and each row gives three chunks and three beats on either stream.
+
+Each kind of frame writes only its own registers. The soft capture, soft
+buffer, soft row and shift registers and soft accumulator are enabled only
+while the descriptor copy has EXPORT set, and the hard capture, band buffer,
+row and shift registers and accumulator only while it is clear. The read
+port, the tags, the half flags, the chunk and accumulator counts and the
+corrected-bit count are common.
+
+Both streams share one output queue, the four-entry flop FIFO that paces the
+packer. An entry holds the fields below. Only the head entry is offered, on
+the stream its port bit names (``m_axis_tvalid`` for a clear bit and
+``m_soft_axis_tvalid`` for a set one), and it is popped when that stream
+accepts it. At most one TLAST beat is therefore accepted in a cycle, and a
+stalled stream holds back every younger frame on the other one. The frame
+event for the CSR is a TLAST beat accepted on either stream.
+
+==========  =====  ===========================================================
+field       bits   contents
+==========  =====  ===========================================================
+data        256    the soft beat, or the hard beat in the low 32 bits and zero
+                   above
+TLAST       1      last beat of the frame
+TUSER       32     the status word on the TLAST beat, zero on every other beat
+port        1      1 for ``m_soft_axis``, taken from the EXPORT copy
+==========  =====  ===========================================================
+
+The queue storage is not reset, so both TVALIDs and TLASTs are formed with
+the queue's empty flag, and they are known from the first cycle after reset.
+
+As for a hard frame, egress goes back to idle in the cycle in which it
+pushes an exported frame's TLAST beat into the queue. The next frame can be
+taken from the following cycle and read while the last beats of the
+previous one still wait in the queue. The soft path adds no stage to the
+hard path, because the byte forming (a (Q+2)-bit add, a conditional negate
+and a clamp) sits between the read data and the capture register, where the
+hard path has little more than the engine multiplexer.
+
+The soft path adds these flops at m = 8. The soft buffer scales with m
+(4,096 flops at m = 2 and 8,192 at m = 4) and the capture register with
+m^2.
+
+=============================  =======
+register                       flops
+=============================  =======
+soft band buffer               16,384
+soft capture (one tile)        512
+soft row and shifted row       2,048
+soft accumulator               256
+output queue, 225 bits x 4     900
+EXPORT copy                    1
+total                          20,101
+=============================  =======
+
+The 1,024-bit row path at m = 8 is kept to a few multiplexer levels a
+stage: a 16-to-1 row select, a byte shift by up to 48 (six levels), and in
+the packing stage a 4-to-1 chunk select with its byte mask and an
+accumulator shift by up to 31 bytes (five levels). It has not yet been
+through synthesis and timing.
 
 Exit bound
 ----------
@@ -410,21 +489,25 @@ Egress drain
   after the take, because the corrected-bit count covers the whole matrix,
   and the TLAST beat waits for the count. The last word is read T^2 + 1
   cycles after the take and the count is complete 7 cycles later. A tail
-  beat and the output FIFO add one cycle each, which makes T^2 + 10.
-  Extraction cuts each information row into chunks of up to 32 bits, one a
-  cycle. The first chunk is packed T + 8 cycles after the take, and a row of
-  k - s_c bits takes ceil((k - s_c) / 32) chunks. The longest frame for
-  extraction has 120 rows of four chunks (the (128,120) code with no
-  shortened row and at most 23 shortened columns), and its TLAST beat
-  leaves T + 489 cycles after the take, after a tail beat. With TREADY held
-  high, the TLAST beat of every frame therefore leaves within
+  beat and the output queue add one cycle each, which makes T^2 + 10.
+  Extraction cuts each information row into chunks of up to 32 positions,
+  one a cycle. The first chunk is packed T + 8 cycles after the take, and a
+  row of k - s_c positions takes ceil((k - s_c) / 32) chunks. The longest
+  frame for extraction has 120 rows of four chunks (the (128,120) code with
+  no shortened row and at most 23 shortened columns), and its TLAST beat
+  leaves T + 489 cycles after the take, after a tail beat. An exported frame
+  runs through the same cycles, because its bytes move with the hard path's
+  enables. With the TREADY of the frame's own stream held high, the TLAST
+  beat of every frame, hard or exported, therefore leaves within
 
     G = max(T^2 + 10, T + 489)
 
   cycles of the take. That is 505 cycles at m = 8, set by extraction, and
-  1,034 and 4,106 cycles at m = 4 and 2, set by the reads. At m = 8 the
-  unshortened (128,106) frame, 352 beats, needs 456 cycles, because its
-  reads wait for the band buffer and its count ends after its last chunk.
+  1,034 and 4,106 cycles at m = 4 and 2, set by the reads. The 505 cycles
+  at m = 8 belong to the largest output, 450 beats on either stream. At
+  m = 8 the unshortened (128,106) frame, 352 beats, needs 456 cycles,
+  because its reads wait for the band buffer and its count ends after its
+  last chunk.
 
 Ingress
   A frame of its expected length is READY within I cycles of its TLAST beat.
