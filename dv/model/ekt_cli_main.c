@@ -35,6 +35,7 @@ static void usage(void)
             "  --count N         frames to decode (default all)\n"
             "  --no-float        skip the floating-point model in ber mode\n"
             "  --words           print the output words in decode mode\n"
+            "  --export          print the soft output beats instead, as eight words each\n"
             "  --mpar M          lanes of the duty prediction, 2, 4 or 8 (default 8)\n"
             "  --span S          lone-band gate span in cycles (default that of the RTL at M)\n");
     exit(2);
@@ -99,6 +100,7 @@ int main(int argc, char **argv)
     long count = -1;
     int use_float = 1;
     int print_words = 0;
+    int export_soft = 0;
     int mpar = 8;
     int span = -1;
 
@@ -118,6 +120,8 @@ int main(int argc, char **argv)
             use_float = 0;
         } else if (strcmp(option, "--words") == 0) {
             print_words = 1;
+        } else if (strcmp(option, "--export") == 0) {
+            export_soft = 1;
         } else if (value == NULL) {
             usage();
         } else if (strcmp(option, "--iter") == 0) {
@@ -179,6 +183,7 @@ int main(int argc, char **argv)
     prof.s_cols = header.s_cols;
     prof.limit = limit;
     prof.early_term = early_term != 0;
+    prof.export_soft = export_soft;
     if (threshold >= 0) {
         prof.threshold = threshold;
     }
@@ -243,7 +248,14 @@ int main(int argc, char **argv)
             printf("frame %ld: half %d fail %d corrected %d lenerr %d status 0x%08x bit errors %ld\n", n,
                    frame.half, frame.failure, frame.corrected, frame.lenerr, (unsigned)ekt_frame_status(&frame),
                    fixed_errors);
-            if (print_words) {
+            if (print_words && prof.export_soft) {
+                for (int beat = 0; beat < ekt_frame_soft_beats(&frame); beat++) {
+                    for (int word = EKT_SOFT_WORDS - 1; word >= 0; word--) {
+                        printf("%08x", (unsigned)ekt_frame_soft_word(&frame, beat, word));
+                    }
+                    printf("\n");
+                }
+            } else if (print_words) {
                 for (int beat = 0; beat < ekt_frame_out_beats(&frame); beat++) {
                     printf("%08x%c", (unsigned)ekt_frame_out_word(&frame, beat), (beat % 8 == 7) ? '\n' : ' ');
                 }

@@ -67,6 +67,14 @@ void ekt_dpi_profile(int idx, int code, int s_rows, int s_cols, int iter_limit, 
     prof->threshold = skip_threshold;
 }
 
+void ekt_dpi_profile_export(int idx, int soft_export)
+{
+    if (!profiles_ready) {
+        profiles_init(5);
+    }
+    profiles[idx & (EKT_NPROF - 1)].export_soft = soft_export != 0;
+}
+
 void ekt_dpi_profile_table(int idx, int h, int alpha, int beta)
 {
     if (!profiles_ready) {
@@ -117,6 +125,30 @@ int ekt_dpi_out_data(int beat)
 int ekt_dpi_out_user(void)
 {
     return ekt_frame_status(&frame);
+}
+
+/* Soft output of the same frame, whatever its export flag */
+int ekt_dpi_frame_export(void)
+{
+    return frame.prof.export_soft;
+}
+
+int ekt_dpi_soft_beats(void)
+{
+    return ekt_frame_soft_beats(&frame);
+}
+
+int ekt_dpi_soft_data(int beat, int word)
+{
+    return (int)ekt_frame_soft_word(&frame, beat, word);
+}
+
+int ekt_dpi_soft_value(int n)
+{
+    if (n < 0 || n >= ekt_frame_info_bits(&frame)) {
+        return 0;
+    }
+    return ekt_frame_soft_value(&frame, n);
 }
 
 /* Frame from a loaded matrix */

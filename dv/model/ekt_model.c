@@ -857,6 +857,42 @@ uint32_t ekt_frame_out_word(const ekt_frame_t *frame, int beat)
     return data;
 }
 
+/* Soft output of an exported frame. R and V are what the frame holds after its
+   last half-iteration, so R'_out is the R' that the next one would have read. */
+int ekt_frame_soft_value(const ekt_frame_t *frame, int n)
+{
+    int width = ekt_code_k(frame->prof.code) - frame->prof.s_cols;
+    int row = frame->prof.s_rows + n / width;
+    int col = frame->prof.s_cols + n % width;
+    return sat(frame->r[row][col] + frame->v[row][col], ekt_vmax(frame->q));
+}
+
+int ekt_frame_soft_byte(const ekt_frame_t *frame, int n)
+{
+    int value = ekt_frame_soft_value(frame, n);
+    return (ekt_frame_info_bit(frame, n) << EKT_SB_D_BIT) | ((value < 0) << EKT_SB_SIGN_BIT) |
+           (abs_int(value) & EKT_SB_MAG_MASK);
+}
+
+int ekt_frame_soft_beats(const ekt_frame_t *frame)
+{
+    return (ekt_frame_info_bits(frame) + EKT_SOFT_POS - 1) / EKT_SOFT_POS;
+}
+
+/* word w of a beat holds bytes 4w to 4w+3, byte 4w in its low bits */
+uint32_t ekt_frame_soft_word(const ekt_frame_t *frame, int beat, int word)
+{
+    int total = ekt_frame_info_bits(frame);
+    uint32_t data = 0;
+    for (int i = 0; i < 4; i++) {
+        int n = beat * EKT_SOFT_POS + 4 * word + i;
+        if (n >= 0 && n < total && word >= 0 && word < EKT_SOFT_WORDS) {
+            data |= (uint32_t)ekt_frame_soft_byte(frame, n) << (8 * i);
+        }
+    }
+    return data;
+}
+
 /* Encoder */
 
 void ekt_encode_word(int code, uint8_t word[EKT_N])

@@ -24,6 +24,13 @@ extern "C" {
 #define EKT_ST_LENERR_BIT 21
 #define EKT_ST_PROF_LSB 22
 
+/* soft output byte, 32 to a 256-bit beat */
+#define EKT_SOFT_POS 32
+#define EKT_SOFT_WORDS 8
+#define EKT_SB_MAG_MASK 0x3F
+#define EKT_SB_SIGN_BIT 6
+#define EKT_SB_D_BIT 7
+
 typedef struct {
     int code;
     int s_rows;
@@ -31,6 +38,7 @@ typedef struct {
     int limit;
     int early_term;
     int threshold;
+    int export_soft;
     int alpha[EKT_NHALF + 1];
     int beta[EKT_NHALF + 1];
 } ekt_profile_t;
@@ -131,6 +139,10 @@ int ekt_frame_info_bits(const ekt_frame_t *frame);
 int ekt_frame_info_bit(const ekt_frame_t *frame, int n);
 int ekt_frame_out_beats(const ekt_frame_t *frame);
 uint32_t ekt_frame_out_word(const ekt_frame_t *frame, int beat);
+int ekt_frame_soft_value(const ekt_frame_t *frame, int n);
+int ekt_frame_soft_byte(const ekt_frame_t *frame, int n);
+int ekt_frame_soft_beats(const ekt_frame_t *frame);
+uint32_t ekt_frame_soft_word(const ekt_frame_t *frame, int beat, int word);
 int ekt_sample_to_r(int sample_code, int q);
 
 /* clock-enabled lane-cycles of a decoded frame with decoded words steered onto the lowest lanes */

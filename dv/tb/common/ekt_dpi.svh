@@ -5,6 +5,7 @@
 // Model profiles: the scoreboard mirrors each active copy here
 import "DPI-C" function void ekt_dpi_profile(input int idx, input int code, input int s_rows, input int s_cols,
                                              input int iter_limit, input int early_term, input int skip_threshold);
+import "DPI-C" function void ekt_dpi_profile_export(input int idx, input int soft_export);
 import "DPI-C" function void ekt_dpi_profile_table(input int idx, input int h, input int alpha, input int beta);
 import "DPI-C" function void ekt_dpi_profile_reset(input int q);
 
@@ -15,6 +16,12 @@ import "DPI-C" function void ekt_dpi_frame_end();
 import "DPI-C" function int ekt_dpi_out_beats();
 import "DPI-C" function int ekt_dpi_out_data(input int beat);
 import "DPI-C" function int ekt_dpi_out_user();
+
+// Soft output of that frame: eight 32-bit words a beat, byte n of the beat in bits 8n+7:8n
+import "DPI-C" function int ekt_dpi_frame_export();
+import "DPI-C" function int ekt_dpi_soft_beats();
+import "DPI-C" function int ekt_dpi_soft_data(input int beat, input int word);
+import "DPI-C" function int ekt_dpi_soft_value(input int n);
 
 // Frame decode from a loaded matrix, for the engine test
 import "DPI-C" function void ekt_dpi_matrix_begin(input int q, input int profile_idx);

@@ -37,6 +37,7 @@ tb_top_flight_tests.sv
 tb_top_status_tests.sv
 tb_top_exit_tests.sv
 tb_top_apb_reset_tests.sv
+tb_top_soft_tests.sv
 tb_top_handshakes.sv
 tb_top_enc_handshakes.sv
 tb_top.sv

@@ -30,6 +30,11 @@ module tb_top #(
       .m_axis_tdata(bus.m_axis_tdata),
       .m_axis_tlast(bus.m_axis_tlast),
       .m_axis_tuser(bus.m_axis_tuser),
+      .m_soft_axis_tvalid(bus.m_soft_axis_tvalid),
+      .m_soft_axis_tready(bus.m_soft_axis_tready),
+      .m_soft_axis_tdata(bus.m_soft_axis_tdata),
+      .m_soft_axis_tlast(bus.m_soft_axis_tlast),
+      .m_soft_axis_tuser(bus.m_soft_axis_tuser),
       .s_apb_psel(bus.s_apb_psel),
       .s_apb_penable(bus.s_apb_penable),
       .s_apb_pwrite(bus.s_apb_pwrite),
@@ -66,6 +71,11 @@ module tb_top #(
       .m_axis_tdata(bus.m_axis_tdata),
       .m_axis_tlast(bus.m_axis_tlast),
       .m_axis_tuser(bus.m_axis_tuser),
+      .m_soft_axis_tvalid(bus.m_soft_axis_tvalid),
+      .m_soft_axis_tready(bus.m_soft_axis_tready),
+      .m_soft_axis_tdata(bus.m_soft_axis_tdata),
+      .m_soft_axis_tlast(bus.m_soft_axis_tlast),
+      .m_soft_axis_tuser(bus.m_soft_axis_tuser),
       .s_apb_psel(bus.s_apb_psel),
       .s_apb_penable(bus.s_apb_penable),
       .s_apb_pwrite(bus.s_apb_pwrite),
@@ -109,6 +119,7 @@ module tb_top #(
     if (test == null) test = tb_top_select_status_test(env, test_name);
     if (test == null) test = tb_top_select_exit_test(env, test_name);
     if (test == null) test = tb_top_select_apb_reset_test(env, test_name);
+    if (test == null) test = tb_top_select_soft_test(env, test_name);
     if (test == null) $fatal(1, "unknown test %s", test_name);
 
     fork

@@ -84,8 +84,10 @@ typedef enum int {
   SINK_STEP_TO_LAST
 } tb_top_sink_mode_e;
 
+// One sink class serves both output streams, each with its own knobs
 class tb_top_sink;
   virtual tb_top_if vif;
+  bit soft_port;
   tb_top_sink_mode_e mode;
   int ready_pct;
   int stall_per_10k;
@@ -95,41 +97,55 @@ class tb_top_sink;
   bit last_pending;
   bit step_pulse;
 
-  function new(virtual tb_top_if vif);
+  function new(virtual tb_top_if vif, bit soft_port = 0);
     this.vif = vif;
+    this.soft_port = soft_port;
     mode = SINK_RANDOM;
     ready_pct = 100;
     stall_per_10k = 0;
     max_stall = 1;
   endfunction
 
+  function bit valid();
+    return soft_port ? vif.m_soft_axis_tvalid : vif.m_axis_tvalid;
+  endfunction
+
+  function bit ready();
+    return soft_port ? vif.m_soft_axis_tready : vif.m_axis_tready;
+  endfunction
+
+  function bit last();
+    return soft_port ? vif.m_soft_axis_tlast : vif.m_axis_tlast;
+  endfunction
+
   // Seen at the falling edge, ahead of the next rising edge
   function void sample();
-    bit waiting = vif.rst_n && vif.m_axis_tvalid && !vif.m_axis_tready;
-    last_pending = waiting && vif.m_axis_tlast;
-    step_pulse = waiting && !vif.m_axis_tlast;
+    bit waiting = vif.rst_n && valid() && !ready();
+    last_pending = waiting && last();
+    step_pulse = waiting && !last();
   endfunction
 
   function void drive(bit rst_next);
-    bit ready;
+    bit take;
 
     if (script.size() != 0) begin
-      ready = script.pop_front();
+      take = script.pop_front();
     end else if (mode == SINK_HOLD) begin
-      ready = 0;
+      take = 0;
     end else if (mode == SINK_STEP_TO_LAST) begin
-      ready = step_pulse;
+      take = step_pulse;
     end else if (stall_left > 0) begin
       stall_left--;
-      ready = 0;
+      take = 0;
     end else if ($urandom_range(9999, 0) < stall_per_10k) begin
       stall_left = $urandom_range(max_stall, 1);
-      ready = 0;
+      take = 0;
     end else begin
-      ready = ($urandom_range(99, 0) < ready_pct);
+      take = ($urandom_range(99, 0) < ready_pct);
     end
     step_pulse = 0;
-    vif.m_axis_tready <= ready;
+    if (soft_port) vif.m_soft_axis_tready <= take;
+    else vif.m_axis_tready <= take;
   endfunction
 endclass
 

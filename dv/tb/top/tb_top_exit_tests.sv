@@ -176,8 +176,9 @@ class tb_top_test_exit_bound extends tb_top_test;
   task program_round(int round);
     int limits[$] = '{1, 2, 3, 4, 5, 6, 7};
     limits.shuffle();
+    // The bound is stated for m_axis, so no profile here exports
     for (int p = 0; p < 8; p++) begin
-      tb_top_profile prof = random_profile(8);
+      tb_top_profile prof = random_profile(8, 0);
       if (p == 0) begin
         prof.code = 0;
         prof.s_rows = 0;

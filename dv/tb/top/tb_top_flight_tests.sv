@@ -28,12 +28,14 @@ class tb_top_flight_test extends tb_top_enc_test;
   // An APB access whose completion meets the acceptance of a held TLAST beat
   task meet_tlast(bit write, bit [11:0] addr, bit [31:0] data);
     tb_top_apb_req req;
+    tb_top_sink sink;
     wait_last_pending(40 * half_cycles);
-    env.sink.mode = SINK_HOLD;
+    sink = pending_sink();
+    hold_outputs();
     @(negedge env.vif.clk);
     req = new(write, addr, data, 4'hf, 1);
     env.apb.queue.push_back(req);
-    env.sink.script = '{1'b0, 1'b1};
+    sink.script = '{1'b0, 1'b1};
     while (!req.done) @(posedge env.vif.clk);
   endtask
 
@@ -105,7 +107,7 @@ class tb_top_test_first_cycle extends tb_top_flight_test;
     if (env.sb.regs.is_profile(addr, p, offset)) begin
       int table_word = (offset - `EKT_PROF_ALPHA0) / 4;
       if (offset == `EKT_PROF_CTRL)
-        return bad ? (prof.ctrl_word() | 32'h3) : (prof.ctrl_word() | (noise & ~32'h3F01_0703));
+        return bad ? (prof.ctrl_word() | 32'h3) : (prof.ctrl_word() | (noise & ~32'h3F03_0703));
       if (offset == `EKT_PROF_SHORTEN)
         return bad ? (prof.short_word() | 32'h0031_0000) :
             (prof.short_word() | (noise & ~32'h003F_003F));
@@ -385,14 +387,14 @@ class tb_top_test_mask_in_flight extends tb_top_flight_test;
 
     env.wait_drained(40 * half_cycles, "before the held frames");
     base = env.sb.accepted;
-    env.sink.mode = SINK_HOLD;
+    hold_outputs();
     for (int i = 0; i < 3 * neng; i++) send(make_frame(2, NOISE_LIGHT));
     start = env.cycle;
     while (env.sb.accepted < base + 3 * neng - 1 || !env.sb.in_frame)
       wait_for(start, 60 * half_cycles, "held frames in");
     write(`EKT_REG_ENGINE_EN, 0);
     if (env.sb.outstanding() == 3 * neng) env.sb.hit("mask_zero_frames_held");
-    env.sink.mode = SINK_RANDOM;
+    release_outputs();
     start = env.cycle;
     while (env.sb.delivered < base + 3 * neng) begin
       @(posedge env.vif.clk);
@@ -417,7 +419,7 @@ class tb_top_test_mask_in_flight extends tb_top_flight_test;
 
     env.wait_drained(40 * half_cycles, "before the waiting first beat");
     write(`EKT_REG_ENGINE_EN, 1 << engine_a);
-    env.sink.mode = SINK_HOLD;
+    hold_outputs();
     base = env.sb.accepted;
     for (int i = 0; i < 4; i++) send(make_frame(2, NOISE_LIGHT));
     start = env.cycle;
@@ -443,10 +445,10 @@ class tb_top_test_mask_in_flight extends tb_top_flight_test;
                     ));
       end
       env.sb.hit("mask_opens_waiting_beat");
-      env.sink.mode = SINK_RANDOM;
+      release_outputs();
     end else begin
       write(`EKT_REG_ENGINE_EN, 0);
-      env.sink.mode = SINK_RANDOM;
+      release_outputs();
       wait_until_delivered(base + 3, 30 * half_cycles);
       env.wait_cycles(200);
       if (env.sb.accepted != base + 3 || env.sb.in_frame)
@@ -635,7 +637,7 @@ class tb_top_test_commit_in_flight extends tb_top_flight_test;
     longint start;
 
     env.wait_drained(40 * half_cycles, "before the waiting first beat");
-    env.sink.mode = SINK_HOLD;
+    hold_outputs();
     base = env.sb.accepted;
     for (int i = 0; i < 3 * neng; i++) send(make_frame(1, NOISE_LIGHT));
     stage_other(p, 1);
@@ -649,7 +651,7 @@ class tb_top_test_commit_in_flight extends tb_top_flight_test;
       env.sb.hit("commit_while_beat_waits");
     commit(8'(1 << p));
     env.wait_cycles(50);
-    env.sink.mode = SINK_RANDOM;
+    release_outputs();
   endtask
 
   // Frame F's first beat waits on a zero mask. The mask write that lets it in
@@ -885,7 +887,7 @@ class tb_top_test_lenerr_stall extends tb_top_flight_test;
     tb_top_expect head;
     bit [31:0] value;
     wait_last_pending(40 * half_cycles);
-    env.sink.mode = SINK_HOLD;
+    hold_outputs();
     if (env.sb.hits("status_in_and_out_frames") == 0) status_in_input_frame();
     env.wait_cycles($urandom_range(2500, 0));
     read_raw(`EKT_REG_STATUS, value);
@@ -901,7 +903,7 @@ class tb_top_test_lenerr_stall extends tb_top_flight_test;
         default: if (clear_allowed) meet_tlast(1, `EKT_REG_COUNT_CLEAR, 32'h1);
       endcase
     end
-    env.sink.mode = SINK_RANDOM;
+    release_outputs();
   endtask
 
   virtual task body();

@@ -27,6 +27,7 @@ class tb_top_profile;
   rand int limit;
   rand int early_term;
   rand int threshold;
+  rand bit soft_export;
   rand int alpha[17];
   rand int beta[17];
 
@@ -39,6 +40,9 @@ class tb_top_profile;
   // Tables that a quarter of the draws take whole
   int ramp_alpha[17];
   int ramp_beta[17];
+
+  // Percentage of draws with EXPORT set
+  int export_pct;
 
   // Every range is a dist of equal weights, because Verilator's solver
   // favours the top of a plain inside range
@@ -91,6 +95,13 @@ class tb_top_profile;
     threshold_shape == THRESHOLD_ANY -> threshold dist {[0 : (1 << q) - 1] := 1};
   }
 
+  constraint export_dist {
+    soft_export dist {
+      1 := export_pct,
+      0 := 100 - export_pct
+    };
+  }
+
   constraint table_dist {
     ramp_tables dist {
       1 := 1,
@@ -109,6 +120,7 @@ class tb_top_profile;
   function new(int q);
     this.q = q;
     max_limit = 8;
+    export_pct = 50;
     for (int h = 1; h <= 16; h++) begin
       ramp_alpha[h] = (h < 9) ? 2 * (h - 1) : 16;
       ramp_beta[h]  = (h < 9) ? 4 * h : 32;
@@ -138,6 +150,7 @@ class tb_top_profile;
     limit = 4;
     early_term = 1;
     threshold = vmax();
+    soft_export = 0;
     for (int h = 1; h <= 16; h++) begin
       alpha[h] = (h <= 8) ? reset_alpha[h-1] : 15;
       beta[h]  = ((h <= 8) ? reset_beta[h-1] : reset_beta[7]) << (q - 4);
@@ -151,6 +164,7 @@ class tb_top_profile;
     limit = other.limit;
     early_term = other.early_term;
     threshold = other.threshold;
+    soft_export = other.soft_export;
     for (int h = 1; h <= 16; h++) begin
       alpha[h] = other.alpha[h];
       beta[h]  = other.beta[h];
@@ -164,14 +178,17 @@ class tb_top_profile;
   endfunction
 
   // Random valid settings; max_limit keeps MPAR=2 runs short
-  function void randomize_fields(int max_limit);
+  function void randomize_fields(int max_limit, int export_pct = 50);
     this.max_limit = max_limit;
+    this.export_pct = export_pct;
     if (randomize() != 1) $fatal(1, "profile randomize() failed, max_limit %0d", max_limit);
   endfunction
 
   // Register images, reserved bits zero
   function bit [31:0] ctrl_word();
-    return {2'b0, 6'(threshold), 7'b0, 1'(early_term), 5'b0, 3'(limit - 1), 6'b0, 2'(code)};
+    return {
+      2'b0, 6'(threshold), 6'b0, 1'(soft_export), 1'(early_term), 5'b0, 3'(limit - 1), 6'b0, 2'(code)
+    };
   endfunction
 
   function bit [31:0] short_word();
@@ -192,12 +209,13 @@ class tb_top_profile;
 
   function void to_model(int idx);
     ekt_dpi_profile(idx, code, s_rows, s_cols, limit, early_term, threshold);
+    ekt_dpi_profile_export(idx, soft_export);
     for (int h = 1; h <= 16; h++) ekt_dpi_profile_table(idx, h, alpha[h], beta[h]);
   endfunction
 
   function string image();
-    return $sformatf("code %0d s_r %0d s_c %0d L %0d ET %0d thr %0d", code, s_rows, s_cols, limit,
-                     early_term, threshold);
+    return $sformatf("code %0d s_r %0d s_c %0d L %0d ET %0d thr %0d EXPORT %0d", code, s_rows,
+                     s_cols, limit, early_term, threshold, soft_export);
   endfunction
 endclass
 
@@ -403,6 +421,14 @@ class tb_top_expect;
   int profile_idx;
   int user;
   int data[$];
+
+  // Exported frames leave on m_soft_axis with these beats instead of data
+  bit exported;
+  logic [`EKT_SOFT_W-1:0] soft_data[$];
+  int code;
+  int s_rows;
+  int s_cols;
+  int limit;
   int skip_rows;
   int skip_cols;
   string source_image;
@@ -423,6 +449,14 @@ class tb_top_expect;
 
   function int half();
     return user[4:0];
+  endfunction
+
+  function int beats();
+    return exported ? soft_data.size() : data.size();
+  endfunction
+
+  function string stream();
+    return exported ? "m_soft_axis" : "m_axis";
   endfunction
 
   function bit fail();

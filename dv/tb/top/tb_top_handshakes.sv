@@ -13,6 +13,11 @@ module tb_top_handshakes (
     input logic [ 31:0] m_axis_tdata,
     input logic         m_axis_tlast,
     input logic [ 31:0] m_axis_tuser,
+    input logic         m_soft_axis_tvalid,
+    input logic         m_soft_axis_tready,
+    input logic [255:0] m_soft_axis_tdata,
+    input logic         m_soft_axis_tlast,
+    input logic [ 31:0] m_soft_axis_tuser,
     input logic         s_apb_psel,
     input logic         s_apb_penable,
     input logic         s_apb_pwrite,
@@ -29,14 +34,16 @@ module tb_top_handshakes (
 
   // Nothing is accepted or offered while in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready && !m_axis_tvalid && !s_apb_pready)
+  assert property (@(posedge clk)
+      !rst_n |-> !s_axis_tready && !m_axis_tvalid && !m_soft_axis_tvalid && !s_apb_pready)
   else
     $fatal(
         1,
-        "seed %0d: TREADY %0d, m_axis TVALID %0d or PREADY %0d high in reset",
+        "seed %0d: TREADY %0d, m_axis TVALID %0d, m_soft_axis TVALID %0d or PREADY %0d high in reset",
         seed,
         s_axis_tready,
         m_axis_tvalid,
+        m_soft_axis_tvalid,
         s_apb_pready
     );
 
@@ -56,6 +63,31 @@ module tb_top_handshakes (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tlast |-> m_axis_tuser == 32'd0)
   else $fatal(1, "seed %0d: m_axis TUSER 0x%08h on a beat without TLAST", seed, m_axis_tuser);
+
+  // Soft output stream
+  a_soft_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_soft_axis_tvalid && !m_soft_axis_tready |=> m_soft_axis_tvalid && $stable(
+      m_soft_axis_tdata
+  ) && $stable(
+      m_soft_axis_tlast
+  ) && $stable(
+      m_soft_axis_tuser
+  ))
+  else $fatal(1, "seed %0d: m_soft_axis beat changed or withdrawn under backpressure", seed);
+
+  a_soft_user_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_soft_axis_tvalid && !m_soft_axis_tlast |-> m_soft_axis_tuser == 32'd0)
+  else
+    $fatal(
+        1, "seed %0d: m_soft_axis TUSER 0x%08h on a beat without TLAST", seed, m_soft_axis_tuser
+    );
+
+  // Only the head beat of the shared queue is offered
+  a_one_output :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m_axis_tvalid && m_soft_axis_tvalid))
+  else $fatal(1, "seed %0d: m_axis and m_soft_axis TVALID high in the same cycle", seed);
 
   // Input stream, as driven by the testbench
   a_in_hold :

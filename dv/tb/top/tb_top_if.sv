@@ -21,6 +21,12 @@ interface tb_top_if (
   logic                  m_axis_tlast;
   logic [          31:0] m_axis_tuser;
 
+  logic                  m_soft_axis_tvalid;
+  logic                  m_soft_axis_tready;
+  logic [         255:0] m_soft_axis_tdata;
+  logic                  m_soft_axis_tlast;
+  logic [          31:0] m_soft_axis_tuser;
+
   logic                  s_apb_psel;
   logic                  s_apb_penable;
   logic                  s_apb_pwrite;

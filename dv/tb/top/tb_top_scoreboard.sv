@@ -30,6 +30,9 @@ class tb_top_scoreboard;
   int in_expected_beats;
   int in_s_rows;
   int in_s_cols;
+  int in_code;
+  int in_limit;
+  bit in_soft;
   string in_image;
   int accepted;
   longint last_first_beat[8];
@@ -40,6 +43,13 @@ class tb_top_scoreboard;
   int delivered;
   int out_stall;
   int last_delivered_profile;
+
+  // Both output streams: which one the last delivered frame left on (-1
+  // none since reset, 0 m_axis, 1 m_soft_axis) and last cycle's TREADYs
+  int last_delivered_soft;
+  bit hard_ready_before;
+  bit soft_ready_before;
+  int soft_delivered;
 
   int mask_zero_cycles;
   int mask_block_cycles;
@@ -85,6 +95,7 @@ class tb_top_scoreboard;
     regs = new(q, neng, mpar);
     since_reset = -1;
     last_delivered_profile = -1;
+    last_delivered_soft = -1;
     if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 1;
     for (int p = 0; p < 8; p++) begin
       last_first_beat[p] = -10;
@@ -132,6 +143,16 @@ class tb_top_scoreboard;
     return text;
   endfunction
 
+  // Output beats offered, on either stream
+  function bit out_valid();
+    return vif.m_axis_tvalid || vif.m_soft_axis_tvalid;
+  endfunction
+
+  function bit out_last_fire();
+    return vif.m_axis_tvalid && vif.m_axis_tready && vif.m_axis_tlast ||
+        vif.m_soft_axis_tvalid && vif.m_soft_axis_tready && vif.m_soft_axis_tlast;
+  endfunction
+
   // Nothing accepted that is not delivered
   function bit quiet();
     return !in_frame && expected.size() == 0 && out_beat == 0;
@@ -152,6 +173,7 @@ class tb_top_scoreboard;
     mask_zero_cycles = 0;
     mask_block_cycles = 0;
     last_delivered_profile = -1;
+    last_delivered_soft = -1;
     status_reads.delete();
     last_accepted = null;
     last_mask_write = -10;
@@ -165,6 +187,7 @@ class tb_top_scoreboard;
   function void check_cycle(tb_top_apb_req apb_done, tb_top_frame source_frame);
     bit in_fire;
     bit out_fire;
+    bit soft_fire;
     int frames_done = 0;
     int fails_done = 0;
     int lenerrs_done = 0;
@@ -179,6 +202,8 @@ class tb_top_scoreboard;
                        vif.irq));
       reset_cycles++;
       handle_reset();
+      hard_ready_before = vif.m_axis_tready;
+      soft_ready_before = vif.m_soft_axis_tready;
       return;
     end
     reset_cycles = 0;
@@ -191,8 +216,8 @@ class tb_top_scoreboard;
       fail($sformatf("irq: expected %0d, got %0d (IRQ_STATUS %b, IRQ_ENABLE %b)", irq_now, vif.irq,
                      regs.irq_status, regs.irq_enable));
 
-    out_valid_cycles = vif.m_axis_tvalid ? out_valid_cycles + 1 : 0;
-    beat_wait_cycles = vif.m_axis_tvalid ? beat_wait_cycles + 1 : 0;
+    out_valid_cycles = out_valid() ? out_valid_cycles + 1 : 0;
+    beat_wait_cycles = out_valid() ? beat_wait_cycles + 1 : 0;
 
     // APB
     if (vif.s_apb_psel && !vif.s_apb_penable && since_reset == 0) begin
@@ -221,17 +246,22 @@ class tb_top_scoreboard;
     if (in_fire) input_beat(source_frame, apb_done);
 
     // Output
-    if (vif.m_axis_tvalid && !vif.m_axis_tready) begin
+    if (vif.m_axis_tvalid && !vif.m_axis_tready || vif.m_soft_axis_tvalid && !vif.m_soft_axis_tready)
+    begin
       out_stall++;
       if (out_stall == 2000) hit("output_stall_2000");
     end else begin
       out_stall = 0;
     end
+    check_offer();
     out_fire = vif.m_axis_tvalid && vif.m_axis_tready;
-    if (out_fire) begin
-      output_beat(frames_done, fails_done, lenerrs_done, half_counts, causes);
+    soft_fire = vif.m_soft_axis_tvalid && vif.m_soft_axis_tready;
+    if (out_fire || soft_fire) begin
+      output_beat(soft_fire, frames_done, fails_done, lenerrs_done, half_counts, causes);
       beat_wait_cycles = 0;
     end
+    hard_ready_before = vif.m_axis_tready;
+    soft_ready_before = vif.m_soft_axis_tready;
 
     // Events of this edge
     if (apb_done != null && apb_done.write && !apb_done.slverr) begin
@@ -258,10 +288,10 @@ class tb_top_scoreboard;
       end
       if (known && req.check_data && req.rdata !== value)
         fail($sformatf("APB %s: expected 0x%08h, got 0x%08h", req.image(), value, req.rdata));
-      if (vif.m_axis_tvalid && vif.m_axis_tready && vif.m_axis_tlast &&
+      if (out_last_fire() &&
           (req.addr[11:2] == `EKT_REG_FRAMES >> 2 || req.addr[11:2] == `EKT_REG_IRQ_STATUS >> 2))
         hit("read_meets_frame");
-      if (vif.m_axis_tvalid && vif.m_axis_tready && vif.m_axis_tlast && expected.size() != 0 &&
+      if (out_last_fire() && expected.size() != 0 &&
           {req.addr[11:2], 2'b00} == `EKT_REG_HIST_BASE + 12'(4 * (expected[0].half() - 1)))
         hit("read_meets_hist");
     end
@@ -314,6 +344,9 @@ class tb_top_scoreboard;
       in_expected_beats = (samples + 31) / 32;
       in_s_rows = prof.s_rows;
       in_s_cols = prof.s_cols;
+      in_code = prof.code;
+      in_limit = prof.limit;
+      in_soft = prof.soft_export;
       in_image = (source_frame != null) ? source_frame.image() : "unknown source frame";
       if (mask_zero_cycles >= 1)
         fail($sformatf("first beat accepted while ENGINE_EN has been 0 for %0d cycles",
@@ -341,8 +374,25 @@ class tb_top_scoreboard;
       exp.number = accepted++;
       exp.profile_idx = in_profile;
       exp.user = ekt_dpi_out_user();
-      beats = ekt_dpi_out_beats();
-      for (int b = 0; b < beats; b++) exp.data.push_back(ekt_dpi_out_data(b));
+      exp.exported = in_soft;
+      exp.code = in_code;
+      exp.s_rows = in_s_rows;
+      exp.s_cols = in_s_cols;
+      exp.limit = in_limit;
+      if (ekt_dpi_frame_export() != int'(in_soft))
+        fail($sformatf("testbench: model copy of profile %0d has EXPORT %0d, register model %0d",
+                       in_profile, ekt_dpi_frame_export(), in_soft));
+      if (in_soft) begin
+        beats = ekt_dpi_soft_beats();
+        for (int b = 0; b < beats; b++) begin
+          logic [`EKT_SOFT_W-1:0] beat_data;
+          for (int w = 0; w < `EKT_SOFT_W / 32; w++) beat_data[32*w+:32] = ekt_dpi_soft_data(b, w);
+          exp.soft_data.push_back(beat_data);
+        end
+      end else begin
+        beats = ekt_dpi_out_beats();
+        for (int b = 0; b < beats; b++) exp.data.push_back(ekt_dpi_out_data(b));
+      end
       for (int h = 1; h <= 16; h++) begin
         if (h % 2 == 1) exp.skip_rows += ekt_dpi_frame_skipped(h);
         else exp.skip_cols += ekt_dpi_frame_skipped(h);
@@ -494,7 +544,7 @@ class tb_top_scoreboard;
     int engines = value & ((1 << neng) - 1);
     int known = 0;
     int unknown = 0;
-    bit out_quiet = !vif.m_axis_tvalid && out_beat == 0;
+    bit out_quiet = !out_valid() && out_beat == 0;
     bit egress_empty = out_quiet && expected.size() == 0;
     tb_top_expect decoding[$];
     tb_top_expect unplaced;
@@ -510,16 +560,16 @@ class tb_top_scoreboard;
                      "no input frame open"));
 
     // Bit 9 with an output beat offered, clear with nothing to send
-    if (vif.m_axis_tvalid && !value[9])
+    if (out_valid() && !value[9])
       fail($sformatf("STATUS 0x%08h: bit 9 clear with an output beat offered for %0d cycles",
                      value, out_valid_cycles));
     if (egress_empty && value[9])
       fail($sformatf("STATUS 0x%08h: bit 9 set with no frame left to deliver (%0d delivered)",
                      value, delivered));
 
-    if (in_frame && vif.m_axis_tvalid) hit("status_in_and_out_frames");
+    if (in_frame && out_valid()) hit("status_in_and_out_frames");
     if (in_frame && egress_empty) hit("status_input_frame_only");
-    if (!in_frame && vif.m_axis_tvalid) hit("status_output_frame_only");
+    if (!in_frame && out_valid()) hit("status_output_frame_only");
 
     // Reads in the cycles where the two bits change
     if (!in_frame && vif.s_axis_tvalid && vif.s_axis_tready && !vif.s_axis_tlast)
@@ -529,7 +579,7 @@ class tb_top_scoreboard;
     if (in_frame && vif.s_axis_tvalid && vif.s_axis_tready && vif.s_axis_tlast)
       hit("status_meets_input_last");
     if (!in_frame && last_input_last == cycle - 1) hit("status_after_input_last");
-    if (vif.m_axis_tvalid && out_beat == 0 && beat_wait_cycles == 1)
+    if (out_valid() && out_beat == 0 && beat_wait_cycles == 1)
       hit("status_meets_output_first");
     if (egress_empty && last_output_last == cycle - 1) hit("status_after_output_last");
 
@@ -597,25 +647,102 @@ class tb_top_scoreboard;
     foreach (decoding[i]) if (decoding[i].choice_open) check_choice(decoding[i], decoding);
   endfunction
 
-  function void output_beat(ref int frames_done, ref int fails_done, ref int lenerrs_done,
-                            ref int half_counts[16], ref bit [2:0] causes);
+  // A beat offered on a stream other than the one of the next frame to leave,
+  // or with no frame to leave, breaks the order over both streams
+  function void check_offer();
+    bit hard_valid = vif.m_axis_tvalid;
+    bit soft_valid = vif.m_soft_axis_tvalid;
+    tb_top_expect head;
+
+    if (hard_valid && soft_valid)
+      fail($sformatf("m_axis and m_soft_axis TVALID both high (%s)", flight_image()));
+    if (!hard_valid && !soft_valid) return;
+    if (expected.size() == 0) begin
+      fail($sformatf("%s beat offered with no frame outstanding (%0d delivered)",
+                     soft_valid ? "m_soft_axis" : "m_axis", delivered));
+      return;
+    end
+    head = expected[0];
+    if (soft_valid != head.exported)
+      fail($sformatf({"%s beat offered while frame %0d, next to leave on %s, has %0d of %0d",
+                      " beats accepted (%s)"}, soft_valid ? "m_soft_axis" : "m_axis", head.number,
+                     head.stream(), out_beat, head.beats(), head.source_image));
+
+    // A TLAST beat waiting on one stream while the other is ready and the
+    // next frame, already accepted, leaves there
+    if (expected.size() >= 2 && expected[1].exported != head.exported) begin
+      if (soft_valid && vif.m_soft_axis_tlast && !vif.m_soft_axis_tready && vif.m_axis_tready)
+        hit("soft_last_waits_hard_ready");
+      if (hard_valid && vif.m_axis_tlast && !vif.m_axis_tready && vif.m_soft_axis_tready)
+        hit("hard_last_waits_soft_ready");
+    end
+    if ((soft_valid && vif.m_soft_axis_tlast || hard_valid && vif.m_axis_tlast) &&
+        !hard_ready_before && !soft_ready_before && vif.m_axis_tready && vif.m_soft_axis_tready)
+      hit("both_ready_rise_at_last");
+  endfunction
+
+  // First soft byte that differs, as position, row and column of the frame
+  function string soft_mismatch(tb_top_expect exp, logic [`EKT_SOFT_W-1:0] got);
+    logic [`EKT_SOFT_W-1:0] want = exp.soft_data[out_beat];
+    int width = ((exp.code == 0) ? 106 : (exp.code == 1) ? 113 : 120) - exp.s_cols;
+    int differ = 0;
+    int first = -1;
+    for (int n = 0; n < `EKT_SOFT_POS; n++) begin
+      if (got[8*n+:8] !== want[8*n+:8]) begin
+        differ++;
+        if (first < 0) first = n;
+      end
+    end
+    if (first < 0) return "";
+    begin
+      int position = out_beat * `EKT_SOFT_POS + first;
+      logic [7:0] a = want[8*first+:8];
+      logic [7:0] b = got[8*first+:8];
+      return $sformatf({"position %0d (row %0d, column %0d) expected 0x%02h (D %0d SIGN %0d MAG %0d),",
+                        " got 0x%02h (D %0d SIGN %0d MAG %0d), %0d of 32 bytes differ"}, position,
+                       exp.s_rows + position / width, exp.s_cols + position % width, a,
+                       a[`EKT_SB_D_BIT], a[`EKT_SB_SIGN_BIT], a[`EKT_SB_MAG_W-1:0], b,
+                       b[`EKT_SB_D_BIT], b[`EKT_SB_SIGN_BIT], b[`EKT_SB_MAG_W-1:0], differ);
+    end
+  endfunction
+
+  function void output_beat(bit on_soft, ref int frames_done, ref int fails_done,
+                            ref int lenerrs_done, ref int half_counts[16], ref bit [2:0] causes);
     tb_top_expect exp;
     bit last_expected;
     int user_expected;
+    bit got_last = on_soft ? vif.m_soft_axis_tlast : vif.m_axis_tlast;
+    logic [31:0] got_user = on_soft ? vif.m_soft_axis_tuser : vif.m_axis_tuser;
 
-    if (expected.size() == 0)
-      fail($sformatf("output beat 0x%08h with no frame outstanding (%0d delivered)",
-                     vif.m_axis_tdata, delivered));
+    if (expected.size() == 0) begin
+      fail($sformatf("%s beat accepted with no frame outstanding (%0d delivered)",
+                     on_soft ? "m_soft_axis" : "m_axis", delivered));
+      return;
+    end
     exp = expected[0];
-    last_expected = (out_beat == exp.data.size() - 1);
+    if (on_soft != exp.exported) begin
+      fail($sformatf("frame %0d beat %0d of %0d accepted on %s, but its profile copy sends it on %s",
+                     exp.number, out_beat, exp.beats(), on_soft ? "m_soft_axis" : "m_axis",
+                     exp.stream()));
+      return;
+    end
+    last_expected = (out_beat == exp.beats() - 1);
     user_expected = last_expected ? exp.user : 0;
 
-    if (vif.m_axis_tdata !== exp.data[out_beat] || vif.m_axis_tlast !== last_expected ||
-        vif.m_axis_tuser !== user_expected)
+    if (on_soft) begin
+      string diff = soft_mismatch(exp, vif.m_soft_axis_tdata);
+      if (diff != "" || got_last !== last_expected || got_user !== user_expected)
+        fail($sformatf({"exported frame %0d beat %0d of %0d (%s, HALF %0d): expected last %0d",
+                        " user 0x%08h, got last %0d user 0x%08h%s%s"}, exp.number, out_beat,
+                       exp.beats(), exp.source_image, exp.half(), last_expected, user_expected,
+                       got_last, got_user, (diff != "") ? ", " : "", diff));
+    end else if (vif.m_axis_tdata !== exp.data[out_beat] || got_last !== last_expected ||
+                 got_user !== user_expected) begin
       fail($sformatf({"frame %0d beat %0d of %0d (%s): expected data 0x%08h last %0d user 0x%08h,",
                       " got data 0x%08h last %0d user 0x%08h"}, exp.number, out_beat,
                      exp.data.size(), exp.source_image, exp.data[out_beat], last_expected,
-                     user_expected, vif.m_axis_tdata, vif.m_axis_tlast, vif.m_axis_tuser));
+                     user_expected, vif.m_axis_tdata, got_last, got_user));
+    end
     out_beat++;
     if (!last_expected) return;
 
@@ -623,6 +750,7 @@ class tb_top_scoreboard;
     status_reads.delete();
     last_output_last = cycle;
     exp.data.delete();
+    exp.soft_data.delete();
     history.push_back(exp);
     out_beat = 0;
     delivered++;
@@ -638,6 +766,22 @@ class tb_top_scoreboard;
     if (last_delivered_profile >= 0 && last_delivered_profile != exp.profile_idx)
       hit("profile_switch");
     last_delivered_profile = exp.profile_idx;
+    if (exp.exported) soft_delivered_covers(exp);
+    if (last_delivered_soft == 0 && exp.exported) hit("hard_then_soft");
+    if (last_delivered_soft == 1 && !exp.exported) hit("soft_then_hard");
+    last_delivered_soft = exp.exported;
+  endfunction
+
+  function void soft_delivered_covers(tb_top_expect exp);
+    soft_delivered++;
+    hit("soft_frame");
+    hit($sformatf("soft_code_%0d", exp.code));
+    if (exp.half() < 2 * exp.limit) hit("soft_stop_early");
+    else hit("soft_stop_limit");
+    if (exp.half() == 16) hit("soft_half_16");
+    if (exp.fail()) hit("soft_frame_failed");
+    if (exp.lenerr()) hit("soft_lenerr");
+    if (exp.s_rows == 48 && exp.s_cols == 48) hit("soft_max_shortening");
   endfunction
 
   function void report();
@@ -645,6 +789,7 @@ class tb_top_scoreboard;
     foreach (cover_hits[name]) names.push_back(name);
     $display("cover points (hits):");
     foreach (names[i]) $display("  %-30s %0d", names[i], cover_hits[names[i]]);
-    $display("frames accepted %0d, delivered %0d", accepted, delivered);
+    $display("frames accepted %0d, delivered %0d, %0d of them on m_soft_axis", accepted, delivered,
+             soft_delivered);
   endfunction
 endclass

@@ -51,8 +51,9 @@ class tb_top_test;
   endtask
 
   task drain();
-    env.sink.mode = SINK_RANDOM;
+    release_outputs();
     env.sink.script.delete();
+    env.soft_sink.script.delete();
     env.wait_drained(longint'(3 * neng + 2) * 16 * half_cycles + 50000, "test end");
   endtask
 
@@ -120,9 +121,10 @@ class tb_top_test;
     write(`EKT_REG_COMMIT, {24'b0, mask});
   endtask
 
-  function tb_top_profile random_profile(int limit_cap);
+  // About half the profiles drawn here export their frames
+  function tb_top_profile random_profile(int limit_cap, int export_pct = 50);
     tb_top_profile prof = new(q);
-    prof.randomize_fields(limit_cap);
+    prof.randomize_fields(limit_cap, export_pct);
     return prof;
   endfunction
 
@@ -170,6 +172,7 @@ class tb_top_test;
     while (!req.done) @(posedge env.vif.clk);
   endtask
 
+  // The soft sink takes the same knobs here, and draws its own stalls from them
   task set_traffic(int gap_pct, int max_gap, int ready_pct, int stall_per_10k, int max_stall);
     env.source.gap_pct = gap_pct;
     env.source.max_gap = max_gap;
@@ -177,7 +180,38 @@ class tb_top_test;
     env.sink.ready_pct = ready_pct;
     env.sink.stall_per_10k = stall_per_10k;
     env.sink.max_stall = max_stall;
+    set_soft_traffic(ready_pct, stall_per_10k, max_stall);
   endtask
+
+  task set_soft_traffic(int ready_pct, int stall_per_10k, int max_stall);
+    env.soft_sink.mode = SINK_RANDOM;
+    env.soft_sink.ready_pct = ready_pct;
+    env.soft_sink.stall_per_10k = stall_per_10k;
+    env.soft_sink.max_stall = max_stall;
+  endtask
+
+  // Backpressure on m_soft_axis drawn apart from that of m_axis
+  task random_soft_traffic();
+    set_soft_traffic($urandom_range(100, 20), $urandom_range(6, 0), $urandom_range(3000, 1));
+  endtask
+
+  function void set_sink_modes(tb_top_sink_mode_e mode);
+    env.sink.mode = mode;
+    env.soft_sink.mode = mode;
+  endfunction
+
+  function void hold_outputs();
+    set_sink_modes(SINK_HOLD);
+  endfunction
+
+  function void release_outputs();
+    set_sink_modes(SINK_RANDOM);
+  endfunction
+
+  // The sink of the stream whose TLAST beat waits, after wait_last_pending
+  function tb_top_sink pending_sink();
+    return env.soft_sink.last_pending ? env.soft_sink : env.sink;
+  endfunction
 
   task wait_until_delivered(int count, longint timeout);
     longint start = env.cycle;
@@ -192,10 +226,11 @@ class tb_top_test;
     return value & ((1 << neng) - 1);
   endfunction
 
+  // Steps both streams up to a TLAST beat, which is then held
   task wait_last_pending(longint timeout);
     longint start = env.cycle;
-    env.sink.mode = SINK_STEP_TO_LAST;
-    while (!env.sink.last_pending) begin
+    set_sink_modes(SINK_STEP_TO_LAST);
+    while (!env.sink.last_pending && !env.soft_sink.last_pending) begin
       @(posedge env.vif.clk);
       if (env.cycle - start > timeout) fail_case("no TLAST beat presented");
     end
@@ -253,6 +288,7 @@ class tb_top_test_rand_profiles extends tb_top_test;
     if (random_resets == 0) send(make_frame(7, NOISE_MEDIUM));
     write(`EKT_REG_IRQ_ENABLE, $urandom_range(7, 0));
     set_traffic($urandom_range(40, 0), $urandom_range(20, 1), $urandom_range(100, 20), 3, 3000);
+    random_soft_traffic();
 
     traffic_done = 0;
     fork
@@ -275,8 +311,10 @@ class tb_top_test_rand_profiles extends tb_top_test;
       env.wait_source_idle();
       send(make_frame(p, random_noise(), $urandom_range(3, 0), random_length(20)));
       sent++;
-      if ($urandom_range(4, 0) == 0)
+      if ($urandom_range(4, 0) == 0) begin
         set_traffic($urandom_range(40, 0), $urandom_range(20, 1), $urandom_range(100, 20), 3, 3000);
+        random_soft_traffic();
+      end
       if (random_resets != 0 && i == frames / 2 && env.sb.hits("reset_in_traffic") == 0)
         forced_reset();
     end
@@ -401,7 +439,7 @@ class tb_top_test_reorder extends tb_top_test;
       int base = env.sb.delivered;
       send(make_frame(2, NOISE_CLEAN));
       wait_last_pending(40 * half_cycles);
-      env.sink.mode = SINK_HOLD;
+      hold_outputs();
       send(make_frame(1, NOISE_MEDIUM));
       send(make_frame(2, NOISE_CLEAN));
       send(make_frame(2, NOISE_CLEAN, 1));
@@ -414,8 +452,9 @@ class tb_top_test_reorder extends tb_top_test;
             engine_bits(value) != (1 << neng) - 1)
           env.sb.hit("younger_done_early");
       end
-      env.sink.mode = SINK_RANDOM;
+      release_outputs();
       env.sink.ready_pct = 30;
+      env.soft_sink.ready_pct = 30;
       wait_until_delivered(base + 4, 40 * half_cycles);
     end
   endtask
@@ -483,9 +522,9 @@ class tb_top_test_backpressure extends tb_top_test;
     while (env.sb.delivered < frames) begin
       int count = env.sb.delivered;
       wait_last_pending(40 * half_cycles);
-      env.sink.mode = SINK_HOLD;
+      hold_outputs();
       env.wait_cycles(2500);
-      env.sink.mode = SINK_RANDOM;
+      release_outputs();
       wait_until_delivered(count + 1, 40 * half_cycles);
     end
   endtask
@@ -807,12 +846,14 @@ class tb_top_test_regs extends tb_top_test;
   // An APB access whose access phase meets the accepted TLAST beat
   task meet_last_beat(bit write, bit [11:0] addr, bit [31:0] data);
     tb_top_apb_req req;
+    tb_top_sink sink;
     wait_last_pending(40 * half_cycles);
-    env.sink.mode = SINK_HOLD;
+    sink = pending_sink();
+    hold_outputs();
     @(negedge env.vif.clk);
     req = new(write, addr, data, 4'hf, 1);
     env.apb.queue.push_back(req);
-    env.sink.script = '{1'b0, 1'b1};
+    sink.script = '{1'b0, 1'b1};
     while (!req.done) @(posedge env.vif.clk);
   endtask
 
@@ -907,7 +948,7 @@ class tb_top_test_regs extends tb_top_test;
       tb_top_frame frame = make_frame(1, NOISE_LIGHT);
       frame.pause_beat = 3;
       frame.pause_cycles = 600;
-      env.sink.mode = SINK_HOLD;
+      hold_outputs();
       send(frame);
       env.wait_cycles(300);
       read_raw(`EKT_REG_STATUS, value);
@@ -920,10 +961,10 @@ class tb_top_test_regs extends tb_top_test;
       end while (engine_bits(value) == 0 && count < 1000);
       if (engine_bits(value) == 0) fail_case("STATUS never showed an engine holding the frame");
       wait_last_pending(40 * half_cycles);
-      env.sink.mode = SINK_HOLD;
+      hold_outputs();
       read_raw(`EKT_REG_STATUS, value);
       if (!value[9]) fail_case($sformatf("STATUS 0x%08h inside an output frame", value));
-      env.sink.mode = SINK_RANDOM;
+      release_outputs();
       env.wait_drained(20 * half_cycles, "status frame");
       expect_value(`EKT_REG_STATUS, 32'h0);
     end
@@ -964,7 +1005,7 @@ class tb_top_test_regs extends tb_top_test;
     meet_last_beat(1, `EKT_REG_IRQ_STATUS, 32'h7);
     send(make_frame(0, NOISE_LIGHT));
     meet_last_beat(1, `EKT_REG_COUNT_CLEAR, 32'h1);
-    env.sink.mode = SINK_RANDOM;
+    release_outputs();
     env.wait_drained(20 * half_cycles, "meeting frames");
     read_all();
 
@@ -1076,6 +1117,113 @@ class tb_top_test_late_halves extends tb_top_test;
   endtask
 endclass
 
+class tb_top_test_soft_mixed extends tb_top_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"soft_frame", "hard_then_soft", "soft_then_hard", "soft_last_waits_hard_ready",
+                 "hard_last_waits_soft_ready", "both_ready_rise_at_last", "soft_stop_early",
+                 "soft_stop_limit", "soft_half_16", "soft_lenerr", "soft_max_shortening",
+                 "soft_code_0", "soft_code_1", "soft_code_2"};
+  endfunction
+
+  virtual function int default_frames();
+    return 24;
+  endfunction
+
+  // Even profiles export and odd ones do not, except profile 5, which draws.
+  // Profile 4 is the smallest frame, profile 6 stops early on clean frames
+  // and profile 7 runs all sixteen half-iterations.
+  task program_profiles();
+    for (int p = 0; p < 8; p++) begin
+      tb_top_profile prof = random_profile(max_limit);
+      if (p != 5) prof.soft_export = (p % 2 == 0);
+      case (p)
+        0: prof.code = 0;
+        2: prof.code = 1;
+        4: begin
+          prof.code = 2;
+          prof.s_rows = 48;
+          prof.s_cols = 48;
+        end
+        6: begin
+          prof.limit = (max_limit > 2) ? max_limit : 2;
+          prof.early_term = 1;
+        end
+        7: begin
+          prof.limit = 8;
+          prof.early_term = 0;
+        end
+        default: ;
+      endcase
+      program_profile(p, prof);
+    end
+    commit(8'hFF);
+  endtask
+
+  task random_traffic();
+    set_traffic($urandom_range(30, 0), $urandom_range(20, 1), $urandom_range(100, 20),
+                $urandom_range(6, 0), $urandom_range(3000, 1));
+    random_soft_traffic();
+  endtask
+
+  // Frame A's TLAST beat is held on its own stream while the other stream is
+  // ready and the younger frame B, which leaves there, has been accepted and
+  // decoded. Then both TREADYs rise in the same cycle.
+  task held_last(int profile_a, int profile_b);
+    int base;
+    longint start;
+    tb_top_sink held;
+    tb_top_sink other;
+
+    env.wait_drained(40 * half_cycles, "before a held TLAST beat");
+    base = env.sb.delivered;
+    send(make_frame(profile_a, NOISE_LIGHT));
+    send(make_frame(profile_b, NOISE_CLEAN));
+    wait_last_pending(40 * half_cycles);
+    held = pending_sink();
+    other = (held == env.sink) ? env.soft_sink : env.sink;
+    held.mode = SINK_HOLD;
+    other.mode = SINK_RANDOM;
+    other.ready_pct = 100;
+    other.stall_per_10k = 0;
+    start = env.cycle;
+    while (env.sb.expected.size() < 2) begin
+      @(posedge env.vif.clk);
+      if (env.cycle - start > 40 * half_cycles) fail_case("frame B never accepted");
+    end
+    env.wait_cycles(int'(2 * env.sb.regs.active[profile_b].limit * half_cycles) + 2000);
+
+    @(negedge env.vif.clk);
+    held.script = '{1'b0, 1'b1};
+    other.script = '{1'b0, 1'b1};
+    held.mode = SINK_RANDOM;
+    held.ready_pct = 100;
+    held.stall_per_10k = 0;
+    wait_until_delivered(base + 2, 40 * half_cycles);
+  endtask
+
+  virtual task body();
+    program_profiles();
+    random_traffic();
+
+    // Frames that the covers need
+    send(make_frame(7, NOISE_MEDIUM));
+    send(make_frame(6, NOISE_CLEAN));
+    send(make_frame(4, NOISE_LIGHT));
+    send(make_frame(0, NOISE_LIGHT, 0, LEN_EARLY));
+    held_last(0, 1);
+    held_last(3, 2);
+    random_traffic();
+
+    for (int i = 0; i < frames; i++) begin
+      env.wait_source_idle();
+      send(make_frame(tb_top_frame::random_profile_idx(), random_noise(), $urandom_range(3, 0),
+                      random_length(15)));
+      if ($urandom_range(3, 0) == 0) random_traffic();
+    end
+  endtask
+endclass
+
 function automatic tb_top_test tb_top_select_test(tb_top_env env, string name);
   tb_top_test_smoke smoke;
   tb_top_test_rand_profiles rand_profiles;
@@ -1091,6 +1239,7 @@ function automatic tb_top_test tb_top_select_test(tb_top_env env, string name);
   tb_top_test_regs regs;
   tb_top_test_skip_small_alpha skip_small_alpha;
   tb_top_test_late_halves late_halves;
+  tb_top_test_soft_mixed soft_mixed;
   string base = name;
 
   // Variants such as top_reorder_e2 or top_smoke_m8 share their base test
@@ -1155,6 +1304,10 @@ function automatic tb_top_test tb_top_select_test(tb_top_env env, string name);
     "top_late_halves": begin
       late_halves = new(env, name);
       return late_halves;
+    end
+    "top_soft_mixed": begin
+      soft_mixed = new(env, name);
+      return soft_mixed;
     end
     default: return null;
   endcase
