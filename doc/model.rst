@@ -54,11 +54,17 @@ profile_reset(q)              all eight profiles take the reset values of the
 profile(idx, ...)             code, shortening, L (1 to 8), early termination
                               and skip threshold of one profile
 profile_table(idx, h, a, b)   alpha[h] and beta[h], h from 1 to 16
+profile_export(idx, e)        EXPORT of one profile
 frame_begin(q, idx)           snapshot of profile idx for a stream frame
 frame_sample(code)            one Q-bit sample, 32 for every accepted beat
 frame_end()                   length rules of the input stream, then decode
 out_beats, out_data,          output words of the frame (bit n of beat b is
 out_user                      information bit 32b + n) and the TUSER status
+frame_export                  EXPORT of the frame's profile snapshot
+soft_beats, soft_data(b, w)   soft output of the same frame, word w (0 to 7)
+                              of beat b holding the bytes of positions
+                              32b + 4w to 32b + 4w + 3, lowest first
+soft_value(n)                 R'_out of information position n
 matrix_begin(q, idx)          empty matrix; shortened positions are filled
 matrix_r(row, col, R)         R of a transmitted position, two's complement
 matrix_decode()               decode the matrix
@@ -87,6 +93,17 @@ errors. Error positions are in ascending order. A failed pattern reports
 shortened position is forced to +VMAX whatever was given, and W is reported
 before the forcing of V and D to zero there, so a shortened position shows
 W = beta[h].
+
+Every frame has both outputs, whatever its EXPORT flag, and the scoreboard
+picks the one that the frame's profile copy selects. The soft byte of
+information position n is {D, SIGN, MAG} with R'_out = sat_VMAX(R + V),
+taken from the R and V that the matrix holds after the frame's last
+half-iteration h. That V was written with alpha[h+1] (alpha[16] at h = 16)
+for decoded, skipped and failed words alike, so no extra step is needed. A
+failed word wrote V = 0 and exports R. A wholly shortened word also wrote
+V = 0, but its positions are never information positions. Bytes of the last
+beat past the end are zero. For example, the unshortened (128,106) code gives
+352 soft beats, and only the low 4 bytes of the last one carry positions.
 
 A frame from the stream counts beats as the samples received divided by 32,
 rounded up. Positions after the last sample of an early TLAST are erasures,
@@ -182,7 +199,8 @@ default).
 
 The command-line program can also be used on its own. ``ekt_cli decode FILE``
 prints each frame's status word and bit errors (``--words`` adds the output
-words), and ``ekt_cli ber FILE`` prints one line a frame: frame number,
+words, and with ``--export`` the soft beats instead, one line of 64 hex digits
+a beat with byte 0 last), and ``ekt_cli ber FILE`` prints one line a frame: frame number,
 fixed-point bit errors, half-iterations and failure, the same three for the
 floating-point model, the words skipped in half-iterations 1 to 16 (-1 past
 the last one run), and the predicted enabled lane-cycles and lane-cycles of
