@@ -11,8 +11,10 @@ printing the seed, the frame and beat, and the expected and actual values.
 How the testbench works
 -----------------------
 
-The environment has a stream source, a stream sink, an APB master and a
-scoreboard. All of them work on one cycle scheme. The agents drive their
+The environment has a stream source, a sink on each output stream, an APB
+master and a scoreboard. The two sinks are one class with separate knobs
+(ready percentage, stall rate and length, a TREADY script and a hold mode),
+so ``m_axis`` and ``m_soft_axis`` see independent backpressure. All of them work on one cycle scheme. The agents drive their
 signals with nonblocking assignments just after the rising edge, and the
 scoreboard looks at the ports at the falling edge, when everything has
 settled, and works out which transfers the next rising edge will make. Nothing
@@ -32,9 +34,11 @@ order:
 2. An input beat is passed to the model, 32 samples at a time. A first beat
    calls ``ekt_dpi_frame_begin``, which snapshots the model's copy of the
    profile, and a TLAST beat calls ``ekt_dpi_frame_end``, which decodes the
-   frame and queues its expected output beats and status.
-3. An output beat is compared with the head of that queue: data, TLAST and
-   TUSER.
+   frame and queues its expected output beats and status. The EXPORT bit of
+   the active copy at the first beat decides whether the queued beats are
+   the 32-bit words of ``m_axis`` or the 256-bit soft beats.
+3. An output beat on either stream is compared with the head of that queue:
+   data, TLAST and TUSER.
 4. Only then do the APB write, a commit (which copies the profile into the
    model with ``ekt_dpi_profile`` and ``ekt_dpi_profile_table``), a counter
    clear and the interrupt causes of a delivered frame take effect.
@@ -94,20 +98,31 @@ Checks
 check                                  how
 =====================================  ============================================================
 output data, TLAST position, TUSER     every beat against the model, TUSER zero on non-TLAST beats
+soft bytes, TLAST position, TUSER      every ``m_soft_axis`` beat against the model's soft beats,
+                                       all 32 bytes including the zero bytes past the end, and
+                                       TUSER as on ``m_axis``
+stream of a frame                      a frame's beats must come on the stream that its profile
+                                       copy selects, and a beat offered on the other one fails
+order over both streams                a beat offered on either stream must belong to the oldest
+                                       frame not yet delivered, and at most one TVALID is high
 frame order, loss, duplication         expected frames are kept in acceptance order, and an extra
                                        beat, a missing frame or a frame left at the end fails
 PSLVERR                                predicted for every access (unmapped address, write to a
                                        read-only register, partial PSTRB, out-of-range field)
 register read data                     predicted for every read except STATUS, SKIP_ROWS and
                                        SKIP_COLS, which are predicted only when no frame is in flight
-counters and histogram                 FRAMES, FAILURES, LENERRS and HIST from delivered frames,
+counters and histogram                 FRAMES, FAILURES, LENERRS and HIST from frames delivered on
+                                       either stream,
                                        SKIP_ROWS and SKIP_COLS from the model's skip counts
 irq                                    every cycle out of reset, equal to the OR of the bits set in
                                        both IRQ_STATUS and IRQ_ENABLE of the model in the same cycle,
                                        and low in every reset cycle after the first
 ENGINE_EN = 0                          a first beat accepted while the mask has been zero fails
-reset                                  TREADY, PREADY and m_axis TVALID low in every reset cycle
-handshakes                             concurrent assertions: output beat held under backpressure,
+reset                                  TREADY, PREADY and both output TVALIDs low in every reset
+                                       cycle, and no beat on either stream for a frame in flight
+                                       at the reset
+handshakes                             concurrent assertions: output beat held under backpressure
+                                       on both streams, at most one output TVALID,
                                        TUSER zero without TLAST, APB access phase after setup,
                                        no APB wait states, the testbench's own source held
 encoder beats, TLAST, TUSER            every coded beat against the model, TUSER zero on beats
@@ -130,7 +145,8 @@ APB transfer held through a reset      in ``top_apb_reset_hold``, PSEL, PENABLE 
                                        and read data against the reset register model, and the write
                                        read back
 STATUS bits 8 and 9                    every STATUS read: bit 8 set exactly while an input frame is
-                                       open, bit 9 set whenever an output beat is offered and clear
+                                       open, bit 9 set whenever a beat is offered on either output
+                                       stream and clear
                                        when no accepted frame is left to deliver (see below)
 STATUS engine bits                     no more engine bits than frames that can be decoding, none for
                                        an engine that holds none of them, and the bit of every placed
@@ -227,6 +243,40 @@ checked for shortened frames as well as the largest ones, because the
 interface chapter states it for any frames. A beat offered in the first cycle
 after a reset must be accepted in that cycle.
 
+Soft output stream
+------------------
+
+The register model keeps EXPORT in each profile's staging and active copy,
+like every other profile field, and a commit copies it into the model with
+``ekt_dpi_profile_export``. A frame takes the flag of the active copy at its
+first beat, so a commit that meets the first beat leaves the frame on the
+stream of the old copy. At the TLAST beat the model decodes the frame once,
+and the scoreboard queues either its ``m_axis`` words or its soft beats, each
+beat as eight words from ``ekt_dpi_soft_data``. The scoreboard also checks
+that the model's own snapshot of the profile carries the same flag, which
+catches a testbench that forgets to mirror a commit.
+
+Both streams share one expected queue, because the interface chapter orders
+frames over both of them together. In every cycle the scoreboard looks at
+both TVALIDs. A beat offered on one stream while the head of the queue
+leaves on the other fails, and so does a beat with nothing outstanding. This
+is stricter than checking accepted beats only, because a younger frame's
+first beat must not even be offered before the older frame's TLAST beat has
+been accepted. A frame has left when its TLAST beat is accepted, and only
+then do FRAMES, FAILURES, LENERRS, the histogram, the interrupt causes and
+the cover points see it, on whichever stream it came.
+
+A mismatch on ``m_soft_axis`` names the frame, the beat and the first byte
+that differs, as its information position and its row and column in the
+matrix, with both bytes split into D, SIGN and MAG, and says how many of
+the 32 bytes differ. For example, a frame of the unshortened (128,106)
+code whose position 40 differs reports row 0 and column 40.
+
+The tests that step a frame to its TLAST beat and hold it
+(``wait_last_pending``, ``hold_outputs``) do so on both streams, and the
+sink whose TLAST beat waits is given by ``pending_sink``. The exit-bound test
+keeps EXPORT clear, because the bound it checks is stated for ``m_axis``.
+
 Tests
 -----
 
@@ -260,8 +310,9 @@ variant runs the same test class.
      - frame_converged
    * - top_rand_profiles
      - All eight profiles are random (code, shortening, limit, ET, threshold,
-       alpha and beta), and so are the frame lengths, the input gaps and the
-       output backpressure. Staging writes, commits, bad writes, W1C writes,
+       EXPORT, alpha and beta), and so are the frame lengths, the input gaps
+       and the backpressure, drawn apart for each output stream. About half
+       the profiles export, so hard and exported frames are mixed. Staging writes, commits, bad writes, W1C writes,
        reads and, with NENG above 1, engine mask changes run beside the
        frames, and a bad write is made after the last frame if none was
        picked. Profile 7 runs to L = 8 with ET off, so the first frame uses
@@ -440,6 +491,22 @@ variant runs the same test class.
        status_meets_first_beat, status_after_first_beat,
        status_meets_input_last, status_after_input_last,
        status_meets_output_first, status_after_output_last
+   * - top_soft_mixed
+     - Even profiles export and odd ones do not, except profile 5, which
+       draws. The exported profiles hold every code, the smallest frame, a
+       profile that stops early on clean frames and one at L = 8 with ET off.
+       A frame is first stepped to its TLAST beat and held there while the
+       other stream is ready and the next frame, which leaves on that other
+       stream, has been accepted and decoded. Then both TREADYs rise in the
+       same cycle. This is done with an exported frame ahead of a hard one
+       and the other way round. Random frames of all profiles follow, with
+       15% length errors and backpressure drawn apart for each stream. Also
+       at MPAR=8 with 48 frames and limits up to 8 (``_m8``).
+     - soft_frame, hard_then_soft, soft_then_hard,
+       soft_last_waits_hard_ready, hard_last_waits_soft_ready,
+       both_ready_rise_at_last, soft_stop_early, soft_stop_limit,
+       soft_half_16, soft_lenerr, soft_max_shortening, soft_code_0,
+       soft_code_1, soft_code_2
    * - top_apb_reset_hold
      - 16 resets of 4 to 40 cycles, each with one APB transfer held through
        it by the master's hold option. In turn, the setup phase is in the
@@ -656,6 +723,21 @@ status_meets_output_first      a STATUS read is made in the first cycle in which
                                first beat is offered
 status_after_output_last       a STATUS read is made in the cycle after the TLAST beat of the last
                                frame outstanding
+soft_frame                     an exported frame is delivered on ``m_soft_axis``
+soft_code_N                    an exported frame of component code N is delivered
+soft_stop_early                an exported frame is delivered with HALF below 2L of its copy
+soft_stop_limit                an exported frame is delivered with HALF = 2L
+soft_half_16                   an exported frame is delivered with HALF = 16
+soft_frame_failed              an exported frame is delivered with FAIL set
+soft_lenerr                    an exported frame is delivered with LENERR set
+soft_max_shortening            an exported frame with s_r = s_c = 48 is delivered
+hard_then_soft                 an exported frame is delivered right after a hard one
+soft_then_hard                 a hard frame is delivered right after an exported one
+soft_last_waits_hard_ready     an exported frame's TLAST beat waits while ``m_axis_tready`` is
+                               high and the next frame, already accepted, is a hard one
+hard_last_waits_soft_ready     a hard frame's TLAST beat waits while ``m_soft_axis_tready`` is
+                               high and the next frame, already accepted, is an exported one
+both_ready_rise_at_last        both TREADYs rise in the same cycle while a TLAST beat is offered
 =============================  ==================================================================
 
 Encoder unit testbench
