@@ -492,8 +492,8 @@ variant runs the same test class.
        status_meets_input_last, status_after_input_last,
        status_meets_output_first, status_after_output_last
    * - top_soft_mixed
-     - Even profiles export and odd ones do not, except profile 5, which
-       draws. The exported profiles hold every code, the smallest frame, a
+     - Profiles 1 and 3 are hard, profile 5 draws EXPORT and the others
+       export. The exported profiles hold every code, the smallest frame, a
        profile that stops early on clean frames and one at L = 8 with ET off.
        A frame is first stepped to its TLAST beat and held there while the
        other stream is ready and the next frame, which leaves on that other

@@ -1130,13 +1130,13 @@ class tb_top_test_soft_mixed extends tb_top_test;
     return 24;
   endfunction
 
-  // Even profiles export and odd ones do not, except profile 5, which draws.
+  // Profiles 1 and 3 are hard, profile 5 draws and the others export.
   // Profile 4 is the smallest frame, profile 6 stops early on clean frames
   // and profile 7 runs all sixteen half-iterations.
   task program_profiles();
     for (int p = 0; p < 8; p++) begin
       tb_top_profile prof = random_profile(max_limit);
-      if (p != 5) prof.soft_export = (p % 2 == 0);
+      if (p != 5) prof.soft_export = (p != 1 && p != 3);
       case (p)
         0: prof.code = 0;
         2: prof.code = 1;
