@@ -5,6 +5,8 @@
 // band. Every word adds to the corrected-bit count, and the D bits of bands
 // holding information rows go to a double-buffered band buffer, from which
 // the rows are cut into chunks of up to 32 bits and packed into output beats.
+// Beats of both streams share one output queue, and only its head is offered,
+// on the stream its port bit names.
 module ekt_egress #(
     parameter integer NENG = 4,
     parameter integer MPAR = 8,
@@ -30,6 +32,11 @@ module ekt_egress #(
     m_axis_tdata,
     m_axis_tlast,
     m_axis_tuser,
+    m_soft_axis_tvalid,
+    m_soft_axis_tready,
+    m_soft_axis_tdata,
+    m_soft_axis_tlast,
+    m_soft_axis_tuser,
     frame_event,
     frame_half,
     frame_fail,
@@ -49,12 +56,11 @@ module ekt_egress #(
   output wire order_pop;
 
   input wire [NENG*3*`EKT_SLOT_W-1:0] slot_state;
-  // Egress takes only the descriptor fields it reports, and only D and the
-  // sign of R from each sample.
+  // Egress takes only the descriptor fields it reports.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [NENG*3*DESC_W-1:0] slot_desc;
-  input wire [NENG*WORD_W-1:0] egr_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [NENG*WORD_W-1:0] egr_rd_data;
 
   output wire [NENG-1:0] egr_take;
   output wire [`EKT_SLOT_IDX_W-1:0] egr_take_slot;
@@ -70,6 +76,12 @@ module ekt_egress #(
   output wire m_axis_tlast;
   output wire [`EKT_ST_W-1:0] m_axis_tuser;
 
+  output wire m_soft_axis_tvalid;
+  input wire m_soft_axis_tready;
+  output wire [`EKT_SOFT_W-1:0] m_soft_axis_tdata;
+  output wire m_soft_axis_tlast;
+  output wire [`EKT_ST_W-1:0] m_soft_axis_tuser;
+
   output wire frame_event;
   output wire [`EKT_HALF_W-1:0] frame_half;
   output wire frame_fail;
@@ -84,7 +96,11 @@ module ekt_egress #(
   localparam integer OUT_W = `EKT_OUT_W;
   localparam integer CORR_W = `EKT_ST_CORR_W;
   localparam integer ROWCOUNT_W = LOG2M + 1;
-  localparam integer FIFO_W = OUT_W + 1 + `EKT_ST_W;
+  localparam integer SOFT_W = `EKT_SOFT_W;
+  localparam integer ENTRY_LAST_BIT = SOFT_W;
+  localparam integer ENTRY_USER_LSB = SOFT_W + 1;
+  localparam integer ENTRY_PORT_BIT = SOFT_W + 1 + `EKT_ST_W;
+  localparam integer FIFO_W = ENTRY_PORT_BIT + 1;
   localparam integer FIFO_DEPTH = 4;
   localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
   localparam [LOG2M-1:0] LAST_ROW = {LOG2M{1'b1}};
@@ -132,6 +148,7 @@ module ekt_egress #(
   reg lenerr_reg;
   reg fail_reg;
   reg [`EKT_HALF_W-1:0] half_reg;
+  reg export_reg;
 
   always @(posedge clk) begin
     if (take) begin
@@ -144,6 +161,15 @@ module ekt_egress #(
       lenerr_reg <= head_desc[DS_LENERR_BIT];
       fail_reg <= head_desc[DS_FAIL_BIT];
       half_reg <= head_desc[DS_HALF_LSB+:`EKT_HALF_W];
+    end
+  end
+
+  // EXPORT steers every enable below, so it is reset unlike the rest of the copy
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      export_reg <= 1'b0;
+    end else if (take) begin
+      export_reg <= head_desc[DS_PROFILE_LSB+PF_EXPORT_BIT];
     end
   end
 
@@ -265,20 +291,22 @@ module ekt_egress #(
   assign egr_free_slot = slot_reg;
   assign order_pop = take;
 
-  // Read data: D bits and R signs of the frame's engine
-  reg [ENG_MAX*TILE_SAMPLES-1:0] d_bits_all;
-  reg [ENG_MAX*TILE_SAMPLES-1:0] s_bits_all;
-  integer e;
+  // Read word of the frame's engine, its D bits and R signs
+  reg [ENG_MAX*WORD_W-1:0] word_pad;
+  reg [TILE_SAMPLES-1:0] read_d;
+  reg [TILE_SAMPLES-1:0] read_sign;
+  wire [WORD_W-1:0] read_word = word_pad[eng_reg*WORD_W+:WORD_W];
   integer n;
 
   always @(*) begin
-    d_bits_all = {ENG_MAX * TILE_SAMPLES{1'b0}};
-    s_bits_all = {ENG_MAX * TILE_SAMPLES{1'b0}};
-    for (e = 0; e < NENG; e = e + 1) begin
-      for (n = 0; n < TILE_SAMPLES; n = n + 1) begin
-        d_bits_all[e*TILE_SAMPLES+n] = egr_rd_data[e*WORD_W+n*SAMPLE_W+SMP_D_BIT];
-        s_bits_all[e*TILE_SAMPLES+n] = egr_rd_data[e*WORD_W+n*SAMPLE_W+SMP_R_LSB+R_W-1];
-      end
+    word_pad = {ENG_MAX * WORD_W{1'b0}};
+    word_pad[NENG*WORD_W-1:0] = egr_rd_data;
+  end
+
+  always @(*) begin
+    for (n = 0; n < TILE_SAMPLES; n = n + 1) begin
+      read_d[n] = read_word[n*SAMPLE_W+SMP_D_BIT];
+      read_sign[n] = read_word[n*SAMPLE_W+SMP_R_LSB+R_W-1];
     end
   end
 
@@ -299,10 +327,11 @@ module ekt_egress #(
 
   always @(posedge clk) begin
     if (data_valid) begin
-      capture_tag_reg <= data_tag;
-      capture_d_reg <= d_bits_all[eng_reg*TILE_SAMPLES+:TILE_SAMPLES];
-      capture_diff_reg <= d_bits_all[eng_reg*TILE_SAMPLES+:TILE_SAMPLES] ^
-          s_bits_all[eng_reg*TILE_SAMPLES+:TILE_SAMPLES];
+      capture_tag_reg  <= data_tag;
+      capture_diff_reg <= read_d ^ read_sign;
+    end
+    if (data_valid && !export_reg) begin
+      capture_d_reg <= read_d;
     end
   end
 
@@ -317,7 +346,7 @@ module ekt_egress #(
 
   always @(posedge clk) begin : dbuf_write
     integer r;
-    if (capture_info) begin
+    if (capture_info && !export_reg) begin
       for (r = 0; r < MPAR; r = r + 1) begin
         dbuf_reg[{
           capture_half, r[LOG2M-1:0]
@@ -466,12 +495,16 @@ module ekt_egress #(
 
   always @(posedge clk) begin
     if (row_load) begin
-      row_bits_reg <= dbuf_reg[{x_half_reg, x_row}];
       row_frame_end_reg <= x_frame_end;
     end
     if (row_move) begin
-      shifted_reg <= row_bits_reg >> scol_reg;
       chunk_frame_end_reg <= row_frame_end_reg;
+    end
+    if (row_load && !export_reg) begin
+      row_bits_reg <= dbuf_reg[{x_half_reg, x_row}];
+    end
+    if (row_move && !export_reg) begin
+      shifted_reg <= row_bits_reg >> scol_reg;
     end
   end
 
@@ -493,28 +526,35 @@ module ekt_egress #(
   assign status[`EKT_ST_PROF_LSB+:`EKT_PROF_W] = pidx_reg;
   assign status[`EKT_ST_W-1:`EKT_ST_PROF_LSB+`EKT_PROF_W] = {(`EKT_ST_W - `EKT_ST_PROF_LSB - `EKT_PROF_W) {1'b0}};
 
-  reg push;
-  reg [FIFO_W-1:0] push_data;
-  reg frame_out_done;
+  // Beat push and accumulator
+  wire flush_push = flush_reg && !out_full;
+  wire pack_last = pack && chunk_frame_last && (total <= 7'd32);
+  wire pack_carry = pack && !pack_last && (total >= 7'd32);
+  wire pack_append = pack && !pack_last && (total < 7'd32);
+  wire acc_clear = flush_push || pack_last;
+  wire frame_out_done = acc_clear;
+  wire push = acc_clear || pack_carry;
 
-  always @(*) begin
-    push = 1'b0;
-    push_data = {FIFO_W{1'b0}};
-    frame_out_done = 1'b0;
-    if (flush_reg) begin
-      if (!out_full) begin
-        push = 1'b1;
-        push_data = {status, 1'b1, acc_reg};
-        frame_out_done = 1'b1;
+  wire [OUT_W-1:0] hard_beat = flush_reg ? acc_reg : combined[OUT_W-1:0];
+  wire [SOFT_W-1:0] soft_beat;
+  wire [SOFT_W-1:0] beat = export_reg ? soft_beat : {{(SOFT_W - OUT_W) {1'b0}}, hard_beat};
+  wire [`EKT_ST_W-1:0] beat_user = frame_out_done ? status : {`EKT_ST_W{1'b0}};
+  wire [FIFO_W-1:0] push_data = {export_reg, beat_user, frame_out_done, beat};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_count_reg <= 5'd0;
+      flush_reg <= 1'b0;
+    end else begin
+      if (acc_clear) begin
+        acc_count_reg <= 5'd0;
+      end else if (pack_carry || pack_append) begin
+        acc_count_reg <= total[4:0];
       end
-    end else if (pack) begin
-      if (chunk_frame_last && total <= 7'd32) begin
-        push = 1'b1;
-        push_data = {status, 1'b1, combined[OUT_W-1:0]};
-        frame_out_done = 1'b1;
-      end else if (total >= 7'd32) begin
-        push = 1'b1;
-        push_data = {{`EKT_ST_W{1'b0}}, 1'b0, combined[OUT_W-1:0]};
+      if (flush_push) begin
+        flush_reg <= 1'b0;
+      end else if (pack_carry) begin
+        flush_reg <= chunk_frame_last;
       end
     end
   end
@@ -522,30 +562,48 @@ module ekt_egress #(
   always @(posedge clk) begin
     if (!rst_n) begin
       acc_reg <= {OUT_W{1'b0}};
-      acc_count_reg <= 5'd0;
-      flush_reg <= 1'b0;
-    end else begin
-      if (flush_reg) begin
-        if (!out_full) begin
-          flush_reg <= 1'b0;
-          acc_reg <= {OUT_W{1'b0}};
-          acc_count_reg <= 5'd0;
-        end
-      end else if (pack) begin
-        if (chunk_frame_last && total <= 7'd32) begin
-          acc_reg <= {OUT_W{1'b0}};
-          acc_count_reg <= 5'd0;
-        end else if (total >= 7'd32) begin
-          acc_reg <= combined[2*OUT_W-1:OUT_W];
-          acc_count_reg <= total[4:0];
-          flush_reg <= chunk_frame_last;
-        end else begin
-          acc_reg <= combined[OUT_W-1:0];
-          acc_count_reg <= total[4:0];
-        end
+    end else if (!export_reg) begin
+      if (acc_clear) begin
+        acc_reg <= {OUT_W{1'b0}};
+      end else if (pack_carry) begin
+        acc_reg <= combined[2*OUT_W-1:OUT_W];
+      end else if (pack_append) begin
+        acc_reg <= combined[OUT_W-1:0];
       end
     end
   end
+
+  // Soft bytes of exported frames, moved by the same control
+  wire soft_capture = data_valid && export_reg;
+  wire soft_write = capture_info && export_reg;
+  wire soft_row_load = row_load && export_reg;
+  wire soft_row_move = row_move && export_reg;
+
+  ekt_egress_soft #(
+      .MPAR(MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_soft (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_word(read_word),
+      .capture_enable(soft_capture),
+      .write_enable(soft_write),
+      .write_half(capture_half),
+      .write_word(capture_word),
+      .row_load(soft_row_load),
+      .row_half(x_half_reg),
+      .row_index(x_row),
+      .row_move(soft_row_move),
+      .shift(scol_reg),
+      .chunk(chunk_reg),
+      .chunk_length(chunk_length),
+      .acc_count(acc_count_reg),
+      .acc_clear(acc_clear && export_reg),
+      .acc_carry(pack_carry && export_reg),
+      .acc_append(pack_append && export_reg),
+      .beat_from_acc(flush_reg),
+      .beat(soft_beat)
+  );
 
   // Frame sequencing
   always @(posedge clk) begin
@@ -568,10 +626,10 @@ module ekt_egress #(
     end
   end
 
-  // Output FIFO keeps the port stable under backpressure
+  // Output queue of both streams
   wire out_empty;
   wire [FIFO_W-1:0] out_head;
-  wire out_pop = m_axis_tvalid && m_axis_tready;
+  wire out_pop;
   // The full flag is enough to pace the packer.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(FIFO_DEPTH+1)-1:0] out_count;
@@ -592,18 +650,31 @@ module ekt_egress #(
       .count(out_count)
   );
 
-  assign m_axis_tvalid = !out_empty && rst_n;
-  assign m_axis_tdata = out_head[OUT_W-1:0];
-  // The FIFO storage is not reset, so TLAST is masked while it is empty to
-  // keep it known from the first cycle after reset. TDATA and TUSER can be
-  // X until the first beat, which AXI allows while TVALID is low.
-  assign m_axis_tlast = out_head[OUT_W] && !out_empty;
-  assign m_axis_tuser = out_head[FIFO_W-1:OUT_W+1];
+  // The queue storage is not reset, so the port bit and TLAST are used only
+  // while the queue holds an entry. That keeps both TVALIDs and TLASTs known
+  // from the first cycle after reset. TDATA and TUSER can be X until the
+  // first beat, which AXI allows while TVALID is low.
+  wire head_hard = !out_empty && !out_head[ENTRY_PORT_BIT];
+  wire head_soft = !out_empty && out_head[ENTRY_PORT_BIT];
+  wire head_last = !out_empty && out_head[ENTRY_LAST_BIT];
+  wire [`EKT_ST_W-1:0] head_user = out_head[ENTRY_USER_LSB+:`EKT_ST_W];
 
-  assign frame_event = out_pop && m_axis_tlast;
-  assign frame_half = m_axis_tuser[`EKT_ST_HALF_LSB+:`EKT_HALF_W];
-  assign frame_fail = m_axis_tuser[`EKT_ST_FAIL_BIT];
-  assign frame_lenerr = m_axis_tuser[`EKT_ST_LENERR_BIT];
+  assign m_axis_tvalid = head_hard && rst_n;
+  assign m_axis_tdata = out_head[OUT_W-1:0];
+  assign m_axis_tlast = head_last && head_hard;
+  assign m_axis_tuser = head_user;
+
+  assign m_soft_axis_tvalid = head_soft && rst_n;
+  assign m_soft_axis_tdata = out_head[SOFT_W-1:0];
+  assign m_soft_axis_tlast = head_last && head_soft;
+  assign m_soft_axis_tuser = head_user;
+
+  assign out_pop = (m_axis_tvalid && m_axis_tready) || (m_soft_axis_tvalid && m_soft_axis_tready);
+
+  assign frame_event = out_pop && head_last;
+  assign frame_half = head_user[`EKT_ST_HALF_LSB+:`EKT_HALF_W];
+  assign frame_fail = head_user[`EKT_ST_FAIL_BIT];
+  assign frame_lenerr = head_user[`EKT_ST_LENERR_BIT];
   assign busy = (state_reg != ST_IDLE) || !out_empty;
 
 endmodule
