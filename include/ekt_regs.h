@@ -105,4 +105,14 @@
 #define EKT_FRAME_ST_PROF_LSB        22
 #define EKT_FRAME_ST_PROF_W          3
 
+/* Soft output byte, position n of a beat in TDATA bits 8n+7:8n */
+#define EKT_SOFT_BEAT_POSITIONS      32u
+#define EKT_SOFT_BYTE_W              8
+#define EKT_SOFT_MAG_LSB             0
+#define EKT_SOFT_MAG_W               6
+#define EKT_SOFT_SIGN_LSB            6
+#define EKT_SOFT_SIGN_W              1
+#define EKT_SOFT_D_LSB               7
+#define EKT_SOFT_D_W                 1
+
 #endif

@@ -191,7 +191,17 @@ module tb_regs_header #(
     compare("EKT_FRAME_ST_LENERR", h("EKT_FRAME_ST_LENERR"), 1 << `EKT_ST_LENERR_BIT);
     compare("EKT_FRAME_ST_PROF_LSB", h("EKT_FRAME_ST_PROF_LSB"), `EKT_ST_PROF_LSB);
     compare("EKT_FRAME_ST_PROF_W", h("EKT_FRAME_ST_PROF_W"), `EKT_PROF_W);
+    compare("EKT_SOFT_BEAT_POSITIONS", h("EKT_SOFT_BEAT_POSITIONS"), `EKT_SOFT_POS);
+    compare("EKT_SOFT_BYTE_W", h("EKT_SOFT_BYTE_W"), `EKT_SOFT_BYTE_W);
+    compare("EKT_SOFT_MAG_LSB", h("EKT_SOFT_MAG_LSB"), `EKT_SB_MAG_LSB);
+    compare("EKT_SOFT_MAG_W", h("EKT_SOFT_MAG_W"), `EKT_SB_MAG_W);
+    compare("EKT_SOFT_SIGN_LSB", h("EKT_SOFT_SIGN_LSB"), `EKT_SB_SIGN_BIT);
+    compare("EKT_SOFT_D_LSB", h("EKT_SOFT_D_LSB"), `EKT_SB_D_BIT);
     source_name = "";
+
+    // Soft stream width of the top level
+    compare("m_soft_axis_tdata width of ekt_top against the soft beat macros",
+            $bits(dut.m_soft_axis_tdata), h("EKT_SOFT_BEAT_POSITIONS") * h("EKT_SOFT_BYTE_W"));
   endtask
 
   // Reset words of the interface chapter
@@ -259,6 +269,12 @@ module tb_regs_header #(
     compare("EKT_FRAME_ST_FAIL", h("EKT_FRAME_ST_FAIL"), 1 << 20);
     compare("EKT_FRAME_ST_LENERR", h("EKT_FRAME_ST_LENERR"), 1 << 21);
     chapter_field("EKT_FRAME_ST_PROF", 22, 3);
+
+    compare("EKT_SOFT_BEAT_POSITIONS", h("EKT_SOFT_BEAT_POSITIONS"), 32);
+    compare("EKT_SOFT_BYTE_W", h("EKT_SOFT_BYTE_W"), 8);
+    chapter_field("EKT_SOFT_MAG", 0, 6);
+    chapter_field("EKT_SOFT_SIGN", 6, 1);
+    chapter_field("EKT_SOFT_D", 7, 1);
 
     // Reset values, at every sample width the block allows
     compare("EKT_REG_ID_VALUE", h("EKT_REG_ID_VALUE"), 32'h454B_5401);
@@ -634,48 +650,83 @@ module tb_regs_header #(
     end
   endtask
 
-  // An exported frame: the D bit of every byte against the model's hard
-  // output, bytes past the end zero, and the status word. The model gives no
-  // R'_out here, so MAG and SIGN are only checked for their range, MAG below
-  // 2^Q and SIGN clear where MAG is zero.
+  // Soft byte of an information position, with D and R'_out from the model
+  // placed at the header's fields
+  int soft_seen[string];
+
+  function automatic int model_decision(int position);
+    return (ekt_dpi_out_data(position / `EKT_OUT_W) >> (position % `EKT_OUT_W)) & 1;
+  endfunction
+
+  function automatic int soft_byte(int position);
+    int value = ekt_dpi_soft_value(position);
+    int decision = model_decision(position);
+    int sign = (value < 0) ? 1 : 0;
+    int magnitude = (value < 0) ? -value : value;
+    soft_seen[decision ? "D set" : "D clear"] = 1;
+    soft_seen[sign ? "SIGN set" : "SIGN clear"] = 1;
+    if (sign != decision) soft_seen["SIGN unlike D"] = 1;
+    if (magnitude == 0) soft_seen["MAG zero"] = 1;
+    if (magnitude == VMAX) soft_seen["MAG at VMAX"] = 1;
+    return ((magnitude & mask(h("EKT_SOFT_MAG_W"))) << h("EKT_SOFT_MAG_LSB")) |
+        ((sign & mask(h("EKT_SOFT_SIGN_W"))) << h("EKT_SOFT_SIGN_LSB")) |
+        ((decision & mask(h("EKT_SOFT_D_W"))) << h("EKT_SOFT_D_LSB"));
+  endfunction
+
+  // An exported frame, cut into beats at the header's positions per beat and
+  // compared byte by byte, then its status word
   task automatic check_soft_frame(int p, int k, int s_rows, int s_cols, bit lenerr);
     int user = soft_user[$];
     int beats = soft_frame_beats[$];
     int positions = (k - s_rows) * (k - s_cols);
+    int per_beat = h("EKT_SOFT_BEAT_POSITIONS");
+    int byte_w = h("EKT_SOFT_BYTE_W");
+    int expected_beats = (positions + per_beat - 1) / per_beat;
     int wrong_bytes = 0;
-    if (beats != ekt_dpi_out_beats()) begin
-      $display("mismatch: exported frame of profile %0d has %0d beats, model %0d", p, beats,
-               ekt_dpi_out_beats());
+
+    compare($sformatf("EXPORT of the model's copy of profile %0d", p), ekt_dpi_frame_export(), 1);
+    compare($sformatf("soft beats of the model's frame of profile %0d", p), ekt_dpi_soft_beats(),
+            expected_beats);
+    if (beats != expected_beats) begin
+      $display("mismatch: exported frame of profile %0d has %0d beats, expected %0d", p, beats,
+               expected_beats);
       errors++;
     end
-    for (int b = 0; b < beats && b < ekt_dpi_out_beats(); b++) begin
+
+    for (int b = 0; b < beats && b < expected_beats; b++) begin
       logic [255:0] got = soft_data[soft_data.size()-beats+b];
-      int hard = ekt_dpi_out_data(b);
-      for (int n = 0; n < 32; n++) begin
-        logic [7:0] byte_value = got[8*n+:8];
-        bit wrong;
-        if (32 * b + n < positions) begin
-          wrong = byte_value[7] != hard[n] || byte_value[5:0] >= (1 << Q) ||
-              (byte_value[5:0] == 0 && byte_value[6]);
-        end else begin
-          wrong = byte_value != 0;
+      for (int n = 0; n < per_beat; n++) begin
+        int position = per_beat * b + n;
+        int got_byte = int'((got >> (byte_w * n)) & 256'(mask(byte_w)));
+        int expected = (position < positions) ? soft_byte(position) : 0;
+        comparisons++;
+        if (got_byte == expected) continue;
+        if (wrong_bytes == 0) begin
+          $write("mismatch: exported frame of profile %0d beat %0d byte %0d: ", p, b, n);
+          if (position < positions)
+            $display("got 0x%02x, expected 0x%02x (D %0d, R'_out %0d)", got_byte, expected,
+                     model_decision(position), ekt_dpi_soft_value(position));
+          else $display("got 0x%02x past the end", got_byte);
         end
-        if (wrong && wrong_bytes == 0)
-          $display("mismatch: exported frame of profile %0d beat %0d byte %0d: got 0x%02x, D %0d",
-                   p, b, n, byte_value, hard[n]);
-        if (wrong) wrong_bytes++;
+        wrong_bytes++;
       end
     end
     if (wrong_bytes != 0) begin
       $display("mismatch: exported frame of profile %0d has %0d wrong bytes", p, wrong_bytes);
       errors++;
     end
+    if (positions % per_beat != 0) soft_seen["bytes past the end"] = 1;
     check_status(p, lenerr, user);
   endtask
 
-  // A profile programmed through the header's fields, and the same in the model
+  // A profile programmed through the header's fields, and the same in the
+  // model. The tables keep their reset values unless largest_tables is set,
+  // which gives alpha and beta their largest values at every half-iteration.
   task automatic program_profile(int p, int code_macro, int model_code, int s_rows, int s_cols,
-                                 int limit, bit early_term, bit export_frames);
+                                 int limit, bit early_term, bit export_frames,
+                                 bit largest_tables = 0);
+    int alpha_word = 0;
+    int beta_word = 0;
     int ctrl = (code_macro << h("EKT_PROF_CTRL_CODE_LSB")) |
         ((limit - 1) << h("EKT_PROF_CTRL_LIMIT_LSB")) |
         (int'(early_term) << h("EKT_PROF_CTRL_ET_LSB")) |
@@ -685,16 +736,26 @@ module tb_regs_header #(
     expect_reg($sformatf("PROF[%0d].CTRL read back", p), h("EKT_REG_PROF_CTRL", p), ctrl);
     write_reg(h("EKT_REG_PROF_SHORT", p), (s_rows << h("EKT_PROF_SHORT_SROW_LSB")) |
               (s_cols << h("EKT_PROF_SHORT_SCOL_LSB")));
+    for (int j = 0; j < 4; j++) begin
+      alpha_word |= h("EKT_PROF_ALPHA_MAX") << h("EKT_PROF_TABLE_LSB", j);
+      beta_word |= BETA_MAX << h("EKT_PROF_TABLE_LSB", j);
+    end
     for (int i = 0; i < 4; i++) begin
-      write_reg(h("EKT_REG_PROF_ALPHA", p, i), h("EKT_PROF_ALPHA_RESET", i));
-      write_reg(h("EKT_REG_PROF_BETA", p, i), h("EKT_PROF_BETA_RESET", i, Q));
+      write_reg(h("EKT_REG_PROF_ALPHA", p, i), largest_tables ? alpha_word :
+                h("EKT_PROF_ALPHA_RESET", i));
+      write_reg(h("EKT_REG_PROF_BETA", p, i), largest_tables ? beta_word :
+                h("EKT_PROF_BETA_RESET", i, Q));
     end
     ekt_dpi_profile(p, model_code, s_rows, s_cols, limit, early_term, VMAX);
+    ekt_dpi_profile_export(p, export_frames);
+    if (largest_tables)
+      for (int half = 1; half <= 16; half++)
+        ekt_dpi_profile_table(p, half, h("EKT_PROF_ALPHA_MAX"), BETA_MAX);
   endtask
 
   // Two hard frames whose status words between them set and clear every
-  // field, then an exported frame, with STATUS read while each side holds one
-  // of them
+  // field, then two exported frames whose bytes between them set and clear
+  // every soft byte field, with STATUS read while each side holds a frame
   task automatic frames();
     logic [32*Q-1:0] beats[$];
     int value;
@@ -786,8 +847,20 @@ module tb_regs_header #(
     m_soft_axis_tready <= 1'b1;
     wait_soft_frames(1);
     check_soft_frame(6, 106, 40, 36, 0);
+    expect_reg("IRQ_STATUS after the exported frame", h("EKT_REG_IRQ_STATUS"),
+               h("EKT_IRQ_FRAME") | (ekt_dpi_frame_failure() ? h("EKT_IRQ_FAIL") : 0));
+
+    // Clean exported frame with three wrong samples. The largest alpha and
+    // beta drive R'_out into saturation, so MAG reaches VMAX.
+    write_reg(h("EKT_REG_IRQ_STATUS"), all_causes);
+    program_profile(7, h("EKT_PROF_CODE_128_113"), 1, 20, 30, 2, 1, 1, 1);
+    write_reg(h("EKT_REG_COMMIT"), h("EKT_COMMIT_PROF", 7));
+    build_frame(7, 20, 30, ((128 - 20) * (128 - 30) + 31) / 32, 0, 3, beats);
+    send_beats(beats, 0, beats.size() - 1, 7);
+    wait_soft_frames(2);
+    check_soft_frame(7, 113, 20, 30, 0);
     if (out_data.size() != hard_beats) begin
-      $display("mismatch: the exported frame sent %0d beats on m_axis",
+      $display("mismatch: the exported frames sent %0d beats on m_axis",
                out_data.size() - hard_beats);
       errors++;
     end
@@ -795,17 +868,20 @@ module tb_regs_header #(
       $display("mismatch: %0d soft beats before TLAST had TUSER nonzero", soft_user_not_zero);
       errors++;
     end
-    expect_reg("IRQ_STATUS after the exported frame", h("EKT_REG_IRQ_STATUS"),
-               h("EKT_IRQ_FRAME") | (ekt_dpi_frame_failure() ? h("EKT_IRQ_FAIL") : 0));
 
     foreach (status_seen[name]) $display("status word: %s seen", name);
     if (status_seen.num() != 9) begin
       $display("mismatch: the frames left some status fields unexercised");
       errors++;
     end
+    foreach (soft_seen[name]) $display("soft byte: %s seen", name);
+    if (soft_seen.num() != 8) begin
+      $display("mismatch: the exported frames left some soft byte values unexercised");
+      errors++;
+    end
 
     // Counters by the header's addresses, then a clear
-    expect_reg("FRAMES", h("EKT_REG_FRAMES"), 3);
+    expect_reg("FRAMES", h("EKT_REG_FRAMES"), 4);
     expect_reg("FAILURES", h("EKT_REG_FAILURES"), failures);
     expect_reg("LENERRS", h("EKT_REG_LENERRS"), 1);
     expect_reg("SKIP_ROWS", h("EKT_REG_SKIP_ROWS"), skip_rows);
