@@ -1068,6 +1068,13 @@ only this test increments it. Reads are made three cycles after the last
 event, so a read that meets an increment is checked by the top-level tests
 only.
 
+``csr_export`` sets and clears the EXPORT bit of PROF[p].CTRL alone and
+beside its neighbours, through commits, rejected writes, random staging and
+a reset, and checks every read against the testbench's staged copy and the
+EXPORT bit of the profile vector against the active copy in every cycle. It
+and its variants at LLR_WIDTH 4 and 6 (``_q4``, ``_q6``) passed at seed 1
+(``make test TEST=csr_export SEED=1 COVERAGE=0 JOBS=2``).
+
 Register header and performance tests
 -------------------------------------
 
@@ -1083,39 +1090,65 @@ the ports of ``ekt_top``:
   rejected
 * read-only registers must reject writes, and the first address past HIST
   and past the profiles must be unmapped
-* two frames, one with three wrong samples and one of random samples cut
-  short, must carry the model's status values packed by the header's
+* two hard frames, one with three wrong samples and one of random samples
+  cut short, must carry the model's status values packed by the header's
   fields, and between them they set and clear every field. The counters,
   the interrupt bits and STATUS are read at the header's addresses on the
   way.
+* two exported frames must leave on ``m_soft_axis`` only, and every byte of
+  every beat is compared with a byte that we build from the model's D and
+  R'_out (``ekt_dpi_soft_value``) at the header's MAG, SIGN and D fields.
+  The beats are cut at the header's positions per beat and byte width, so
+  the beat count and the zero bytes past the end follow from the header
+  too. The first frame is of random samples and is held at the soft port
+  while STATUS is read. The second is clean but for three wrong samples and
+  uses a profile with the largest alpha and beta, so its values saturate.
 
-Addresses, interrupt bits and field constants are also compared with
-``ekt_defs.vh``. At the end the test reads the header again and fails on any
-``#define`` other than the include guard that no step has looked up, so a new
-macro fails until a check is written for it. The test runs at NENG=1 with
-MPAR=2 and at LLR_WIDTH 4 (``_q4``, NENG=3, MPAR=4) and 6 (``_q6``, NENG=2,
-MPAR=8), which covers the threshold and beta reset values at every sample
-width. The two variants came after the CI run of the results section, and
-the three tests passed at seed 11 with and without coverage
-(``python3 dv/run_tests.py --area regs --seed 11 --jobs 2``). Faults planted
-in copies of the header that were not kept each made ``regs_header`` fail at
+The test fails unless the exported frames between them give D and SIGN both
+set and clear, SIGN unlike D, MAG at zero and at VMAX, and a last beat with
+bytes past the end. Addresses, interrupt bits, field constants and the soft
+byte fields are also compared with ``ekt_defs.vh``, and the width of
+``m_soft_axis_tdata`` with the positions per beat times the byte width.
+EKT_SOFT_SIGN_W and EKT_SOFT_D_W are compared with the interface chapter
+only, because a one-bit field shows no width at the ports. At the end the
+test reads the header again and fails on any ``#define`` other than the
+include guard that no step has looked up, so a new macro fails until a check
+is written for it.
+
+The test runs at NENG=1 with MPAR=2 and at LLR_WIDTH 4 (``_q4``, NENG=3,
+MPAR=4) and 6 (``_q6``, NENG=2, MPAR=8), which covers the threshold and beta
+reset values at every sample width and MAG up to 63. With the soft byte
+checks the three tests passed at seeds 1, 2, 3 and 11 without coverage
+(``make test TEST=regs_header SEED=1 COVERAGE=0 JOBS=2`` and so on). They
+have not been run with coverage or in CI since then. Faults planted in
+copies of the header that were not kept each made ``regs_header`` fail at
 seed 11:
 
 ================================  =========================================================
 fault                             first error
 ================================  =========================================================
 EKT_PROF_SHORT_SCOL_LSB 17        EKT_PROF_SHORT_SCOL_LSB against the interface chapter:
-                                  got 0x00000011, expected 0x00000010 (15 mismatches, among
-                                  them the bit walk, both frames and the counters)
+                                  got 0x00000011, expected 0x00000010 (24 mismatches, among
+                                  them the bit walk and all four frames)
 EKT_PROF_CTRL_LIMIT_RESET 4u      EKT_PROF_CTRL_LIMIT_RESET against the interface chapter:
                                   got 0x00000004, expected 0x00000003 (9 mismatches, the
                                   others the LIMIT field of each profile read after reset)
 EKT_FRAME_ST_PROF_LSB 23          EKT_FRAME_ST_PROF_LSB against the interface chapter: got
-                                  0x00000017, expected 0x00000016 (4 mismatches, two of them
-                                  the status words of both frames)
+                                  0x00000017, expected 0x00000016 (6 mismatches, four of
+                                  them the status words of the four frames)
+EKT_SOFT_SIGN_LSB 5               EKT_SOFT_SIGN_LSB against the interface chapter: got
+                                  0x00000005, expected 0x00000006 (3 mismatches, the third
+                                  2,227 wrong bytes of the random exported frame)
 a new EKT_PROF_CTRL_SPARE_LSB     macro EKT_PROF_CTRL_SPARE_LSB of include/ekt_regs.h is
                                   checked by no step of this test
 ================================  =========================================================
+
+The clean exported frame decodes to the all-zero codeword, so its bytes have
+SIGN and D clear and the SIGN fault shows only in the random frame. Two more
+faults were planted at seed 1. EKT_SOFT_MAG_W 5 failed ``regs_header_q6``
+with wrong bytes in both exported frames, whose MAG goes above 31 there.
+EKT_SOFT_BEAT_POSITIONS 16u failed ``regs_header`` on the soft port width,
+the beat count of both frames and their bytes.
 
 ``perf_throughput`` is described in
 the performance chapter. ``perf_power`` needs the AWGN frames that
