@@ -1,9 +1,11 @@
-// Scoreboard: every output bit and status word against the C model
+// Scoreboard: every output beat and status word against the C model
 
 class perf_expect;
   int number;
   int user;
+  bit exported;
   int data[$];
+  logic [255:0] soft_data[$];
   int skip_rows;
   int skip_cols;
   byte info[];
@@ -11,14 +13,23 @@ endclass
 
 class perf_scoreboard;
   virtual tb_top_if vif;
+  virtual perf_soft_if soft_bus;
   int q;
   int seed;
   perf_source source;
   perf_expect expected[$];
 
+  // Active profile copies as the model holds them
+  int profile_code[8];
+  int profile_s_rows[8];
+  int profile_s_cols[8];
+  bit profile_export[8];
+
   // Input side
   bit in_frame;
   int accepted;
+  int in_profile;
+  int in_codes[$];
   perf_frame in_source_frame;
 
   longint first_in_cycle;
@@ -26,6 +37,7 @@ class perf_scoreboard;
   // Output side
   int out_beat;
   int delivered;
+  int delivered_soft;
   longint tlast_cycle[$];
   int half_total;
   int failures;
@@ -34,8 +46,10 @@ class perf_scoreboard;
   longint info_errors;
   int info_frames;
 
-  function new(virtual tb_top_if vif, int q, int seed, perf_source source);
+  function new(virtual tb_top_if vif, virtual perf_soft_if soft_bus, int q, int seed,
+               perf_source source);
     this.vif = vif;
+    this.soft_bus = soft_bus;
     this.q = q;
     this.seed = seed;
     this.source = source;
@@ -52,6 +66,13 @@ class perf_scoreboard;
     info_frames = 0;
   endfunction
 
+  function void set_profile(int idx, int code, int s_rows, int s_cols, bit export_soft);
+    profile_code[idx] = code;
+    profile_s_rows[idx] = s_rows;
+    profile_s_cols[idx] = s_cols;
+    profile_export[idx] = export_soft;
+  endfunction
+
   function bit quiet();
     return !in_frame && expected.size() == 0 && out_beat == 0;
   endfunction
@@ -59,8 +80,11 @@ class perf_scoreboard;
   // Seen at the falling edge, for the transfers of the next rising edge
   function void check_cycle(longint cycle);
     if (!vif.rst_n) return;
+    if (vif.m_axis_tvalid && soft_bus.tvalid)
+      $fatal(1, "seed %0d cycle %0d: m_axis_tvalid and m_soft_axis_tvalid both high", seed, cycle);
     if (vif.s_axis_tvalid && vif.s_axis_tready) input_beat(cycle);
     if (vif.m_axis_tvalid && vif.m_axis_tready) output_beat(cycle);
+    if (soft_bus.tvalid && soft_bus.tready) soft_beat(cycle);
   endfunction
 
   function void input_beat(longint cycle);
@@ -70,9 +94,15 @@ class perf_scoreboard;
     if (!in_frame) begin
       in_frame = 1;
       in_source_frame = source.current;
-      ekt_dpi_frame_begin(q, int'(vif.s_axis_tuser));
+      in_profile = int'(vif.s_axis_tuser);
+      in_codes.delete();
+      ekt_dpi_frame_begin(q, in_profile);
     end
-    for (int n = 0; n < 32; n++) ekt_dpi_frame_sample(int'(data[n*q+:6]) & ((1 << q) - 1));
+    for (int n = 0; n < 32; n++) begin
+      int sample_code = int'(data[n*q+:6]) & ((1 << q) - 1);
+      ekt_dpi_frame_sample(sample_code);
+      in_codes.push_back(sample_code);
+    end
     if (!vif.s_axis_tlast) return;
 
     begin
@@ -80,7 +110,9 @@ class perf_scoreboard;
       ekt_dpi_frame_end();
       exp.number = accepted++;
       exp.user = ekt_dpi_out_user();
+      exp.exported = profile_export[in_profile];
       for (int b = 0; b < ekt_dpi_out_beats(); b++) exp.data.push_back(ekt_dpi_out_data(b));
+      if (exp.exported) expect_soft(exp);
       for (int h = 1; h <= 16; h += 2) exp.skip_rows += ekt_dpi_frame_skipped(h);
       for (int h = 2; h <= 16; h += 2) exp.skip_cols += ekt_dpi_frame_skipped(h);
       if (in_source_frame != null) exp.info = in_source_frame.info;
@@ -89,15 +121,105 @@ class perf_scoreboard;
     end
   endfunction
 
+  // R'_out = sat_VMAX(R + V) of every information position, with R from the
+  // samples that were sent and D and the last V from the model's frame.
+  // A sample past the end of a short frame counts as R = 0, as in the model.
+  function void expect_soft(perf_expect exp);
+    int k = 106 + 7 * profile_code[in_profile];
+    int s_rows = profile_s_rows[in_profile];
+    int s_cols = profile_s_cols[in_profile];
+    int width = k - s_cols;
+    int total = (k - s_rows) * width;
+    int vmax = (1 << q) - 1;
+
+    for (int b = 0; b < exp.data.size(); b++) begin
+      logic [255:0] word = '0;
+      for (int n = 0; n < 32 && 32 * b + n < total; n++) begin
+        int row = s_rows + (32 * b + n) / width;
+        int col = s_cols + (32 * b + n) % width;
+        int index = (row - s_rows) * (128 - s_cols) + (col - s_cols);
+        int r = 0;
+        int r_out;
+        logic [7:0] soft_byte;
+        if (index < in_codes.size()) begin
+          r = in_codes[index] & ((1 << (q - 1)) - 1);
+          if (in_codes[index] >> (q - 1)) r = -r;
+        end
+        r_out = r + ekt_dpi_matrix_v(row, col);
+        if (r_out > vmax) r_out = vmax;
+        if (r_out < -vmax) r_out = -vmax;
+        soft_byte = '0;
+        soft_byte[`EKT_SB_D_BIT] = ekt_dpi_matrix_d(row, col) != 0;
+        if (soft_byte[`EKT_SB_D_BIT] != exp.data[b][n])
+          $fatal(1, "testbench: soft position %0d of frame %0d is not hard bit %0d", 32 * b + n,
+                 exp.number, 32 * b + n);
+        soft_byte[`EKT_SB_SIGN_BIT] = r_out < 0;
+        soft_byte[`EKT_SB_MAG_LSB+:`EKT_SB_MAG_W] = 6'((r_out < 0) ? -r_out : r_out);
+        word[8*n+:8] = soft_byte;
+      end
+      exp.soft_data.push_back(word);
+    end
+  endfunction
+
+  function perf_expect head(longint cycle, bit soft_port);
+    perf_expect exp;
+    if (expected.size() == 0)
+      $fatal(1, "seed %0d cycle %0d: %0s beat with no frame outstanding", seed, cycle,
+             soft_port ? "m_soft_axis" : "m_axis");
+    exp = expected[0];
+    if (exp.exported != soft_port)
+      $fatal(1, "seed %0d cycle %0d: frame %0d beat %0d left on %0s, expected on %0s", seed, cycle,
+             exp.number, out_beat, soft_port ? "m_soft_axis" : "m_axis",
+             exp.exported ? "m_soft_axis" : "m_axis");
+    return exp;
+  endfunction
+
+  function void frame_left(perf_expect exp, longint cycle);
+    void'(expected.pop_front());
+    out_beat = 0;
+    delivered++;
+    delivered_soft += exp.exported;
+    tlast_cycle.push_back(cycle);
+    half_total += exp.user[4:0];
+    failures += exp.user[`EKT_ST_FAIL_BIT];
+    model_skip_rows += exp.skip_rows;
+    model_skip_cols += exp.skip_cols;
+    if (exp.info.size() != 0) info_frames++;
+  endfunction
+
+  function void soft_beat(longint cycle);
+    perf_expect exp = head(cycle, 1'b1);
+    bit last_expected = (out_beat == exp.soft_data.size() - 1);
+    int user_expected = last_expected ? exp.user : 0;
+
+    if (soft_bus.tdata !== exp.soft_data[out_beat] || soft_bus.tlast !== last_expected ||
+        soft_bus.tuser !== user_expected) begin
+      $display("MISMATCH seed %0d cycle %0d frame %0d soft beat %0d of %0d", seed, cycle,
+               exp.number, out_beat, exp.soft_data.size());
+      $display("  expected last %0d user 0x%08h, got last %0d user 0x%08h", last_expected,
+               user_expected, soft_bus.tlast, soft_bus.tuser);
+      for (int n = 0; n < 32; n++)
+        if (soft_bus.tdata[8*n+:8] !== exp.soft_data[out_beat][8*n+:8])
+          $display("  position %0d: expected 0x%02h, got 0x%02h", 32 * out_beat + n,
+                   exp.soft_data[out_beat][8*n+:8], soft_bus.tdata[8*n+:8]);
+      $fatal(1, "soft output differs from the C model");
+    end
+
+    if (exp.info.size() != 0) begin
+      for (int n = 0; n < 32 && 32 * out_beat + n < exp.info.size(); n++)
+        if (soft_bus.tdata[8*n+`EKT_SB_D_BIT] != exp.info[32*out_beat+n][0]) info_errors++;
+    end
+
+    out_beat++;
+    if (last_expected) frame_left(exp, cycle);
+  endfunction
+
   function void output_beat(longint cycle);
     perf_expect exp;
     bit last_expected;
     int user_expected;
 
-    if (expected.size() == 0)
-      $fatal(1, "seed %0d cycle %0d: output beat 0x%08h with no frame outstanding", seed, cycle,
-             vif.m_axis_tdata);
-    exp = expected[0];
+    exp = head(cycle, 1'b0);
     last_expected = (out_beat == exp.data.size() - 1);
     user_expected = last_expected ? exp.user : 0;
     if (vif.m_axis_tdata !== exp.data[out_beat] || vif.m_axis_tlast !== last_expected ||
@@ -118,15 +240,6 @@ class perf_scoreboard;
     end
 
     out_beat++;
-    if (!last_expected) return;
-    void'(expected.pop_front());
-    out_beat = 0;
-    delivered++;
-    tlast_cycle.push_back(cycle);
-    half_total += exp.user[4:0];
-    failures += exp.user[`EKT_ST_FAIL_BIT];
-    model_skip_rows += exp.skip_rows;
-    model_skip_cols += exp.skip_cols;
-    if (exp.info.size() != 0) info_frames++;
+    if (last_expected) frame_left(exp, cycle);
   endfunction
 endclass

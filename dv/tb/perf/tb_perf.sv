@@ -2,6 +2,7 @@
 
 class perf_env;
   virtual tb_top_if vif;
+  virtual perf_soft_if soft_bus;
   virtual perf_probe_if probe;
   int q;
   int neng;
@@ -21,17 +22,19 @@ class perf_env;
   longint window_rd_from[4];
   longint window_rd_to[4];
 
-  function new(virtual tb_top_if vif, virtual perf_probe_if probe, int q, int neng, int mpar, int seed);
+  function new(virtual tb_top_if vif, virtual perf_soft_if soft_bus, virtual perf_probe_if probe,
+               int q, int neng, int mpar, int seed);
     this.vif = vif;
+    this.soft_bus = soft_bus;
     this.probe = probe;
     this.q = q;
     this.neng = neng;
     this.mpar = mpar;
     this.seed = seed;
     source = new(vif);
-    sink = new(vif);
+    sink = new(vif, soft_bus);
     apb = new(vif);
-    scoreboard = new(vif, q, seed, source);
+    scoreboard = new(vif, soft_bus, q, seed, source);
     counters = new(vif, probe, neng, mpar, seed);
     window_from = -1;
     window_to = -1;
@@ -45,6 +48,12 @@ class perf_env;
     vif.s_axis_tdata = '0;
     vif.s_axis_tuser = '0;
     vif.m_axis_tready = 1'b1;
+    soft_bus.tready = 1'b1;
+    vif.s_enc_axis_tvalid = 1'b0;
+    vif.s_enc_axis_tlast = 1'b0;
+    vif.s_enc_axis_tdata = '0;
+    vif.s_enc_axis_tuser = '0;
+    vif.m_enc_axis_tready = 1'b1;
     apb.drive_idle();
     repeat (8) @(posedge vif.clk);
     vif.rst_n <= 1'b1;
@@ -80,15 +89,19 @@ class perf_env;
     end
   endfunction
 
-  // A profile with the reset tables and code and no shortening, mirrored in the model
-  task program_profile(int idx, int limit, int early_term, int threshold);
+  // A profile with the reset tables and no shortening, mirrored in the model
+  task program_profile(int idx, int limit, int early_term, int threshold, int code = 0,
+                       bit export_soft = 0);
     bit [31:0] ctrl = 0;
+    ctrl[1:0] = 2'(code);
     ctrl[10:8] = 3'(limit - 1);
     ctrl[16] = early_term[0];
+    ctrl[17] = export_soft;
     ctrl[29:24] = 6'(threshold);
     apb.write(`EKT_REG_PROF_BASE + idx * `EKT_REG_PROF_STRIDE + `EKT_PROF_CTRL, ctrl);
     apb.write(`EKT_REG_COMMIT, 32'(1 << idx));
-    ekt_dpi_profile(idx, 0, 0, 0, limit, early_term, threshold);
+    ekt_dpi_profile(idx, code, 0, 0, limit, early_term, threshold);
+    scoreboard.set_profile(idx, code, 0, 0, export_soft);
   endtask
 
   task wait_delivered(int frames);
@@ -112,6 +125,7 @@ module tb_perf #(
   always #1 clk = ~clk;
 
   tb_top_if bus (.clk(clk));
+  perf_soft_if soft_bus ();
 
   ekt_top #(
       .NENG(NENG),
@@ -131,6 +145,11 @@ module tb_perf #(
       .m_axis_tdata(bus.m_axis_tdata),
       .m_axis_tlast(bus.m_axis_tlast),
       .m_axis_tuser(bus.m_axis_tuser),
+      .m_soft_axis_tvalid(soft_bus.tvalid),
+      .m_soft_axis_tready(soft_bus.tready),
+      .m_soft_axis_tdata(soft_bus.tdata),
+      .m_soft_axis_tlast(soft_bus.tlast),
+      .m_soft_axis_tuser(soft_bus.tuser),
       .s_apb_psel(bus.s_apb_psel),
       .s_apb_penable(bus.s_apb_penable),
       .s_apb_pwrite(bus.s_apb_pwrite),
@@ -141,7 +160,17 @@ module tb_perf #(
       .s_apb_pready(bus.s_apb_pready),
       .s_apb_prdata(bus.s_apb_prdata),
       .s_apb_pslverr(bus.s_apb_pslverr),
-      .irq(bus.irq)
+      .irq(bus.irq),
+      .s_enc_axis_tvalid(bus.s_enc_axis_tvalid),
+      .s_enc_axis_tready(bus.s_enc_axis_tready),
+      .s_enc_axis_tdata(bus.s_enc_axis_tdata),
+      .s_enc_axis_tlast(bus.s_enc_axis_tlast),
+      .s_enc_axis_tuser(bus.s_enc_axis_tuser),
+      .m_enc_axis_tvalid(bus.m_enc_axis_tvalid),
+      .m_enc_axis_tready(bus.m_enc_axis_tready),
+      .m_enc_axis_tdata(bus.m_enc_axis_tdata),
+      .m_enc_axis_tlast(bus.m_enc_axis_tlast),
+      .m_enc_axis_tuser(bus.m_enc_axis_tuser)
   );
 
   // Probes of each engine
@@ -171,8 +200,10 @@ module tb_perf #(
   int seed;
 
   // Back-to-back maximum-size frames at four iterations with early
-  // termination off and the output never stalled
+  // termination off and both outputs never stalled
   task automatic test_throughput();
+    int code;
+    int export_soft;
     int warmup;
     int measure;
     int extra;
@@ -182,13 +213,17 @@ module tb_perf #(
     longint worst;
     real mean;
 
+    if (!$value$plusargs("code=%d", code)) code = 0;
+    if (!$value$plusargs("export=%d", export_soft)) export_soft = 0;
+    if (code < 0 || code > 2 || export_soft < 0 || export_soft > 1)
+      $fatal(1, "+code must be 0 to 2 and +export 0 or 1, got %0d and %0d", code, export_soft);
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 32;
     if (!$value$plusargs("measure=%d", measure)) measure = 64;
     if (!$value$plusargs("extra=%d", extra)) extra = 3 * NENG;
     total = warmup + measure + extra;
     env.max_cycles = 64'(total) * 16 * HALF_CYCLES + 20000;
 
-    env.program_profile(0, 4, 0, VMAX);
+    env.program_profile(0, 4, 0, VMAX, code, export_soft[0]);
     env.watch_window(warmup, warmup + measure);
     for (int n = 0; n < total; n++) begin
       perf_frame frame = new();
@@ -212,6 +247,9 @@ module tb_perf #(
 
     $display("frames %0d (%0d warm-up, %0d measured, %0d after), all %0d matched the C model",
              total, warmup, measure, extra, env.scoreboard.delivered);
+    $display("code %0d, %0d frames left on m_axis and %0d on m_soft_axis", code,
+             env.scoreboard.delivered - env.scoreboard.delivered_soft,
+             env.scoreboard.delivered_soft);
     for (int e = 0; e < NENG; e++) begin
       longint reads = env.window_rd_to[e] - env.window_rd_from[e];
       real halves = real'(reads) / ((128 / MPAR) * (128 / MPAR));
@@ -386,14 +424,14 @@ module tb_perf #(
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
 
     ekt_dpi_profile_reset(LLR_WIDTH);
-    env = new(bus, probe, LLR_WIDTH, NENG, MPAR, seed);
+    env = new(bus, soft_bus, probe, LLR_WIDTH, NENG, MPAR, seed);
     env.max_cycles = 100000;
     env.reset();
     fork
       env.run();
     join_none
 
-    if (test_name == "perf_throughput") test_throughput();
+    if (test_name.len() >= 15 && test_name.substr(0, 14) == "perf_throughput") test_throughput();
     else if (test_name == "perf_power") test_power();
     else $fatal(1, "unknown test %s", test_name);
 
