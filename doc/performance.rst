@@ -14,33 +14,60 @@ decide what the design should output.
 Throughput
 ----------
 
-The test ``perf_throughput`` runs at NENG = 4 and MPAR = 8. Profile 0 is
-programmed over APB to the (128,106) code with no shortening, LIMIT 3 (four
-iterations) and early termination off, and committed. The source then sends
+The six throughput tests run at NENG = 4 and MPAR = 8 and differ only in
+the code and the output stream. Profile 0 is programmed over APB to the
+test's code with no shortening, LIMIT 3 (four iterations), early termination
+off and EXPORT clear or set, and committed. The source then sends
 maximum-size frames of random samples back to back, 512 beats each, with
-TVALID high on every cycle, while TREADY on the output stays high. We take
-the cycle of every output TLAST beat. The first 32 frames are a warm-up, and
-the figure is the mean interval over the next 64 TLAST beats, with the worst
-single interval beside it. Twelve more frames follow so that the engines are
-still fully loaded when the last measured frame leaves. The test fails when
-the mean is above 560 cycles.
+TVALID high on every cycle, while TREADY stays high on both output streams.
+We take the cycle of every TLAST beat accepted on either stream. The first
+32 frames are a warm-up, and the figure is the mean interval over the next 64
+TLAST beats, with the worst single interval beside it. Twelve more frames
+follow so that the engines are still fully loaded when the last measured
+frame leaves. A test fails when the mean is above 560 cycles.
 
-It is run with ``make test TEST=perf_throughput SEED=1``.
+Every beat of both streams is checked against the C model in acceptance
+order. A frame must leave on the stream its profile selects, and
+``m_axis_tvalid`` and ``m_soft_axis_tvalid`` must never be high in the same
+cycle. For exported frames each byte is compared whole, including the zero
+bytes past the end of the last beat. The expected byte takes D and the last V
+of each position from the model's frame, and R from the sample that was sent,
+so that R'_out = sat_VMAX(R + V) as the decoding algorithm chapter defines it.
+TUSER is checked on every beat of both streams.
 
-=====  ==========================  ==============  ======
-seed   mean interval               worst interval  target
-=====  ==========================  ==============  ======
-1      513.0 cycles                741 cycles      560
-=====  ==========================  ==============  ======
+The largest output is the (128,120) code, at 450 beats a frame on either
+stream, and the unshortened (128,106) and (128,113) codes give 352 and 400
+beats. The plusargs ``+code=N`` (0 to 2) and ``+export=1`` select the case,
+so the same build serves all six tests. The table gives seed 1, with the
+intervals in cycles.
 
-With early termination off the timing does not depend on the data. Each engine
-reads a tile word in 32,768 of the 32,832 cycles of the window, which is 0.5
-idle read cycles a half-iteration against the 24 allowed by the budget. The
-engines are therefore the limit, at 2,052 cycles a frame each, and the input
-port at 512 cycles a frame is almost as close. Single intervals vary from
-frame to frame with the phase of the four engines, up to 741 cycles. The test
-judges the target on the mean, so read as a bound on every single interval
-the target is not met (see the known issues).
+==============================  =========  ======  =====  =====  ======  ====================================================
+test                            code       stream  mean   worst  target  make target
+==============================  =========  ======  =====  =====  ======  ====================================================
+``perf_throughput``             (128,106)  hard    513.0  741    560     ``make test TEST=perf_throughput SEED=1``
+``perf_throughput_code1``       (128,113)  hard    513.0  657    560     ``make test TEST=perf_throughput_code1 SEED=1``
+``perf_throughput_code2``       (128,120)  hard    513.0  549    560     ``make test TEST=perf_throughput_code2 SEED=1``
+``perf_throughput_soft``        (128,106)  soft    513.0  741    560     ``make test TEST=perf_throughput_soft SEED=1``
+``perf_throughput_soft_code1``  (128,113)  soft    513.0  657    560     ``make test TEST=perf_throughput_soft_code1 SEED=1``
+``perf_throughput_soft_code2``  (128,120)  soft    513.0  549    560     ``make test TEST=perf_throughput_soft_code2 SEED=1``
+==============================  =========  ======  =====  =====  ======  ====================================================
+
+Every test meets the target on the mean, and each exported case gives
+exactly the figures of its hard case. The build is shared by the six tests
+and took about 2 minutes with a warm compiler cache, and each run took 14 to
+26 seconds, on an 8-core machine that other builds and layouts also used.
+
+With early termination off the timing does not depend on the data. In every
+test each engine reads a tile word in 32,768 of the 32,832 cycles of the
+window, which is 0.5 idle read cycles a half-iteration against the 24
+allowed by the budget. The engines are therefore the limit, at 2,052 cycles
+a frame each, and the input port at 512 cycles a frame is almost as close.
+Single intervals vary from frame to frame with the phase of the four
+engines. The longer drains of the (128,113) and (128,120) codes spread
+frames that finish close together, which we take to be why their worst
+intervals are shorter, but we have not measured that. The tests judge the
+target on the mean, so read as a bound on every single interval the target
+is not met for the (128,106) and (128,113) codes (see the known issues).
 
 Clock-enable duty
 -----------------
