@@ -29,11 +29,9 @@ frame leaves. A test fails when the mean is above 560 cycles.
 Every beat of both streams is checked against the C model in acceptance
 order. A frame must leave on the stream its profile selects, and
 ``m_axis_tvalid`` and ``m_soft_axis_tvalid`` must never be high in the same
-cycle. For exported frames each byte is compared whole, including the zero
-bytes past the end of the last beat. The expected byte takes D and the last V
-of each position from the model's frame, and R from the sample that was sent,
-so that R'_out = sat_VMAX(R + V) as the decoding algorithm chapter defines it.
-TUSER is checked on every beat of both streams.
+cycle. For exported frames every byte is compared whole with the model's
+soft output, the zero bytes past the end of the last beat included. TUSER
+is checked on every beat of both streams.
 
 The largest output is the (128,120) code, at 450 beats a frame on either
 stream, and the unshortened (128,106) and (128,113) codes give 352 and 400
@@ -55,7 +53,7 @@ test                            code       stream  mean   worst  target  make ta
 Every test meets the target on the mean, and each exported case gives
 exactly the figures of its hard case. The build is shared by the six tests
 and took about 2 minutes with a warm compiler cache, and each run took 14 to
-26 seconds, on an 8-core machine that other builds and layouts also used.
+28 seconds, on an 8-core machine that other builds and layouts also used.
 
 With early termination off the timing does not depend on the data. In every
 test each engine reads a tile word in 32,768 of the 32,832 cycles of the

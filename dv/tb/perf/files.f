@@ -23,7 +23,6 @@
 ../../sva/ekt_fifo_checker.sv
 ../top/tb_top_if.sv
 perf_probe.sv
-perf_soft_if.sv
 perf_frame.sv
 perf_agents.sv
 perf_scoreboard.sv

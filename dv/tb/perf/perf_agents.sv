@@ -51,16 +51,14 @@ endclass
 // Both output streams are always ready
 class perf_sink;
   virtual tb_top_if vif;
-  virtual perf_soft_if soft_bus;
 
-  function new(virtual tb_top_if vif, virtual perf_soft_if soft_bus);
-    this.vif  = vif;
-    this.soft_bus = soft_bus;
+  function new(virtual tb_top_if vif);
+    this.vif = vif;
   endfunction
 
   function void drive();
     vif.m_axis_tready <= 1'b1;
-    soft_bus.tready <= 1'b1;
+    vif.m_soft_axis_tready <= 1'b1;
   endfunction
 endclass
 

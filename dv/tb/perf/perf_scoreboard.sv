@@ -13,23 +13,14 @@ endclass
 
 class perf_scoreboard;
   virtual tb_top_if vif;
-  virtual perf_soft_if soft_bus;
   int q;
   int seed;
   perf_source source;
   perf_expect expected[$];
 
-  // Active profile copies as the model holds them
-  int profile_code[8];
-  int profile_s_rows[8];
-  int profile_s_cols[8];
-  bit profile_export[8];
-
   // Input side
   bit in_frame;
   int accepted;
-  int in_profile;
-  int in_codes[$];
   perf_frame in_source_frame;
 
   longint first_in_cycle;
@@ -46,10 +37,8 @@ class perf_scoreboard;
   longint info_errors;
   int info_frames;
 
-  function new(virtual tb_top_if vif, virtual perf_soft_if soft_bus, int q, int seed,
-               perf_source source);
+  function new(virtual tb_top_if vif, int q, int seed, perf_source source);
     this.vif = vif;
-    this.soft_bus = soft_bus;
     this.q = q;
     this.seed = seed;
     this.source = source;
@@ -66,13 +55,6 @@ class perf_scoreboard;
     info_frames = 0;
   endfunction
 
-  function void set_profile(int idx, int code, int s_rows, int s_cols, bit export_soft);
-    profile_code[idx] = code;
-    profile_s_rows[idx] = s_rows;
-    profile_s_cols[idx] = s_cols;
-    profile_export[idx] = export_soft;
-  endfunction
-
   function bit quiet();
     return !in_frame && expected.size() == 0 && out_beat == 0;
   endfunction
@@ -80,11 +62,11 @@ class perf_scoreboard;
   // Seen at the falling edge, for the transfers of the next rising edge
   function void check_cycle(longint cycle);
     if (!vif.rst_n) return;
-    if (vif.m_axis_tvalid && soft_bus.tvalid)
+    if (vif.m_axis_tvalid && vif.m_soft_axis_tvalid)
       $fatal(1, "seed %0d cycle %0d: m_axis_tvalid and m_soft_axis_tvalid both high", seed, cycle);
     if (vif.s_axis_tvalid && vif.s_axis_tready) input_beat(cycle);
     if (vif.m_axis_tvalid && vif.m_axis_tready) output_beat(cycle);
-    if (soft_bus.tvalid && soft_bus.tready) soft_beat(cycle);
+    if (vif.m_soft_axis_tvalid && vif.m_soft_axis_tready) soft_beat(cycle);
   endfunction
 
   function void input_beat(longint cycle);
@@ -94,15 +76,9 @@ class perf_scoreboard;
     if (!in_frame) begin
       in_frame = 1;
       in_source_frame = source.current;
-      in_profile = int'(vif.s_axis_tuser);
-      in_codes.delete();
-      ekt_dpi_frame_begin(q, in_profile);
+      ekt_dpi_frame_begin(q, int'(vif.s_axis_tuser));
     end
-    for (int n = 0; n < 32; n++) begin
-      int sample_code = int'(data[n*q+:6]) & ((1 << q) - 1);
-      ekt_dpi_frame_sample(sample_code);
-      in_codes.push_back(sample_code);
-    end
+    for (int n = 0; n < 32; n++) ekt_dpi_frame_sample(int'(data[n*q+:6]) & ((1 << q) - 1));
     if (!vif.s_axis_tlast) return;
 
     begin
@@ -110,54 +86,19 @@ class perf_scoreboard;
       ekt_dpi_frame_end();
       exp.number = accepted++;
       exp.user = ekt_dpi_out_user();
-      exp.exported = profile_export[in_profile];
+      exp.exported = ekt_dpi_frame_export() != 0;
       for (int b = 0; b < ekt_dpi_out_beats(); b++) exp.data.push_back(ekt_dpi_out_data(b));
-      if (exp.exported) expect_soft(exp);
+      if (exp.exported)
+        for (int b = 0; b < ekt_dpi_soft_beats(); b++) begin
+          logic [255:0] word;
+          for (int w = 0; w < 8; w++) word[32*w+:32] = ekt_dpi_soft_data(b, w);
+          exp.soft_data.push_back(word);
+        end
       for (int h = 1; h <= 16; h += 2) exp.skip_rows += ekt_dpi_frame_skipped(h);
       for (int h = 2; h <= 16; h += 2) exp.skip_cols += ekt_dpi_frame_skipped(h);
       if (in_source_frame != null) exp.info = in_source_frame.info;
       expected.push_back(exp);
       in_frame = 0;
-    end
-  endfunction
-
-  // R'_out = sat_VMAX(R + V) of every information position, with R from the
-  // samples that were sent and D and the last V from the model's frame.
-  // A sample past the end of a short frame counts as R = 0, as in the model.
-  function void expect_soft(perf_expect exp);
-    int k = 106 + 7 * profile_code[in_profile];
-    int s_rows = profile_s_rows[in_profile];
-    int s_cols = profile_s_cols[in_profile];
-    int width = k - s_cols;
-    int total = (k - s_rows) * width;
-    int vmax = (1 << q) - 1;
-
-    for (int b = 0; b < exp.data.size(); b++) begin
-      logic [255:0] word = '0;
-      for (int n = 0; n < 32 && 32 * b + n < total; n++) begin
-        int row = s_rows + (32 * b + n) / width;
-        int col = s_cols + (32 * b + n) % width;
-        int index = (row - s_rows) * (128 - s_cols) + (col - s_cols);
-        int r = 0;
-        int r_out;
-        logic [7:0] soft_byte;
-        if (index < in_codes.size()) begin
-          r = in_codes[index] & ((1 << (q - 1)) - 1);
-          if (in_codes[index] >> (q - 1)) r = -r;
-        end
-        r_out = r + ekt_dpi_matrix_v(row, col);
-        if (r_out > vmax) r_out = vmax;
-        if (r_out < -vmax) r_out = -vmax;
-        soft_byte = '0;
-        soft_byte[`EKT_SB_D_BIT] = ekt_dpi_matrix_d(row, col) != 0;
-        if (soft_byte[`EKT_SB_D_BIT] != exp.data[b][n])
-          $fatal(1, "testbench: soft position %0d of frame %0d is not hard bit %0d", 32 * b + n,
-                 exp.number, 32 * b + n);
-        soft_byte[`EKT_SB_SIGN_BIT] = r_out < 0;
-        soft_byte[`EKT_SB_MAG_LSB+:`EKT_SB_MAG_W] = 6'((r_out < 0) ? -r_out : r_out);
-        word[8*n+:8] = soft_byte;
-      end
-      exp.soft_data.push_back(word);
     end
   endfunction
 
@@ -192,22 +133,22 @@ class perf_scoreboard;
     bit last_expected = (out_beat == exp.soft_data.size() - 1);
     int user_expected = last_expected ? exp.user : 0;
 
-    if (soft_bus.tdata !== exp.soft_data[out_beat] || soft_bus.tlast !== last_expected ||
-        soft_bus.tuser !== user_expected) begin
+    if (vif.m_soft_axis_tdata !== exp.soft_data[out_beat] ||
+        vif.m_soft_axis_tlast !== last_expected || vif.m_soft_axis_tuser !== user_expected) begin
       $display("MISMATCH seed %0d cycle %0d frame %0d soft beat %0d of %0d", seed, cycle,
                exp.number, out_beat, exp.soft_data.size());
       $display("  expected last %0d user 0x%08h, got last %0d user 0x%08h", last_expected,
-               user_expected, soft_bus.tlast, soft_bus.tuser);
+               user_expected, vif.m_soft_axis_tlast, vif.m_soft_axis_tuser);
       for (int n = 0; n < 32; n++)
-        if (soft_bus.tdata[8*n+:8] !== exp.soft_data[out_beat][8*n+:8])
+        if (vif.m_soft_axis_tdata[8*n+:8] !== exp.soft_data[out_beat][8*n+:8])
           $display("  position %0d: expected 0x%02h, got 0x%02h", 32 * out_beat + n,
-                   exp.soft_data[out_beat][8*n+:8], soft_bus.tdata[8*n+:8]);
+                   exp.soft_data[out_beat][8*n+:8], vif.m_soft_axis_tdata[8*n+:8]);
       $fatal(1, "soft output differs from the C model");
     end
 
     if (exp.info.size() != 0) begin
       for (int n = 0; n < 32 && 32 * out_beat + n < exp.info.size(); n++)
-        if (soft_bus.tdata[8*n+`EKT_SB_D_BIT] != exp.info[32*out_beat+n][0]) info_errors++;
+        if (vif.m_soft_axis_tdata[8*n+`EKT_SB_D_BIT] != exp.info[32*out_beat+n][0]) info_errors++;
     end
 
     out_beat++;

@@ -2,7 +2,6 @@
 
 class perf_env;
   virtual tb_top_if vif;
-  virtual perf_soft_if soft_bus;
   virtual perf_probe_if probe;
   int q;
   int neng;
@@ -22,19 +21,17 @@ class perf_env;
   longint window_rd_from[4];
   longint window_rd_to[4];
 
-  function new(virtual tb_top_if vif, virtual perf_soft_if soft_bus, virtual perf_probe_if probe,
-               int q, int neng, int mpar, int seed);
+  function new(virtual tb_top_if vif, virtual perf_probe_if probe, int q, int neng, int mpar, int seed);
     this.vif = vif;
-    this.soft_bus = soft_bus;
     this.probe = probe;
     this.q = q;
     this.neng = neng;
     this.mpar = mpar;
     this.seed = seed;
     source = new(vif);
-    sink = new(vif, soft_bus);
+    sink = new(vif);
     apb = new(vif);
-    scoreboard = new(vif, soft_bus, q, seed, source);
+    scoreboard = new(vif, q, seed, source);
     counters = new(vif, probe, neng, mpar, seed);
     window_from = -1;
     window_to = -1;
@@ -48,7 +45,7 @@ class perf_env;
     vif.s_axis_tdata = '0;
     vif.s_axis_tuser = '0;
     vif.m_axis_tready = 1'b1;
-    soft_bus.tready = 1'b1;
+    vif.m_soft_axis_tready = 1'b1;
     vif.s_enc_axis_tvalid = 1'b0;
     vif.s_enc_axis_tlast = 1'b0;
     vif.s_enc_axis_tdata = '0;
@@ -101,7 +98,7 @@ class perf_env;
     apb.write(`EKT_REG_PROF_BASE + idx * `EKT_REG_PROF_STRIDE + `EKT_PROF_CTRL, ctrl);
     apb.write(`EKT_REG_COMMIT, 32'(1 << idx));
     ekt_dpi_profile(idx, code, 0, 0, limit, early_term, threshold);
-    scoreboard.set_profile(idx, code, 0, 0, export_soft);
+    ekt_dpi_profile_export(idx, export_soft);
   endtask
 
   task wait_delivered(int frames);
@@ -125,7 +122,6 @@ module tb_perf #(
   always #1 clk = ~clk;
 
   tb_top_if bus (.clk(clk));
-  perf_soft_if soft_bus ();
 
   ekt_top #(
       .NENG(NENG),
@@ -145,11 +141,11 @@ module tb_perf #(
       .m_axis_tdata(bus.m_axis_tdata),
       .m_axis_tlast(bus.m_axis_tlast),
       .m_axis_tuser(bus.m_axis_tuser),
-      .m_soft_axis_tvalid(soft_bus.tvalid),
-      .m_soft_axis_tready(soft_bus.tready),
-      .m_soft_axis_tdata(soft_bus.tdata),
-      .m_soft_axis_tlast(soft_bus.tlast),
-      .m_soft_axis_tuser(soft_bus.tuser),
+      .m_soft_axis_tvalid(bus.m_soft_axis_tvalid),
+      .m_soft_axis_tready(bus.m_soft_axis_tready),
+      .m_soft_axis_tdata(bus.m_soft_axis_tdata),
+      .m_soft_axis_tlast(bus.m_soft_axis_tlast),
+      .m_soft_axis_tuser(bus.m_soft_axis_tuser),
       .s_apb_psel(bus.s_apb_psel),
       .s_apb_penable(bus.s_apb_penable),
       .s_apb_pwrite(bus.s_apb_pwrite),
@@ -424,7 +420,7 @@ module tb_perf #(
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
 
     ekt_dpi_profile_reset(LLR_WIDTH);
-    env = new(bus, soft_bus, probe, LLR_WIDTH, NENG, MPAR, seed);
+    env = new(bus, probe, LLR_WIDTH, NENG, MPAR, seed);
     env.max_cycles = 100000;
     env.reset();
     fork
