@@ -48,6 +48,7 @@ class perf_source;
   endfunction
 endclass
 
+// Both output streams are always ready
 class perf_sink;
   virtual tb_top_if vif;
 
@@ -57,6 +58,7 @@ class perf_sink;
 
   function void drive();
     vif.m_axis_tready <= 1'b1;
+    vif.m_soft_axis_tready <= 1'b1;
   endfunction
 endclass
 

@@ -1,9 +1,11 @@
-// Scoreboard: every output bit and status word against the C model
+// Scoreboard: every output beat and status word against the C model
 
 class perf_expect;
   int number;
   int user;
+  bit exported;
   int data[$];
+  logic [255:0] soft_data[$];
   int skip_rows;
   int skip_cols;
   byte info[];
@@ -26,6 +28,7 @@ class perf_scoreboard;
   // Output side
   int out_beat;
   int delivered;
+  int delivered_soft;
   longint tlast_cycle[$];
   int half_total;
   int failures;
@@ -59,8 +62,11 @@ class perf_scoreboard;
   // Seen at the falling edge, for the transfers of the next rising edge
   function void check_cycle(longint cycle);
     if (!vif.rst_n) return;
+    if (vif.m_axis_tvalid && vif.m_soft_axis_tvalid)
+      $fatal(1, "seed %0d cycle %0d: m_axis_tvalid and m_soft_axis_tvalid both high", seed, cycle);
     if (vif.s_axis_tvalid && vif.s_axis_tready) input_beat(cycle);
     if (vif.m_axis_tvalid && vif.m_axis_tready) output_beat(cycle);
+    if (vif.m_soft_axis_tvalid && vif.m_soft_axis_tready) soft_beat(cycle);
   endfunction
 
   function void input_beat(longint cycle);
@@ -80,7 +86,14 @@ class perf_scoreboard;
       ekt_dpi_frame_end();
       exp.number = accepted++;
       exp.user = ekt_dpi_out_user();
+      exp.exported = ekt_dpi_frame_export() != 0;
       for (int b = 0; b < ekt_dpi_out_beats(); b++) exp.data.push_back(ekt_dpi_out_data(b));
+      if (exp.exported)
+        for (int b = 0; b < ekt_dpi_soft_beats(); b++) begin
+          logic [255:0] word;
+          for (int w = 0; w < 8; w++) word[32*w+:32] = ekt_dpi_soft_data(b, w);
+          exp.soft_data.push_back(word);
+        end
       for (int h = 1; h <= 16; h += 2) exp.skip_rows += ekt_dpi_frame_skipped(h);
       for (int h = 2; h <= 16; h += 2) exp.skip_cols += ekt_dpi_frame_skipped(h);
       if (in_source_frame != null) exp.info = in_source_frame.info;
@@ -89,15 +102,65 @@ class perf_scoreboard;
     end
   endfunction
 
+  function perf_expect head(longint cycle, bit soft_port);
+    perf_expect exp;
+    if (expected.size() == 0)
+      $fatal(1, "seed %0d cycle %0d: %0s beat with no frame outstanding", seed, cycle,
+             soft_port ? "m_soft_axis" : "m_axis");
+    exp = expected[0];
+    if (exp.exported != soft_port)
+      $fatal(1, "seed %0d cycle %0d: frame %0d beat %0d left on %0s, expected on %0s", seed, cycle,
+             exp.number, out_beat, soft_port ? "m_soft_axis" : "m_axis",
+             exp.exported ? "m_soft_axis" : "m_axis");
+    return exp;
+  endfunction
+
+  function void frame_left(perf_expect exp, longint cycle);
+    void'(expected.pop_front());
+    out_beat = 0;
+    delivered++;
+    delivered_soft += exp.exported;
+    tlast_cycle.push_back(cycle);
+    half_total += exp.user[4:0];
+    failures += exp.user[`EKT_ST_FAIL_BIT];
+    model_skip_rows += exp.skip_rows;
+    model_skip_cols += exp.skip_cols;
+    if (exp.info.size() != 0) info_frames++;
+  endfunction
+
+  function void soft_beat(longint cycle);
+    perf_expect exp = head(cycle, 1'b1);
+    bit last_expected = (out_beat == exp.soft_data.size() - 1);
+    int user_expected = last_expected ? exp.user : 0;
+
+    if (vif.m_soft_axis_tdata !== exp.soft_data[out_beat] ||
+        vif.m_soft_axis_tlast !== last_expected || vif.m_soft_axis_tuser !== user_expected) begin
+      $display("MISMATCH seed %0d cycle %0d frame %0d soft beat %0d of %0d", seed, cycle,
+               exp.number, out_beat, exp.soft_data.size());
+      $display("  expected last %0d user 0x%08h, got last %0d user 0x%08h", last_expected,
+               user_expected, vif.m_soft_axis_tlast, vif.m_soft_axis_tuser);
+      for (int n = 0; n < 32; n++)
+        if (vif.m_soft_axis_tdata[8*n+:8] !== exp.soft_data[out_beat][8*n+:8])
+          $display("  position %0d: expected 0x%02h, got 0x%02h", 32 * out_beat + n,
+                   exp.soft_data[out_beat][8*n+:8], vif.m_soft_axis_tdata[8*n+:8]);
+      $fatal(1, "soft output differs from the C model");
+    end
+
+    if (exp.info.size() != 0) begin
+      for (int n = 0; n < 32 && 32 * out_beat + n < exp.info.size(); n++)
+        if (vif.m_soft_axis_tdata[8*n+`EKT_SB_D_BIT] != exp.info[32*out_beat+n][0]) info_errors++;
+    end
+
+    out_beat++;
+    if (last_expected) frame_left(exp, cycle);
+  endfunction
+
   function void output_beat(longint cycle);
     perf_expect exp;
     bit last_expected;
     int user_expected;
 
-    if (expected.size() == 0)
-      $fatal(1, "seed %0d cycle %0d: output beat 0x%08h with no frame outstanding", seed, cycle,
-             vif.m_axis_tdata);
-    exp = expected[0];
+    exp = head(cycle, 1'b0);
     last_expected = (out_beat == exp.data.size() - 1);
     user_expected = last_expected ? exp.user : 0;
     if (vif.m_axis_tdata !== exp.data[out_beat] || vif.m_axis_tlast !== last_expected ||
@@ -118,15 +181,6 @@ class perf_scoreboard;
     end
 
     out_beat++;
-    if (!last_expected) return;
-    void'(expected.pop_front());
-    out_beat = 0;
-    delivered++;
-    tlast_cycle.push_back(cycle);
-    half_total += exp.user[4:0];
-    failures += exp.user[`EKT_ST_FAIL_BIT];
-    model_skip_rows += exp.skip_rows;
-    model_skip_cols += exp.skip_cols;
-    if (exp.info.size() != 0) info_frames++;
+    if (last_expected) frame_left(exp, cycle);
   endfunction
 endclass
