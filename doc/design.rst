@@ -33,7 +33,9 @@ Block diagram
                 |                                    |   x NENG      m lanes (gated)
                 | order FIFO (engine, slot)          |               skip path (ungated)
                 v                                    v               iteration control
-  m_axis <-- egress <------ D and R bits of the head slot
+  m_axis <--------+ egress <------ R, V and D of the head slot
+  m_soft_axis <---+ one output queue for both streams, soft band buffer
+                    and byte packer for exported frames
   s_apb <--> csr (profiles, engine mask, histogram, counters, irq)
   s_enc_axis --> encoder --> m_enc_axis
 

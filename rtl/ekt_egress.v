@@ -579,13 +579,16 @@ module ekt_egress #(
   wire soft_row_load = row_load && export_reg;
   wire soft_row_move = row_move && export_reg;
 
+  // The byte adders see zeros during hard frames so that they do not toggle
+  wire [WORD_W-1:0] soft_read_word = read_word & {WORD_W{export_reg}};
+
   ekt_egress_soft #(
       .MPAR(MPAR),
       .LLR_WIDTH(LLR_WIDTH)
   ) u_soft (
       .clk(clk),
       .rst_n(rst_n),
-      .read_word(read_word),
+      .read_word(soft_read_word),
       .capture_enable(soft_capture),
       .write_enable(soft_write),
       .write_half(capture_half),

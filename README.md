@@ -15,7 +15,10 @@ decision and three competitors) on 5-bit samples, in Verilog-2005 for one
                |                               |  x NENG      m lanes (gated):
                | order FIFO                    |              receive, algebraic,
                v                               v              select, emit
- m_axis <-- egress <---- D and R bits of the head slot
+ m_axis <--------+ egress <---- R, V and D of the head slot
+ 32 bits, status  | one output queue for both streams,
+ m_soft_axis <----+ soft band buffer and byte packer
+ 256 bits, bytes    for exported frames
  s_apb <--> csr: eight profiles, engine mask, counters, histogram, irq
                | profiles
                v
