@@ -76,6 +76,7 @@ UNITS = {
     "ekt_gearbox": ("ingress", "top_rand_profiles"),
     "ekt_band_buffer": ("ingress", "top_rand_profiles"),
     "ekt_egress": ("egress", "top_rand_profiles"),
+    "ekt_egress_soft": ("egress", "top_soft_mixed"),
     "ekt_csr": ("csr", "top_regs"),
     "ekt_fifo": ("egress", "top_rand_profiles"),
     "ekt_top": ("egress", "top_rand_profiles"),
