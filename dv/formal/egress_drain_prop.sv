@@ -1,4 +1,4 @@
-// Egress drain time and egress's own slot requests, with TREADY held high
+// Egress drain time and egress's own slot requests, with the head's TREADY held high
 `include "ekt_defs.vh"
 
 module egress_drain_prop #(
@@ -13,7 +13,8 @@ module egress_drain_prop #(
     slot_state,
     slot_desc,
     egr_rd_data,
-    m_axis_tready
+    m_axis_tready,
+    m_soft_axis_tready
 );
 
   `include "ekt_params.vh"
@@ -26,6 +27,7 @@ module egress_drain_prop #(
   input wire [NENG*3*DESC_W-1:0] slot_desc;
   input wire [NENG*WORD_W-1:0] egr_rd_data;
   input wire m_axis_tready;
+  input wire m_soft_axis_tready;
 
   localparam integer SIDX_W = `EKT_SLOT_IDX_W;
   localparam integer STATE_W = `EKT_SLOT_W;
@@ -44,7 +46,6 @@ module egress_drain_prop #(
 
   always @(*) begin
     if (!started_reg) assume (!rst_n);
-    assume (m_axis_tready);
   end
 
   // Order FIFO head, as the frame order proof shows it: a legal slot that
@@ -91,6 +92,10 @@ module egress_drain_prop #(
   wire [31:0] m_axis_tdata;
   wire m_axis_tlast;
   wire [31:0] m_axis_tuser;
+  wire m_soft_axis_tvalid;
+  wire [`EKT_SOFT_W-1:0] m_soft_axis_tdata;
+  wire m_soft_axis_tlast;
+  wire [31:0] m_soft_axis_tuser;
   wire frame_event;
   wire [`EKT_HALF_W-1:0] frame_half;
   wire frame_fail;
@@ -122,6 +127,11 @@ module egress_drain_prop #(
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser),
+      .m_soft_axis_tvalid(m_soft_axis_tvalid),
+      .m_soft_axis_tready(m_soft_axis_tready),
+      .m_soft_axis_tdata(m_soft_axis_tdata),
+      .m_soft_axis_tlast(m_soft_axis_tlast),
+      .m_soft_axis_tuser(m_soft_axis_tuser),
       .frame_event(frame_event),
       .frame_half(frame_half),
       .frame_fail(frame_fail),
@@ -129,10 +139,13 @@ module egress_drain_prop #(
       .busy(egress_busy)
   );
 
-  // Frame taken and not yet sent, and the cycles since its take
+  // Frame taken and not yet sent, its stream, and the cycles since its take
   wire take = order_pop;
-  wire last_out = m_axis_tvalid && m_axis_tready && m_axis_tlast;
+  wire hard_last = m_axis_tvalid && m_axis_tready && m_axis_tlast;
+  wire soft_last = m_soft_axis_tvalid && m_soft_axis_tready && m_soft_axis_tlast;
+  wire last_out = hard_last || soft_last;
   reg pending_reg;
+  reg pending_export_reg;
   reg [TIMER_W-1:0] since_take_reg;
 
   always @(posedge clk) begin
@@ -145,6 +158,13 @@ module egress_drain_prop #(
       else if (pending_reg && since_take_reg != {TIMER_W{1'b1}})
         since_take_reg <= since_take_reg + 1'b1;
     end
+    if (take) pending_export_reg <= head_desc[DS_PROFILE_LSB+PF_EXPORT_BIT];
+  end
+
+  // The TREADY of the pending frame's own stream is held high, the other is free
+  always @(*) begin
+    if (pending_reg && !pending_export_reg) assume (m_axis_tready);
+    if (pending_reg && pending_export_reg) assume (m_soft_axis_tready);
   end
 
   // A DONE head waiting as the TLAST beat leaves
@@ -175,6 +195,9 @@ module egress_drain_prop #(
       // The TLAST beat leaves within DRAIN_LIMIT cycles of the take
       if (pending_reg) assert (since_take_reg <= DRAIN_LIMIT);
       if (last_out) assert (pending_reg);
+      if (hard_last) assert (!pending_export_reg);
+      if (soft_last) assert (pending_export_reg);
+      assert (!(m_axis_tvalid && m_soft_axis_tvalid));
 
       // and a DONE head is then taken within one cycle
       if (head_after_last_reg) assert (order_pop);
@@ -229,7 +252,8 @@ module egress_drain_prop #(
   wire [2:0] fifo_count = u_egress.u_out_fifo.count_reg;
   wire [1:0] fifo_read = u_egress.u_out_fifo.rd_ptr_reg;
   wire [1:0] fifo_write = u_egress.u_out_fifo.wr_ptr_reg;
-  wire fifo_last = u_egress.u_out_fifo.mem_reg[fifo_read][OUT_W];
+  wire fifo_last = u_egress.u_out_fifo.mem_reg[fifo_read][`EKT_SOFT_W];
+  wire fifo_port = u_egress.u_out_fifo.mem_reg[fifo_read][`EKT_SOFT_W+33];
 
   // Frame geometry as egress prepares it
   wire [6:0] k_value = (u_egress.code_reg == `EKT_CODE_T3) ? 7'd106
@@ -266,6 +290,8 @@ module egress_drain_prop #(
     if (rst_n) begin
       if (u_egress.head_ready_reg) assert (held_reg && held_done_reg);
       if (pending_reg) assert (u_egress.eng_reg < NENG);
+      if (pending_reg) assert (u_egress.export_reg == pending_export_reg);
+      if (fifo_count == 1) assert (fifo_port == pending_export_reg);
       assert (fifo_count <= 1 && fifo_read == (fifo_count == 1 ? fifo_write - 1'b1 : fifo_write));
 
       if (!pending_reg) begin

@@ -1,4 +1,4 @@
-// Frame order through the order FIFO, the frame stores and egress's take
+// Frame order from claim to the TLAST beat on either output stream
 `include "ekt_defs.vh"
 
 module frame_order_prop #(
@@ -22,7 +22,9 @@ module frame_order_prop #(
     input wire [7:0] eng_done_slot_free,
     input wire [`EKT_HALF_W-1:0] eng_done_half,
     input wire eng_done_fail,
-    input wire m_axis_tready
+    input wire [`EKT_PROF_W-1:0] claim_pidx,
+    input wire m_axis_tready,
+    input wire m_soft_axis_tready
 );
 
   `include "ekt_params.vh"
@@ -125,6 +127,10 @@ module frame_order_prop #(
   wire [31:0] m_axis_tdata;
   wire m_axis_tlast;
   wire [31:0] m_axis_tuser;
+  wire m_soft_axis_tvalid;
+  wire [`EKT_SOFT_W-1:0] m_soft_axis_tdata;
+  wire m_soft_axis_tlast;
+  wire [31:0] m_soft_axis_tuser;
   wire frame_event;
   wire [`EKT_HALF_W-1:0] frame_half;
   wire frame_fail;
@@ -156,6 +162,11 @@ module frame_order_prop #(
       .m_axis_tdata(m_axis_tdata),
       .m_axis_tlast(m_axis_tlast),
       .m_axis_tuser(m_axis_tuser),
+      .m_soft_axis_tvalid(m_soft_axis_tvalid),
+      .m_soft_axis_tready(m_soft_axis_tready),
+      .m_soft_axis_tdata(m_soft_axis_tdata),
+      .m_soft_axis_tlast(m_soft_axis_tlast),
+      .m_soft_axis_tuser(m_soft_axis_tuser),
       .frame_event(frame_event),
       .frame_half(frame_half),
       .frame_fail(frame_fail),
@@ -178,7 +189,7 @@ module frame_order_prop #(
           .ing_claim(claim && (claim_eng == ENGINE)),
           .ing_claim_slot(claim_slot),
           .ing_claim_profile(claim_profile),
-          .ing_claim_pidx(3'd0),
+          .ing_claim_pidx(claim_pidx),
           .ing_claim_seq(claim_count_reg),
           .ing_wr_en(1'b0),
           .ing_wr_slot(2'd0),
@@ -296,6 +307,340 @@ module frame_order_prop #(
         end
       end
       if (head_ready) assert (!order_empty && state_of(head_eng, head_slot) == DONE);
+    end
+  end
+
+  // Frames taken and not yet left, oldest first. Each keeps its sequence
+  // number, its stream and the status fields that come from its descriptor.
+  // CORR is left out because it depends on the slot data, which is free here.
+  localparam integer GHOST_DEPTH = 6;
+  localparam integer GHOST_W = 3;
+  localparam [31:0] CORR_MASK = ((32'd1 << `EKT_ST_CORR_W) - 1) << `EKT_ST_CORR_LSB;
+
+  wire [DESC_W-1:0] take_desc = slot_desc[(head_eng*3+head_slot)*DESC_W+:DESC_W];
+  wire take_export = take_desc[DS_PROFILE_LSB+PF_EXPORT_BIT];
+  reg [31:0] take_status;
+
+  always @(*) begin
+    take_status = 32'd0;
+    take_status[`EKT_ST_HALF_LSB+:`EKT_HALF_W] = take_desc[DS_HALF_LSB+:`EKT_HALF_W];
+    take_status[`EKT_ST_FAIL_BIT] = take_desc[DS_FAIL_BIT];
+    take_status[`EKT_ST_LENERR_BIT] = take_desc[DS_LENERR_BIT];
+    take_status[`EKT_ST_PROF_LSB+:`EKT_PROF_W] = take_desc[DS_PIDX_LSB+:`EKT_PROF_W];
+  end
+
+  reg [GHOST_W-1:0] ghost_count_reg;
+  reg ghost_export_reg[0:GHOST_DEPTH-1];
+  reg [31:0] ghost_status_reg[0:GHOST_DEPTH-1];
+  reg [SEQ_W-1:0] ghost_seq_reg[0:GHOST_DEPTH-1];
+  reg [SEQ_W-1:0] left_count_reg;
+
+  wire hard_beat = m_axis_tvalid && m_axis_tready;
+  wire soft_beat = m_soft_axis_tvalid && m_soft_axis_tready;
+  wire hard_last = hard_beat && m_axis_tlast;
+  wire soft_last = soft_beat && m_soft_axis_tlast;
+  wire left = hard_last || soft_last;
+  wire [31:0] left_user = soft_last ? m_soft_axis_tuser : m_axis_tuser;
+  wire [GHOST_W-1:0] take_index = ghost_count_reg - left;
+  integer g;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ghost_count_reg <= {GHOST_W{1'b0}};
+      left_count_reg  <= {SEQ_W{1'b0}};
+    end else begin
+      ghost_count_reg <= ghost_count_reg + order_pop - left;
+      if (left) left_count_reg <= left_count_reg + 1'b1;
+    end
+    for (g = 0; g < GHOST_DEPTH; g = g + 1) begin
+      if (left && g < GHOST_DEPTH - 1) begin
+        ghost_export_reg[g] <= ghost_export_reg[g+1];
+        ghost_status_reg[g] <= ghost_status_reg[g+1];
+        ghost_seq_reg[g] <= ghost_seq_reg[g+1];
+      end
+      if (order_pop && take_index == g) begin
+        ghost_export_reg[g] <= take_export;
+        ghost_status_reg[g] <= take_status;
+        ghost_seq_reg[g] <= seq_of(head_eng, head_slot);
+      end
+    end
+  end
+
+  // Previous cycle's offer on both streams
+  reg hard_held_reg;
+  reg soft_held_reg;
+  reg [31:0] hard_data_reg;
+  reg hard_last_reg;
+  reg [31:0] hard_user_reg;
+  reg [`EKT_SOFT_W-1:0] soft_data_reg;
+  reg soft_last_reg;
+  reg [31:0] soft_user_reg;
+
+  always @(posedge clk) begin
+    hard_held_reg <= rst_n && m_axis_tvalid && !m_axis_tready;
+    soft_held_reg <= rst_n && m_soft_axis_tvalid && !m_soft_axis_tready;
+    hard_data_reg <= m_axis_tdata;
+    hard_last_reg <= m_axis_tlast;
+    hard_user_reg <= m_axis_tuser;
+    soft_data_reg <= m_soft_axis_tdata;
+    soft_last_reg <= m_soft_axis_tlast;
+    soft_user_reg <= m_soft_axis_tuser;
+  end
+
+  // Output order over both streams
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // One stream offers at a time, so one TLAST is accepted at most
+      assert (!(m_axis_tvalid && m_soft_axis_tvalid));
+      assert (!(hard_last && soft_last));
+
+      // Every beat offered belongs to the oldest frame not yet left, on the
+      // stream its EXPORT copy selects
+      if (m_axis_tvalid) assert (ghost_count_reg != 0 && !ghost_export_reg[0]);
+      if (m_soft_axis_tvalid) assert (ghost_count_reg != 0 && ghost_export_reg[0]);
+
+      // The frame that leaves is that oldest frame, in acceptance order
+      if (left) begin
+        assert (ghost_count_reg != 0);
+        assert ((left_user & ~CORR_MASK) == ghost_status_reg[0]);
+        assert (ghost_seq_reg[0] == left_count_reg);
+      end
+      assert (ghost_count_reg < GHOST_DEPTH);
+      if (m_axis_tvalid && !m_axis_tlast) assert (m_axis_tuser == 32'd0);
+      if (m_soft_axis_tvalid && !m_soft_axis_tlast) assert (m_soft_axis_tuser == 32'd0);
+
+      // An offered beat stays offered, unchanged
+      if (hard_held_reg) begin
+        assert (m_axis_tvalid && m_axis_tdata == hard_data_reg);
+        assert (m_axis_tlast == hard_last_reg && m_axis_tuser == hard_user_reg);
+      end
+      if (soft_held_reg) begin
+        assert (m_soft_axis_tvalid && m_soft_axis_tdata == soft_data_reg);
+        assert (m_soft_axis_tlast == soft_last_reg && m_soft_axis_tuser == soft_user_reg);
+      end
+    end
+  end
+
+  // Helper invariants for the output induction. The ghost frames are the
+  // frames whose TLAST beat waits in the output queue, oldest first, and then
+  // the frame egress works on, if any. Every queue entry carries its frame's
+  // stream and status.
+  localparam integer SOFT_W = `EKT_SOFT_W;
+  localparam integer ENTRY_LAST_BIT = SOFT_W;
+  localparam integer ENTRY_USER_LSB = SOFT_W + 1;
+  localparam integer ENTRY_PORT_BIT = SOFT_W + 1 + 32;
+  localparam integer QUEUE_DEPTH = 4;
+
+  wire working = !egress_idle;
+  wire [2:0] queue_count = u_egress.u_out_fifo.count_reg;
+  wire [1:0] queue_read = u_egress.u_out_fifo.rd_ptr_reg;
+  wire [1:0] queue_write = u_egress.u_out_fifo.wr_ptr_reg;
+  reg [31:0] work_status;
+  reg [ENTRY_PORT_BIT:0] queue_entry;
+  reg [GHOST_W-1:0] frame;
+  reg [1:0] position;
+  integer q;
+
+  always @(*) begin
+    work_status = 32'd0;
+    work_status[`EKT_ST_HALF_LSB+:`EKT_HALF_W] = u_egress.half_reg;
+    work_status[`EKT_ST_FAIL_BIT] = u_egress.fail_reg;
+    work_status[`EKT_ST_LENERR_BIT] = u_egress.lenerr_reg;
+    work_status[`EKT_ST_PROF_LSB+:`EKT_PROF_W] = u_egress.pidx_reg;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (queue_count <= QUEUE_DEPTH);
+      assert (queue_write == queue_read + queue_count[1:0]);
+      frame = {GHOST_W{1'b0}};
+      for (q = 0; q < QUEUE_DEPTH; q = q + 1) begin
+        position = queue_read + q[1:0];
+        queue_entry = u_egress.u_out_fifo.mem_reg[position];
+        if (q < queue_count) begin
+          assert (frame < ghost_count_reg);
+          assert (queue_entry[ENTRY_PORT_BIT] == ghost_export_reg[frame]);
+          if (queue_entry[ENTRY_LAST_BIT])
+            assert ((queue_entry[ENTRY_USER_LSB+:32] & ~CORR_MASK) == ghost_status_reg[frame]);
+            else assert (queue_entry[ENTRY_USER_LSB+:32] == 32'd0);
+          if (queue_entry[ENTRY_LAST_BIT]) frame = frame + 1'b1;
+        end
+      end
+      assert (ghost_count_reg == frame + working);
+      if (working) begin
+        assert (u_egress.export_reg == ghost_export_reg[frame]);
+        assert (work_status == ghost_status_reg[frame]);
+      end
+      for (q = 0; q < GHOST_DEPTH - 1; q = q + 1) begin
+        if (q + 1 < ghost_count_reg) assert (ghost_seq_reg[q+1] == ghost_seq_reg[q] + 1'b1);
+      end
+      if (ghost_count_reg != 0) assert (ghost_seq_reg[0] == left_count_reg);
+      assert (take_count_reg == left_count_reg + ghost_count_reg);
+    end
+  end
+
+  // Helper invariants on egress under any backpressure. A frame pushes its
+  // TLAST beat only once its count is done, which follows its last read, and
+  // after its last row, so egress is quiet when it returns to idle. The band
+  // buffer halves alternate between reader and extraction in band order.
+  localparam integer LOG2M = $clog2(MPAR);
+  localparam [1:0] IDLE = 2'd0;
+  localparam [1:0] PREP = 2'd1;
+  localparam [1:0] RUN = 2'd2;
+  localparam integer TAG_INFO = 0;
+  localparam integer TAG_HALF = 1;
+  localparam integer TAG_BAND_END = 2;
+  localparam integer TAG_FRAME_END = 3;
+  localparam [LOG2M-1:0] LAST_ROW = {LOG2M{1'b1}};
+
+  wire [1:0] state = u_egress.state_reg;
+  wire read_active = u_egress.read_active_reg;
+  wire [TILE_W-1:0] read_band = u_egress.read_band_reg;
+  wire [TILE_W-1:0] read_word = u_egress.read_word_reg;
+  wire read_half = u_egress.read_half_reg;
+  wire [TILE_W-1:0] band_lo = u_egress.band_lo_reg;
+  wire [TILE_W-1:0] band_hi = u_egress.band_hi_reg;
+  wire [TILE_W-1:0] half_band_0 = u_egress.half_band_reg[0];
+  wire [TILE_W-1:0] half_band_1 = u_egress.half_band_reg[1];
+  wire [1:0] full = u_egress.full_reg;
+  wire [2:0] tag_valid = u_egress.tag_valid_reg;
+  wire [TILE_W+3:0] tag_0 = u_egress.tag_reg[0];
+  wire [TILE_W+3:0] tag_1 = u_egress.tag_reg[1];
+  wire [TILE_W+3:0] tag_2 = u_egress.tag_reg[2];
+  wire capture_valid = u_egress.capture_valid_reg;
+  wire [TILE_W+3:0] capture_tag = u_egress.capture_tag_reg;
+  wire x_half = u_egress.x_half_reg;
+  wire x_fresh = u_egress.x_fresh_reg;
+  wire [LOG2M-1:0] x_row = u_egress.x_row_reg;
+  wire row_valid = u_egress.row_valid_reg;
+  wire row_frame_end = u_egress.row_frame_end_reg;
+  wire chunk_valid = u_egress.chunk_valid_reg;
+  wire chunk_frame_end = u_egress.chunk_frame_end_reg;
+  wire flush = u_egress.flush_reg;
+  wire row_count_end = u_egress.row_count_end_reg;
+  wire word_count_end = u_egress.word_count_end_reg;
+  wire corr_done = u_egress.corr_done_reg;
+  wire [5:0] srow = u_egress.srow_reg;
+  wire [6:0] k_last = ((u_egress.code_reg == `EKT_CODE_T3) ? 7'd106
+      : (u_egress.code_reg == `EKT_CODE_T2) ? 7'd113 : 7'd120) - 1'b1;
+
+  // Band ends in flight to the full flags, by stage and half
+  wire [3:0] end_stage = {capture_valid && capture_tag[TAG_BAND_END],
+      tag_valid[2] && tag_2[TAG_BAND_END], tag_valid[1] && tag_1[TAG_BAND_END],
+      tag_valid[0] && tag_0[TAG_BAND_END]};
+  wire [3:0] end_half = {capture_tag[TAG_HALF], tag_2[TAG_HALF], tag_1[TAG_HALF], tag_0[TAG_HALF]};
+  wire [1:0] end_flight = {|(end_stage & end_half), |(end_stage & ~end_half)};
+  wire [1:0] pending = full | end_flight;
+  wire x_pending = x_half ? pending[1] : pending[0];
+  wire other_pending = x_half ? pending[0] : pending[1];
+  wire x_full = x_half ? full[1] : full[0];
+  wire [TILE_W-1:0] x_band = x_half ? half_band_1 : half_band_0;
+  wire [TILE_W-1:0] other_band = x_half ? half_band_0 : half_band_1;
+  wire [TILE_W-1:0] read_half_band = read_half ? half_band_1 : half_band_0;
+  wire read_info = read_band >= band_lo && read_band <= band_hi;
+  wire read_past = !read_active || read_band > band_hi;
+  wire [LOG2M-1:0] x_first = (x_band == band_lo) ? u_egress.row_lo_reg : {LOG2M{1'b0}};
+  wire [LOG2M-1:0] x_end = (x_band == band_hi) ? u_egress.row_hi_reg : LAST_ROW;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (state != 2'd3);
+
+      // Idle and prepare: nothing in flight
+      if (state != RUN) begin
+        assert (!read_active && tag_valid == 3'b000 && !capture_valid);
+        assert (!u_egress.port_valid_reg && !u_egress.free_reg);
+        assert (!row_count_end && !word_count_end);
+        assert (!row_valid && !chunk_valid && !flush && full == 2'b00);
+        assert (x_fresh && x_half == read_half && u_egress.acc_count_reg == 5'd0);
+      end
+      if (state != IDLE) begin
+        assert (u_egress.code_reg != 2'd3 && srow <= `EKT_SMAX);
+        assert (u_egress.scol_reg <= `EKT_SMAX);
+      end
+      if (state == RUN) begin
+        assert (band_lo == srow[5:LOG2M] && band_hi == k_last[6:LOG2M]);
+        assert (u_egress.row_lo_reg == srow[LOG2M-1:0]);
+        assert (u_egress.row_hi_reg == k_last[LOG2M-1:0]);
+      end
+
+      // Read pipeline: the frame's last word closes it, and the count
+      // follows that word
+      assert (u_egress.port_valid_reg == tag_valid[0]);
+      if (tag_valid[0] && tag_0[TAG_FRAME_END]) assert (!read_active);
+      if (tag_valid[1] && tag_1[TAG_FRAME_END]) assert (!read_active && !tag_valid[0]);
+      if (tag_valid[2] && tag_2[TAG_FRAME_END]) assert (!read_active && tag_valid[1:0] == 2'b00);
+      if (capture_valid && capture_tag[TAG_FRAME_END]) begin
+        assert (!read_active && tag_valid == 3'b000);
+        assert (!row_count_end && !word_count_end && !corr_done);
+      end
+      assert (u_egress.free_reg == row_count_end);
+      if (row_count_end) assert (!word_count_end && !corr_done);
+      if (word_count_end) assert (!corr_done);
+      if (row_count_end || word_count_end || (corr_done && state == RUN)) begin
+        assert (!read_active && tag_valid == 3'b000 && !capture_valid);
+      end
+
+      // Band buffer: at most one band end in flight, never onto a full
+      // half, and the reader has moved to the other half
+      assert ((end_stage & (end_stage - 1'b1)) == 4'd0);
+      if (end_flight[0]) assert (!full[0] && read_half);
+      if (end_flight[1]) assert (!full[1] && !read_half);
+      if (end_stage[0]) assert (read_word == 0);
+      if (end_stage[1]) assert (read_word <= 1);
+      if (end_stage[2]) assert (read_word <= 2);
+      if (end_stage[3]) assert (read_word <= 3);
+      if (read_active && read_info && read_word != 0) begin
+        assert (read_half_band == read_band && !(read_half ? pending[1] : pending[0]));
+      end
+
+      // Halves are taken in band order: the one extraction works on is the
+      // older, and the reader fills the next free one
+      if (state == RUN) begin
+        assert (read_half == (x_half ^ pending[0] ^ pending[1]));
+        if (other_pending) assert (x_full);
+        if (!x_fresh) begin
+          assert (x_full && x_row > x_first && x_row <= x_end);
+        end
+        if (x_pending) begin
+          assert (x_band >= band_lo && x_band <= band_hi);
+          if (!other_pending) begin
+            if (x_band < band_hi) assert (read_active && read_band == x_band + 1'b1);
+            else assert (read_past);
+          end else begin
+            assert (other_band == x_band + 1'b1 && other_band <= band_hi);
+            if (other_band < band_hi) begin
+              assert (read_active && read_band == other_band + 1'b1 && read_word == 0);
+            end else assert (read_past);
+          end
+        end
+
+        // The frame's last row ends extraction
+        if (row_valid && row_frame_end) assert (pending == 2'b00 && x_fresh && read_past);
+        if (chunk_valid && chunk_frame_end) begin
+          assert (pending == 2'b00 && x_fresh && read_past && !row_valid);
+        end
+        if (flush) begin
+          assert (pending == 2'b00 && x_fresh && read_past && !row_valid && !chunk_valid);
+          assert (corr_done);
+        end
+      end
+    end
+  end
+
+  // Descriptors of held slots carry a profile the CSR can hold
+  reg [PROFILE_W-1:0] held_profile;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (s = 0; s < NSLOTS; s = s + 1) begin
+        held_profile = slot_desc[s*DESC_W+DS_PROFILE_LSB+:PROFILE_W];
+        if (slot_state[s*STATE_W+:STATE_W] >= LOADING && slot_state[s*STATE_W+:STATE_W] <= DONE) begin
+          assert (held_profile[PF_CODE_LSB+:`EKT_CODE_W] != 2'd3);
+          assert (held_profile[PF_SROW_LSB+:`EKT_SHORT_W] <= `EKT_SMAX);
+          assert (held_profile[PF_SCOL_LSB+:`EKT_SHORT_W] <= `EKT_SMAX);
+        end
+      end
     end
   end
 

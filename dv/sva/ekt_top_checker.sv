@@ -1,4 +1,4 @@
-// Stream and APB handshakes, order FIFO bound and frame order at the top level
+// Stream and APB handshakes, order FIFO bound and frame order over both output streams
 `include "ekt_defs.vh"
 
 module ekt_top_checker #(
@@ -14,6 +14,11 @@ module ekt_top_checker #(
     m_axis_tdata,
     m_axis_tlast,
     m_axis_tuser,
+    m_soft_axis_tvalid,
+    m_soft_axis_tready,
+    m_soft_axis_tdata,
+    m_soft_axis_tlast,
+    m_soft_axis_tuser,
     s_apb_psel,
     s_apb_penable,
     s_apb_pready,
@@ -60,6 +65,11 @@ module ekt_top_checker #(
   input wire [31:0] m_axis_tdata;
   input wire m_axis_tlast;
   input wire [31:0] m_axis_tuser;
+  input wire m_soft_axis_tvalid;
+  input wire m_soft_axis_tready;
+  input wire [`EKT_SOFT_W-1:0] m_soft_axis_tdata;
+  input wire m_soft_axis_tlast;
+  input wire [31:0] m_soft_axis_tuser;
 
   input wire s_apb_psel;
   input wire s_apb_penable;
@@ -104,6 +114,8 @@ module ekt_top_checker #(
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
   a_no_output_in_reset :
   assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+  a_no_soft_output_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_soft_axis_tvalid);
   a_no_apb_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
 
@@ -120,6 +132,26 @@ module ekt_top_checker #(
   a_status_on_last_only :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && !m_axis_tlast |-> m_axis_tuser == 32'd0);
+  a_soft_output_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_soft_axis_tvalid && !m_soft_axis_tready |=> m_soft_axis_tvalid && $stable(
+      m_soft_axis_tdata
+  ) && $stable(
+      m_soft_axis_tlast
+  ) && $stable(
+      m_soft_axis_tuser
+  ));
+  a_soft_status_on_last_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_soft_axis_tvalid && !m_soft_axis_tlast |-> m_soft_axis_tuser == 32'd0);
+
+  // One stream offers at a time, so at most one TLAST beat is accepted
+  a_one_stream :
+  assert property (@(posedge clk) disable iff (!rst_n) !(m_axis_tvalid && m_soft_axis_tvalid));
+  a_one_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(m_axis_tvalid && m_axis_tready && m_axis_tlast
+        && m_soft_axis_tvalid && m_soft_axis_tready && m_soft_axis_tlast));
 
   // APB slave responses
   a_slverr_in_access :
@@ -287,44 +319,132 @@ module ekt_top_checker #(
         INGRESS_LIMIT
     );
 
-  // Egress drain: with TREADY high since the take, the frame's TLAST beat
-  // leaves within DRAIN_LIMIT cycles of it. The read of every word bounds it
-  // at small tiles, and the 480 row chunks of an unshortened (128,120) frame
-  // at m = 8.
+  // Frames taken and not yet left, oldest first, with their sequence number,
+  // stream, descriptor status fields (CORR is not in the descriptor), take
+  // cycle, and whether the head's own TREADY has stayed high since the take.
   localparam int DRAIN_LIMIT = (TILES * TILES + 10 > TILES + 489) ? TILES * TILES + 10 : TILES + 489;
+  localparam int UNSENT_LIMIT = 6;
+  localparam logic [31:0] CORR_MASK = ((32'd1 << `EKT_ST_CORR_W) - 1) << `EKT_ST_CORR_LSB;
 
   wire take_now = egr_take != '0;
-  wire last_out = m_axis_tvalid && m_axis_tready && m_axis_tlast;
-  logic [1:0] taken_unsent;
-  logic ready_since_take;
-  int since_take;
+  wire hard_last = m_axis_tvalid && m_axis_tready && m_axis_tlast;
+  wire soft_last = m_soft_axis_tvalid && m_soft_axis_tready && m_soft_axis_tlast;
+  wire last_out = hard_last || soft_last;
+  wire [31:0] last_user = soft_last ? m_soft_axis_tuser : m_axis_tuser;
+  logic [DESC_W-1:0] taken_desc;
+  logic [31:0] taken_status;
+  integer d;
+
+  always_comb begin
+    taken_desc = '0;
+    for (d = 0; d < NENG; d = d + 1) begin
+      if (egr_take[d]) taken_desc = slot_desc[(d*3+egr_take_slot)*DESC_W+:DESC_W];
+    end
+    taken_status = '0;
+    taken_status[`EKT_ST_HALF_LSB+:`EKT_HALF_W] = taken_desc[DS_HALF_LSB+:`EKT_HALF_W];
+    taken_status[`EKT_ST_FAIL_BIT] = taken_desc[DS_FAIL_BIT];
+    taken_status[`EKT_ST_LENERR_BIT] = taken_desc[DS_LENERR_BIT];
+    taken_status[`EKT_ST_PROF_LSB+:`EKT_PROF_W] = taken_desc[DS_PIDX_LSB+:`EKT_PROF_W];
+  end
+
+  bit unsent_export[$];
+  logic [31:0] unsent_status[$];
+  logic [`EKT_SEQ_W-1:0] unsent_seq[$];
+  longint unsent_take[$];
+  bit unsent_held[$];
+  logic [`EKT_SEQ_W-1:0] left_count;
+  int unsent_count;
+  logic oldest_export;
+  logic [31:0] oldest_status;
+  logic [`EKT_SEQ_W-1:0] oldest_seq;
+  longint oldest_take;
+  logic oldest_held;
+  logic head_stream_ready;
+
+  always_comb begin
+    unsent_count = unsent_export.size();
+    oldest_export = unsent_count != 0 && unsent_export[0];
+    oldest_status = unsent_count != 0 ? unsent_status[0] : '0;
+    oldest_seq = unsent_count != 0 ? unsent_seq[0] : '0;
+    oldest_take = unsent_count != 0 ? unsent_take[0] : 0;
+    oldest_held = unsent_count != 0 && unsent_held[0];
+    head_stream_ready = unsent_count == 0 || (oldest_export ? m_soft_axis_tready : m_axis_tready);
+  end
 
   always_ff @(posedge clk) begin
+    bit ready_now;
+    ready_now = head_stream_ready;
     if (!rst_n) begin
-      taken_unsent <= 2'd0;
-      ready_since_take <= 1'b0;
-      since_take <= 0;
+      unsent_export.delete();
+      unsent_status.delete();
+      unsent_seq.delete();
+      unsent_take.delete();
+      unsent_held.delete();
+      left_count <= '0;
     end else begin
-      taken_unsent <= taken_unsent + 2'(take_now) - 2'(last_out);
-      ready_since_take <= take_now ? m_axis_tready : ready_since_take && m_axis_tready;
-      since_take <= take_now ? 1 : since_take + 1;
+      foreach (unsent_held[i]) unsent_held[i] = unsent_held[i] && ready_now;
+      if (last_out && unsent_count != 0) begin
+        void'(unsent_export.pop_front());
+        void'(unsent_status.pop_front());
+        void'(unsent_seq.pop_front());
+        void'(unsent_take.pop_front());
+        void'(unsent_held.pop_front());
+      end
+      if (last_out) left_count <= left_count + 1'b1;
+      if (take_now) begin
+        unsent_export.push_back(taken_desc[DS_PROFILE_LSB+PF_EXPORT_BIT]);
+        unsent_status.push_back(taken_status);
+        unsent_seq.push_back(taken_seq);
+        unsent_take.push_back(cycle);
+        unsent_held.push_back(ready_now);
+      end
     end
   end
 
+  // Every beat is offered on the stream of the oldest frame not yet left,
+  // the one its EXPORT copy selects, and the TLAST beat that leaves is that
+  // frame's, in acceptance order
+  a_hard_beat_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> unsent_count != 0 && !oldest_export);
+  a_soft_beat_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_soft_axis_tvalid |-> unsent_count != 0 && oldest_export);
+  a_leave_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_out |-> unsent_count != 0 && (last_user & ~CORR_MASK) == oldest_status
+      && oldest_seq == left_count)
+  else
+    $error(
+        "top: frame %0d left with status %08h, expected frame %0d with %08h",
+        left_count,
+        last_user,
+        oldest_seq,
+        oldest_status
+    );
+  a_unsent_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) unsent_count < UNSENT_LIMIT);
+
+  // Egress drain: with the head's own TREADY high since the take, the frame's
+  // TLAST beat leaves within DRAIN_LIMIT cycles of it. The read of every word
+  // bounds it at small tiles, and the 480 row chunks of an unshortened
+  // (128,120) frame at m = 8.
   a_drain_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      taken_unsent != 2'd0 && ready_since_take |-> since_take <= DRAIN_LIMIT)
-  else $error("top: TLAST not sent %0d cycles after the take, limit %0d", since_take, DRAIN_LIMIT);
+      unsent_count != 0 && oldest_held |-> cycle - oldest_take <= DRAIN_LIMIT)
+  else
+    $error(
+        "top: TLAST not sent %0d cycles after the take, limit %0d", cycle - oldest_take, DRAIN_LIMIT
+    );
 
   c_drain_ready :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      last_out && taken_unsent == 2'd1 && ready_since_take);
+  cover property (@(posedge clk) disable iff (!rst_n) last_out && unsent_count == 1 && oldest_held);
 
   // A DONE head waiting as the last frame's TLAST leaves is taken next
   reg head_after_last;
 
   always @(posedge clk)
-    head_after_last <= rst_n && last_out && taken_unsent == 2'd1 && !order_pop && !order_empty
+    head_after_last <= rst_n && last_out && unsent_count == 1 && !order_pop && !order_empty
       && head_state == `EKT_SLOT_DONE;
 
   a_take_after_last :
@@ -372,6 +492,11 @@ bind ekt_top ekt_top_checker #(
     .m_axis_tdata(m_axis_tdata),
     .m_axis_tlast(m_axis_tlast),
     .m_axis_tuser(m_axis_tuser),
+    .m_soft_axis_tvalid(m_soft_axis_tvalid),
+    .m_soft_axis_tready(m_soft_axis_tready),
+    .m_soft_axis_tdata(m_soft_axis_tdata),
+    .m_soft_axis_tlast(m_soft_axis_tlast),
+    .m_soft_axis_tuser(m_soft_axis_tuser),
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pready(s_apb_pready),
