@@ -1369,19 +1369,35 @@ left out, so an assumption that the real design breaks fails in simulation.
        a_read_routed (frame store checker)
    * - frame_order
      - order FIFO (``ekt_fifo``, six entries), two ``ekt_frame_store``,
-       ``ekt_egress``, NENG = 2, MPAR = 2, LLR_WIDTH = 4
+       ``ekt_egress`` with its output queue, NENG = 2, MPAR = 2,
+       LLR_WIDTH = 4
      - Ingress is replaced by its interface: at most one claim a cycle, only
        of a FREE slot, pushed into the order FIFO in the same cycle, with
-       consecutive sequence numbers and a profile the CSR can hold. The
-       engines' take and done requests and TREADY are free, so frames finish
-       in any order. The RAMs are black boxes. Properties: the order FIFO
-       holds exactly one entry per frame between claim and take, it is never
-       pushed when full, its head is the oldest frame not yet taken, egress
-       takes only the head, only when it is DONE, pops the FIFO exactly when
-       it takes, and an idle egress takes a DONE head in the next cycle.
-     - a_order_held, a_head_oldest, a_take_head, a_take_prompt (top
-       checker). The assumptions are checked by a_request_owned, a_one_claim,
-       a_claim_sequence, a_claim_pushed and a_claim_profile.
+       consecutive sequence numbers, a profile the CSR can hold (EXPORT
+       free) and a free profile number. The engines' take and done requests
+       (with free HALF and FAIL), the LENERR flag and both TREADYs are free,
+       so frames finish in any order and either stream can stall at any
+       beat. The RAMs are black boxes, and the beat output of
+       ``ekt_egress_soft`` is cut, so its byte registers drop out.
+       Properties on the take side: the order FIFO holds exactly one entry
+       per frame between claim and take, it is never pushed when full, its
+       head is the oldest frame not yet taken, egress takes only the head,
+       only when it is DONE, pops the FIFO exactly when it takes, and an idle
+       egress takes a DONE head in the next cycle. Properties on the output
+       side: at most one of the two TVALIDs is high, so at most one TLAST
+       beat is accepted in a cycle, every beat is offered on the stream that
+       the EXPORT copy of the oldest frame not yet left selects, the TLAST
+       beat accepted on either stream is that frame's (its HALF, FAIL,
+       LENERR and PROF fields and its sequence number, which equals the
+       number of frames that left before it), TUSER is zero on other beats,
+       a beat offered on either stream stays offered and unchanged until it
+       is accepted, and at most five frames are between take and TLAST.
+     - a_order_held, a_head_oldest, a_take_head, a_take_prompt,
+       a_one_stream, a_one_last, a_hard_beat_stream, a_soft_beat_stream,
+       a_leave_in_order, a_unsent_bound, a_status_on_last_only,
+       a_soft_status_on_last_only, a_output_stable, a_soft_output_stable
+       (top checker). The assumptions are checked by a_request_owned,
+       a_one_claim, a_claim_sequence, a_claim_pushed and a_claim_profile.
    * - exit_bound
      - ``ekt_sequencer``, ``ekt_iteration_control`` and one
        ``ekt_frame_store``, MPAR = 8, LLR_WIDTH = 4
@@ -1400,30 +1416,70 @@ left out, so an assumption that the real design breaks fails in simulation.
      - a_decision_time, a_wait_bound, a_frame_time (engine checker),
        a_exit_bound (frame store checker)
    * - egress_drain
-     - ``ekt_egress`` with its output FIFO, NENG = 2, MPAR = 2,
+     - ``ekt_egress`` with its output queue, NENG = 2, MPAR = 2,
        LLR_WIDTH = 4
-     - TREADY is held high. The order FIFO head is free but, as frame_order
+     - The TREADY of the stream that the taken frame's EXPORT copy selects is
+       held high from the take until its TLAST beat is accepted, and the
+       other TREADY is free. The order FIFO head is free but, as frame_order
        proves, names a legal slot, stays until egress pops it, and stays
-       DONE once DONE. Slot states, descriptors (any legal profile) and the
-       read data are free. Properties: the TLAST beat of a taken frame
-       leaves within G = 4,106 cycles of the take, no TLAST beat leaves
-       without a taken frame, a DONE head present when that beat leaves is
-       taken in the next cycle, egress takes only the head, it reads and
-       frees only the slot it took and only between the take and the free,
-       and it frees that slot before it takes the next one.
+       DONE once DONE. Slot states, descriptors (any legal profile, EXPORT
+       free) and the read data are free, and the soft unit's beat output is
+       cut as in frame_order. Properties: the TLAST beat of a taken frame
+       leaves within G = 4,106 cycles of the take, on the frame's own
+       stream, no TLAST beat leaves without a taken frame, at most one TVALID
+       is high, a DONE head present when that beat leaves is taken in the
+       next cycle, egress takes only the head, it reads and frees only the
+       slot it took and only between the take and the free, and it frees
+       that slot before it takes the next one.
      - a_drain_time, a_take_after_last, a_drain_reads, a_drain_free,
-       a_drain_one (top checker)
+       a_drain_one, a_one_stream (top checker)
 
 The solvers are yices for gf_inv, slot_owner, exit_bound and egress_drain
 and bitwuzla for frame_order. Wrappers read internal signals of the design by hierarchical
 name for their helper invariants, so a renamed register breaks the proof at
-elaboration, which fails the target.
+elaboration, which fails the target. A run of ``TMPDIR=/tmp make formal``
+on the code with the soft output stream gave these results in 107 seconds,
+one proof at a time on an eight-core machine that was running other builds.
+An earlier run of the same proofs there took up to 40 seconds a proof.
+
+============  ======================  =====  ======  ========
+proof         engine                  depth  result  run time
+============  ======================  =====  ======  ========
+gf_inv        smtbmc yices            20     PASS    < 1 s
+slot_owner    smtbmc yices            4      PASS    11 s
+frame_order   smtbmc bitwuzla         4      PASS    27 s
+exit_bound    smtbmc yices            4      PASS    35 s
+egress_drain  smtbmc yices            24     PASS    30 s
+============  ======================  =====  ======  ========
+
+The frame_order wrapper tells frames apart by the descriptor fields that
+reach the status word, and the solver may choose them freely for every
+frame. So a frame lost, doubled or sent out of turn shows as a wrong stream
+or a wrong status at some TLAST beat. CORR is left out of the comparison
+because it counts bits of the slot data, which is free here, and the data of
+the beats is checked by the scoreboard only. A beat of the next frame sent
+ahead of the previous frame's TLAST on the same stream would not show in the
+proof, because nothing in a non-TLAST beat names its frame.
+
+Its output-side induction rests on helper invariants on egress that hold
+under any backpressure, so none of them counts cycles. Egress is quiet while
+idle and in the cycle after the take, with the extraction half equal to the
+reader half. The count follows the frame's last read, and the last word
+closes the read pipeline. At most one band end is on its way to the full
+flags, never to a full half, and the reader has moved to the other half by
+then. The half that extraction works on holds the older band, the other half
+the next one, and the reader stands at the band after them. Once the
+frame's last row is loaded, nothing is pending in the band buffer and the
+reader is past the last information band. Because nothing here depends on the
+tile size, the same wrapper also passes at MPAR = 4 and 8 (``-G MPAR=4`` or
+``-G MPAR=8`` on the ``read_slang`` line), in 50 and 66 seconds with three
+proofs running at once.
 
 The egress_drain induction pins the reader to the cycle count, which holds
 only while the reader never waits for the band buffer, and pins the
 extraction side only from word 16 of each band on (24 at m = 4). So it
 closes at m = 2 and 4 (the same wrapper passes at MPAR = 4 with depth 32 in
-about 40 seconds, ``-G MPAR=4`` on the ``read_slang`` line), but not at
+63 seconds, ``-G MPAR=4`` on the ``read_slang`` line), but not at
 m = 8, where
 extraction sets the pace and has no quiet cycles. At m = 8 the bound of 505
 cycles rests on a_drain_time, which checks only frames during whose drain
@@ -1432,7 +1488,18 @@ then held, it judged frames in 13 of them: 103 frames in eight tests at m = 2, e
 some at exactly that, and 61 frames in five tests at m = 8, at most 505
 cycles (``top_rand_profiles_m8``) and 456 or 469 in the others. No test at
 m = 4 kept the output ready through a drain. Most random tests stall the
-output during every drain, so the check is idle there. The cover property
+output during every drain, so the check is idle there. With the soft output
+stream, a_drain_time judges a frame while the TREADY of the stream at the
+head of the output queue has stayed high since its take, which is the
+assumption of the proof. At seed 1 it judged all 36 frames of
+``top_exit_bound``, the longest at 4,106 cycles, and none in ``top_smoke``,
+``top_backpressure``, ``top_soft_mixed`` and ``top_soft_mixed_m8``, whose
+sinks stall during every drain. No exported frame has been judged in
+simulation, so for exported frames the drain bound rests on the proof at
+m = 2 and 4 only. The same five runs passed every output-order twin. In
+``top_soft_mixed`` 32 frames left, 22 of them exported, with up to two frames
+between take and TLAST, and in ``top_soft_mixed_m8`` 56 frames, 35 of them
+exported. The cover property
 c_drain_ready (top checker) is hit by every frame that the check judges, and
 the coverage target requires it of ``top_commit_first_beat`` and
 ``top_first_cycle_m8``. At seed 11 frames of their expected length

@@ -219,7 +219,8 @@ module egress_drain_prop #(
   // pipeline follow from the cycle count. The extraction side is pinned only
   // once a band is QUIET words in, by which time the band before it has been
   // cut into chunks. The induction depth spans the cycles between.
-  localparam integer OUT_W = `EKT_OUT_W;
+  localparam integer ENTRY_LAST_BIT = `EKT_SOFT_W;
+  localparam integer ENTRY_PORT_BIT = `EKT_SOFT_W + 1 + `EKT_ST_W;
   localparam integer LOG2M = $clog2(MPAR);
   localparam [1:0] IDLE = 2'd0;
   localparam [1:0] PREP = 2'd1;
@@ -252,8 +253,8 @@ module egress_drain_prop #(
   wire [2:0] fifo_count = u_egress.u_out_fifo.count_reg;
   wire [1:0] fifo_read = u_egress.u_out_fifo.rd_ptr_reg;
   wire [1:0] fifo_write = u_egress.u_out_fifo.wr_ptr_reg;
-  wire fifo_last = u_egress.u_out_fifo.mem_reg[fifo_read][`EKT_SOFT_W];
-  wire fifo_port = u_egress.u_out_fifo.mem_reg[fifo_read][`EKT_SOFT_W+33];
+  wire fifo_last = u_egress.u_out_fifo.mem_reg[fifo_read][ENTRY_LAST_BIT];
+  wire fifo_port = u_egress.u_out_fifo.mem_reg[fifo_read][ENTRY_PORT_BIT];
 
   // Frame geometry as egress prepares it
   wire [6:0] k_value = (u_egress.code_reg == `EKT_CODE_T3) ? 7'd106

@@ -428,7 +428,7 @@ module frame_order_prop #(
   localparam integer SOFT_W = `EKT_SOFT_W;
   localparam integer ENTRY_LAST_BIT = SOFT_W;
   localparam integer ENTRY_USER_LSB = SOFT_W + 1;
-  localparam integer ENTRY_PORT_BIT = SOFT_W + 1 + 32;
+  localparam integer ENTRY_PORT_BIT = SOFT_W + 1 + `EKT_ST_W;
   localparam integer QUEUE_DEPTH = 4;
 
   wire working = !egress_idle;
@@ -461,8 +461,8 @@ module frame_order_prop #(
           assert (frame < ghost_count_reg);
           assert (queue_entry[ENTRY_PORT_BIT] == ghost_export_reg[frame]);
           if (queue_entry[ENTRY_LAST_BIT])
-            assert ((queue_entry[ENTRY_USER_LSB+:32] & ~CORR_MASK) == ghost_status_reg[frame]);
-            else assert (queue_entry[ENTRY_USER_LSB+:32] == 32'd0);
+            assert ((queue_entry[ENTRY_USER_LSB+:`EKT_ST_W] & ~CORR_MASK) == ghost_status_reg[frame]);
+            else assert (queue_entry[ENTRY_USER_LSB+:`EKT_ST_W] == 32'd0);
           if (queue_entry[ENTRY_LAST_BIT]) frame = frame + 1'b1;
         end
       end
@@ -525,9 +525,12 @@ module frame_order_prop #(
       : (u_egress.code_reg == `EKT_CODE_T2) ? 7'd113 : 7'd120) - 1'b1;
 
   // Band ends in flight to the full flags, by stage and half
-  wire [3:0] end_stage = {capture_valid && capture_tag[TAG_BAND_END],
-      tag_valid[2] && tag_2[TAG_BAND_END], tag_valid[1] && tag_1[TAG_BAND_END],
-      tag_valid[0] && tag_0[TAG_BAND_END]};
+  wire [3:0] end_stage = {
+    capture_valid && capture_tag[TAG_BAND_END],
+    tag_valid[2] && tag_2[TAG_BAND_END],
+    tag_valid[1] && tag_1[TAG_BAND_END],
+    tag_valid[0] && tag_0[TAG_BAND_END]
+  };
   wire [3:0] end_half = {capture_tag[TAG_HALF], tag_2[TAG_HALF], tag_1[TAG_HALF], tag_0[TAG_HALF]};
   wire [1:0] end_flight = {|(end_stage & end_half), |(end_stage & ~end_half)};
   wire [1:0] pending = full | end_flight;
@@ -605,8 +608,9 @@ module frame_order_prop #(
         if (x_pending) begin
           assert (x_band >= band_lo && x_band <= band_hi);
           if (!other_pending) begin
-            if (x_band < band_hi) assert (read_active && read_band == x_band + 1'b1);
-            else assert (read_past);
+            if (x_band < band_hi)
+              assert (read_active && read_band == x_band + 1'b1);
+              else assert (read_past);
           end else begin
             assert (other_band == x_band + 1'b1 && other_band <= band_hi);
             if (other_band < band_hi) begin
