@@ -1439,7 +1439,7 @@ and bitwuzla for frame_order. Wrappers read internal signals of the design by hi
 name for their helper invariants, so a renamed register breaks the proof at
 elaboration, which fails the target. A run of ``TMPDIR=/tmp make formal``
 on the code with the soft output stream gave these results in 107 seconds,
-one proof at a time on an eight-core machine that was running other builds.
+one proof at a time on a shared eight-core machine.
 An earlier run of the same proofs there took up to 40 seconds a proof.
 
 ============  ======================  =====  ======  ========
