@@ -499,8 +499,9 @@ Egress drain
   no shortened row and at most 23 shortened columns), and its TLAST beat
   leaves T + 489 cycles after the take, after a tail beat. An exported frame
   runs through the same cycles, because its bytes move with the hard path's
-  enables. With the TREADY of the frame's own stream held high, the TLAST
-  beat of every frame, hard or exported, therefore leaves within
+  enables. When every stream accepts the queue's head beat as soon as it is
+  offered (both TREADYs high is the usual case), the TLAST beat of every
+  frame, hard or exported, therefore leaves within
 
     G = max(T^2 + 10, T + 489)
 
@@ -510,6 +511,14 @@ Egress drain
   m = 8 the unshortened (128,106) frame, 352 beats, needs 456 cycles,
   because its reads wait for the band buffer and its count ends after its
   last chunk.
+
+  Under that condition the queue holds no beat of an older frame once the
+  next frame's beats arrive, because the older frame's TLAST beat leaves
+  in the cycle after it is pushed. A frame taken while an older exported
+  frame's beats wait on a stalled ``m_soft_axis`` (or the other way round)
+  waits for them, as the output order requires. That wait is outside G,
+  which the ``egress_drain`` proof and ``a_drain_time`` judge only under the
+  condition above.
 
 Ingress
   A frame of its expected length is READY within I cycles of its TLAST beat.
