@@ -546,6 +546,135 @@ variant runs the same test class.
      - enc_no_shortening, enc_max_shortening, enc_code_0, enc_code_1,
        enc_code_2
 
+The soft output tests below are directed cases of the soft output stream.
+The scoreboard judges every soft byte, TUSER, the status and the order over
+both streams as it does for any frame. Each of these tests also watches the
+two output streams at the ports on its own and fails when ``m_axis_tvalid``
+and ``m_soft_axis_tvalid`` are high in the same cycle, when one stream
+offers a beat while a frame is part way out on the other, or when
+``m_soft_axis_tvalid`` is high in a reset cycle. The watch keeps every
+frame that leaves (its stream, its beats and its status), and the tests
+compare those records with what they sent. ``top_soft_codes`` also runs at
+LLR_WIDTH 4 and 6 (``_q4``, ``_q6``), at NENG=2 with MPAR=4 (``_m4``), at
+MPAR=8 (``_m8``) and at NENG=4 (``_e4``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - test
+     - what it does
+     - cover points it must hit
+   * - top_soft_stall_last
+     - An exported frame (code 2, s_r = s_c = 48) is stepped to its TLAST
+       beat and held there while the hard frame behind it decodes, which
+       STATUS shows. ``m_axis_tready`` stays high for another 100 to 400
+       cycles, and no beat may appear on ``m_axis`` until the soft TLAST
+       beat is accepted. Then, with the soft head and with the hard head in
+       turn, both TREADYs rise in the same cycle while the head TLAST beat
+       waits and the next frame is decoded. That cycle must take the TLAST
+       beat alone, and a read of FRAMES, IRQ_STATUS or the head frame's HIST
+       bin in the same cycle must return 0. The next frame is held at its own
+       TLAST beat, and FRAMES, every HIST bin, the FRAME cause and ``irq``
+       must show one frame, then two once it has left. Two rounds.
+     - soft_last_held_hard_ready, both_ready_soft_last,
+       both_ready_hard_last, soft_then_hard, hard_then_soft
+   * - top_soft_export_commit
+     - EXPORT of profile 3 is flipped by commits while frames naming it are
+       in flight. A commit lands one cycle before, in the same cycle as, and
+       one cycle after a first beat naming the profile, and the old and new
+       copies also differ in code and shortening. Other commits land while
+       a frame of the profile pauses part way in, while one waits behind a
+       frame of another profile with both outputs stalled, and while one is
+       part way out. Every frame whose copy is known must leave on the
+       stream that copy selects, and the frame whose first beat meets the
+       commit must take the old copy. Then 12 frames of three profiles run
+       under random gaps, length errors and stalls of up to 1,500 cycles on
+       both outputs, with EXPORT of profile 3 flipped every few thousand
+       cycles.
+     - export_commit_before_first_beat, export_commit_meets_first_beat,
+       export_commit_after_first_beat, export_flip_mid_input,
+       export_flip_frame_held, export_flip_mid_output,
+       export_flip_between_frames
+   * - top_soft_reset
+     - Four resets, each with an exported frame, a hard frame and another
+       exported frame in flight. Every other reset lands with part of the
+       exported frame accepted and its next beat offered under a stalled
+       ``m_soft_axis``, and the others with its TLAST beat waiting and the
+       hard frame behind it decoded. In the first cycle after each reset a
+       frame of the reset profile starts with either a read of a register or
+       a write of PROF[1].CTRL with EXPORT set. That write is committed and
+       used by an exported frame, and after each reset one more hard and one
+       more exported frame must leave.
+     - reset_mid_soft_frame, reset_soft_last_waiting, first_cycle_beat,
+       apb_first_cycle, apb_first_cycle_write, soft_after_reset
+   * - top_soft_codes
+     - 18 frames, hard and exported, under random gaps and backpressure on
+       both outputs. The profiles alternate between frames, and six of the
+       seven have s_r = s_c = 48: code 0 with ET on, code 1 with ET off at
+       L = 2, code 2 with a threshold of 0 to 4, a hard profile, code 2 at
+       L = 8 with ET off (h = 16), and random data at L = 1. The seventh is
+       a random exported profile. The first ten frames place each case,
+       ending with an early, a late and a single-beat frame, and the rest
+       are random with 25% length errors. Each frame must leave on the
+       stream of its profile with its profile number in PROF.
+     - soft_code_0, soft_code_1, soft_code_2, max_shortening,
+       profile_switch, soft_stop_early, soft_at_limit, soft_half_16,
+       soft_skipped_words, soft_failed, soft_length_early,
+       soft_length_late, soft_length_single, soft_then_hard,
+       hard_then_soft
+   * - top_soft_zero_tail
+     - Exported frames with light or medium noise and 2 to 8 hard flips, of
+       three profiles whose alphas are zero wherever they can stop: L = 4
+       with ET off and alpha[9] = 0 (the interface chapter's example), L = 3
+       with ET on and alpha[3] to alpha[7] = 0, and L = 8 with ET off and
+       alpha[16] = 0. Apart from the model, the test rebuilds R of every
+       information position from the input samples and requires SIGN and
+       MAG of its byte to be the sign and magnitude of R, and every byte
+       past the end to be zero. Seven frames.
+     - zero_tail_frame, zero_tail_early_stop, zero_tail_half_16,
+       zero_tail_sign_opposes_d
+
+These tests hit the cover points of their own:
+
+=================================  ==============================================================
+cover point                        hit when
+=================================  ==============================================================
+soft_last_held_hard_ready          an exported TLAST beat was held 100 or more cycles with the
+                                   next hard frame decoded and ``m_axis_tready`` high throughout
+both_ready_soft_last,              both TREADYs rose in one cycle that took the TLAST beat of an
+both_ready_hard_last               exported or a hard frame, with the next frame decoded
+soft_then_hard, hard_then_soft     an exported frame was followed by a hard one, or the other way
+export_commit_before_first_beat    a commit that flips EXPORT lands one cycle before, on the edge
+export_commit_meets_first_beat     of, or one cycle after a first beat naming its profile
+export_commit_after_first_beat
+export_flip_mid_input              such a commit lands while a frame naming the profile is part
+                                   way in
+export_flip_frame_held             such a commit lands while a frame naming the profile waits
+                                   behind another
+export_flip_mid_output             such a commit lands while a frame naming the profile is part
+                                   way out
+export_flip_between_frames         two frames of one profile left one after the other on
+                                   different streams
+reset_mid_soft_frame               a reset starts with an exported frame part way out and its
+                                   next beat offered
+reset_soft_last_waiting            a reset starts with an exported TLAST beat waiting
+soft_after_reset                   an exported frame left after a reset
+soft_code_N                        an exported frame of code N left
+soft_stop_early                    an exported frame with ET on stopped before h = 2L
+soft_at_limit                      an exported frame with ET off stopped at h = 2L
+soft_half_16                       an exported frame left with HALF = 16
+soft_skipped_words                 the model skipped more words of an exported frame than the
+                                   wholly shortened ones
+soft_failed                        an exported frame left with FAIL set
+soft_length_early, _late, _single  an exported frame had an early, late or single-beat TLAST
+zero_tail_frame                    an exported frame with a zero alpha at its stop was checked
+                                   against its input samples
+zero_tail_early_stop               such a frame stopped early with ET on
+zero_tail_half_16                  such a frame stopped at h = 16
+zero_tail_sign_opposes_d           such a frame had a byte whose D differs from SIGN
+=================================  ==============================================================
+
 Cover points
 ------------
 
