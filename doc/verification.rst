@@ -645,7 +645,8 @@ MPAR=8 (``_m8``) and at NENG=4 (``_e4``).
        TLAST beat, and FRAMES, every HIST bin, the FRAME cause and ``irq``
        must show one frame, then two once it has left. Two rounds.
      - soft_last_held_hard_ready, both_ready_soft_last,
-       both_ready_hard_last, soft_then_hard, hard_then_soft
+       both_ready_hard_last, soft_last_waits_hard_ready,
+       both_ready_rise_at_last, soft_then_hard, hard_then_soft
    * - top_soft_export_commit
      - EXPORT of profile 3 is flipped by commits while frames naming it are
        in flight. A commit lands one cycle before, in the same cycle as, and
@@ -685,9 +686,9 @@ MPAR=8 (``_m8``) and at NENG=4 (``_e4``).
        ending with an early, a late and a single-beat frame, and the rest
        are random with 25% length errors. Each frame must leave on the
        stream of its profile with its profile number in PROF.
-     - soft_code_0, soft_code_1, soft_code_2, max_shortening,
-       profile_switch, soft_stop_early, soft_at_limit, soft_half_16,
-       soft_skipped_words, soft_failed, soft_length_early,
+     - soft_code_0, soft_code_1, soft_code_2, soft_max_shortening,
+       profile_switch, soft_stop_early, soft_limit_et_off, soft_half_16,
+       soft_skipped_words, soft_frame_failed, soft_length_early,
        soft_length_late, soft_length_single, soft_then_hard,
        hard_then_soft
    * - top_soft_zero_tail
@@ -702,7 +703,8 @@ MPAR=8 (``_m8``) and at NENG=4 (``_e4``).
      - zero_tail_frame, zero_tail_early_stop, zero_tail_half_16,
        zero_tail_sign_opposes_d
 
-These tests hit the cover points of their own:
+These tests hit these cover points themselves, and the scoreboard hits the
+others:
 
 =================================  ==============================================================
 cover point                        hit when
@@ -711,7 +713,6 @@ soft_last_held_hard_ready          an exported TLAST beat was held 100 or more c
                                    next hard frame decoded and ``m_axis_tready`` high throughout
 both_ready_soft_last,              both TREADYs rose in one cycle that took the TLAST beat of an
 both_ready_hard_last               exported or a hard frame, with the next frame decoded
-soft_then_hard, hard_then_soft     an exported frame was followed by a hard one, or the other way
 export_commit_before_first_beat    a commit that flips EXPORT lands one cycle before, on the edge
 export_commit_meets_first_beat     of, or one cycle after a first beat naming its profile
 export_commit_after_first_beat
@@ -727,13 +728,9 @@ reset_mid_soft_frame               a reset starts with an exported frame part wa
                                    next beat offered
 reset_soft_last_waiting            a reset starts with an exported TLAST beat waiting
 soft_after_reset                   an exported frame left after a reset
-soft_code_N                        an exported frame of code N left
-soft_stop_early                    an exported frame with ET on stopped before h = 2L
-soft_at_limit                      an exported frame with ET off stopped at h = 2L
-soft_half_16                       an exported frame left with HALF = 16
+soft_limit_et_off                  an exported frame with ET off stopped at h = 2L
 soft_skipped_words                 the model skipped more words of an exported frame than the
                                    wholly shortened ones
-soft_failed                        an exported frame left with FAIL set
 soft_length_early, _late, _single  an exported frame had an early, late or single-beat TLAST
 zero_tail_frame                    an exported frame with a zero alpha at its stop was checked
                                    against its input samples
