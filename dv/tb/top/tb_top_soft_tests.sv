@@ -6,7 +6,6 @@ class tb_top_soft_record;
   int user;
   int beats;
   logic [`EKT_SOFT_W-1:0] soft_beats[$];
-  longint last_cycle;
 
   function int half();
     return user[4:0];
@@ -14,14 +13,6 @@ class tb_top_soft_record;
 
   function int profile_idx();
     return (user >> `EKT_ST_PROF_LSB) & 7;
-  endfunction
-
-  function bit fail();
-    return user[`EKT_ST_FAIL_BIT];
-  endfunction
-
-  function bit lenerr();
-    return user[`EKT_ST_LENERR_BIT];
   endfunction
 
   function string stream();
@@ -101,7 +92,6 @@ class tb_top_soft_watch;
       else meet_hard_last++;
     end
     open_frame.user = user;
-    open_frame.last_cycle = env.cycle;
     frames.push_back(open_frame);
     open_frame = null;
   endfunction
@@ -151,7 +141,8 @@ class tb_top_soft_test extends tb_top_test;
     while (!sink.last_pending) begin
       @(posedge env.vif.clk);
       if (env.cycle - start > timeout)
-        fail_case($sformatf("no TLAST beat presented on %s", (sink == env.soft_sink) ? "m_soft_axis" : "m_axis"));
+        fail_case($sformatf("no TLAST beat presented on %s",
+                            (sink == env.soft_sink) ? "m_soft_axis" : "m_axis"));
     end
     sink.mode = SINK_HOLD;
   endtask
@@ -597,7 +588,7 @@ class tb_top_test_soft_export_commit extends tb_top_soft_test;
         changes++;
     end
     if (changes != 0) env.sb.hit("export_flip_between_frames");
-    $display("%0d frames out, %0d with a known copy, %0d stream changes between frames of profile %0d",
+    $display("%0d frames out, %0d with a known copy, %0d stream changes within profile %0d",
              watch.frames.size(), expected_soft.num(), changes, P);
   endtask
 endclass
@@ -946,10 +937,11 @@ class tb_top_test_soft_zero_tail extends tb_top_soft_test;
     setup_profiles();
     set_traffic(10, 4, 80, 2, 500);
     set_soft_traffic(70, 2, 500);
+    // With V zero from h = 2 on, only clean frames stop early under profile 2
     for (int i = 0; i < frames; i++) begin
       int p = order[i%7];
-      tb_top_frame frame = make_frame(p, (i % 2 == 0) ? NOISE_LIGHT : NOISE_MEDIUM,
-                                      $urandom_range(8, 2));
+      tb_top_noise_e noise = (p == 2) ? NOISE_CLEAN : (i % 2 == 0) ? NOISE_LIGHT : NOISE_MEDIUM;
+      tb_top_frame frame = make_frame(p, noise, $urandom_range(8, 2));
       send_next(frame);
       sent.push_back(frame);
     end
