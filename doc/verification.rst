@@ -692,11 +692,13 @@ MPAR=8 (``_m8``) and at NENG=4 (``_e4``).
        soft_length_late, soft_length_single, soft_then_hard,
        hard_then_soft
    * - top_soft_zero_tail
-     - Exported frames with light or medium noise and 2 to 8 hard flips, of
-       three profiles whose alphas are zero wherever they can stop: L = 4
-       with ET off and alpha[9] = 0 (the interface chapter's example), L = 3
-       with ET on and alpha[3] to alpha[7] = 0, and L = 8 with ET off and
-       alpha[16] = 0. Apart from the model, the test rebuilds R of every
+     - Exported frames with 2 to 8 hard flips, of three profiles whose
+       alphas are zero wherever they can stop: L = 4 with ET off and
+       alpha[9] = 0 (the interface chapter's example), L = 3 with ET on and
+       alpha[3] to alpha[7] = 0, and L = 8 with ET off and alpha[16] = 0.
+       The second profile gets clean frames, because its V is zero from
+       h = 2 on and noisy frames then run to the limit. The others get light
+       or medium noise. Apart from the model, the test rebuilds R of every
        information position from the input samples and requires SIGN and
        MAG of its byte to be the sign and magnitude of R, and every byte
        past the end to be zero. Seven frames.
@@ -738,6 +740,17 @@ zero_tail_early_stop               such a frame stopped early with ET on
 zero_tail_half_16                  such a frame stopped at h = 16
 zero_tail_sign_opposes_d           such a frame had a byte whose D differs from SIGN
 =================================  ==============================================================
+
+All ten list lines passed at seeds 1 to 3 at their listed builds without
+coverage (``make test TEST=top_soft_codes_q4 SEED=2 COVERAGE=0 JOBS=2`` and
+so on), each run taking 2 to 15 seconds. These runs used a copy of the
+top-level checker in which ``a_drain_time`` and ``a_take_after_last`` count
+the TLAST beats of both streams and need both TREADYs held high since the
+take. With the checker as committed, which sees ``m_axis`` only, every one
+of them stops at one of those two assertions. With alpha[9] of the first
+profile set to 15 in DUT and model alike, ``top_soft_zero_tail`` failed at
+its own byte check while the scoreboard agreed with the design, so that
+check does not depend on the model.
 
 Cover points
 ------------
