@@ -1906,6 +1906,55 @@ and the hold assertions pass. The coded and row faults reload the row that
 the stage before still holds, and the snapshot fault shifts checks that are
 never read again before the next frame's load.
 
+Since the soft output stream was added, about half of the random profiles
+export, and these tests passed at seeds 1 to 3 at their listed builds
+without coverage (``python3 dv/run_tests.py --seed 1 --jobs 2 --test
+top_smoke --test top_rand_profiles`` and so on, then seeds 2 and 3). The
+table gives the frames delivered in each run and how many of them left on
+``m_soft_axis``. ``top_smoke``, ``top_backpressure``, ``top_reset`` and
+``top_regs`` use fixed profiles with EXPORT clear and passed at all three
+seeds as before.
+
+==========================  ============  ============  ============
+test                        seed 1        seed 2        seed 3
+==========================  ============  ============  ============
+``top_rand_profiles``       31, 10 soft   31, 18 soft   31, 19 soft
+``top_rand_profiles_m8``    61, 21 soft   61, 52 soft   61, 24 soft
+``top_rand_profiles_q4``    31, 9 soft    31, 18 soft   31, 19 soft
+``top_rand_profiles_q6``    31, 9 soft    31, 18 soft   31, 19 soft
+``top_rand_resets``         7, 1 soft     10, 1 soft    16, 2 soft
+``top_soft_mixed``          32, 22 soft   32, 20 soft   32, 23 soft
+``top_soft_mixed_m8``       56, 35 soft   56, 34 soft   56, 33 soft
+==========================  ============  ============  ============
+
+Every exported frame matched the model in every byte, and no run showed a
+stream, order, TUSER or counter mismatch. The 21 tests that use the changed
+hold and step helpers or random profiles (``top_first_cycle``,
+``top_commit_in_flight``, ``top_lenerr_stall``, ``top_mask_in_flight``,
+``top_dual_resets``, ``top_status_e3``, ``top_exit_bound``,
+``top_enc_random``, ``top_enc_loopback``, ``top_reorder``,
+``top_commit_first_beat``, ``top_limit_one``, ``top_length_errors``,
+``top_max_shorten``, ``top_engine_mask``, ``top_late_halves``,
+``top_apb_reset_hold``, ``top_gates_open``, ``top_skip_small_alpha``,
+``top_enc_reset`` and ``top_enc_commit_first_beat``) passed at seed 1. The
+rest of the list, the other seeds and ``make coverage`` were not run for the
+soft stream.
+
+These runs were made with a copy of ``ekt_top_checker`` in which
+``a_drain_time`` and ``a_take_after_last`` count a TLAST beat accepted on
+either stream and take TREADY as held only while both TREADYs are high. The
+checker as it stands counts ``m_axis`` only, and with it ``top_soft_mixed``
+at seed 1 stops at ``a_take_after_last``, because its count of frames taken
+and not yet sent never drops for an exported frame.
+
+To see the soft checks fire, two faults were planted in copies that were
+not kept, and ``top_soft_mixed_m8`` was run at seed 1. With the model's
+R'_out taken as R alone, it failed at the first exported beat with "position
+0 (row 37, column 20) expected 0xca (D 1 SIGN 1 MAG 10), got 0xd6 (D 1 SIGN
+1 MAG 22), 32 of 32 bytes differ". With the stream of frame 2 flipped in the
+scoreboard, it failed as soon as that frame's first beat was offered on
+``m_soft_axis``.
+
 The runs below were made before the top-level testbench drew its profile and
 frame choices with ``randomize()``, so they used other random streams than
 the tests use today. Their top-level runs at seeds 1 to 10 at the listed

@@ -46,7 +46,7 @@ PLAN_POINTS = [
     "engine_choice_round_robin", "status_meets_first_beat", "status_after_first_beat",
     "status_meets_input_last", "status_after_input_last", "status_meets_output_first",
     "status_after_output_last",
-    "soft_frame", "soft_stop_early", "soft_stop_limit", "soft_half_16", "soft_lenerr",
+    "soft_frame", "soft_frame_failed", "soft_stop_early", "soft_stop_limit", "soft_half_16", "soft_lenerr",
     "soft_max_shortening", "hard_then_soft", "soft_then_hard", "soft_last_waits_hard_ready",
     "hard_last_waits_soft_ready", "both_ready_rise_at_last",
 ] + [f"soft_code_{n}" for n in range(3)]
