@@ -6,9 +6,10 @@ requirements and the plan, and a second time later on the same terms. Each
 row is a failing case they showed, its severity, what was done about it, and
 the test or run that covers it. Test names are those of
 ``dv/tb/*/tests.list``, and assertion names are those of the bound checkers
-in ``dv/sva``. Rows 10 to 12 come from the second review, and rows 13 and
+in ``dv/sva``. Rows 10 to 12 come from the second review, rows 13 and
 14 from the review of the lane steering, which moves every band's decoded
-words onto the lowest lanes.
+words onto the lowest lanes, and rows S1 to S5 from the review of the soft
+output stream, made on the plan before any of its RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -148,3 +149,61 @@ words onto the lowest lanes.
      - minor
      - The test also runs at m = 4.
      - eng_steer_m4
+   * - S1
+     - An exported frame A is followed by a hard frame B. The soft stream
+       stalls with A's TLAST beat queued while ``m_axis`` is ready. With an
+       output FIFO per stream and egress idle after pushing a TLAST beat, B
+       is taken, drained and accepted before A's TLAST beat. If both
+       TREADYs then rise together, two TLAST beats are accepted in one cycle
+       and the single frame event counts one frame.
+     - frames out of order, counters wrong
+     - One output queue for both streams, each entry with a port bit, and
+       only the head offered, on its own stream. A frame has left when its
+       TLAST beat is accepted, and at most one TLAST beat is accepted a
+       cycle.
+     - top_soft_stall_last (FRAMES, HIST, IRQ_STATUS and irq read in and
+       after the cycle both TREADYs rise), top_soft_mixed and every random
+       top test; frame_order proof over both streams; a_one_stream,
+       a_one_last and a_leave_in_order in the top checker
+   * - S2
+     - m = 8 with back-to-back exported frames. A RAM soft band buffer takes
+       one 8 x 8 tile a cycle but must give 32 consecutive positions of a
+       row a cycle at any offset, so a row takes about 14 reads and a frame
+       about 1,480 cycles.
+     - target missed
+     - The soft band buffer is made of registers like the hard one (16,384
+       flops at m = 8, in the design chapter), written a tile at a time and
+       held still while unused.
+     - perf_throughput_soft, perf_throughput_soft_code1 and
+       perf_throughput_soft_code2 (mean 513.0 cycles each); the synthesis
+       area is not yet measured (see the known issues)
+   * - S3
+     - L = 4, ET off and EXPORT on, with alpha[9] to alpha[16] written as 0
+       because the algorithm chapter said the last V is never used. The
+       last half-iteration writes V = 0, so every exported value is R. With
+       ET on the scale also moves with the stopping point.
+     - soft information silently lost
+     - The exported value is the R' that half-iteration h+1 would read
+       (alpha[h+1], alpha[16] at h = 16). The algorithm chapter's sentence
+       is corrected, and the interface chapter names the alphas that scale
+       exported values.
+     - top_soft_zero_tail (bytes checked against R from the input samples),
+       top_soft_codes (stops early, at the limit and at h = 16)
+   * - S4
+     - TUSER on the soft stream's beats before TLAST is not specified, so
+       two correct designs can differ.
+     - specification ambiguity
+     - TUSER is zero on every beat but the TLAST beat, as on ``m_axis``.
+     - the scoreboard and tb_top_handshakes check TUSER on every beat;
+       a_soft_status_on_last_only in the top checker
+   * - S5
+     - The largest output is the (128,120) code unshortened, 14,400
+       positions in 450 beats (80% of a stream at 560 cycles a frame), not
+       352 beats, and its drain is about 505 cycles at m = 8. Only code 0 was
+       to be measured.
+     - budget misstated, worst case unmeasured
+     - The figure is corrected, the soft path adds no stage, so the next
+       take overlaps the queue's tail as before, and the interval is
+       measured for all three codes, hard and exported.
+     - perf_throughput, perf_throughput_code1, perf_throughput_code2 and
+       the three soft ones; egress_drain proof over both streams
