@@ -495,6 +495,7 @@ unit                       cells       area   util.  nets    unrouted  DRC  WC s
 ``ekt_csr``                23,732      3,285  47%    23,630  0         0    +33.4     +83.5    +225.4    +18.3    79 min    7.0 GB
 ``ekt_ingress``            28,947      3,776  45%    30,544  0         0    +26.7     +69.5    +220.7    +7.5     77 min    9.2 GB
 ``ekt_encoder``            47,864      6,892  42%    47,655  0         0    +158.8    +68.0    +284.3    +7.5     221 min   14.3 GB
+``ekt_emit_feed``          27,847(12)  7,119  44%    29,221  0         0    +577.7    +65.5    +885.6    +2.6     74 min    11.4 GB
 =========================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
 
 Area is in um^2 and utilization is that of the core. Every row passes: every
@@ -507,7 +508,9 @@ constraints and settings were the same. ``ekt_sequencer`` passes with the
 budgets derived for its take path (see above), where it had missed WC setup
 by 78.3 ps in two layouts with 40% on each side. Egress (NENG = 4,
 MPAR = 4) is laid out with its hold aim at 10 ps and ends at +7.8 ps of
-hold slack at BC. ``ekt_write_back`` was routed from the global route of an
+hold slack at BC. That layout was made before the soft output stream was
+added, and egress with its soft band buffer and packer has not been laid out
+yet. ``ekt_write_back`` was routed from the global route of an
 earlier run of the same files, which is why its step times were measured in
 two runs.
 
@@ -549,12 +552,6 @@ These layouts did not pass or did not finish:
 =======================  ========  ============================================================
 unit                     attempts  where it stopped, best figure
 =======================  ========  ============================================================
-``ekt_emit_feed``        2         second attempt, with the ring and the 10 ps aim: clock tree
-                                   synthesis passed with 4,067 hold buffers, and global
-                                   routing with setup +561.9 ps and hold +10.2 ps on its
-                                   parasitics. The detailed router was stopped unfinished at
-                                   1,547 violations in its second pass and 10.3 GB, to leave
-                                   memory to other layouts, and was not run again.
 ``ekt_frame_store``      2         second attempt at 20% utilization with 10 um halos: global
                                    routing cleared its overflow (it had not at 40%), with
                                    setup -1.0 ps on ``ing_wr_slot[0]`` into a macro and hold
@@ -569,14 +566,22 @@ unit                     attempts  where it stopped, best figure
                                    buffer limit after 4,619 buffers (2,563 endpoints)
 =======================  ========  ============================================================
 
-The first attempt of the emit feed stopped in clock tree synthesis at the
-hold-buffer limit, after 4,708 buffers with a shift line of 448-bit words in
-place of its ring, and that of the frame store in global routing with its
-congestion not cleared at 40% utilization. After two attempts each they are
-listed as misses in the known issues. A third attempt needs a machine with
-more memory for the emit feed, and a frame store floorplan that keeps the
-die small while it spreads the macro pins, for example with the macros
-placed in rows by hand. The first attempt of ingress had stopped in clock
+The first attempt of the frame store stopped in global routing with its
+congestion not cleared at 40% utilization. After two attempts it is listed
+as a miss in the known issues. A third attempt needs a frame store floorplan
+that keeps the die small while it spreads the macro pins, for example with
+the macros placed in rows by a script, and the machine to itself.
+
+The emit feed had stopped twice. Its first attempt stopped in clock tree
+synthesis at the hold-buffer limit, after 4,708 buffers with a shift line of
+448-bit words in place of its ring. Its second, with the ring and the 10 ps
+aim, passed global routing with setup +561.9 ps and hold +10.2 ps, and its
+detailed router was stopped unfinished at 10.3 GB to leave memory to other
+layouts. Its third attempt, with the same files, is the row in the table
+above. It ran with six cores on a machine that no other layout or synthesis
+shared (top-level test builds of up to two jobs and the formal proofs ran
+beside it), and the detailed router ended with no violation after its
+optimization passes at 11.4 GB. The first attempt of ingress had stopped in clock
 tree synthesis with its hold repair stalled at -1.6 ps on ``wr_eng_reg[0]``.
 
 ``ekt_select`` and ``ekt_receive`` clock most of their registers from
