@@ -24,7 +24,13 @@ carries it today.
        MPAR = 4 (see the verification chapter). Egress's own requests (reads
        and the free of the slot it took only) are likewise proved at
        MPAR = 2 only, and checked at every size by a_drain_reads and
-       a_drain_free, which need no ready output.
+       a_drain_free, which need no ready output. For exported frames the
+       bound is proved over both streams at MPAR = 2 (and MPAR = 4 outside
+       ``make formal``). In simulation a_drain_time judges exported frames
+       only in the three soft ``perf_throughput`` tests at MPAR = 8, where
+       both streams are always ready. The top-level tests stall the soft
+       stream during every drain, and ``top_exit_bound`` keeps EXPORT
+       clear.
    * - parts of the exit bound argued, not proved
      - The exit_bound proof replaces the lanes by their schedule (the last
        band of a half-iteration written back 91 cycles after it starts at
@@ -44,7 +50,13 @@ carries it today.
        wrappers updated before ``make formal`` passes again. The egress_drain
        invariants also fix egress's cycle timing (reads from the second cycle
        after the take, the count 7 cycles after the last read), so a change
-       of a pipeline stage there needs them rewritten as well.
+       of a pipeline stage there needs them rewritten as well. Since the
+       soft output stream, frame_order names about 30 registers inside
+       egress, and both egress proofs cut the soft unit's beat output, so
+       the soft bytes and the CORR field are in no proof. A beat of the next
+       frame offered before the previous frame's TLAST beat on the same
+       stream names no frame, so the proof would not see it. The scoreboard
+       and the soft tests' own watch check it in simulation.
    * - encoder register loads bounded per test
      - The loads of the encoder's data registers are counted from each
        test's coverage data as a whole and bounded by ``make coverage``
@@ -58,27 +70,30 @@ carries it today.
        so renaming one fails ``make coverage`` until the list follows. No
        power run measures the encoder.
    * - frame interval judged on the mean
-     - ``perf_throughput`` fails when the mean interval over 64 frames is
-       above 560 cycles, and it measures 513.0 at seed 1. Single intervals
-       vary with the phase of the four engines, and the longest one there is
-       741 cycles, so a reading of the target that bounds every single
-       interval is not met.
+     - The six ``perf_throughput`` tests (three codes, hard and exported)
+       fail when the mean interval over 64 frames is above 560 cycles, and
+       each measures 513.0 at seed 1. Single intervals vary with the phase
+       of the four engines, and the longest ones there are 741 cycles for
+       code 0 and 657 for code 1, on either stream (549 for code 2), so a
+       reading of the target that bounds every single interval is not
+       met.
    * - make pnr does not pass
-     - Of the 16 layouts of the list, 14 pass (``ekt_lane`` at MPAR = 4,
+     - Of the 16 layouts of the list, 15 pass (``ekt_lane`` at MPAR = 4,
        ``ekt_sequencer``, ``ekt_algebraic``, ``ekt_emit``,
        ``ekt_word_check``, ``ekt_receive_feed``, ``ekt_rprime_stage``,
        ``ekt_lane_steer``, ``ekt_write_back``, ``ekt_egress`` at MPAR = 4,
        ``ekt_iteration_control`` at MPAR = 4, ``ekt_csr``, ``ekt_ingress``
-       at MPAR = 2 and the whole ``ekt_encoder``). Two did not finish after
-       two attempts each. ``ekt_emit_feed`` passed clock tree synthesis and
-       global routing with positive slack (setup +561.9 ps, hold +10.2 ps on
-       global-route parasitics), but its detailed router was stopped
-       unfinished at 10.3 GB to leave memory to other runs.
-       ``ekt_frame_store`` cleared its global-routing congestion at 20%
+       at MPAR = 2, the whole ``ekt_encoder`` and, at its third attempt,
+       ``ekt_emit_feed``). ``ekt_frame_store`` did not finish after two
+       attempts. It cleared its global-routing congestion at 20%
        utilization with setup -1.0 ps on one input path on global-route
        parasitics, and its detailed router needed 20.4 GB on the larger die
-       within 21 minutes and was stopped. The figures are in the layout
-       section of the performance chapter.
+       within 21 minutes and was stopped. Its third attempt, with a macro
+       placement that keeps the die small, needs the machine to itself and
+       has not been made. The ``ekt_egress`` layout predates the soft output
+       stream, so egress with its soft band buffer and packer (about 20,000
+       more flops at MPAR = 8) has not been laid out. The figures are in the
+       layout section of the performance chapter.
    * - select and receive stages laid out only inside the lane
      - A lane stage laid out on its own gets separate trees for ``clk`` and
        ``clk_gated``, which the flow does not balance, so paths from its few
@@ -101,9 +116,9 @@ carries it today.
        feeds' muxes, the band ring, the busy and gate-enable logic) and 365
        cells in the top (the order FIFO and the engine choice fan-out), as
        counted in a full-size ``make synth`` run before the register
-       block's last change, which is not in these parts. The emit feed and the
-       frame store, whose layouts did not finish, are in no routed layout
-       either.
+       block's last change, which is not in these parts. The frame store,
+       whose layout did not finish, and the soft path of egress are in no
+       routed layout either.
    * - newest assertions partly exercised
      - a_claim_spacing and a_rec_push_free were never made to fire by a
        planted fault. While gear_busy holds the next first beat back, their
@@ -183,3 +198,20 @@ carries it today.
      - The scoreboard cover points that ``make coverage`` requires are listed
        in ``scripts/coverage.py`` and in the test plan of the verification
        chapter, and the two lists must be kept in step by hand.
+   * - soft output stream tests, limits
+     - Every soft byte is checked against the C model, and
+       ``top_soft_zero_tail`` checks the bytes of frames with a zero alpha at
+       their stop against the input samples without the model. The first
+       frame after a reset is always hard in the soft tests, because EXPORT
+       resets to 0. In ``top_soft_stall_last`` the next frame is taken to be
+       decoded when the STATUS engine bits read clear, or after four
+       half-iterations when a short decode falls between two reads. The
+       random part of ``top_soft_export_commit`` leaves the stream of each
+       frame to the scoreboard alone. The byte adders of the soft unit are
+       held at zero during hard frames, but no power run measures egress.
+   * - netlist reset check not rerun
+     - The reset-from-X bench of ``make gates`` now also checks
+       ``m_soft_axis_tvalid`` and ``m_soft_axis_tlast``, 12 outputs in all,
+       but ``make gates`` has not been run since the soft output stream was
+       added, so the 3,080 checks of the results are those of the 10 outputs
+       before it.
