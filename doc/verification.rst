@@ -743,11 +743,10 @@ zero_tail_sign_opposes_d           such a frame had a byte whose D differs from 
 
 All ten list lines passed at seeds 1 to 3 at their listed builds without
 coverage (``make test TEST=top_soft_codes_q4 SEED=2 COVERAGE=0 JOBS=2`` and
-so on), each run taking 2 to 15 seconds. These runs used a copy of the
-top-level checker in which ``a_drain_time`` and ``a_take_after_last`` count
-the TLAST beats of both streams and need both TREADYs held high since the
-take. With the checker as committed, which sees ``m_axis`` only, every one
-of them stops at one of those two assertions. With alpha[9] of the first
+so on), each run taking 2 to 15 seconds, first with a copy of the top-level
+checker whose drain assertions counted the TLAST beats of both streams, and
+again with the checker as committed, whose assertions do so (see the formal
+section). With alpha[9] of the first
 profile set to 15 in DUT and model alike, ``top_soft_zero_tail`` failed at
 its own byte check while the scoreboard agreed with the design, so that
 check does not depend on the model.
@@ -2148,10 +2147,9 @@ soft stream.
 
 These runs were made with a copy of ``ekt_top_checker`` in which
 ``a_drain_time`` and ``a_take_after_last`` count a TLAST beat accepted on
-either stream and take TREADY as held only while both TREADYs are high. The
-checker as it stands counts ``m_axis`` only, and with it ``top_soft_mixed``
-at seed 1 stops at ``a_take_after_last``, because its count of frames taken
-and not yet sent never drops for an exported frame.
+either stream, made before the committed checker did so. The full list ran
+again with the committed checker in the seed-11 run of ``make test`` (see
+the CI section).
 
 To see the soft checks fire, two faults were planted in copies that were
 not kept, and ``top_soft_mixed_m8`` was run at seed 1. With the model's

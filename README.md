@@ -3,7 +3,8 @@
 Elkford-TPC is a soft-in, soft-out turbo product-code decoder for the square
 of the extended BCH(128,106,8) code, with a per-frame switch to the
 (128,113,6) or (128,120,4) component code and shortening of up to 48 rows
-and columns, together with the matching encoder. It decodes with the
+and columns, together with the matching encoder. Frames leave as hard
+decisions or, per profile, as soft values for an outer code. It decodes with the
 Chase-Pyndiah algorithm (five least reliable positions, 16 test patterns, a
 decision and three competitors) on 5-bit samples, in Verilog-2005 for one
 450 MHz clock on ASAP7.
@@ -39,6 +40,12 @@ decision and three competitors) on 5-bit samples, in Verilog-2005 for one
 - Per-lane clock gates (receive, process, emit) from one latch-based gate,
   with every band's decoded words steered onto the lowest lanes so that the
   upper lanes stay closed.
+- Soft-value export for an outer code. A profile with EXPORT set sends its
+  frames out on a second, 256-bit stream (`m_soft_axis`), one byte a
+  position with the final decision and the sign and magnitude of the final
+  a-posteriori value sat(R + V). Both output streams share one queue, so
+  frames leave in acceptance order over the two together, and both run at
+  the same frame interval.
 - An encoder on its own pair of 32-bit streams, with the same profiles: rows
   encoded at one beat a cycle, column checks accumulated as the rows pass,
   and parity rows sent while the next frame is encoded, so back-to-back
