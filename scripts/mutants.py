@@ -242,6 +242,9 @@ def apply(row, copy_root):
 # An eqy proof of a register-block row takes about 5 GB, so at most two run
 # at once, which keeps the stage inside 24 GB on eight cores.
 EQY_SLOTS = threading.BoundedSemaphore(2)
+# The egress row splits into about 9,000 small partitions, whose solver runs
+# take about 25 minutes one after the other, so each proof runs three at once.
+EQY_JOBS = 3
 
 
 def prove_equivalent(row, work):
@@ -264,7 +267,7 @@ def prove_equivalent(row, work):
     with open(config, "w") as handle:
         handle.write(text)
     with EQY_SLOTS:
-        result = subprocess.run(["eqy", "-f", "-d", os.path.join(work, "eqy"), config],
+        result = subprocess.run(["eqy", "-f", "-j", str(EQY_JOBS), "-d", os.path.join(work, "eqy"), config],
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=work,
                                 env=dict(os.environ, TMPDIR="/tmp"))
     output = result.stdout.decode(errors="replace")

@@ -94,6 +94,22 @@ class tb_top_test_status extends tb_top_test;
     while (!env.sb.quiet()) status_reads(1, 30);
   endtask
 
+  // Frames one at a time to an idle block with every engine enabled, until a
+  // choice among tied engines falls above the lowest. The random rounds reach
+  // that case only by chance, and at most NENG + 1 frames reach it here.
+  task round_robin_round();
+    int engine;
+    write(`EKT_REG_ENGINE_EN, all_engines());
+    for (int k = 0; k <= neng && env.sb.hits("engine_choice_round_robin") == 0; k++) begin
+      int number;
+      env.wait_drained(60 * half_cycles, "round robin round");
+      set_traffic(0, 1, 100, 0, 1);
+      number = env.sb.accepted;
+      send(make_frame(1, NOISE_LIGHT, 0, LEN_EXACT));
+      wait_placed(number, engine);
+    end
+  endtask
+
   // Random frames, gaps, pauses, masks and stalls, with STATUS read all the time
   task traffic(int count);
     bit sent = 0;
@@ -140,6 +156,7 @@ class tb_top_test_status extends tb_top_test;
     commit(8'h0E);
 
     for (int round = 0; round < frames; round++) placed_round();
+    if (neng > 1) round_robin_round();
     traffic(3 * neng + 3);
     for (int round = 0; round < 2; round++) placed_round();
   endtask
