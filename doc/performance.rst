@@ -196,25 +196,38 @@ budgets taken from the assembled top and the clock on the lane stages'
 ``clk_gated`` port matter only to the layout of units (see the layout
 section).
 
-================================  ===============
-figure                            NENG=4, MPAR=8
-================================  ===============
-cells, macros included            2,179,680
-fakeregfile_128x64 macros         360
-registers (OpenSTA count)         253,512
-area (um^2, macros included)      373,401
-worst setup slack                 +277 ps
-total negative slack              0
-lane part, wall time and peak     1 min 44 s, 0.2 GB
-engine part, wall time and peak   3 min 48 s, 2.9 GB
-top part, wall time and peak      9 min 05 s, 4.7 GB
-linked timing, wall time, peak    4 min 08 s, 7.6 GB
-================================  ===============
+================================  ===============  ===============
+figure                            release 1.0      with soft export
+================================  ===============  ===============
+cells, macros included            2,179,680        2,294,594
+fakeregfile_128x64 macros         360              360
+registers (OpenSTA count)         253,512          271,450
+area (um^2, macros included)      373,401          388,442
+worst setup slack                 +277 ps          +277 ps
+total negative slack              0                0
+lane part, wall time and peak     1 min 44 s,      1 min 10 s,
+                                  0.2 GB           0.2 GB
+engine part, wall time and peak   3 min 48 s,      3 min 00 s,
+                                  2.9 GB           2.9 GB
+top part, wall time and peak      9 min 05 s,      11 min 02 s,
+                                  4.7 GB           5.1 GB
+linked timing, wall time, peak    4 min 08 s,      3 min 44 s,
+                                  7.6 GB           8.0 GB
+================================  ===============  ===============
 
-The figures were measured with ``make synth`` at the RTL of the release, on
-an 8-core machine that a layout and a CI run also used. The part times are
-Yosys's own, and the three parts ran side by side, so the whole target took
-13 minutes. The worst path runs from PENABLE to PSLVERR, an input-to-output
+Both columns are ``make synth`` at NENG = 4, MPAR = 8. The first was
+measured at the RTL of release 1.0 on an 8-core machine that a layout and a
+CI run also used. The second was measured with the soft output stream, with
+no layout or other synthesis on the machine (the mutant runs of two small
+top-level tests shared it), and the whole target took 15 minutes. The part
+times are Yosys's own, and the three parts ran side by side.
+
+The soft output stream adds 17,938 registers and 15,041 um^2. Egress,
+synthesized flat with its soft unit, is now 132,227 cells and 17,553 um^2,
+of which 20,806 flip-flops (DFFHQx4, 7,580 um^2). The soft band buffer's
+16,384 flops are about 5,970 um^2 of that at the same cell, and most of the
+rest is their write enables and the row select and shifts of the soft
+packer. The worst path runs from PENABLE to PSLVERR, an input-to-output
 path that has only 20% of the cycle. No path failed, so no RTL change was
 needed for timing and the SDC holds no exception beyond the two above. The
 worst slack of each unit is below. The units the block was expected to find
@@ -227,15 +240,16 @@ quarter of the cycle.
 unit (worst register or output)          slack
 =======================================  ========
 PENABLE to PSLVERR, input to output      +277
-encoder, from TUSER to its frame fields  +598
-ingress                                  +709
-register block                           +710
+encoder, from TUSER to its frame fields  +625
 lane clock-gate enables                  +711
-ingress gearbox                          +748
+register block                           +729
+ingress                                  +736
+ingress gearbox                          +777
 algebraic, with its inverse and tables   +827
-egress                                   +1092
+egress                                   +1090
+egress soft unit                         +1194
 emit                                     +1345
-frame store                              +1377
+frame store                              +1361
 write-back                               +1380
 select                                   +1393
 iteration control                        +1459
@@ -243,7 +257,7 @@ receive                                  +1481
 sequencer                                +1542
 =======================================  ========
 
-Slacks are in ps. A unit's figure is that of its worst endpoint, named by the
+Slacks are in ps, from the run with the soft output stream. A unit's figure is that of its worst endpoint, named by the
 innermost instance on the path, so a path is counted in the unit that it
 ends in. The fan-out of the profile and engine-mask registers is therefore
 counted in the units that read them.
