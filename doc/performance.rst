@@ -224,9 +224,10 @@ times are Yosys's own, and the three parts ran side by side.
 
 The soft output stream adds 17,938 registers and 15,041 um^2. Egress,
 synthesized flat with its soft unit, is now 132,227 cells and 17,553 um^2,
-of which 20,806 flip-flops (DFFHQx4, 7,580 um^2). The soft band buffer's
-16,384 flops are about 5,970 um^2 of that at the same cell, and most of the
-rest is their write enables and the row select and shifts of the soft
+of which 20,806 flip-flops (DFFHQx4, 7,580 um^2). At Q = 5 bit 5 of MAG is
+always zero, so synthesis removes 2,048 of the soft band buffer's 16,384
+flops, and the other 14,336 take about 5,220 um^2. Most of the rest of the
+added area is their write enables and the row select and shifts of the soft
 packer. The worst path runs from PENABLE to PSLVERR, an input-to-output
 path that has only 20% of the cycle. No path failed, so no RTL change was
 needed for timing and the SDC holds no exception beyond the two above. The
