@@ -95,7 +95,9 @@ cycles, because wall-clock timings on the development machines are noisy.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| frame interval, NENG=4, MPAR=8, four iterations, early termination off | mean 513.0 cycles, worst 741 | 560 or fewer | `make test TEST=perf_throughput SEED=1` |
+| frame interval, NENG=4, MPAR=8, four iterations, early termination off, (128,106) hard | mean 513.0 cycles, worst 741 | 560 or fewer (mean) | `make test TEST=perf_throughput SEED=1` |
+| the same, (128,113) and (128,120) hard | mean 513.0 and 513.0, worst 657 and 549 | 560 or fewer (mean) | `make test TEST=perf_throughput_code1 SEED=1` (and `_code2`) |
+| the same, every frame exported on `m_soft_axis`, (128,106), (128,113) and (128,120) | mean 513.0, 513.0 and 513.0, worst 741, 657 and 549 | 560 or fewer (mean) | `make test TEST=perf_throughput_soft SEED=1` (and `_soft_code1`, `_soft_code2`) |
 | Eb/N0 for BER 1e-5 after four iterations | float 3.41 dB, fixed 3.49 dB, distance 0.09 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000` |
 | BER, FER and iterations at 3.0 dB, 20,000 frames | fixed 4.66e-2, 0.957, 4.00; float 4.32e-2, 0.913, 4.00 | none | `make ber EBN0=3.0 FRAMES=20000` |
 | encoder frame interval, back-to-back largest frames, output always ready | 512 cycles, no idle cycle between frames | none (the interface chapter allows 516) | `make test TEST=enc_rate SEED=1` |
@@ -106,10 +108,10 @@ cycles, because wall-clock timings on the development machines are noisy.
 | line and branch coverage of `rtl/` | lines 97.8% (2,679 of 2,738), branches 98.6% (1,528 of 1,549) | 90% each | `make coverage` |
 | test plan cover points and checker cover properties | 109 of 109 and 29 of 29 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
-| formal proofs (k-induction, unbounded) | 5 of 5 PASS: slot_owner, frame_order, exit_bound, gf_inv, egress_drain | all PASS | `make formal` |
-| worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +277 ps, 2,179,680 cells, 360 macros, all 4 engines and 32 lanes linked and timed in one run | 0 or more | `make synth` |
-| layout at WC and BC, unit by unit | 14 of the 16 layouts of the list pass (`ekt_lane` at MPAR=4 with its clock gates, `ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_write_back`, `ekt_egress` at MPAR=4, `ekt_iteration_control` at MPAR=4, `ekt_csr`, `ekt_ingress` at MPAR=2, `ekt_encoder`; worst slack 0.0 ps setup on a latch that borrows, +7.5 ps hold); `ekt_emit_feed` and `ekt_frame_store` did not finish after two attempts each (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
-| netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 10 control outputs known after reset from X (3,080 checks) | pass | `make gates JOBS=2` |
+| formal proofs (k-induction, unbounded) | 5 of 5 PASS: slot_owner, frame_order and egress_drain (both over both output streams), exit_bound, gf_inv | all PASS | `make formal` |
+| worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +277 ps, 2,294,594 cells, 388,442 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2) | 0 or more | `make synth` |
+| layout at WC and BC, unit by unit | 15 of the 16 layouts of the list pass (`ekt_lane` at MPAR=4 with its clock gates, `ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_write_back`, `ekt_egress` at MPAR=4 before the soft output stream, `ekt_iteration_control` at MPAR=4, `ekt_csr`, `ekt_ingress` at MPAR=2, `ekt_encoder`, and `ekt_emit_feed` at its third attempt with WC +577.7/+65.5 ps, BC +885.6/+2.6 ps, 11.4 GB; worst slack 0.0 ps setup on a latch that borrows, +2.6 ps hold); `ekt_frame_store` did not finish after two attempts, and egress with its soft path has not been laid out (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
+| netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 10 control outputs known after reset from X (3,080 checks), before the soft output stream was added; not run since | pass | `make gates JOBS=2` |
 | planted faults (36 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 30 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
@@ -140,27 +142,30 @@ laid out are in the layout section of the performance chapter.
 Open items, missed targets and features not yet built are listed in the
 known issues chapter.
 
-## Release 1.0
+## Releases
 
-Version 1.0 is the decoder and the encoder with every feature listed above,
-the testbench, the C and floating-point models, the proofs and the flow
-scripts, at the commit that carries this section. Every feature is in the
-RTL and tested at the top level. Every target of the requirements is
-measured in the results table above, with the make target that measured it.
-The distance to the floating-point model, the clock-enable duty and the gate
-drop time are met, and the frame interval is met on the mean. The
-known issues list no data corruption and no hang, and `.ci/run` passed in a
-clean clone at this code, before the last changes to the documents.
+Version 1.0 is the decoder and the encoder with every feature listed above
+but the soft-value export, with the testbench, the C and floating-point
+models, the proofs and the flow scripts, at commit 3ffad09. Every target of
+the requirements was measured there, and the known issues listed no data
+corruption and no hang.
+
+Main has since gained the soft-value export, which is in the RTL, the model,
+the proofs and the top-level tests, and whose frame interval is measured for
+every code. It is not yet a release, because the layout of egress with its
+soft path has not been made.
 
 What did not pass or was not run:
 
-- `make pnr` passes for 14 of its 16 layouts. The emit feed and the frame
-  store did not finish after two attempts each, and the logic of the engine
-  and the top themselves is in no layout, so the release does not yet meet
-  the rule that every unit passes `make pnr`.
-- The frame interval target is met on the mean. Single intervals reach 741
-  cycles.
-- `.ci/run` pinned to two cores took 65 minutes with other runs on the
-  machine, more than the hour it should stay well inside.
+- `make pnr` passes for 15 of its 16 layouts. The frame store did not finish
+  after two attempts, egress with its soft band buffer and packer has not
+  been laid out, and the logic of the engine and the top themselves is in no
+  layout, so the rule that every unit passes `make pnr` is not yet met.
+- The frame interval target is met on the mean for every code, hard and
+  exported. Single intervals reach 741 cycles.
+- `make gates` has not been run since the soft output stream was added.
+- `.ci/run` pinned to two cores took 65 minutes at the code of version 1.0
+  with other runs on the machine, more than the hour it should stay well
+  inside. It has not been measured on two cores since.
 - The proofs run at small sizes, and the netlist test at one size and one
   seed. Other limits of the checks are in the known issues.
