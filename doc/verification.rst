@@ -1979,6 +1979,21 @@ initial state, because only a whole band walk relates the two counters, and
 the others by induction. The same script fails on a real fault, such as an
 active flag that resets to one or a band that ends a word early.
 
+Rows 48 to 53 were drawn with ``scripts/mutants.py draw --count 6 --since
+fbc768c``, which draws only on the RTL lines that the soft output stream
+added or changed, and committed before any of them ran. Three are in
+control (the hard TVALID, the queue pop and the frame event) and three in
+data (the padding of the read words, the soft byte's default and the D bit
+of a sample). Rows 48, 49, 50 and 53 are killed by ``top_rand_profiles``,
+whose random profiles export about half of their frames, and row 52 by
+``top_soft_mixed``. Row 51 widens the slice that copies the read words into
+their zero-padded vector by two bits, which only writes zeros over the
+padding, so no test can see it. Its own eqy script
+(``dv/mutants/eqy/51.eqy``) proves egress equivalent at NENG = 2, MPAR = 2,
+where the wider slice stays inside the vector. The proof splits into about
+9,000 partitions, mostly the soft band buffer's flops, and took 25 minutes
+one partition at a time, so the script runs three at once.
+
 Results
 -------
 
