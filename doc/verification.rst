@@ -1994,6 +1994,14 @@ where the wider slice stays inside the vector. The proof splits into about
 9,000 partitions, mostly the soft band buffer's flops, and took 25 minutes
 one partition at a time, so the script runs three at once.
 
+The soft output stream also rewrote the line of row 25, which pushed the
+flush beat of a frame with TLAST set (``push_data = {status, 1'b1,
+acc_reg}``). Egress now forms every push from one set of flags, and a flush
+push sets TLAST through ``acc_clear``. Row 25 found its line gone in the
+first CI run after the change and left the table, and its fault came back
+as row 54 on the ``acc_clear`` line, where ``flush_push && pack_last``
+likewise keeps the flush push from ending the frame.
+
 Results
 -------
 
