@@ -139,7 +139,10 @@ carries it today.
        register header, and every top-level build carries more checkers. The
        run was not repeated on an idle machine, so the share of the load in
        the 65 minutes is not known, and the CPU time alone is close to an
-       hour on two cores.
+       hour on two cores. With the soft output stream the list holds 138
+       tests and 42 mutant rows, and an eight-core run on an idle machine
+       took 106 CPU-minutes (21 minutes of wall time), so a two-core run
+       would likely take close to an hour. It has not been measured.
    * - one RC corner in layout timing
      - The platform gives one OpenRCX rules file, so the WC and BC timing of
        a layout use the same extracted parasitics.

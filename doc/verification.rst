@@ -2014,23 +2014,23 @@ target                                 result
 ``make lint``                          seven builds clean in Verilator and slang
 ``make elab``                          default size clean
 ``make galois``                        44,241 passed, 0 failed
-``make test SEED=11``                  118 of 118 passed
+``make test SEED=11``                  138 of 138 passed
 ``make power SEED=3``                  duty 37.7%, every check passed
-``make coverage``                      lines 2,679 of 2,738 (97.8%), branches 1,528 of
-                                       1,549 (98.6%), scoreboard cover points 109 of 109,
-                                       cover properties 29 of 29, encoder register loads
-                                       within their bound in 70 tests
+``make coverage``                      lines 2,714 of 2,774 (97.8%), branches 1,561 of
+                                       1,582 (98.7%), scoreboard cover points 124 of 124,
+                                       cover properties 33 of 33, encoder register loads
+                                       within their bound in every test
 ``make formal``                        5 of 5 PASS
-``make mutants``                       36 rows: 30 killed by their test, 4 proved
-                                       equivalent by eqy (rows 7, 22, 24 and 47), 2 waived
-                                       (rows 18 and 38, each a loop that hangs the
+``make mutants``                       42 rows: 35 killed by their test, 5 proved
+                                       equivalent by eqy (rows 7, 22, 24, 47 and 51), 2
+                                       waived (rows 18 and 38, each a loop that hangs the
                                        simulator inside one evaluation)
 =====================================  ===================================================
 
 The six lines and four branch arms of the ``EKT_ASAP7_MACROS`` branch are in
 the counts, and all of them were hit by ``top_rand_profiles_macros``. In this
-run ``c_drain_ready`` was hit 376 times, 18 of them in
-``top_commit_first_beat`` and 10 in ``top_first_cycle_m8``, the two tests
+run ``c_drain_ready`` was hit 1,008 times, 18 of them in
+``top_commit_first_beat`` and 12 in ``top_first_cycle_m8``, the two tests
 that the coverage target names for it.
 
 Before the exact ``irq`` and STATUS checks described below, every test of the
@@ -2229,32 +2229,38 @@ CI time
 -------
 
 These are the stage times that ``.ci/run`` printed in clean clones of main
-with an empty HOME. The eight-core run was made at the code of the release,
-while another test run of two jobs shared the machine, and took 34 minutes
-18 seconds of wall time and 137 minutes of user and system CPU time. The
-two-core run, pinned with ``taskset -c 6,7``, was made at the code before
+with an empty HOME. The eight-core run was made with the soft output
+stream, on a machine that nothing else used but editing, and took 21
+minutes 12 seconds of wall time and 106 minutes of user and system CPU time.
+A run of the same code but one mutant row, made while an eqy proof shared
+the machine for its first ten minutes, took 21 minutes 24 seconds. The
+release's eight-core run, with another test run of two jobs beside it, had
+taken 34 minutes 18 seconds and 137 CPU-minutes. The two-core run, pinned with ``taskset -c 6,7``, was made at the code before
 the last scoreboard change (the check of ``irq`` during reset and the engine
 bits' lag after a TLAST beat) with the same kind of load on the other cores,
-and took 65 minutes 2 seconds and 118 CPU-minutes. Neither was repeated on
-an otherwise idle machine. An earlier run at code with 106 tests, pinned to
+and took 65 minutes 2 seconds and 118 CPU-minutes at the release's 118
+tests. It has not been repeated since the soft output stream was added. An
+earlier run at code with 106 tests, pinned to
 two cores, took 41 minutes and 76 CPU-minutes.
 
-===========================================  =====================  ===========
-stage                                        two cores              eight cores
-===========================================  =====================  ===========
-``make lint`` (seven builds)                 78 s                   89 s
-``make elab`` (default size only)            177 s                  150 s
-``make galois``                              78 s                   50 s
-``make test SEED=11`` (coverage, 118 tests)  2322 s                 962 s
-``make power SEED=3``                        62 s                   54 s
-``make coverage``                            9 s                    12 s
-``make formal`` (five proofs)                89 s                   118 s
-``make mutants`` (36 rows)                   1071 s                 621 s
-===========================================  =====================  ===========
+=================================  ======================  ============  ======================
+stage                              two cores, release      eight cores,  eight cores, soft
+                                   (118 tests, 36 rows)    release       stream (138 tests,
+                                                                         42 rows)
+=================================  ======================  ============  ======================
+``make lint`` (seven builds)       78 s                    89 s          50 s
+``make elab`` (default size only)  177 s                   150 s         72 s
+``make galois``                    78 s                    50 s          33 s
+``make test SEED=11`` (coverage)   2322 s                  962 s         445 s
+``make power SEED=3``              62 s                    54 s          37 s
+``make coverage``                  9 s                     12 s          12 s
+``make formal`` (five proofs)      89 s                    118 s         87 s
+``make mutants``                   1071 s                  621 s         534 s
+=================================  ======================  ============  ======================
 
 Most of the test time is gcc on the coverage-instrumented models, and the
 runner keeps every core busy. A simulated mutant row compiles only the
-files that its fault changes, so the four eqy proofs and the builds of the
+files that its fault changes, so the five eqy proofs and the builds of the
 unmodified copy take most of the mutant stage. Lint, elab and formal run
 one job at a time and gain nothing from more cores.
 

@@ -80,12 +80,11 @@ the ports and registers. The register header for software is
 CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python packages and
 runs lint, elab, galois, `make test SEED=11`, `make power SEED=3`, coverage,
 formal and the mutants, and prints the time of each stage. In a clean clone
-of main with an empty HOME on an 8-core machine, it passed in 34 minutes
-(137 CPU-minutes) at the code of the release, while another test run of two
-jobs shared the machine. Pinned to two cores, at the code before the last
-scoreboard change and with the same kind of load on the other cores, it
-passed in 65 minutes (118 CPU-minutes), which is not within the hour (see
-the known issues).
+of main with an empty HOME on an otherwise idle 8-core machine, it passed in
+21 minutes (106 CPU-minutes) with the soft output stream. Pinned to two
+cores, at the code of version 1.0 and with other test runs on the other
+cores, it passed in 65 minutes (118 CPU-minutes), which is not within the
+hour (see the known issues).
 `make synth`, `make gates` and `make pnr` run outside CI.
 
 ## Results
@@ -104,15 +103,15 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 118 passed, 0 failed | all pass | `make test SEED=11` |
-| line and branch coverage of `rtl/` | lines 97.8% (2,679 of 2,738), branches 98.6% (1,528 of 1,549) | 90% each | `make coverage` |
-| test plan cover points and checker cover properties | 109 of 109 and 29 of 29 hit | all hit | `make coverage` |
+| unit and top-level tests | 138 passed, 0 failed | all pass | `make test SEED=11` |
+| line and branch coverage of `rtl/` | lines 97.8% (2,714 of 2,774), branches 98.7% (1,561 of 1,582) | 90% each | `make coverage` |
+| test plan cover points and checker cover properties | 124 of 124 and 33 of 33 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 5 of 5 PASS: slot_owner, frame_order and egress_drain (both over both output streams), exit_bound, gf_inv | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +277 ps, 2,294,594 cells, 388,442 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2) | 0 or more | `make synth` |
 | layout at WC and BC, unit by unit | 15 of the 16 layouts of the list pass (`ekt_lane` at MPAR=4 with its clock gates, `ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_write_back`, `ekt_egress` at MPAR=4 before the soft output stream, `ekt_iteration_control` at MPAR=4, `ekt_csr`, `ekt_ingress` at MPAR=2, `ekt_encoder`, and `ekt_emit_feed` at its third attempt with WC +577.7/+65.5 ps, BC +885.6/+2.6 ps, 11.4 GB; worst slack 0.0 ps setup on a latch that borrows, +2.6 ps hold); `ekt_frame_store` did not finish after two attempts, and egress with its soft path has not been laid out (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 10 control outputs known after reset from X (3,080 checks), before the soft output stream was added; not run since | pass | `make gates JOBS=2` |
-| planted faults (36 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder) | 30 killed by their test, 4 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
+| planted faults (42 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder and 7 on the soft output stream's lines) | 35 killed by their test, 5 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
