@@ -4,10 +4,10 @@ Elkford-TPC is a soft-in, soft-out turbo product-code decoder for the square
 of the extended BCH(128,106,8) code, with a per-frame switch to the
 (128,113,6) or (128,120,4) component code and shortening of up to 48 rows
 and columns, together with the matching encoder. Frames leave as hard
-decisions or, per profile, as soft values for an outer code. It decodes with the
-Chase-Pyndiah algorithm (five least reliable positions, 16 test patterns, a
-decision and three competitors) on 5-bit samples, in Verilog-2005 for one
-450 MHz clock on ASAP7.
+decisions or, per profile, as soft values for an outer code. It decodes
+with the Chase-Pyndiah algorithm (five least reliable positions, 16 test
+patterns, a decision and three competitors) on 5-bit samples, in
+Verilog-2005 for one 450 MHz clock on ASAP7.
 
 ```
  s_axis --> ingress ---- tile words ----> frame store e <--> engine e
