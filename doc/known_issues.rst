@@ -212,9 +212,3 @@ carries it today.
        random part of ``top_soft_export_commit`` leaves the stream of each
        frame to the scoreboard alone. The byte adders of the soft unit are
        held at zero during hard frames, but no power run measures egress.
-   * - netlist reset check not rerun
-     - The reset-from-X bench of ``make gates`` now also checks
-       ``m_soft_axis_tvalid`` and ``m_soft_axis_tlast``, 12 outputs in all,
-       but ``make gates`` has not been run since the soft output stream was
-       added, so the 3,080 checks of the results are those of the 10 outputs
-       before it.

@@ -278,23 +278,24 @@ in every register. It holds reset for eight cycles and then checks for 300
 cycles that every control output is 0 or 1, that TREADY, TVALID and PREADY
 are low in reset, and that an APB read in the first cycle after reset
 completes. It checks ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``,
-``s_apb_pready``, ``s_apb_pslverr``, ``irq``, ``s_enc_axis_tready``,
-``m_enc_axis_tvalid``, ``m_enc_axis_tlast`` and ``m_enc_axis_tuser``, and
-prints each name. The list is one task in ``dv/tb/gates/tb_gates_reset.v``.
+``m_soft_axis_tvalid``, ``m_soft_axis_tlast``, ``s_apb_pready``,
+``s_apb_pslverr``, ``irq``, ``s_enc_axis_tready``, ``m_enc_axis_tvalid``,
+``m_enc_axis_tlast`` and ``m_enc_axis_tuser``, and prints each name. The list is one task in ``dv/tb/gates/tb_gates_reset.v``.
 
 =========================================  ==========
 step (NENG = 1, MPAR = 2, seed 1)          result
 =========================================  ==========
 ``top_smoke`` on the flattened netlist     passed
-reset from X in Icarus, 3,080 checks       passed
+reset from X in Icarus, 3,696 checks       passed
 synthesis and timing                       4 min
-netlist flattening, Verilator build, run   9 min
+netlist flattening, Verilator build, run   7 min
 Icarus build and run                       1 min
 =========================================  ==========
 
-The times are wall-clock times that ``make gates`` printed on a shared
-8-core machine, so the whole target took 14 minutes and 4.7 GB, at the RTL
-of the release. The netlist is the linked netlist of ``make synth`` (lane,
+The times are wall-clock times that ``make gates`` printed with the soft
+output stream, on an 8-core machine that nothing else used but editing, and
+the whole target took 13 minutes and 5.8 GB. At the RTL of release 1.0, with 10 outputs
+and 3,080 checks, it had taken 14 minutes and 4.7 GB on a shared machine. The netlist is the linked netlist of ``make synth`` (lane,
 engine and top joined).
 
 Layout
