@@ -65,12 +65,19 @@ export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
 # The frame store is mostly its 72 register file macros, each with its 212
-# pins along one 33.6 um edge on M4. With 2 um halos and 40% utilization the
-# global router could not clear the overflow between the packed macros, so
-# the frame store gets 10 um of halo beside each macro and 20% utilization.
+# pins along one 33.6 um edge on M4. Placed by the flow's macro placer, they
+# packed with pins facing narrow gaps, and the global router could not clear
+# the overflow at 40% utilization; at 20% it did, but the 348 um die took the
+# detailed router past 20 GB. So the macros are placed by a script in a grid
+# of back-to-back pairs, every channel between pairs facing two pin edges,
+# on a die fixed here: six rows of 33.6 um with 3.12 um gaps, and six pairs
+# with seven channels of 18 um that hold the multiplexers and read registers.
 ifeq ($(UNIT),ekt_frame_store)
-export CORE_UTILIZATION = 20
-export MACRO_PLACE_HALO = 10 4
+export CORE_UTILIZATION =
+export DIE_AREA = 0 0 233.28 244.08
+export CORE_AREA = 2.16 2.16 231.12 241.92
+export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(EKT_ROOT)/syn/frame_store_macros.tcl
 endif
 
 # The flow repairs hold on global-route parasitics, and the extracted routes
