@@ -90,10 +90,11 @@ carries it today.
        parasitics, and its detailed router needed 20.4 GB on the larger die
        within 21 minutes and was stopped. Its third attempt, with a macro
        placement that keeps the die small, needs the machine to itself and
-       has not been made. The ``ekt_egress`` layout predates the soft output
-       stream, so egress with its soft band buffer and packer (about 20,000
-       more flops at MPAR = 8) has not been laid out. The figures are in the
-       layout section of the performance chapter.
+       has not been made. The ``ekt_egress`` layout (MPAR = 4) predates the
+       soft output stream, and egress with its soft band buffer and packer
+       (58,762 cells at MPAR = 2, now its listed size, and 82,618 at
+       MPAR = 4) has not been laid out. The figures are in the layout section
+       of the performance chapter.
    * - select and receive stages laid out only inside the lane
      - A lane stage laid out on its own gets separate trees for ``clk`` and
        ``clk_gated``, which the flow does not balance, so paths from its few

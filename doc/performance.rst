@@ -438,10 +438,13 @@ the lane. The engine units are laid out at the default MPAR = 8. The
 iteration control holds eight word checks at MPAR = 8, so it is laid out at
 MPAR = 4 and one word check at MPAR = 8 on its own. The ingress band buffer
 is kept in flops and grows with MPAR, and ingress is past 40,000 cells at
-MPAR = 4, so it is laid out at MPAR = 2. Egress reads four 768-bit words at
-MPAR = 8, and its 5,822 pins need a longer die edge than the flow's
-utilization gives, so it is laid out at MPAR = 4. Both have their four
-engines. The encoder is laid out whole.
+MPAR = 4, so it is laid out at MPAR = 2. Egress was laid out at MPAR = 4
+before the soft output stream, because its 5,822 pins at MPAR = 8 needed a
+longer die edge than the flow's utilization gives. Its soft band buffer and
+packer grow with MPAR too, and with them egress is 82,618 cells at
+MPAR = 4 and 58,762 at MPAR = 2, so it is now listed at MPAR = 2, the
+smallest size the block allows, still past 40,000 cells. Both have their
+four engines. The encoder is laid out whole.
 
 =========================  ==================  ==============  =======
 unit                       size                cells (macros)  in list
@@ -464,8 +467,8 @@ unit                       size                cells (macros)  in list
 ``ekt_frame_store``        MPAR = 8            33,518 (72)     yes
 ``ekt_ingress``            NENG = 4, MPAR = 2  25,481          yes
 ``ekt_ingress``            NENG = 4, MPAR = 4  41,226          no
-``ekt_egress``             NENG = 4, MPAR = 4  11,708          yes
-``ekt_egress``             NENG = 4, MPAR = 8  18,400          no
+``ekt_egress``             NENG = 4, MPAR = 2  58,762          yes
+``ekt_egress``             NENG = 4, MPAR = 4  82,618          no
 ``ekt_csr``                NENG = 4, MPAR = 8  19,266          yes
 ``ekt_encoder``            MPAR = 8            46,612          yes
 =========================  ==================  ==============  =======
@@ -506,7 +509,7 @@ unit                       cells       area   util.  nets    unrouted  DRC  WC s
 ``ekt_rprime_stage``       13,755      1,703  49%    14,458  0         0    +1044.0   +55.8    +1169.5   +19.0    91 min    4.0 GB
 ``ekt_lane_steer``         232         23     50%    240     0         0    +1142.7   +293.8   +1447.7   +230.6   9 min     0.9 GB
 ``ekt_write_back``         16,353      1,833  45%    17,311  0         0    +607.7    +82.7    +943.9    +19.9    86 min    5.0 GB
-``ekt_egress``             12,964      1,716  44%    13,336  0         0    +177.9    +61.3    +293.1    +7.8     83 min    4.3 GB
+``ekt_egress`` (MPAR = 4)  12,964      1,716  44%    13,336  0         0    +177.9    +61.3    +293.1    +7.8     83 min    4.3 GB
 ``ekt_iteration_control``  13,598      1,565  40%    13,720  0         0    +39.0     +57.1    +225.7    +15.8    94 min    4.6 GB
 ``ekt_csr``                23,732      3,285  47%    23,630  0         0    +33.4     +83.5    +225.4    +18.3    79 min    7.0 GB
 ``ekt_ingress``            28,947      3,776  45%    30,544  0         0    +26.7     +69.5    +220.7    +7.5     77 min    9.2 GB
@@ -525,8 +528,8 @@ budgets derived for its take path (see above), where it had missed WC setup
 by 78.3 ps in two layouts with 40% on each side. Egress (NENG = 4,
 MPAR = 4) is laid out with its hold aim at 10 ps and ends at +7.8 ps of
 hold slack at BC. That layout was made before the soft output stream was
-added, and egress with its soft band buffer and packer has not been laid out
-yet. ``ekt_write_back`` was routed from the global route of an
+added, and egress with its soft band buffer and packer, now listed at
+MPAR = 2, has not been laid out yet. ``ekt_write_back`` was routed from the global route of an
 earlier run of the same files, which is why its step times were measured in
 two runs.
 

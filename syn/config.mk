@@ -56,8 +56,9 @@ export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION = 40
 
-# Egress is bound by its pins (3,520 at MPAR = 4 on a die edge of 2,620
-# positions at the usual spacing), so its pins may take every track.
+# Egress was bound by its pins before the soft output stream (3,520 at
+# MPAR = 4 on a die edge of 2,620 positions at the usual spacing), so its pins
+# may take every track.
 ifeq ($(UNIT),ekt_egress)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif

@@ -18,8 +18,9 @@ cores=${PNR_CORES:-2}
 # get two unbalanced clock trees that the design never has, so they are laid
 # out only inside the lane. The iteration control is laid out at MPAR=4, with
 # one word check at MPAR=8 standing for its eight. Ingress is past 40,000
-# cells at MPAR=4 and is laid out at MPAR=2, and egress, whose pins outgrow
-# the die edge at MPAR=8, at MPAR=4, both with their four engines.
+# cells at MPAR=4 and is laid out at MPAR=2. Egress with its soft band buffer
+# and packer is 82,618 cells at MPAR=4 and 58,762 at MPAR=2, so it is laid
+# out at MPAR=2, the smallest size the block allows. Both have four engines.
 units=(
   "ekt_lane MPAR=4"
   "ekt_algebraic MPAR=8"
@@ -34,7 +35,7 @@ units=(
   "ekt_write_back MPAR=8"
   "ekt_frame_store MPAR=8"
   "ekt_ingress NENG=4 MPAR=2"
-  "ekt_egress NENG=4 MPAR=4"
+  "ekt_egress NENG=4 MPAR=2"
   "ekt_csr NENG=4 MPAR=8"
   "ekt_encoder MPAR=8"
 )

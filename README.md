@@ -130,7 +130,7 @@ The whole `ekt_top` is too large for the layout flow on our machines, so
 `make pnr` lays out the design unit by unit from the one `syn/config.mk` and
 `syn/constraint.sdc`: the whole lane at MPAR=4 with its clock gates, its
 algebraic and emit stages and the engine units at MPAR=8, the iteration
-control at MPAR=4, ingress at MPAR=2 and egress at MPAR=4 with four engines,
+control at MPAR=4, ingress and egress at MPAR=2 with four engines,
 the register block at NENG=4, and the encoder whole. A unit's ports keep 40%
 of the cycle outside (10% for the lane steering, which has no register). A
 unit that misses its layout with 40% gets smaller budgets at the ports where
