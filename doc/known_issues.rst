@@ -81,20 +81,16 @@ carries it today.
      - Of the 16 layouts of the list, 15 pass (``ekt_lane`` at MPAR = 4,
        ``ekt_sequencer``, ``ekt_algebraic``, ``ekt_emit``,
        ``ekt_word_check``, ``ekt_receive_feed``, ``ekt_rprime_stage``,
-       ``ekt_lane_steer``, ``ekt_write_back``, ``ekt_egress`` at MPAR = 4,
-       ``ekt_iteration_control`` at MPAR = 4, ``ekt_csr``, ``ekt_ingress``
-       at MPAR = 2, the whole ``ekt_encoder`` and, at its third attempt,
-       ``ekt_emit_feed``). ``ekt_frame_store`` did not finish after two
-       attempts. It cleared its global-routing congestion at 20%
-       utilization with setup -1.0 ps on one input path on global-route
-       parasitics, and its detailed router needed 20.4 GB on the larger die
-       within 21 minutes and was stopped. Its third attempt, with a macro
-       placement that keeps the die small, needs the machine to itself and
-       has not been made. The ``ekt_egress`` layout (MPAR = 4) predates the
-       soft output stream, and egress with its soft band buffer and packer
-       (58,762 cells at MPAR = 2, now its listed size, and 82,618 at
-       MPAR = 4) has not been laid out. The figures are in the layout section
-       of the performance chapter.
+       ``ekt_lane_steer``, ``ekt_write_back``, ``ekt_iteration_control`` at
+       MPAR = 4, ``ekt_csr``, ``ekt_ingress`` at MPAR = 2, the whole
+       ``ekt_encoder``, and at their third attempts ``ekt_emit_feed`` and
+       ``ekt_frame_store``, the latter with its macros placed by a script on
+       a smaller die). The frame store's detailed router reached 22.4 GB, so
+       that layout needs a machine with nothing else on it. The 16th,
+       ``ekt_egress`` with its soft band buffer and packer at its listed
+       MPAR = 2 (58,762 cells, and 82,618 at MPAR = 4), has not been laid
+       out; its layout at MPAR = 4 predates the soft output stream. The
+       figures are in the layout section of the performance chapter.
    * - select and receive stages laid out only inside the lane
      - A lane stage laid out on its own gets separate trees for ``clk`` and
        ``clk_gated``, which the flow does not balance, so paths from its few
@@ -117,9 +113,8 @@ carries it today.
        feeds' muxes, the band ring, the busy and gate-enable logic) and 365
        cells in the top (the order FIFO and the engine choice fan-out), as
        counted in a full-size ``make synth`` run before the register
-       block's last change, which is not in these parts. The frame store,
-       whose layout did not finish, and the soft path of egress are in no
-       routed layout either.
+       block's last change, which is not in these parts. The soft path of
+       egress is in no routed layout either.
    * - newest assertions partly exercised
      - a_claim_spacing and a_rec_push_free were never made to fire by a
        planted fault. While gear_busy holds the next first beat back, their

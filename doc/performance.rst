@@ -417,10 +417,20 @@ their routed hold slack is checked against zero like every other. Egress is
 bound by its pins (3,520 at MPAR = 4 for 2,620 positions at the flow's usual
 spacing of two tracks), so its pins may take every track of the die edge.
 The frame store is mostly its 72 register file macros, each with its 212
-pins along one edge, and with 2 um halos at 40% utilization the global
-router could not clear the overflow between them, so it gets 10 um halos
-beside each macro and 20% utilization. These settings are in
-``syn/config.mk`` with their reasons, and no other unit sees them.
+pins along one 33.6 um edge. Placed by the flow's macro placer, they packed
+with their pins facing narrow gaps: at 40% utilization the global router
+could not clear the overflow, and at 20% with 10 um halos it did, but the
+348 um die took the detailed router past 20 GB. The frame store is now
+placed by ``syn/frame_store_macros.tcl`` on a die fixed in
+``syn/config.mk`` (233.28 by 244.08 um, core 228.96 by 239.76 um). Macro
+column c holds the 64-bit column c of every slot's word and macro row 2s+r
+holds slot s, macro row r, so the six macros of a column share their write
+data and feed the same read multiplexers. Even columns face their pins
+left and odd columns are mirrored, so the pairs sit back to back and each
+of the seven 18 um channels between and beside the six pairs faces at
+most two pin edges and holds the multiplexers and read registers of those
+columns. These settings are in ``syn/config.mk`` with their reasons, and
+no other unit sees them.
 
 Units and sizes
 ~~~~~~~~~~~~~~~
@@ -464,7 +474,7 @@ unit                       size                cells (macros)  in list
 ``ekt_receive_feed``       MPAR = 8            11,860 (6)      yes
 ``ekt_emit_feed``          MPAR = 8            22,040 (12)     yes
 ``ekt_write_back``         MPAR = 8            14,599          yes
-``ekt_frame_store``        MPAR = 8            33,518 (72)     yes
+``ekt_frame_store``        MPAR = 8            33,521 (72)     yes
 ``ekt_ingress``            NENG = 4, MPAR = 2  25,481          yes
 ``ekt_ingress``            NENG = 4, MPAR = 4  41,226          no
 ``ekt_egress``             NENG = 4, MPAR = 2  58,762          yes
@@ -478,8 +488,9 @@ themselves. In a full-size ``make synth`` run before the register block's
 last change, which is not in these parts, that is 6,207 cells in each
 engine outside its kept units (the lane feeds' muxes, the band ring and the
 busy and gate-enable logic) and 365 cells in the top (the order FIFO and the
-engine choice fan-out). The two units whose layouts did not finish (see
-below) are in no routed layout either.
+engine choice fan-out). The soft band buffer and packer of egress, which
+has not been laid out with them (see below), are in no routed layout
+either.
 
 Results
 ~~~~~~~
@@ -497,25 +508,26 @@ the flow's own targets up to global routing with the variables that
 ``syn/pnr.sh`` sets, and then ``make pnr`` from there once memory allowed.
 The flow runs the same steps either way.
 
-=========================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
-unit                       cells       area   util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
-=========================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
-``ekt_lane`` (MPAR = 4)    44,321      5,519  44%    44,203  0         0    +0.0      +71.1    +64.0     +12.6    80 min    12.4 GB
-``ekt_sequencer``          2,341       249    53%    2,975   0         0    +467.0    +91.3    +555.4    +20.0    9 min     3.3 GB
-``ekt_algebraic``          7,952       927    40%    8,004   0         0    +47.2     +81.5    +681.8    +17.6    40 min    3.0 GB
-``ekt_emit``               9,533       1,120  47%    10,407  0         0    +219.8    +89.2    +308.8    +18.8    32 min    3.4 GB
-``ekt_word_check``         6,227       697    39%    6,265   0         0    +320.3    +58.2    +785.9    +18.5    45 min    2.6 GB
-``ekt_receive_feed``       14,584 (6)  3,287  43%    15,539  0         0    +606.0    +75.3    +943.3    +16.9    54 min    4.8 GB
-``ekt_rprime_stage``       13,755      1,703  49%    14,458  0         0    +1044.0   +55.8    +1169.5   +19.0    91 min    4.0 GB
-``ekt_lane_steer``         232         23     50%    240     0         0    +1142.7   +293.8   +1447.7   +230.6   9 min     0.9 GB
-``ekt_write_back``         16,353      1,833  45%    17,311  0         0    +607.7    +82.7    +943.9    +19.9    86 min    5.0 GB
-``ekt_egress`` (MPAR = 4)  12,964      1,716  44%    13,336  0         0    +177.9    +61.3    +293.1    +7.8     83 min    4.3 GB
-``ekt_iteration_control``  13,598      1,565  40%    13,720  0         0    +39.0     +57.1    +225.7    +15.8    94 min    4.6 GB
-``ekt_csr``                23,732      3,285  47%    23,630  0         0    +33.4     +83.5    +225.4    +18.3    79 min    7.0 GB
-``ekt_ingress``            28,947      3,776  45%    30,544  0         0    +26.7     +69.5    +220.7    +7.5     77 min    9.2 GB
-``ekt_encoder``            47,864      6,892  42%    47,655  0         0    +158.8    +68.0    +284.3    +7.5     221 min   14.3 GB
-``ekt_emit_feed``          27,847(12)  7,119  44%    29,221  0         0    +577.7    +65.5    +885.6    +2.6     74 min    11.4 GB
-=========================  ==========  =====  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
+=========================  ==========  ======  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
+unit                       cells       area    util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
+=========================  ==========  ======  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
+``ekt_lane`` (MPAR = 4)    44,321      5,519   44%    44,203  0         0    +0.0      +71.1    +64.0     +12.6    80 min    12.4 GB
+``ekt_sequencer``          2,341       249     53%    2,975   0         0    +467.0    +91.3    +555.4    +20.0    9 min     3.3 GB
+``ekt_algebraic``          7,952       927     40%    8,004   0         0    +47.2     +81.5    +681.8    +17.6    40 min    3.0 GB
+``ekt_emit``               9,533       1,120   47%    10,407  0         0    +219.8    +89.2    +308.8    +18.8    32 min    3.4 GB
+``ekt_word_check``         6,227       697     39%    6,265   0         0    +320.3    +58.2    +785.9    +18.5    45 min    2.6 GB
+``ekt_receive_feed``       14,584 (6)  3,287   43%    15,539  0         0    +606.0    +75.3    +943.3    +16.9    54 min    4.8 GB
+``ekt_rprime_stage``       13,755      1,703   49%    14,458  0         0    +1044.0   +55.8    +1169.5   +19.0    91 min    4.0 GB
+``ekt_lane_steer``         232         23      50%    240     0         0    +1142.7   +293.8   +1447.7   +230.6   9 min     0.9 GB
+``ekt_write_back``         16,353      1,833   45%    17,311  0         0    +607.7    +82.7    +943.9    +19.9    86 min    5.0 GB
+``ekt_egress`` (MPAR = 4)  12,964      1,716   44%    13,336  0         0    +177.9    +61.3    +293.1    +7.8     83 min    4.3 GB
+``ekt_iteration_control``  13,598      1,565   40%    13,720  0         0    +39.0     +57.1    +225.7    +15.8    94 min    4.6 GB
+``ekt_csr``                23,732      3,285   47%    23,630  0         0    +33.4     +83.5    +225.4    +18.3    79 min    7.0 GB
+``ekt_ingress``            28,947      3,776   45%    30,544  0         0    +26.7     +69.5    +220.7    +7.5     77 min    9.2 GB
+``ekt_encoder``            47,864      6,892   42%    47,655  0         0    +158.8    +68.0    +284.3    +7.5     221 min   14.3 GB
+``ekt_emit_feed``          27,847(12)  7,119   44%    29,221  0         0    +577.7    +65.5    +885.6    +2.6     74 min    11.4 GB
+``ekt_frame_store``        48,300(72)  25,407  46%    54,543  0         0    +157.7    +73.8    +650.0    +18.8    47 min    22.4 GB
+=========================  ==========  ======  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
 
 Area is in um^2 and utilization is that of the core. Every row passes: every
 net is routed, the router reports no DRC violation, and setup and hold slack
@@ -529,9 +541,9 @@ by 78.3 ps in two layouts with 40% on each side. Egress (NENG = 4,
 MPAR = 4) is laid out with its hold aim at 10 ps and ends at +7.8 ps of
 hold slack at BC. That layout was made before the soft output stream was
 added, and egress with its soft band buffer and packer, now listed at
-MPAR = 2, has not been laid out yet. ``ekt_write_back`` was routed from the global route of an
-earlier run of the same files, which is why its step times were measured in
-two runs.
+MPAR = 2, has not been laid out yet. ``ekt_write_back`` was routed from the
+global route of an earlier run of the same files, which is why its step
+times were measured in two runs.
 
 The last four rows are the second layouts of units that did not pass at
 first. ``ekt_iteration_control`` passes with the budgets derived for
@@ -571,13 +583,6 @@ These layouts did not pass or did not finish:
 =======================  ========  ============================================================
 unit                     attempts  where it stopped, best figure
 =======================  ========  ============================================================
-``ekt_frame_store``      2         second attempt at 20% utilization with 10 um halos: global
-                                   routing cleared its overflow (it had not at 40%), with
-                                   setup -1.0 ps on ``ing_wr_slot[0]`` into a macro and hold
-                                   +20.6 ps on its parasitics after 5,338 hold buffers. The
-                                   detailed router needed 20.4 GB within 21 minutes on the
-                                   348 um die, and was stopped before it ran the machine out
-                                   of memory.
 ``ekt_select``           2         outside the list, clock tree synthesis, hold repair at the
                                    buffer limit after 2,471 buffers, -63.2 ps left (from
                                    -98.5 ps at 1,799 endpoints)
@@ -585,11 +590,20 @@ unit                     attempts  where it stopped, best figure
                                    buffer limit after 4,619 buffers (2,563 endpoints)
 =======================  ========  ============================================================
 
-The first attempt of the frame store stopped in global routing with its
-congestion not cleared at 40% utilization. After two attempts it is listed
-as a miss in the known issues. A third attempt needs a frame store floorplan
-that keeps the die small while it spreads the macro pins, for example with
-the macros placed in rows by a script, and the machine to itself.
+The frame store had stopped twice. Its first attempt, with the flow's macro
+placer at 40% utilization, stopped in global routing with its congestion not
+cleared. Its second, at 20% utilization with 10 um halos, cleared global
+routing with setup -1.0 ps on ``ing_wr_slot[0]`` into a macro on
+global-route parasitics, and its detailed router needed 20.4 GB within 21
+minutes on the 348 um die and was stopped before it ran the machine out of
+memory. Its third attempt is the row in the table above: the macros placed
+by ``syn/frame_store_macros.tcl`` on the 233 by 244 um die, with nothing
+else on the machine and six cores. Global routing ended with no overflow
+and setup +151.9 ps, clock tree synthesis inserted 4,613 hold buffers, and
+the same input path is now the worst at WC, +157.7 ps into a macro, with no
+change to the RTL or the port budgets. The detailed router took 30 minutes
+and the machine's memory almost to the end: the flow's peak of 22.4 GB is
+that step's.
 
 The emit feed had stopped twice. Its first attempt stopped in clock tree
 synthesis at the hold-buffer limit, after 4,708 buffers with a shift line of
