@@ -77,20 +77,14 @@ carries it today.
        code 0 and 657 for code 1, on either stream (549 for code 2), so a
        reading of the target that bounds every single interval is not
        met.
-   * - make pnr does not pass
-     - Of the 16 layouts of the list, 15 pass (``ekt_lane`` at MPAR = 4,
-       ``ekt_sequencer``, ``ekt_algebraic``, ``ekt_emit``,
-       ``ekt_word_check``, ``ekt_receive_feed``, ``ekt_rprime_stage``,
-       ``ekt_lane_steer``, ``ekt_write_back``, ``ekt_iteration_control`` at
-       MPAR = 4, ``ekt_csr``, ``ekt_ingress`` at MPAR = 2, the whole
-       ``ekt_encoder``, and at their third attempts ``ekt_emit_feed`` and
-       ``ekt_frame_store``, the latter with its macros placed by a script on
-       a smaller die). The frame store's detailed router reached 22.4 GB, so
-       that layout needs a machine with nothing else on it. The 16th,
-       ``ekt_egress`` with its soft band buffer and packer at its listed
-       MPAR = 2 (58,762 cells, and 82,618 at MPAR = 4), has not been laid
-       out; its layout at MPAR = 4 predates the soft output stream. The
-       figures are in the layout section of the performance chapter.
+   * - two layouts need the machine to themselves
+     - All 16 layouts of ``make pnr`` pass, but the detailed routers of
+       ``ekt_frame_store`` (22.4 GB) and of ``ekt_egress`` at MPAR = 2 with
+       its soft band buffer and packer (19.0 GB) each take nearly all of a
+       24 GB machine, so each runs with no other layout, synthesis or
+       large build beside it. Egress with its soft path is laid out at
+       MPAR = 2 only: at MPAR = 4 it is 82,618 cells. The figures are in the
+       layout section of the performance chapter.
    * - select and receive stages laid out only inside the lane
      - A lane stage laid out on its own gets separate trees for ``clk`` and
        ``clk_gated``, which the flow does not balance, so paths from its few

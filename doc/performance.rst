@@ -488,17 +488,19 @@ themselves. In a full-size ``make synth`` run before the register block's
 last change, which is not in these parts, that is 6,207 cells in each
 engine outside its kept units (the lane feeds' muxes, the band ring and the
 busy and gate-enable logic) and 365 cells in the top (the order FIFO and the
-engine choice fan-out). The soft band buffer and packer of egress, which
-has not been laid out with them (see below), are in no routed layout
-either.
+engine choice fan-out).
 
 Results
 ~~~~~~~
 
 Each row was measured with ``make pnr UNIT=<unit> PARAMS=<size>`` at the
-size of the list above, on an 8-core machine shared with other layouts and
-test runs, with two cores for each flow (four for the detailed routers of the
-encoder and ingress). Cells are the logic cells of the
+size of the list above. The frame store and egress at MPAR = 2 each ran
+alone on an 8-core machine, one after the other, with six and eight cores
+(``PNR_CORES``), and the emit feed with six cores beside small builds only
+(see below). The other rows ran on an 8-core machine shared with other layouts and test
+runs, with two cores for each flow (four for the detailed routers of the
+encoder and ingress), and the old egress row is at MPAR = 4 before the soft
+output stream. Cells are the logic cells of the
 final layout, without taps, fillers and decaps, and slack is in picoseconds.
 Run time is the sum of the flow's step times from synthesis to the final
 report, and memory is the peak of its largest step. The detailed router
@@ -527,6 +529,7 @@ unit                       cells       area    util.  nets    unrouted  DRC  WC 
 ``ekt_encoder``            47,864      6,892   42%    47,655  0         0    +158.8    +68.0    +284.3    +7.5     221 min   14.3 GB
 ``ekt_emit_feed``          27,847(12)  7,119   44%    29,221  0         0    +577.7    +65.5    +885.6    +2.6     74 min    11.4 GB
 ``ekt_frame_store``        48,300(72)  25,407  46%    54,543  0         0    +157.7    +73.8    +650.0    +18.8    47 min    22.4 GB
+``ekt_egress`` (MPAR = 2)  63,691      8,171   44%    63,818  0         0    +155.6    +61.7    +281.3    +8.4     50 min    19.0 GB
 =========================  ==========  ======  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
 
 Area is in um^2 and utilization is that of the core. Every row passes: every
@@ -540,8 +543,9 @@ budgets derived for its take path (see above), where it had missed WC setup
 by 78.3 ps in two layouts with 40% on each side. Egress (NENG = 4,
 MPAR = 4) is laid out with its hold aim at 10 ps and ends at +7.8 ps of
 hold slack at BC. That layout was made before the soft output stream was
-added, and egress with its soft band buffer and packer, now listed at
-MPAR = 2, has not been laid out yet. ``ekt_write_back`` was routed from the
+added and is kept as a figure of the hard path only; egress with its soft
+band buffer and packer is the row at its listed MPAR = 2 (see below).
+``ekt_write_back`` was routed from the
 global route of an earlier run of the same files, which is why its step
 times were measured in two runs.
 
@@ -604,6 +608,15 @@ the same input path is now the worst at WC, +157.7 ps into a macro, with no
 change to the RTL or the port budgets. The detailed router took 30 minutes
 and the machine's memory almost to the end: the flow's peak of 22.4 GB is
 that step's.
+
+Egress with its soft band buffer and packer was laid out once, at its
+listed NENG = 4, MPAR = 2, with eight cores and nothing else on the
+machine, and passed at the first attempt with the same hold aim of 10 ps.
+Clock tree synthesis inserted 7,489 hold buffers, global routing ended with
+no overflow and setup +146.8 ps, and the detailed router took 29 minutes
+and 19.0 GB. The worst WC setup path runs through the unit from ``rst_n``,
+which gates TVALID of both streams, to the ``frame_event`` output, with 40%
+of the cycle on each side, and BC ends at +8.4 ps of hold slack.
 
 The emit feed had stopped twice. Its first attempt stopped in clock tree
 synthesis at the hold-buffer limit, after 4,708 buffers with a shift line of

@@ -75,7 +75,7 @@ the ports and registers. The register header for software is
 | `make synth` | OpenROAD flow synthesis of the lane, the engine and the top, linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given, about 15 minutes) |
 | `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 15 minutes) |
 | `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
-| `make pnr UNIT=ekt_write_back PARAMS=MPAR=8` | layout of one unit at the given size (10 minutes to about four hours for 200 to 48,000 cells on two to four cores) |
+| `make pnr UNIT=ekt_write_back PARAMS=MPAR=8` | layout of one unit at the given size (10 minutes to about four hours for 200 to 64,000 cells on two to eight cores) |
 
 CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python packages and
 runs lint, elab, galois, `make test SEED=11`, `make power SEED=3`, coverage,
@@ -109,7 +109,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 5 of 5 PASS: slot_owner, frame_order and egress_drain (both over both output streams), exit_bound, gf_inv | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +277 ps, 2,294,594 cells, 388,442 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2) | 0 or more | `make synth` |
-| layout at WC and BC, unit by unit | 15 of the 16 layouts of the list pass (`ekt_lane` at MPAR=4 with its clock gates, `ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_write_back`, `ekt_iteration_control` at MPAR=4, `ekt_csr`, `ekt_ingress` at MPAR=2, `ekt_encoder`, `ekt_emit_feed` with WC +577.7/+65.5 ps, BC +885.6/+2.6 ps, 11.4 GB, and `ekt_frame_store` with its scripted macro placement, WC +157.7/+73.8 ps, BC +650.0/+18.8 ps, 22.4 GB; worst slack 0.0 ps setup on a latch that borrows, +2.6 ps hold); egress with its soft path, listed at MPAR=2, has not been laid out, and its layout at MPAR=4 predates the soft output stream (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
+| layout at WC and BC, unit by unit | all 16 layouts of the list pass (`ekt_lane` at MPAR=4 with its clock gates, `ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_write_back`, `ekt_iteration_control` at MPAR=4, `ekt_csr`, `ekt_ingress` at MPAR=2, `ekt_encoder`, `ekt_emit_feed` with WC +577.7/+65.5 ps, BC +885.6/+2.6 ps, 11.4 GB, and `ekt_frame_store` with its scripted macro placement, WC +157.7/+73.8 ps, BC +650.0/+18.8 ps, 22.4 GB, and `ekt_egress` with its soft path at MPAR=2, WC +155.6/+61.7 ps, BC +281.3/+8.4 ps, 19.0 GB; worst slack 0.0 ps setup on a latch that borrows, +2.6 ps hold) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 12 control outputs known after reset from X (3,696 checks) | pass | `make gates JOBS=2` |
 | planted faults (42 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder and 7 on the soft output stream's lines) | 35 killed by their test, 5 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
@@ -135,8 +135,8 @@ the register block at NENG=4, and the encoder whole. A unit's ports keep 40%
 of the cycle outside (10% for the lane steering, which has no register). A
 unit that misses its layout with 40% gets smaller budgets at the ports where
 the full-size `make synth` run shows that the logic around them needs less.
-The list, the sizes, the port budget rule, the results and the units not yet
-laid out are in the layout section of the performance chapter.
+The list, the sizes, the port budget rule, the results and the parts in no
+layout are in the layout section of the performance chapter.
 
 Open items, missed targets and features not yet built are listed in the
 known issues chapter.
@@ -151,15 +151,15 @@ corruption and no hang.
 
 Main has since gained the soft-value export, which is in the RTL, the model,
 the proofs and the top-level tests, and whose frame interval is measured for
-every code. It is not yet a release, because the layout of egress with its
-soft path has not been made.
+every code, and whose layout of egress with the soft path passes. It has no
+release number yet.
 
 What did not pass or was not run:
 
-- `make pnr` passes for 15 of its 16 layouts. Egress with its soft band
-  buffer and packer has not been laid out, and the logic of the engine and
-  the top themselves is in no layout, so the rule that every unit passes
-  `make pnr` is not yet met.
+- `make pnr` passes for all 16 of its layouts, but the logic of the engine
+  and the top themselves (the lane feeds' muxes, the band ring, the order
+  FIFO) is in no layout, and the frame store and egress layouts each need a
+  24 GB machine to themselves.
 - The frame interval target is met on the mean for every code, hard and
   exported. Single intervals reach 741 cycles.
 - `.ci/run` pinned to two cores took 65 minutes at the code of version 1.0
