@@ -107,8 +107,7 @@ carries it today.
        feeds' muxes, the band ring, the busy and gate-enable logic) and 365
        cells in the top (the order FIFO and the engine choice fan-out), as
        counted in a full-size ``make synth`` run before the register
-       block's last change, which is not in these parts. The soft path of
-       egress is in no routed layout either.
+       block's last change, which is not in these parts.
    * - newest assertions partly exercised
      - a_claim_spacing and a_rec_push_free were never made to fire by a
        planted fault. While gear_busy holds the next first beat back, their

@@ -413,11 +413,13 @@ tree synthesis although no hold slack is negative. The encoder stopped so at
 9,251 buffers with every endpoint at +14.8 ps or more, and the repairs of
 egress and ingress stalled on one register each while they spent the whole
 allowance. These three units and the emit feed aim at 10 ps instead, and
-their routed hold slack is checked against zero like every other. Egress is
-bound by its pins (3,520 at MPAR = 4 for 2,620 positions at the flow's usual
-spacing of two tracks), so its pins may take every track of the die edge.
-The frame store is mostly its 72 register file macros, each with its 212
-pins along one 33.6 um edge. Placed by the flow's macro placer, they packed
+their routed hold slack is checked against zero like every other. Egress
+was bound by its pins at MPAR = 4 before the soft output stream (3,520 for
+2,620 positions at the flow's usual spacing of two tracks), so its pins may
+take every track of the die edge; at its listed MPAR = 2 with the soft path
+it has 3,249 pins for 11,464 positions.
+The frame store is mostly its 72 register file macros, each with its 210
+signal pins along one 33.6 um edge. Placed by the flow's macro placer, they packed
 with their pins facing narrow gaps: at 40% utilization the global router
 could not clear the overflow, and at 20% with 10 um halos it did, but the
 348 um die took the detailed router past 20 GB. The frame store is now
@@ -508,7 +510,9 @@ takes most of both. Because two or three detailed routers at once can run
 the machine out of memory, the runs of this round were made in two parts,
 the flow's own targets up to global routing with the variables that
 ``syn/pnr.sh`` sets, and then ``make pnr`` from there once memory allowed.
-The flow runs the same steps either way.
+The flow runs the same steps either way. The frame store and egress at
+MPAR = 2 ran in one piece, and their run time is the wall-clock time of
+that run (the sum of their step times is 46.4 and 49.3 minutes).
 
 =========================  ==========  ======  =====  ======  ========  ===  ========  =======  ========  =======  ========  =======
 unit                       cells       area    util.  nets    unrouted  DRC  WC setup  WC hold  BC setup  BC hold  run time  memory
@@ -549,8 +553,9 @@ band buffer and packer is the row at its listed MPAR = 2 (see below).
 global route of an earlier run of the same files, which is why its step
 times were measured in two runs.
 
-The last four rows are the second layouts of units that did not pass at
-first. ``ekt_iteration_control`` passes with the budgets derived for
+The rows of the iteration control, the register block, ingress and the
+encoder are the second layouts of units that did not pass at first.
+``ekt_iteration_control`` passes with the budgets derived for
 ``check_beta`` and ``skip_mag``, where its first layout had missed WC setup
 by 167.8 ps on exactly those paths. ``ekt_encoder`` aims its hold repair at
 10 ps. Clock tree synthesis then inserted 3,714 hold buffers, where the

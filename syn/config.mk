@@ -65,14 +65,15 @@ endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
-# The frame store is mostly its 72 register file macros, each with its 212
-# pins along one 33.6 um edge on M4. Placed by the flow's macro placer, they
-# packed with pins facing narrow gaps, and the global router could not clear
-# the overflow at 40% utilization; at 20% it did, but the 348 um die took the
-# detailed router past 20 GB. So the macros are placed by a script in a grid
-# of back-to-back pairs, every channel between pairs facing two pin edges,
-# on a die fixed here: six rows of 33.6 um with 3.12 um gaps, and six pairs
-# with seven channels of 18 um that hold the multiplexers and read registers.
+# The frame store is mostly its 72 register file macros, each with its 210
+# signal pins along one 33.6 um edge on M4. Placed by the flow's macro
+# placer, they packed with pins facing narrow gaps, and the global router
+# could not clear the overflow at 40% utilization; at 20% it did, but the
+# 348 um die took the detailed router past 20 GB. So the macros are placed by
+# a script in a grid of back-to-back pairs, every channel between pairs
+# facing two pin edges, on a die fixed here: six rows of 33.6 um with 3.12 um
+# gaps, and six pairs with seven channels of 18 um that hold the
+# multiplexers and read registers.
 ifeq ($(UNIT),ekt_frame_store)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 233.28 244.08

@@ -75,7 +75,7 @@ the ports and registers. The register header for software is
 | `make synth` | OpenROAD flow synthesis of the lane, the engine and the top, linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given, about 15 minutes) |
 | `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 15 minutes) |
 | `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
-| `make pnr UNIT=ekt_write_back PARAMS=MPAR=8` | layout of one unit at the given size (10 minutes to about four hours for 200 to 64,000 cells on two to eight cores) |
+| `make pnr UNIT=ekt_write_back PARAMS=MPAR=8` | layout of one unit at the given size (9 minutes to about four hours for 200 to 64,000 cells on two to eight cores) |
 
 CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python packages and
 runs lint, elab, galois, `make test SEED=11`, `make power SEED=3`, coverage,
