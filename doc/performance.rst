@@ -419,8 +419,8 @@ was bound by its pins at MPAR = 4 before the soft output stream (3,520 for
 take every track of the die edge; at its listed MPAR = 2 with the soft path
 it has 3,249 pins for 11,464 positions.
 The frame store is mostly its 72 register file macros, each with its 210
-signal pins along one 33.6 um edge. Placed by the flow's macro placer, they packed
-with their pins facing narrow gaps: at 40% utilization the global router
+signal pins along one 33.6 um edge. Placed by the flow's macro placer, they
+packed with their pins facing narrow gaps: at 40% utilization the global router
 could not clear the overflow, and at 20% with 10 um halos it did, but the
 348 um die took the detailed router past 20 GB. The frame store is now
 placed by ``syn/frame_store_macros.tcl`` on a die fixed in
@@ -499,11 +499,10 @@ Each row was measured with ``make pnr UNIT=<unit> PARAMS=<size>`` at the
 size of the list above. The frame store and egress at MPAR = 2 each ran
 alone on an 8-core machine, one after the other, with six and eight cores
 (``PNR_CORES``), and the emit feed with six cores beside small builds only
-(see below). The other rows ran on an 8-core machine shared with other layouts and test
-runs, with two cores for each flow (four for the detailed routers of the
-encoder and ingress), and the old egress row is at MPAR = 4 before the soft
-output stream. Cells are the logic cells of the
-final layout, without taps, fillers and decaps, and slack is in picoseconds.
+(see below). The other rows ran on an 8-core machine shared with other
+layouts and test runs, with two cores for each flow (four for the detailed
+routers of the encoder and ingress), and the old egress row is at MPAR = 4
+before the soft output stream. Cells are the logic cells of the final layout, without taps, fillers and decaps, and slack is in picoseconds.
 Run time is the sum of the flow's step times from synthesis to the final
 report, and memory is the peak of its largest step. The detailed router
 takes most of both. Because two or three detailed routers at once can run
@@ -549,9 +548,8 @@ MPAR = 4) is laid out with its hold aim at 10 ps and ends at +7.8 ps of
 hold slack at BC. That layout was made before the soft output stream was
 added and is kept as a figure of the hard path only; egress with its soft
 band buffer and packer is the row at its listed MPAR = 2 (see below).
-``ekt_write_back`` was routed from the
-global route of an earlier run of the same files, which is why its step
-times were measured in two runs.
+``ekt_write_back`` was routed from the global route of an earlier run of the
+same files, which is why its step times were measured in two runs.
 
 The rows of the iteration control, the register block, ingress and the
 encoder are the second layouts of units that did not pass at first.

@@ -78,7 +78,6 @@ ifeq ($(UNIT),ekt_frame_store)
 export CORE_UTILIZATION =
 export DIE_AREA = 0 0 233.28 244.08
 export CORE_AREA = 2.16 2.16 231.12 241.92
-export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(EKT_ROOT)/syn/frame_store_macros.tcl
 endif
 

@@ -25,7 +25,6 @@ set core_ly [expr {double([$core yMin]) / $dbu}]
 set core_w [expr {double([$core dx]) / $dbu}]
 set core_h [expr {double([$core dy]) / $dbu}]
 
-set placed 0
 set cols 0
 set rows 0
 set macros {}
@@ -72,6 +71,5 @@ foreach macro $macros {
   }
   set y [expr {$bottom + $grid_row * $row_pitch}]
   place_macro -macro_name $name -location [list $x $y] -orientation $orient
-  incr placed
 }
-puts "frame store macros: placed $placed"
+puts "frame store macros: placed [llength $macros]"
