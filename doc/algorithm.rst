@@ -106,9 +106,9 @@ h = 1), so the order of words within a half-iteration does not matter.
 The profile gives for every h from 1 to 16 a feedback coefficient
 ``alpha[h]``, unsigned in units of 1/16, and a reliability ``beta[h]``,
 unsigned in units of R'. Their ranges are those of the profile registers in
-the interface chapter. Half-iteration h writes V scaled by ``alpha[a]`` with
-a = h + 1, except a = 16 at h = 16, so the V that half-iteration h reads
-carries ``alpha[h]``. ``alpha[1]`` is therefore never used. Decoding never
+the interface chapter. Half-iteration h writes V scaled by the effective
+coefficient A(h), formed from ``alpha[a]`` with a = h + 1, except a = 16 at
+h = 16, so the V that half-iteration h reads carries ``alpha[h]``. ``alpha[1]`` is therefore never used. Decoding never
 reads the V written by the frame's last half-iteration, but an exported
 frame sends it out (see "Exported values" below).
 
@@ -238,17 +238,77 @@ Write-back
 For every position j of a decoded, skipped or failed word:
 
 * D_j = d_j for a decoded word, and y_j for a skipped or failed word.
-* V_j = pm_sign(W_j) * min(VMAX, (alpha[a] * ``|W_j|`` + 8) >> 4), which is
-  the magnitude alpha[a] * ``|W_j|`` / 16 rounded half up, saturated to VMAX,
-  with the sign of W_j (V_j = 0 when W_j = 0). For example, alpha[a] = 8 and
-  W_j = -13 give V_j = -((104 + 8) >> 4) = -7.
+* V_j = pm_sign(W_j) * min(VMAX, (A(h) * ``|W_j|`` + 64) >> 7), which is
+  the magnitude A(h) * ``|W_j|`` / 128 rounded half up, saturated to VMAX,
+  with the sign of W_j (V_j = 0 when W_j = 0). A(h) is the effective
+  coefficient of half-iteration h, given under `Effective coefficient`_.
+  For a profile with ADAPT clear it is 8 * alpha[a], and the rule is then
+  the same as (alpha[a] * ``|W_j|`` + 8) >> 4. For example, alpha[a] = 8
+  (A = 64) and W_j = -13 give V_j = -((832 + 64) >> 7) = -7.
 * At a shortened position (j < s, and every position of a wholly shortened
   word), V_j = 0 and D_j = 0 whatever the rules above give.
 * R_j is never changed.
 
+A skipped word's W_j is beta[h] * pm(y_j), so its V_j is
+pm(y_j) * min(VMAX, (A(h) * beta[h] + 64) >> 7) at every unshortened
+position.
+
 The word's *changed* flag is set when any D_j differs from the D it read.
 The word is a *codeword* when it was skipped or decoded (it had at least one
 candidate), and not a codeword when it had no candidate.
+
+Effective coefficient
+---------------------
+
+A(h) is an integer from 0 to 255 in units of 1/128. With ADAPT clear it is
+8 * alpha[a] in every half-iteration, so the alpha table scales W directly.
+With ADAPT set the alpha table is read in normalized units, and A(h) scales
+W by the measured ratio of the channel's mean reliability to the
+extrinsic's mean reliability, as in the normalization of "Near-Optimum
+Decoding of Product Codes: Block Turbo Codes" (Pyndiah).
+
+Three sums are taken. S_R is a frame's and the other two a half-iteration's.
+
+* S_R is the sum of the sample magnitudes (``|R|``) of the samples that
+  ingress accepted for the frame, that is the first (128 - s_r) * (128 - s_c)
+  samples received before TLAST. Erasures after an early TLAST count zero,
+  samples dropped after the expected length are not counted, and shortened
+  positions are not samples. S_R is at most 16,384 * RMAX and is held in
+  Q+13 bits.
+* N_B(h) counts unshortened positions of half-iteration h whose W is a beta
+  value: every unshortened position of a skipped word that is not wholly
+  shortened, and every unshortened position of a decoded word where no
+  competitor differs from the decision. It is at most 16,384.
+* S_C(h) is the sum of ``|W_j|`` over the other unshortened positions of
+  decoded words, those whose W comes from a competitor metric. It is held in
+  Q+18 bits.
+
+Words with no candidate and wholly shortened words add nothing to N_B or
+S_C. With ADAPT set,
+
+* A(1) = 8 * alpha[2];
+* for h of 2 or more, E(h) = S_C(h-1) + N_B(h-1) * beta[h], and
+  A(h) = 8 * alpha[a] when E(h) = 0, otherwise
+  A(h) = min(255, floor(8 * alpha[a] * S_R / E(h))).
+
+E(h) estimates the sum of ``|W_j|`` that half-iteration h will produce over
+the same positions. Its beta part uses the beta of half-iteration h itself,
+because the beta table ramps from pass to pass and most positions carry beta
+once decoding is under way. Only the competitor part and the split between
+the two come from half-iteration h-1. A(h) is fixed before half-iteration h
+writes its first V, so its own W cannot be used.
+
+For example, take Q = 5, code (128,106) with no shortening, and a frame
+whose 16,384 accepted samples have ``|R|`` = 8 each, so S_R = 131,072.
+Half-iteration 1 ends with N_B(1) = 10,000 and S_C(1) = 60,000. With
+beta[2] = 8 and alpha[3] = 5, E(2) = 60,000 + 10,000 * 8 = 140,000 and
+A(2) = floor(8 * 5 * 131,072 / 140,000) = floor(37.45) = 37. A competitor
+position with W_j = -13 then gets V_j = -((37 * 13 + 64) >> 7) = -4, and a
+skipped word at beta[2] = 8 gets magnitude (37 * 8 + 64) >> 7 = 2 where the
+table rule (A = 40) gives 3.
+
+The skip rule and the exported values use R + V as before, so they follow
+A. An exported frame's R'_out carries A of its last half-iteration.
 
 Stopping, limits and status
 ---------------------------
@@ -292,7 +352,8 @@ position (rows s_r to k-1 by columns s_c to k-1), its final decision D and
 
 where R and V are the values that the frame store holds for the position
 when the frame stops. V is the one written by the frame's last
-half-iteration h, scaled by ``alpha[h+1]`` (``alpha[16]`` at h = 16), so
+half-iteration h, scaled by A(h), which is 8 * ``alpha[h+1]``
+(``alpha[16]`` at h = 16) with ADAPT clear, so
 R'_out is exactly the R' that half-iteration h+1 would have read at an
 unshortened position. This holds for decoded, skipped and failed words
 alike. A word with no candidate wrote V = 0, so its positions export R.

@@ -28,6 +28,11 @@
 `define EKT_ALPHA_W 5
 `define EKT_ALPHA_MAX 16
 
+// Effective coefficient A, in 1/128 units, that scales W into V
+`define EKT_COEF_W 8
+`define EKT_COEF_SHIFT 7
+`define EKT_COEF_MAX 255
+
 // Engine number, wide enough for the four engines the block allows
 `define EKT_ENG_W 2
 

@@ -24,6 +24,16 @@ localparam integer WORD_W = MPAR * MPAR * SAMPLE_W;
 localparam integer BAND_CYCLES = (TILES > 16) ? TILES : 16;
 localparam integer IN_DATA_W = `EKT_IN_SAMPLES * Q;
 
+// Adaptive coefficient statistics: S_R of a frame, and per half-iteration
+// the |W| sum S_C, the beta position count N_B and the estimate E
+localparam integer SR_W = Q + 13;
+localparam integer NB_W = 15;
+localparam integer SC_W = W_W + 13;
+localparam integer EST_W = SC_W + 1;
+localparam integer NUM_W = SR_W + `EKT_COEF_W;
+localparam integer LANE_SUM_W = W_W - 1 + $clog2(MPAR);
+localparam integer LANE_CNT_W = $clog2(MPAR + 1);
+
 // Profile vector
 localparam integer PF_CODE_LSB = 0;
 localparam integer PF_SROW_LSB = 2;
@@ -34,7 +44,8 @@ localparam integer PF_THR_LSB = 18;
 localparam integer PF_ALPHA_LSB = PF_THR_LSB + THR_W;
 localparam integer PF_BETA_LSB = PF_ALPHA_LSB + `EKT_NHALF * `EKT_ALPHA_W;
 localparam integer PF_EXPORT_BIT = PF_BETA_LSB + `EKT_NHALF * BETA_W;
-localparam integer PROFILE_W = PF_EXPORT_BIT + 1;
+localparam integer PF_ADAPT_BIT = PF_EXPORT_BIT + 1;
+localparam integer PROFILE_W = PF_ADAPT_BIT + 1;
 
 // Slot descriptor
 localparam integer DS_PROFILE_LSB = 0;
@@ -43,7 +54,8 @@ localparam integer DS_SEQ_LSB = DS_PIDX_LSB + `EKT_PROF_W;
 localparam integer DS_LENERR_BIT = DS_SEQ_LSB + `EKT_SEQ_W;
 localparam integer DS_HALF_LSB = DS_LENERR_BIT + 1;
 localparam integer DS_FAIL_BIT = DS_HALF_LSB + `EKT_HALF_W;
-localparam integer DESC_W = DS_FAIL_BIT + 1;
+localparam integer DS_SR_LSB = DS_FAIL_BIT + 1;
+localparam integer DESC_W = DS_SR_LSB + SR_W;
 
 // Band information handed to a lane with its first receive word
 localparam integer BI_S1_LSB = 0;
@@ -52,8 +64,10 @@ localparam integer BI_S5_LSB = 14;
 localparam integer BI_PAR_BIT = 21;
 localparam integer BI_CODE_LSB = 22;
 localparam integer BI_SHORT_LSB = 24;
-localparam integer BI_ALPHA_LSB = 30;
-localparam integer BI_BETA_LSB = 35;
+localparam integer BI_COEF_LSB = 30;
+localparam integer BI_ADAPT_BIT = BI_COEF_LSB + `EKT_COEF_W;
+localparam integer BI_BETA_LSB = BI_ADAPT_BIT + 1;
+localparam integer BI_ALPHA_LSB = BI_COEF_LSB;  // TEMPORARY alias until the lanes take A
 localparam integer BAND_INFO_W = BI_BETA_LSB + BETA_W;
 
 // Word check, last input word to result, owned by ekt_word_check
