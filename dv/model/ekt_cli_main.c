@@ -31,6 +31,8 @@ static void usage(void)
             "  --thr N           skip threshold (default VMAX, no skipping)\n"
             "  --alpha a1,..     alpha[1] onwards, 1/16 units\n"
             "  --beta b1,..      beta[1] onwards, R' units\n"
+            "  --adapt 0|1       adaptive coefficient, alpha in normalized units (default 0)\n"
+            "  --ideal           also run the floating-point model in its ideal adaptive mode\n"
             "  --first N         first frame to decode (default 0)\n"
             "  --count N         frames to decode (default all)\n"
             "  --no-float        skip the floating-point model in ber mode\n"
@@ -99,6 +101,8 @@ int main(int argc, char **argv)
     long first = 0;
     long count = -1;
     int use_float = 1;
+    int use_ideal = 0;
+    int adapt = 0;
     int print_words = 0;
     int export_soft = 0;
     int mpar = 8;
@@ -118,6 +122,8 @@ int main(int argc, char **argv)
         const char *value = i + 1 < argc ? argv[i + 1] : NULL;
         if (strcmp(option, "--no-float") == 0) {
             use_float = 0;
+        } else if (strcmp(option, "--ideal") == 0) {
+            use_ideal = 1;
         } else if (strcmp(option, "--words") == 0) {
             print_words = 1;
         } else if (strcmp(option, "--export") == 0) {
@@ -129,6 +135,9 @@ int main(int argc, char **argv)
             i++;
         } else if (strcmp(option, "--et") == 0) {
             early_term = atoi(value);
+            i++;
+        } else if (strcmp(option, "--adapt") == 0) {
+            adapt = atoi(value);
             i++;
         } else if (strcmp(option, "--thr") == 0) {
             threshold = atoi(value);
@@ -184,6 +193,7 @@ int main(int argc, char **argv)
     prof.limit = limit;
     prof.early_term = early_term != 0;
     prof.export_soft = export_soft;
+    prof.adapt = adapt != 0;
     if (threshold >= 0) {
         prof.threshold = threshold;
     }
@@ -210,6 +220,7 @@ int main(int argc, char **argv)
     double *r_float = (double *)malloc(EKT_N * EKT_N * sizeof(double));
     static ekt_frame_t frame;
     static uint8_t d_float[EKT_N][EKT_N];
+    int width = ekt_code_k(header.code) - header.s_cols;
     if (!info || !codes || !soft || !samples || !r_float) {
         fprintf(stderr, "out of memory\n");
         return 1;
@@ -265,22 +276,31 @@ int main(int argc, char **argv)
         }
 
         /* floating point on the unquantized values */
+        long i = 0;
+        for (int row = 0; row < EKT_N; row++) {
+            for (int col = 0; col < EKT_N; col++) {
+                int shortened = row < header.s_rows || col < header.s_cols;
+                r_float[row * EKT_N + col] = shortened ? 0.0 : soft[i++];
+            }
+        }
         long float_errors = -1;
         ekt_float_result_t float_result;
         memset(&float_result, 0, sizeof(float_result));
         if (use_float) {
-            long i = 0;
-            for (int row = 0; row < EKT_N; row++) {
-                for (int col = 0; col < EKT_N; col++) {
-                    int shortened = row < header.s_rows || col < header.s_cols;
-                    r_float[row * EKT_N + col] = shortened ? 0.0 : soft[i++];
-                }
-            }
-            ekt_float_decode(&prof, r_float, d_float, &float_result);
-            int width = ekt_code_k(header.code) - header.s_cols;
+            ekt_float_decode(&prof, EKT_FLOAT_PROFILE, r_float, d_float, &float_result);
             float_errors = 0;
             for (long b = 0; b < info_bits; b++) {
                 float_errors += d_float[header.s_rows + b / width][header.s_cols + b % width] != info[b];
+            }
+        }
+        long ideal_errors = -1;
+        ekt_float_result_t ideal_result;
+        memset(&ideal_result, 0, sizeof(ideal_result));
+        if (use_ideal) {
+            ekt_float_decode(&prof, EKT_FLOAT_IDEAL, r_float, d_float, &ideal_result);
+            ideal_errors = 0;
+            for (long b = 0; b < info_bits; b++) {
+                ideal_errors += d_float[header.s_rows + b / width][header.s_cols + b % width] != info[b];
             }
         }
 
@@ -289,7 +309,8 @@ int main(int argc, char **argv)
         for (int h = 1; h <= EKT_NHALF; h++) {
             printf(" %d", h <= frame.half ? frame.skipped[h] : -1);
         }
-        printf(" %ld %ld\n", ekt_frame_lane_cycles(&frame, mpar, span), ekt_frame_reference_cycles(limit, mpar) * mpar);
+        printf(" %ld %ld", ekt_frame_lane_cycles(&frame, mpar, span), ekt_frame_reference_cycles(limit, mpar) * mpar);
+        printf(" %ld %d %d\n", ideal_errors, ideal_result.half, ideal_result.failure);
     }
 
     fclose(file);

@@ -75,6 +75,14 @@ void ekt_dpi_profile_export(int idx, int soft_export)
     profiles[idx & (EKT_NPROF - 1)].export_soft = soft_export != 0;
 }
 
+void ekt_dpi_profile_adapt(int idx, int adapt)
+{
+    if (!profiles_ready) {
+        profiles_init(5);
+    }
+    profiles[idx & (EKT_NPROF - 1)].adapt = adapt != 0;
+}
+
 void ekt_dpi_profile_table(int idx, int h, int alpha, int beta)
 {
     if (!profiles_ready) {
@@ -166,6 +174,11 @@ void ekt_dpi_matrix_r(int row, int col, int r_value)
     ekt_frame_set_r(&frame, row, col, r_value);
 }
 
+void ekt_dpi_matrix_sr(int sr)
+{
+    ekt_frame_set_sr(&frame, sr);
+}
+
 void ekt_dpi_matrix_decode(void)
 {
     ekt_frame_decode(&frame);
@@ -204,6 +217,36 @@ int ekt_dpi_frame_skipped(int h)
     return frame.skipped[h];
 }
 
+/* Adaptive coefficient of the last frame */
+int ekt_dpi_frame_coef(int h)
+{
+    if (h < 1 || h > frame.half) {
+        return 0;
+    }
+    return frame.coef[h];
+}
+
+int ekt_dpi_frame_sr(void)
+{
+    return (int)frame.sr;
+}
+
+int ekt_dpi_frame_nb(int h)
+{
+    if (h < 1 || h > frame.half) {
+        return 0;
+    }
+    return (int)frame.nb[h];
+}
+
+int ekt_dpi_frame_sc(int h)
+{
+    if (h < 1 || h > frame.half) {
+        return 0;
+    }
+    return (int)frame.sc[h];
+}
+
 int ekt_dpi_frame_word_skipped(int h, int index)
 {
     if (h < 1 || h > EKT_NHALF) {
@@ -232,14 +275,19 @@ void ekt_dpi_word_dold(int pos, int bit_value)
     word.dold[pos & (EKT_N - 1)] = bit_value & 1;
 }
 
-void ekt_dpi_word_decode(int q, int code, int shortening, int beta, int alpha)
+void ekt_dpi_word_decode_coef(int q, int code, int shortening, int beta, int coef)
 {
     word.q = q;
     word.code = clamp(code, 0, 2);
     word.shortening = clamp(shortening, 0, EKT_SMAX);
     word.beta = beta;
-    word.alpha = alpha;
+    word.coef = clamp(coef, 0, 255);
     ekt_word_decode(&word);
+}
+
+void ekt_dpi_word_decode(int q, int code, int shortening, int beta, int alpha)
+{
+    ekt_dpi_word_decode_coef(q, code, shortening, beta, 8 * alpha);
 }
 
 int ekt_dpi_word_least(int i)
@@ -306,6 +354,16 @@ int ekt_dpi_word_codeword(void)
 int ekt_dpi_word_changed(void)
 {
     return word.changed;
+}
+
+int ekt_dpi_word_wsum(void)
+{
+    return word.wsum;
+}
+
+int ekt_dpi_word_bcount(void)
+{
+    return word.bcount;
 }
 
 /* Algebraic decoding */

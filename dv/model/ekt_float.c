@@ -20,6 +20,8 @@ typedef struct {
     int d[EKT_N];
     int codeword;
     int changed;
+    double wsum;
+    int bcount;
 } float_word_t;
 
 static uint32_t float_syndrome[EKT_N];
@@ -70,6 +72,8 @@ static void float_skip(float_word_t *word)
         word->d[j] = word->y[j];
         word->w[j] = word->y[j] ? -word->beta : word->beta;
     }
+    word->wsum = 0.0;
+    word->bcount = EKT_N - word->shortening;
     word->codeword = 1;
 }
 
@@ -85,6 +89,9 @@ static void float_decode(float_word_t *word, uint32_t syn)
     double metric[EKT_NPAT];
     int order[EKT_NPAT];
     int ncand = 0;
+
+    word->wsum = 0.0;
+    word->bcount = 0;
 
     /* five least reliable, lower position first on a tie */
     for (int j = word->shortening; j < EKT_N; j++) {
@@ -175,6 +182,7 @@ static void float_decode(float_word_t *word, uint32_t syn)
 
     /* soft output, later competitors first so that the first one to differ wins */
     const uint64_t *dec = cand[chosen[0]];
+    uint64_t from_comp[2] = {0, 0};
     for (int j = 0; j < EKT_N; j++) {
         word->d[j] = (int)((dec[j >> 6] >> (j & 63)) & 1u);
         word->w[j] = word->d[j] ? -word->beta : word->beta;
@@ -183,6 +191,7 @@ static void float_decode(float_word_t *word, uint32_t syn)
         double gap = metric[chosen[k]] - metric[chosen[0]];
         for (int half = 0; half < 2; half++) {
             uint64_t diff = cand[chosen[k]][half] ^ dec[half];
+            from_comp[half] |= diff;
             while (diff) {
                 int j = 64 * half + __builtin_ctzll(diff);
                 word->w[j] = (word->d[j] ? -gap : gap) - word->rprime[j];
@@ -190,13 +199,30 @@ static void float_decode(float_word_t *word, uint32_t syn)
             }
         }
     }
+
+    for (int j = word->shortening; j < EKT_N; j++) {
+        if ((from_comp[j >> 6] >> (j & 63)) & 1u) {
+            word->wsum += fabs(word->w[j]);
+        } else {
+            word->bcount++;
+        }
+    }
     word->codeword = 1;
 }
 
-void ekt_float_decode(const ekt_profile_t *prof, const double *r_in, uint8_t d_out[EKT_N][EKT_N],
+/* Real scale of W. E = 0 falls back to the table value, as in the fixed-point rule. */
+static double float_scale(const ekt_profile_t *prof, int h, double sr, double sc, double nb)
+{
+    double base = prof->alpha[h >= EKT_NHALF ? EKT_NHALF : h + 1] / 16.0;
+    double estimate = sc + nb * prof->beta[h];
+    return estimate > 0.0 ? base * sr / estimate : base;
+}
+
+void ekt_float_decode(const ekt_profile_t *prof, int mode, const double *r_in, uint8_t d_out[EKT_N][EKT_N],
                       ekt_float_result_t *result)
 {
     static double v[EKT_N][EKT_N];
+    static double w[EKT_N][EKT_N];
     static uint8_t d[EKT_N][EKT_N];
     int cw[EKT_NHALF + 1];
     int chg[EKT_NHALF + 1];
@@ -209,7 +235,11 @@ void ekt_float_decode(const ekt_profile_t *prof, const double *r_in, uint8_t d_o
         for (int j = 0; j < EKT_N; j++) {
             int shortened = i < prof->s_rows || j < prof->s_cols;
             v[i][j] = 0.0;
+            w[i][j] = 0.0;
             d[i][j] = (uint8_t)(!shortened && r_in[i * EKT_N + j] < 0.0);
+            if (!shortened) {
+                result->sr += fabs(r_in[i * EKT_N + j]);
+            }
         }
     }
 
@@ -221,8 +251,12 @@ void ekt_float_decode(const ekt_profile_t *prof, const double *r_in, uint8_t d_o
         int any_changed = 0;
 
         word.shortening = rows ? prof->s_cols : prof->s_rows;
-        word.alpha = prof->alpha[h == EKT_NHALF ? EKT_NHALF : h + 1] / 16.0;
         word.beta = prof->beta[h];
+        if (mode == EKT_FLOAT_PROFILE && prof->adapt && h >= 2) {
+            word.alpha = float_scale(prof, h, result->sr, result->sc[h - 1], result->nb[h - 1]);
+        } else {
+            word.alpha = prof->alpha[h == EKT_NHALF ? EKT_NHALF : h + 1] / 16.0;
+        }
         result->skipped[h] = whole;
 
         for (int index = whole; index < EKT_N; index++) {
@@ -247,7 +281,7 @@ void ekt_float_decode(const ekt_profile_t *prof, const double *r_in, uint8_t d_o
             for (int j = 0; j < EKT_N; j++) {
                 int row = rows ? index : j;
                 int col = rows ? j : index;
-                double value = word.alpha * word.w[j];
+                double value = word.w[j];
                 int bit = word.d[j];
                 if (j < word.shortening) {
                     value = 0.0;
@@ -256,11 +290,28 @@ void ekt_float_decode(const ekt_profile_t *prof, const double *r_in, uint8_t d_o
                 if (bit != word.dold[j]) {
                     word.changed = 1;
                 }
-                v[row][col] = value;
+                w[row][col] = value;
                 d[row][col] = (uint8_t)bit;
             }
+            result->nb[h] += word.bcount;
+            result->sc[h] += word.wsum;
             all_codewords &= word.codeword;
             any_changed |= word.changed;
+        }
+
+        /* The ideal mode scales by this pass's own sums, which needs every W first.
+           Words of one pass read only their own positions, so writing V afterwards
+           changes nothing else. */
+        if (mode == EKT_FLOAT_IDEAL) {
+            word.alpha = float_scale(prof, h, result->sr, result->sc[h], result->nb[h]);
+        }
+        result->coef[h] = word.alpha;
+        for (int index = whole; index < EKT_N; index++) {
+            for (int j = 0; j < EKT_N; j++) {
+                int row = rows ? index : j;
+                int col = rows ? j : index;
+                v[row][col] = word.alpha * w[row][col];
+            }
         }
 
         cw[h] = all_codewords;

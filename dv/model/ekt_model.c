@@ -476,9 +476,9 @@ static void find_least(ekt_word_t *word)
     }
 }
 
-static int soft_scale(int w, int alpha, int vmax)
+static int soft_scale(int w, int coef, int vmax)
 {
-    int mag = (alpha * abs_int(w) + 8) >> 4;
+    int mag = (coef * abs_int(w) + 64) >> 7;
     if (mag > vmax) {
         mag = vmax;
     }
@@ -490,7 +490,7 @@ static void word_finish(ekt_word_t *word)
     int vmax = ekt_vmax(word->q);
     word->changed = 0;
     for (int j = 0; j < EKT_N; j++) {
-        word->v[j] = soft_scale(word->w[j], word->alpha, vmax);
+        word->v[j] = soft_scale(word->w[j], word->coef, vmax);
         if (j < word->shortening) {
             word->v[j] = 0;
             word->d[j] = 0;
@@ -512,6 +512,8 @@ static void word_clear_patterns(ekt_word_t *word)
     for (int i = 0; i < EKT_NCOMP; i++) {
         word->comp[i] = -1;
     }
+    word->wsum = 0;
+    word->bcount = 0;
 }
 
 static void word_skip_checked(ekt_word_t *word)
@@ -524,6 +526,7 @@ static void word_skip_checked(ekt_word_t *word)
         word->d[j] = word->y[j];
         word->w[j] = word->y[j] ? -word->beta : word->beta;
     }
+    word->bcount = EKT_N - word->shortening;
     word->codeword = 1;
     word_finish(word);
 }
@@ -629,6 +632,7 @@ static void word_decode_checked(ekt_word_t *word)
     /* soft output, later competitors first so that the first one to differ wins */
     const bits128_t *dec = &cand[chosen[0]];
     int metric_d = word->cand_metric[chosen[0]];
+    bits128_t from_comp = {0, 0};
     for (int j = 0; j < EKT_N; j++) {
         int d = bits_get(dec, j);
         word->d[j] = d;
@@ -637,12 +641,23 @@ static void word_decode_checked(ekt_word_t *word)
     for (int k = nchosen - 1; k >= 1; k--) {
         int gap = word->cand_metric[chosen[k]] - metric_d;
         uint64_t diff[2] = {cand[chosen[k]].lo ^ dec->lo, cand[chosen[k]].hi ^ dec->hi};
+        from_comp.lo |= diff[0];
+        from_comp.hi |= diff[1];
         for (int half = 0; half < 2; half++) {
             while (diff[half]) {
                 int j = 64 * half + __builtin_ctzll(diff[half]);
                 word->w[j] = (word->d[j] ? -gap : gap) - word->rprime[j];
                 diff[half] &= diff[half] - 1;
             }
+        }
+    }
+
+    /* adaptive statistics */
+    for (int j = word->shortening; j < EKT_N; j++) {
+        if (bits_get(&from_comp, j)) {
+            word->wsum += abs_int(word->w[j]);
+        } else {
+            word->bcount++;
         }
     }
     word->codeword = 1;
@@ -700,12 +715,53 @@ void ekt_frame_load_samples(ekt_frame_t *frame, const int *samples, long count)
     long beats = (count + 31) / 32;
     long used = count < expected ? count : expected;
 
+    int64_t sr = 0;
     for (long n = 0; n < used; n++) {
         int row = frame->prof.s_rows + (int)(n / width);
         int col = frame->prof.s_cols + (int)(n % width);
-        ekt_frame_set_r(frame, row, col, ekt_sample_to_r(samples[n], frame->q));
+        int r_value = ekt_sample_to_r(samples[n], frame->q);
+        ekt_frame_set_r(frame, row, col, r_value);
+        sr += abs_int(r_value);
     }
+    ekt_frame_set_sr(frame, sr);
     frame->lenerr = beats != expected_beats;
+}
+
+void ekt_frame_set_sr(ekt_frame_t *frame, int64_t sr)
+{
+    frame->sr = sr;
+    frame->sr_given = 1;
+}
+
+/* Effective coefficient A in 1/128 units */
+int ekt_coef_table(const ekt_profile_t *prof, int h)
+{
+    return 8 * prof->alpha[h >= EKT_NHALF ? EKT_NHALF : h + 1];
+}
+
+int ekt_coef_adaptive(const ekt_profile_t *prof, int h, int64_t sr, int64_t sc_prev, int64_t nb_prev)
+{
+    int64_t base = ekt_coef_table(prof, h);
+    if (h < 2) {
+        return (int)base;
+    }
+    int64_t estimate = sc_prev + nb_prev * prof->beta[h];
+    if (estimate == 0) {
+        return (int)base;
+    }
+    int64_t coef = base * sr / estimate;
+    return coef > 255 ? 255 : (int)coef;
+}
+
+static int64_t frame_sum_r(const ekt_frame_t *frame)
+{
+    int64_t sum = 0;
+    for (int i = frame->prof.s_rows; i < EKT_N; i++) {
+        for (int j = frame->prof.s_cols; j < EKT_N; j++) {
+            sum += abs_int(frame->r[i][j]);
+        }
+    }
+    return sum;
 }
 
 void ekt_frame_decode(ekt_frame_t *frame)
@@ -721,7 +777,13 @@ void ekt_frame_decode(ekt_frame_t *frame)
     memset(frame->skipped, 0, sizeof(frame->skipped));
     memset(frame->decoded, 0, sizeof(frame->decoded));
     memset(frame->word_skipped, 0, sizeof(frame->word_skipped));
+    memset(frame->nb, 0, sizeof(frame->nb));
+    memset(frame->sc, 0, sizeof(frame->sc));
+    memset(frame->coef, 0, sizeof(frame->coef));
     frame->converged = 0;
+    if (!frame->sr_given) {
+        frame->sr = frame_sum_r(frame);
+    }
 
     word.q = frame->q;
     word.code = prof->code;
@@ -732,8 +794,13 @@ void ekt_frame_decode(ekt_frame_t *frame)
         int all_codewords = 1;
         int any_changed = 0;
 
+        if (prof->adapt && h >= 2) {
+            frame->coef[h] = ekt_coef_adaptive(prof, h, frame->sr, frame->sc[h - 1], frame->nb[h - 1]);
+        } else {
+            frame->coef[h] = ekt_coef_table(prof, h);
+        }
         word.shortening = shortening;
-        word.alpha = prof->alpha[h == EKT_NHALF ? EKT_NHALF : h + 1];
+        word.coef = frame->coef[h];
         word.beta = prof->beta[h];
 
         for (int index = 0; index < EKT_N; index++) {
@@ -783,6 +850,8 @@ void ekt_frame_decode(ekt_frame_t *frame)
                     frame->v[j][index] = (int8_t)word.v[j];
                 }
             }
+            frame->nb[h] += word.bcount;
+            frame->sc[h] += word.wsum;
             all_codewords &= word.codeword;
             any_changed |= word.changed;
         }

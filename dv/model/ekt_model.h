@@ -39,6 +39,7 @@ typedef struct {
     int early_term;
     int threshold;
     int export_soft;
+    int adapt;
     int alpha[EKT_NHALF + 1];
     int beta[EKT_NHALF + 1];
 } ekt_profile_t;
@@ -48,7 +49,7 @@ typedef struct {
     int q;
     int code;
     int shortening;
-    int alpha;
+    int coef; /* A, 1/128 units */
     int beta;
     int rprime[EKT_N];
     int dold[EKT_N];
@@ -72,6 +73,10 @@ typedef struct {
     int d[EKT_N];
     int codeword;
     int changed;
+
+    /* adaptive statistics over the unshortened positions */
+    int wsum;
+    int bcount;
 } ekt_word_t;
 
 /* One frame, matrix indexed [row][col] */
@@ -92,6 +97,14 @@ typedef struct {
     int chg[EKT_NHALF + 1];
     int skipped[EKT_NHALF + 1];
     int decoded[EKT_NHALF + 1];
+
+    /* adaptive coefficient: S_R, then N_B, S_C and A of every half-iteration */
+    int64_t sr;
+    int sr_given;
+    int64_t nb[EKT_NHALF + 1];
+    int64_t sc[EKT_NHALF + 1];
+    int coef[EKT_NHALF + 1];
+
     uint8_t word_skipped[EKT_NHALF + 1][EKT_N];
     int16_t word_w[EKT_NHALF + 1][EKT_N][EKT_N]; /* W of decoded words only */
 } ekt_frame_t;
@@ -133,7 +146,10 @@ void ekt_word_skip(ekt_word_t *word);
 void ekt_frame_init(ekt_frame_t *frame, int q, const ekt_profile_t *prof, int profile_idx);
 void ekt_frame_set_r(ekt_frame_t *frame, int row, int col, int r_value);
 void ekt_frame_load_samples(ekt_frame_t *frame, const int *samples, long count);
+void ekt_frame_set_sr(ekt_frame_t *frame, int64_t sr);
 void ekt_frame_decode(ekt_frame_t *frame);
+int ekt_coef_table(const ekt_profile_t *prof, int h);
+int ekt_coef_adaptive(const ekt_profile_t *prof, int h, int64_t sr, int64_t sc_prev, int64_t nb_prev);
 int ekt_frame_status(const ekt_frame_t *frame);
 int ekt_frame_info_bits(const ekt_frame_t *frame);
 int ekt_frame_info_bit(const ekt_frame_t *frame, int n);
@@ -156,14 +172,21 @@ int ekt_coded_count(int s_rows, int s_cols);
 void ekt_encode_word(int code, uint8_t word[EKT_N]);
 void ekt_encode_frame(int code, int s_rows, int s_cols, const uint8_t *info, long info_count, uint8_t *coded);
 
-/* floating-point model */
+/* floating-point model: the profile's rule, or the ideal adaptive one */
+#define EKT_FLOAT_PROFILE 0
+#define EKT_FLOAT_IDEAL 1
+
 typedef struct {
     int half;
     int failure;
     int skipped[EKT_NHALF + 1];
+    double sr;
+    double nb[EKT_NHALF + 1];
+    double sc[EKT_NHALF + 1];
+    double coef[EKT_NHALF + 1];
 } ekt_float_result_t;
 
-void ekt_float_decode(const ekt_profile_t *prof, const double *r_in, uint8_t d_out[EKT_N][EKT_N],
+void ekt_float_decode(const ekt_profile_t *prof, int mode, const double *r_in, uint8_t d_out[EKT_N][EKT_N],
                       ekt_float_result_t *result);
 
 #ifdef __cplusplus

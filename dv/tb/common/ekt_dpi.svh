@@ -7,6 +7,7 @@ import "DPI-C" function void ekt_dpi_profile(input int idx, input int code, inpu
                                              input int iter_limit, input int early_term, input int skip_threshold);
 import "DPI-C" function void ekt_dpi_profile_export(input int idx, input int soft_export);
 import "DPI-C" function void ekt_dpi_profile_table(input int idx, input int h, input int alpha, input int beta);
+import "DPI-C" function void ekt_dpi_profile_adapt(input int idx, input int adapt);
 import "DPI-C" function void ekt_dpi_profile_reset(input int q);
 
 // Frame decode from the input stream: 32 samples for every accepted beat
@@ -26,6 +27,7 @@ import "DPI-C" function int ekt_dpi_soft_value(input int n);
 // Frame decode from a loaded matrix, for the engine test
 import "DPI-C" function void ekt_dpi_matrix_begin(input int q, input int profile_idx);
 import "DPI-C" function void ekt_dpi_matrix_r(input int row, input int col, input int r_value);
+import "DPI-C" function void ekt_dpi_matrix_sr(input int sr);
 import "DPI-C" function void ekt_dpi_matrix_decode();
 import "DPI-C" function int ekt_dpi_matrix_d(input int row, input int col);
 import "DPI-C" function int ekt_dpi_matrix_v(input int row, input int col);
@@ -36,11 +38,19 @@ import "DPI-C" function int ekt_dpi_frame_skipped(input int h);
 import "DPI-C" function int ekt_dpi_frame_word_skipped(input int h, input int index);
 import "DPI-C" function int ekt_dpi_frame_word_w(input int h, input int index, input int pos);
 
+// Adaptive coefficient of the last frame: S_R, and N_B, S_C and A of half-iteration h
+import "DPI-C" function int ekt_dpi_frame_sr();
+import "DPI-C" function int ekt_dpi_frame_nb(input int h);
+import "DPI-C" function int ekt_dpi_frame_sc(input int h);
+import "DPI-C" function int ekt_dpi_frame_coef(input int h);
+
 // One word, for the lane tests
 import "DPI-C" function void ekt_dpi_word_rprime(input int pos, input int value);
 import "DPI-C" function void ekt_dpi_word_dold(input int pos, input int bit_value);
 import "DPI-C" function void ekt_dpi_word_decode(input int q, input int code, input int shortening,
                                                  input int beta, input int alpha);
+import "DPI-C" function void ekt_dpi_word_decode_coef(input int q, input int code, input int shortening,
+                                                      input int beta, input int coef);
 import "DPI-C" function int ekt_dpi_word_least(input int i);
 import "DPI-C" function int ekt_dpi_word_cand_ok(input int pattern);
 import "DPI-C" function int ekt_dpi_word_cand_nerr(input int pattern);
@@ -54,6 +64,8 @@ import "DPI-C" function int ekt_dpi_word_v(input int pos);
 import "DPI-C" function int ekt_dpi_word_d(input int pos);
 import "DPI-C" function int ekt_dpi_word_codeword();
 import "DPI-C" function int ekt_dpi_word_changed();
+import "DPI-C" function int ekt_dpi_word_wsum();
+import "DPI-C" function int ekt_dpi_word_bcount();
 
 // Algebraic decoding of one pattern set from given syndromes
 import "DPI-C" function void ekt_dpi_alg(input int code, input int shortening, input int s1, input int s3, input int s5,
