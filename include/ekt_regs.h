@@ -68,6 +68,8 @@
 #define EKT_PROF_CTRL_ET_W         1
 #define EKT_PROF_CTRL_EXPORT_LSB   17
 #define EKT_PROF_CTRL_EXPORT_W     1
+#define EKT_PROF_CTRL_ADAPT_LSB    18
+#define EKT_PROF_CTRL_ADAPT_W      1
 #define EKT_PROF_CTRL_THR_LSB      24
 #define EKT_PROF_CTRL_THR_W        6
 #define EKT_PROF_CODE_128_106      0u
@@ -76,6 +78,7 @@
 #define EKT_PROF_CTRL_LIMIT_RESET  3u
 #define EKT_PROF_CTRL_ET_RESET     1u
 #define EKT_PROF_CTRL_EXPORT_RESET 0u
+#define EKT_PROF_CTRL_ADAPT_RESET  0u
 /* THR resets to VMAX = 2^Q - 1 (31 at Q = 5) */
 #define EKT_PROF_CTRL_RESET(q)     ((3u << 8) | (1u << 16) | (((1u << (q)) - 1u) << 24))
 

@@ -160,6 +160,7 @@ module ekt_csr #(
       reset_profile[PF_LIMIT_LSB+:`EKT_LIMIT_W] = 3'd3;
       reset_profile[PF_ET_BIT] = 1'b1;
       reset_profile[PF_EXPORT_BIT] = 1'b0;
+      reset_profile[PF_ADAPT_BIT] = 1'b0;
       reset_profile[PF_THR_LSB+:THR_W] = VMAX_VALUE[THR_W-1:0];
       for (h = 0; h < `EKT_NHALF; h = h + 1) begin
         beta_value = BETA_BASE[h*8+:BETA_W] << beta_shift;
@@ -324,6 +325,7 @@ module ekt_csr #(
         read_value[10:8] = read_staging[PF_LIMIT_LSB+:`EKT_LIMIT_W];
         read_value[16] = read_staging[PF_ET_BIT];
         read_value[17] = read_staging[PF_EXPORT_BIT];
+        read_value[18] = read_staging[PF_ADAPT_BIT];
         read_value[24+:THR_W] = read_staging[PF_THR_LSB+:THR_W];
       end
       RI_PROF_SHORT: begin
@@ -393,6 +395,7 @@ module ekt_csr #(
             staging_reg[setup_prof_reg][PF_LIMIT_LSB+:`EKT_LIMIT_W] <= s_apb_pwdata[10:8];
             staging_reg[setup_prof_reg][PF_ET_BIT] <= s_apb_pwdata[16];
             staging_reg[setup_prof_reg][PF_EXPORT_BIT] <= s_apb_pwdata[17];
+            staging_reg[setup_prof_reg][PF_ADAPT_BIT] <= s_apb_pwdata[18];
             staging_reg[setup_prof_reg][PF_THR_LSB+:THR_W] <= s_apb_pwdata[24+:THR_W];
           end
           RI_PROF_SHORT: begin

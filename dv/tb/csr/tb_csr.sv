@@ -321,7 +321,8 @@ module tb_csr #(
   localparam integer REG_ALPHA = 2;
   localparam integer REG_BETA = 6;
   localparam integer EXPORT_BIT = 17;
-  localparam logic [31:0] CTRL_MASK = 32'h3F03_0703;
+  localparam integer ADAPT_BIT = 18;
+  localparam logic [31:0] CTRL_MASK = 32'h3F07_0703;
   localparam logic [31:0] SHORT_MASK = 32'h003F_003F;
   localparam logic [31:0] ALPHA_MASK = 32'h1F1F_1F1F;
   localparam logic [31:0] BETA_MASK = 32'h7F7F_7F7F;
@@ -330,10 +331,14 @@ module tb_csr #(
   logic [31:0] active[NPROF][PROF_REGS];
   bit vector_check = 0;
   int vector_checks = 0;
-  int export_rises = 0;
-  int export_falls = 0;
-  int export_staged_only = 0;
-  int export_rejected = 0;
+
+  // One-bit CTRL field under test and what the test reached with it
+  string flag_name = "EXPORT";
+  int flag_bit = EXPORT_BIT;
+  int flag_rises = 0;
+  int flag_falls = 0;
+  int flag_staged_only = 0;
+  int flag_rejected = 0;
 
   function automatic logic [11:0] profile_address(int p, int index);
     return 12'(`EKT_REG_PROF_BASE + p * `EKT_REG_PROF_STRIDE + 4 * index);
@@ -388,6 +393,7 @@ module tb_csr #(
     vector[PF_LIMIT_LSB+:`EKT_LIMIT_W] = ctrl[10:8];
     vector[PF_ET_BIT] = ctrl[16];
     vector[PF_EXPORT_BIT] = ctrl[EXPORT_BIT];
+    vector[PF_ADAPT_BIT] = ctrl[ADAPT_BIT];
     vector[PF_THR_LSB+:THR_W] = ctrl[24+:THR_W];
     vector[PF_SROW_LSB+:`EKT_SHORT_W] = short_word[5:0];
     vector[PF_SCOL_LSB+:`EKT_SHORT_W] = short_word[21:16];
@@ -413,6 +419,8 @@ module tb_csr #(
           $display("profile %0d vector: expected %h", p, expected_profile);
           $display("profile %0d: EXPORT at bit %0d got %b, expected %b", p, PF_EXPORT_BIT, got_profile[PF_EXPORT_BIT],
                    expected_profile[PF_EXPORT_BIT]);
+          $display("profile %0d: ADAPT at bit %0d got %b, expected %b", p, PF_ADAPT_BIT, got_profile[PF_ADAPT_BIT],
+                   expected_profile[PF_ADAPT_BIT]);
           $fatal(1, "seed %0d, cycle %0d: active profile %0d differs", seed, cycle, p);
         end
       end
@@ -428,7 +436,8 @@ module tb_csr #(
     if (error) $fatal(1, "seed %0d: read of profile %0d register %0d ended with PSLVERR", seed, p, index);
     if (value !== staged[p][index]) begin
       $display("profile %0d register %0d read 0x%08x, expected 0x%08x", p, index, value, staged[p][index]);
-      if (index == REG_CTRL) $display("EXPORT read %b, expected %b", value[EXPORT_BIT], staged[p][index][EXPORT_BIT]);
+      if (index == REG_CTRL)
+        $display("%s read %b, expected %b", flag_name, value[flag_bit], staged[p][index][flag_bit]);
       $fatal(1, "seed %0d, cycle %0d: profile register mismatch", seed, cycle);
     end
   endtask
@@ -438,17 +447,17 @@ module tb_csr #(
   task automatic write_profile(int p, int index, logic [31:0] value);
     bit allowed = value_allowed(index, value);
     write(profile_address(p, index), value, !allowed, $sformatf("write of profile %0d register %0d", p, index));
-    if (index == REG_CTRL && value[EXPORT_BIT] != staged[p][index][EXPORT_BIT] && !allowed) export_rejected++;
+    if (index == REG_CTRL && value[flag_bit] != staged[p][index][flag_bit] && !allowed) flag_rejected++;
     if (allowed) staged[p][index] = value & register_mask(index);
-    if (index == REG_CTRL && staged[p][index][EXPORT_BIT] != active[p][index][EXPORT_BIT]) export_staged_only++;
+    if (index == REG_CTRL && staged[p][index][flag_bit] != active[p][index][flag_bit]) flag_staged_only++;
   endtask
 
   task automatic commit(logic [7:0] selected);
     write(`EKT_REG_COMMIT, {24'($urandom), selected}, 0, "COMMIT");
     for (int p = 0; p < NPROF; p++) begin
       if (!selected[p]) continue;
-      if (!active[p][REG_CTRL][EXPORT_BIT] && staged[p][REG_CTRL][EXPORT_BIT]) export_rises++;
-      if (active[p][REG_CTRL][EXPORT_BIT] && !staged[p][REG_CTRL][EXPORT_BIT]) export_falls++;
+      if (!active[p][REG_CTRL][flag_bit] && staged[p][REG_CTRL][flag_bit]) flag_rises++;
+      if (active[p][REG_CTRL][flag_bit] && !staged[p][REG_CTRL][flag_bit]) flag_falls++;
       active[p] = staged[p];
     end
   endtask
@@ -499,22 +508,27 @@ module tb_csr #(
     vector_check = 1;
   endtask
 
-  task automatic export_test();
+  // EXPORT and ADAPT go through the same steps, each with the other left
+  // to the random writes
+  task automatic flag_test(string name, int bit_index);
     logic [31:0] ctrl;
+    logic [31:0] flag = 32'(1) << bit_index;
+    flag_name = name;
+    flag_bit  = bit_index;
     repeat (6) @(posedge clk);
     rst_n <= 1'b1;
     reset_words();
     @(negedge clk);
     vector_check = 1;
 
-    // Reset value, EXPORT clear everywhere
+    // Reset value, the flag clear everywhere
     read_all_profiles();
 
-    // EXPORT alone, then beside each neighbour, staged but not active
+    // The flag alone, then beside each neighbour, staged but not active
     for (int p = 0; p < NPROF; p++) begin
-      write_profile(p, REG_CTRL, 32'(1) << EXPORT_BIT);
+      write_profile(p, REG_CTRL, flag);
       read_profile(p, REG_CTRL);
-      write_profile(p, REG_CTRL, (32'(1) << 16) | (32'(1) << 18));
+      write_profile(p, REG_CTRL, (flag << 1) | (flag >> 1));
       read_profile(p, REG_CTRL);
       write_profile(p, REG_CTRL, 32'(2) | (32'(7) << 8) | (32'(3) << 16) | (32'(VMAX) << 24));
       read_profile(p, REG_CTRL);
@@ -529,18 +543,18 @@ module tb_csr #(
     commit(8'hAA);
     quiet(2);
 
-    // EXPORT cleared with every other field kept
+    // The flag cleared with every other field kept
     for (int p = 0; p < NPROF; p++) begin
-      ctrl = staged[p][REG_CTRL] & ~(32'(1) << EXPORT_BIT);
+      ctrl = staged[p][REG_CTRL] & ~flag;
       write_profile(p, REG_CTRL, ctrl);
       read_profile(p, REG_CTRL);
     end
     commit(8'hFF);
     quiet(2);
 
-    // A rejected write must not set EXPORT
+    // A rejected write must not set the flag
     for (int p = 0; p < NPROF; p++) begin
-      write_profile(p, REG_CTRL, staged[p][REG_CTRL] | (32'(1) << EXPORT_BIT) | 32'h3);
+      write_profile(p, REG_CTRL, staged[p][REG_CTRL] | flag | 32'h3);
       read_profile(p, REG_CTRL);
     end
     commit(8'hFF);
@@ -557,18 +571,18 @@ module tb_csr #(
     end
     read_all_profiles();
 
-    // Reset with EXPORT set in staging and active copies
-    for (int p = 0; p < NPROF; p++) write_profile(p, REG_CTRL, staged[p][REG_CTRL] | (32'(1) << EXPORT_BIT));
+    // Reset with the flag set in staging and active copies
+    for (int p = 0; p < NPROF; p++) write_profile(p, REG_CTRL, staged[p][REG_CTRL] | flag);
     commit(8'hFF);
-    for (int p = 0; p < NPROF; p += 2) write_profile(p, REG_CTRL, staged[p][REG_CTRL] & ~(32'(1) << EXPORT_BIT));
+    for (int p = 0; p < NPROF; p += 2) write_profile(p, REG_CTRL, staged[p][REG_CTRL] & ~flag);
     quiet(2);
     reset_pulse();
     read_all_profiles();
 
-    $display("EXPORT: %0d commits that set it, %0d that cleared it, %0d writes staged without commit, %0d rejected",
-             export_rises, export_falls, export_staged_only, export_rejected);
-    if (export_rises == 0 || export_falls == 0 || export_staged_only == 0 || export_rejected == 0)
-      $fatal(1, "seed %0d: an EXPORT case was not reached", seed);
+    $display("%s: %0d commits that set it, %0d that cleared it, %0d writes staged without commit, %0d rejected",
+             flag_name, flag_rises, flag_falls, flag_staged_only, flag_rejected);
+    if (flag_rises == 0 || flag_falls == 0 || flag_staged_only == 0 || flag_rejected == 0)
+      $fatal(1, "seed %0d: a %s case was not reached", seed, flag_name);
     $display("seed %0d, %s at NENG=%0d LLR_WIDTH=%0d: %0d reads, profile vectors checked in %0d cycles", seed,
              test_name, NENG, LLR_WIDTH, reads, vector_checks);
   endtask
@@ -595,7 +609,8 @@ module tb_csr #(
 
     case (test_name)
       "csr_saturation": saturation_test();
-      "csr_export": export_test();
+      "csr_export": flag_test("EXPORT", EXPORT_BIT);
+      "csr_adapt": flag_test("ADAPT", ADAPT_BIT);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("TEST PASSED");

@@ -251,6 +251,7 @@ module tb_regs_header #(
     chapter_field("EKT_PROF_CTRL_LIMIT", 8, 3);
     chapter_field("EKT_PROF_CTRL_ET", 16, 1);
     chapter_field("EKT_PROF_CTRL_EXPORT", 17, 1);
+    chapter_field("EKT_PROF_CTRL_ADAPT", 18, 1);
     chapter_field("EKT_PROF_CTRL_THR", 24, 6);
     compare("EKT_PROF_CODE_128_106", h("EKT_PROF_CODE_128_106"), 0);
     compare("EKT_PROF_CODE_128_113", h("EKT_PROF_CODE_128_113"), 1);
@@ -283,6 +284,7 @@ module tb_regs_header #(
     compare("EKT_PROF_CTRL_LIMIT_RESET", h("EKT_PROF_CTRL_LIMIT_RESET"), 3);
     compare("EKT_PROF_CTRL_ET_RESET", h("EKT_PROF_CTRL_ET_RESET"), 1);
     compare("EKT_PROF_CTRL_EXPORT_RESET", h("EKT_PROF_CTRL_EXPORT_RESET"), 0);
+    compare("EKT_PROF_CTRL_ADAPT_RESET", h("EKT_PROF_CTRL_ADAPT_RESET"), 0);
     for (int q = 4; q <= 6; q++) begin
       compare(args("EKT_PROF_CTRL_RESET", q), h("EKT_PROF_CTRL_RESET", q), chapter_ctrl_reset(q));
       for (int i = 0; i < 4; i++)
@@ -370,6 +372,9 @@ module tb_regs_header #(
       compare($sformatf("PROF[%0d].CTRL EXPORT field after reset", p),
               (value >> h("EKT_PROF_CTRL_EXPORT_LSB")) & mask(h("EKT_PROF_CTRL_EXPORT_W")),
               h("EKT_PROF_CTRL_EXPORT_RESET"));
+      compare($sformatf("PROF[%0d].CTRL ADAPT field after reset", p),
+              (value >> h("EKT_PROF_CTRL_ADAPT_LSB")) & mask(h("EKT_PROF_CTRL_ADAPT_W")),
+              h("EKT_PROF_CTRL_ADAPT_RESET"));
       compare($sformatf("PROF[%0d].CTRL THR field after reset", p),
               (value >> h("EKT_PROF_CTRL_THR_LSB")) & mask(h("EKT_PROF_CTRL_THR_W")), VMAX);
       expect_reg($sformatf("PROF[%0d].SHORT against EKT_REG_PROF_SHORT_RESET", p),
@@ -477,6 +482,7 @@ module tb_regs_header #(
     fields.push_back(field("LIMIT", "EKT_PROF_CTRL_LIMIT", mask(h("EKT_PROF_CTRL_LIMIT_W"))));
     fields.push_back(field("ET", "EKT_PROF_CTRL_ET", 1));
     fields.push_back(field("EXPORT", "EKT_PROF_CTRL_EXPORT", 1));
+    fields.push_back(field("ADAPT", "EKT_PROF_CTRL_ADAPT", 1));
     fields.push_back(field("THR", "EKT_PROF_CTRL_THR", VMAX));
     walk_register($sformatf("PROF[%0d].CTRL", p), h("EKT_REG_PROF_CTRL", p), fields);
     fields.delete();
