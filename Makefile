@@ -10,6 +10,10 @@ FRAMES ?= 20000
 UNIT ?= ekt_lane
 PARAMS ?=
 SWEEP ?=
+ADAPT ?=
+IDEAL ?=
+CODE ?= 0
+SCHEDULE ?= tuned
 BER_ARGS ?=
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
@@ -74,8 +78,12 @@ gates:
 pnr:
 	bash syn/pnr.sh $(if $(filter command line,$(origin UNIT)),$(UNIT) $(PARAMS))
 
+BER_MODE := --code $(CODE) --schedule $(SCHEDULE)
+BER_MODE += $(if $(filter 1,$(ADAPT)),--adapt)
+BER_MODE += $(if $(filter 1,$(IDEAL)),--ideal,$(if $(filter 0,$(IDEAL)),--no-ideal))
+
 ber:
-	$(PYTHON) dv/py/ber.py $(if $(SWEEP),--sweep,--ebn0 $(EBN0)) --frames $(FRAMES) $(BER_ARGS)
+	$(PYTHON) dv/py/ber.py $(if $(SWEEP),--sweep,--ebn0 $(EBN0)) --frames $(FRAMES) $(BER_MODE) $(BER_ARGS)
 
 clean:
 	rm -rf build

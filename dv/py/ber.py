@@ -21,6 +21,15 @@ TARGET_BER = 1e-5
 TARGET_GAP_DB = 0.3
 POWER_MARGIN_DB = 0.5
 DUTY_TARGET = 0.40
+MODELS = ("fixed", "float", "ideal")
+
+# "Near-Optimum Decoding of Product Codes: Block Turbo Codes" (Pyndiah), alpha(m) of
+# half-iteration m in 1/16 units rounded, 1 from the seventh on; alpha[h] here is
+# the coefficient of the V that half-iteration h reads, so alpha(m) is alpha[m]
+SCHEDULES = {
+    "tuned": None,
+    "published": "0,3,5,8,11,14,16",
+}
 
 
 def build_cli(build_dir):
@@ -41,10 +50,10 @@ def build_cli(build_dir):
 class Totals:
     def __init__(self):
         self.frames = 0
-        self.bit_errors = [0, 0]
-        self.frame_errors = [0, 0]
-        self.failures = [0, 0]
-        self.halves = [0, 0]
+        self.bit_errors = [0, 0, 0]
+        self.frame_errors = [0, 0, 0]
+        self.failures = [0, 0, 0]
+        self.halves = [0, 0, 0]
         self.skipped = np.zeros(17, dtype=np.int64)
         self.reached = np.zeros(17, dtype=np.int64)
         self.lane_cycles = 0
@@ -52,7 +61,7 @@ class Totals:
 
     def add(self, other):
         self.frames += other.frames
-        for i in range(2):
+        for i in range(len(MODELS)):
             self.bit_errors[i] += other.bit_errors[i]
             self.frame_errors[i] += other.frame_errors[i]
             self.failures[i] += other.failures[i]
@@ -86,9 +95,11 @@ def run_chunk(job):
         skipped = fields[7:23]
         totals.lane_cycles += fields[23]
         totals.lane_reference += fields[24]
+        ideal_errors, ideal_half, ideal_fail = fields[25:28]
         totals.frames += 1
         for i, (errors, half, fail) in enumerate(((fixed_errors, fixed_half, fixed_fail),
-                                                  (float_errors, float_half, float_fail))):
+                                                  (float_errors, float_half, float_fail),
+                                                  (ideal_errors, ideal_half, ideal_fail))):
             totals.bit_errors[i] += max(errors, 0)
             totals.frame_errors[i] += errors > 0
             totals.failures[i] += fail
@@ -104,6 +115,8 @@ def run_chunk(job):
 def measure(args, cli, point, frames, model_args, pool):
     profile = {"code": args.code, "s_rows": args.srows, "s_cols": args.scols, "q": args.q, "scale": args.scale}
     options = [] if args.float else ["--no-float"]
+    if args.ideal:
+        options.append("--ideal")
     jobs = []
     chunk = 0
     remaining = frames
@@ -119,13 +132,14 @@ def measure(args, cli, point, frames, model_args, pool):
 
 
 def model_arguments(args, threshold=None):
-    result = ["--iter", str(args.iter), "--et", str(args.et), "--mpar", str(args.mpar)]
+    result = ["--iter", str(args.iter), "--et", str(args.et), "--mpar", str(args.mpar), "--adapt", str(int(args.adapt))]
     if threshold is not None:
         result += ["--thr", str(threshold)]
     elif args.thr is not None:
         result += ["--thr", str(args.thr)]
-    if args.alpha:
-        result += ["--alpha", args.alpha]
+    alpha = args.alpha or SCHEDULES[args.schedule]
+    if alpha:
+        result += ["--alpha", alpha]
     if args.beta:
         result += ["--beta", args.beta]
     return result
@@ -138,8 +152,8 @@ def info_bits(args):
 
 def print_point(args, point, totals):
     bits = totals.frames * info_bits(args)
-    for i, name in enumerate(("fixed", "float")):
-        if i == 1 and not args.float:
+    for i, name in enumerate(MODELS):
+        if (i == 1 and not args.float) or (i == 2 and not args.ideal):
             continue
         ber = totals.bit_errors[i] / bits
         fer = totals.frame_errors[i] / totals.frames
@@ -184,23 +198,28 @@ def sweep(args, cli, pool):
     points = [round(args.start + i * args.step, 3) for i in range(int(round((args.stop - args.start) / args.step)) + 1)]
     model_args = model_arguments(args)
     print_header()
-    bers = {0: [], 1: []}
+    bers = [[] for _ in MODELS]
     for point in points:
         totals = measure(args, cli, point, args.frames, model_args, pool)
         print_point(args, point, totals)
         bits = totals.frames * info_bits(args)
-        bers[0].append(totals.bit_errors[0] / bits)
-        bers[1].append(totals.bit_errors[1] / bits)
+        for i in range(len(MODELS)):
+            bers[i].append(totals.bit_errors[i] / bits)
 
     bits = args.frames * info_bits(args)
     float_point = crossing(points, bers[1], bits)
     fixed_point = crossing(points, bers[0], bits)
+    if args.ideal:
+        ideal_point = crossing(points, bers[2], bits)
+        where = "not inside the sweep" if ideal_point is None else f"at {ideal_point:.2f} dB"
+        print(f"ideal adaptive float model reaches BER 1e-5 {where}")
     if float_point is None or fixed_point is None:
         print("BER 1e-5 not crossed inside the sweep; widen --start/--stop")
         return 1
     gap = fixed_point - float_point
     verdict = "met" if gap <= TARGET_GAP_DB else "missed"
-    print(f"float model reaches BER 1e-5 at {float_point:.2f} dB, fixed-point model at {fixed_point:.2f} dB")
+    mode = "adaptive" if args.adapt else "table"
+    print(f"{mode} float model reaches BER 1e-5 at {float_point:.2f} dB, fixed-point model at {fixed_point:.2f} dB")
     print(f"fixed-point distance {gap:.2f} dB against the {TARGET_GAP_DB} dB target: {verdict}")
     if args.power:
         return power_report(args, cli, pool, float_point + POWER_MARGIN_DB)
@@ -238,6 +257,11 @@ def main():
     parser.add_argument("--thr", type=int, default=None, help="skip threshold (default VMAX)")
     parser.add_argument("--alpha", help="alpha[1..] as a comma list, 1/16 units")
     parser.add_argument("--beta", help="beta[1..] as a comma list, R' units")
+    parser.add_argument("--schedule", choices=sorted(SCHEDULES), default="tuned",
+                        help="alpha table when --alpha is not given: the reset table or the published one")
+    parser.add_argument("--adapt", action="store_true", help="adaptive coefficient, alpha in normalized units")
+    parser.add_argument("--ideal", action=argparse.BooleanOptionalAction, default=None,
+                        help="also run the ideal adaptive float model (default with --adapt)")
     parser.add_argument("--no-float", dest="float", action="store_false", help="run the fixed-point model only")
     parser.add_argument("--sweep", action="store_true", help="find the 1e-5 points of both models")
     parser.add_argument("--start", type=float, default=3.0)
@@ -254,6 +278,8 @@ def main():
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "model"))
     args = parser.parse_args()
 
+    if args.ideal is None:
+        args.ideal = args.adapt
     if args.scale is None:
         args.scale = awgn.default_scale(args.q)
     args.work_dir = os.path.join(args.build_dir, "ber")
