@@ -1,9 +1,10 @@
 // We form W, V and D for m positions a cycle from the band's R', its old D and
 // the select result in the half of the double buffer that belongs to this
 // band. W comes from the first competitor that differs from the decision at a
-// position, or from beta where none does, and V is W scaled by alpha/16,
-// rounded half up and saturated. The band's changed and codeword flags come
-// with its last word.
+// position, or from beta where none does, and V is W scaled by the effective
+// coefficient A/128, rounded half up and saturated. The band's changed and
+// codeword flags come with its last word, and for an adaptive band every word
+// also carries its |W| sum and beta count.
 `include "ekt_defs.vh"
 
 module ekt_emit (
@@ -19,7 +20,8 @@ module ekt_emit (
     result_pick,
     result_delta,
     result_shortening,
-    result_alpha,
+    result_coef,
+    result_adapt,
     result_beta,
     out_valid,
     out_first,
@@ -27,6 +29,8 @@ module ekt_emit (
     out_v,
     out_d,
     out_w,
+    out_wsum,
+    out_bcount,
     out_codeword,
     out_changed
 );
@@ -41,10 +45,13 @@ module ekt_emit (
   localparam integer SUB_W = POS_W - TILE_W;
   localparam integer NCOMP = `EKT_NCOMP;
   localparam integer ABS_W = W_W - 1;
-  localparam integer PROD_W = `EKT_ALPHA_W + ABS_W;
+  localparam integer COEF_W = `EKT_COEF_W;
+  localparam integer SHIFT = `EKT_COEF_SHIFT;
+  localparam integer PROD_W = COEF_W + ABS_W;
+  localparam integer SCALED_W = PROD_W - SHIFT;
   localparam integer STAGES = 4;
-  localparam [PROD_W-1:0] ROUND_HALF = 8;
-  localparam [PROD_W-5:0] VMAX_WIDE = {{(PROD_W - 4 - Q) {1'b0}}, {Q{1'b1}}};
+  localparam [PROD_W-1:0] ROUND_HALF = 1 << (SHIFT - 1);
+  localparam [SCALED_W-1:0] VMAX_WIDE = {{(SCALED_W - Q) {1'b0}}, {Q{1'b1}}};
   localparam [V_W-1:0] VMAX_V = {1'b0, {Q{1'b1}}};
 
   input wire clk;
@@ -59,7 +66,8 @@ module ekt_emit (
   input wire [2*2*N-1:0] result_pick;
   input wire [2*NCOMP*MET_W-1:0] result_delta;
   input wire [2*`EKT_SHORT_W-1:0] result_shortening;
-  input wire [2*`EKT_ALPHA_W-1:0] result_alpha;
+  input wire [2*COEF_W-1:0] result_coef;
+  input wire [1:0] result_adapt;
   input wire [2*BETA_W-1:0] result_beta;
   output wire out_valid;
   output wire out_first;
@@ -67,6 +75,8 @@ module ekt_emit (
   output wire [MPAR*V_W-1:0] out_v;
   output wire [MPAR-1:0] out_d;
   output wire [MPAR*W_W-1:0] out_w;
+  output wire [LANE_SUM_W-1:0] out_wsum;
+  output wire [LANE_CNT_W-1:0] out_bcount;
   output wire out_codeword;
   output wire out_changed;
 
@@ -120,6 +130,7 @@ module ekt_emit (
 
   // Decision bit and the W terms
   wire has;
+  wire adapt;
   wire [`EKT_SHORT_W-1:0] shortening;
   wire [BETA_W-1:0] beta;
   wire [NCOMP*MET_W-1:0] deltas;
@@ -127,6 +138,8 @@ module ekt_emit (
   wire [2*MPAR-1:0] pick_slice;
   reg [MPAR-1:0] decision;
   reg [MPAR-1:0] shortened;
+  reg [MPAR-1:0] competitor;
+  reg [MPAR-1:0] beta_count;
   reg [MPAR*W_W-1:0] base;
   reg [MPAR*RP_W-1:0] reliability;
   reg [W_W-1:0] term;
@@ -134,6 +147,7 @@ module ekt_emit (
   reg [POS_W-1:0] position;
 
   assign has = result_has[read_sel_reg];
+  assign adapt = result_adapt[read_sel_reg];
   assign shortening = result_shortening[read_sel_reg*`EKT_SHORT_W+:`EKT_SHORT_W];
   assign beta = result_beta[read_sel_reg*BETA_W+:BETA_W];
   assign deltas = result_delta[read_sel_reg*NCOMP*MET_W+:NCOMP*MET_W];
@@ -148,6 +162,8 @@ module ekt_emit (
       pick = pick_slice[2*i+:2];
       decision[i] = rp_reg[i*RP_W+RP_W-1] ^ (has & mask_slice[i]);
       shortened[i] = position < {1'b0, shortening};
+      competitor[i] = adapt & has & ~shortened[i] & (pick != 2'd0);
+      beta_count[i] = adapt & has & ~shortened[i] & (pick == 2'd0);
       if (!has) begin
         term = {W_W{1'b0}};
       end else if (pick == 2'd0) begin
@@ -172,9 +188,11 @@ module ekt_emit (
   reg [MPAR*RP_W-1:0] reliability_reg;
   reg [MPAR-1:0] decision1_reg;
   reg [MPAR-1:0] shortened1_reg;
+  reg [MPAR-1:0] competitor1_reg;
+  reg [MPAR-1:0] beta_count1_reg;
   reg [MPAR-1:0] dold1_reg;
   reg has1_reg;
-  reg [`EKT_ALPHA_W-1:0] alpha1_reg;
+  reg [COEF_W-1:0] coef1_reg;
 
   always @(posedge clk_gated) begin
     if (stage_valid_reg[0]) begin
@@ -182,9 +200,11 @@ module ekt_emit (
       reliability_reg <= reliability;
       decision1_reg <= decision;
       shortened1_reg <= shortened;
+      competitor1_reg <= competitor;
+      beta_count1_reg <= beta_count;
       dold1_reg <= dold0_reg;
       has1_reg <= has;
-      alpha1_reg <= result_alpha[read_sel_reg*`EKT_ALPHA_W+:`EKT_ALPHA_W];
+      coef1_reg <= result_coef[read_sel_reg*COEF_W+:COEF_W];
     end
   end
 
@@ -210,9 +230,11 @@ module ekt_emit (
   reg [MPAR*ABS_W-1:0] abs2_reg;
   reg [MPAR-1:0] decision2_reg;
   reg [MPAR-1:0] shortened2_reg;
+  reg [MPAR-1:0] competitor2_reg;
+  reg [MPAR-1:0] beta_count2_reg;
   reg [MPAR-1:0] dold2_reg;
   reg has2_reg;
-  reg [`EKT_ALPHA_W-1:0] alpha2_reg;
+  reg [COEF_W-1:0] coef2_reg;
 
   always @(posedge clk_gated) begin
     if (stage_valid_reg[1]) begin
@@ -220,20 +242,38 @@ module ekt_emit (
       abs2_reg <= abs_next;
       decision2_reg <= decision1_reg;
       shortened2_reg <= shortened1_reg;
+      competitor2_reg <= competitor1_reg;
+      beta_count2_reg <= beta_count1_reg;
       dold2_reg <= dold1_reg;
       has2_reg <= has1_reg;
-      alpha2_reg <= alpha1_reg;
+      coef2_reg <= coef1_reg;
     end
   end
 
-  // Scale by alpha
+  // Scale by A
   reg [MPAR*PROD_W-1:0] product_next;
 
-  always @(*) begin : alpha_scale
+  always @(*) begin : coef_scale
     integer i;
     for (i = 0; i < MPAR; i = i + 1) begin
-      product_next[i*PROD_W+:PROD_W] = {{ABS_W{1'b0}}, alpha2_reg} *
-          {{`EKT_ALPHA_W{1'b0}}, abs2_reg[i*ABS_W+:ABS_W]} + ROUND_HALF;
+      product_next[i*PROD_W+:PROD_W] = {{ABS_W{1'b0}}, coef2_reg} *
+          {{COEF_W{1'b0}}, abs2_reg[i*ABS_W+:ABS_W]} + ROUND_HALF;
+    end
+  end
+
+  // Word statistics. The flags are clear for bands with ADAPT clear, so the
+  // adder inputs stay at zero and the trees do not toggle.
+  reg [LANE_SUM_W-1:0] wsum_next;
+  reg [LANE_CNT_W-1:0] bcount_next;
+
+  always @(*) begin : word_statistics
+    integer i;
+    wsum_next   = {LANE_SUM_W{1'b0}};
+    bcount_next = {LANE_CNT_W{1'b0}};
+    for (i = 0; i < MPAR; i = i + 1) begin
+      wsum_next = wsum_next +
+          {{(LANE_SUM_W - ABS_W) {1'b0}}, abs2_reg[i*ABS_W+:ABS_W] & {ABS_W{competitor2_reg[i]}}};
+      bcount_next = bcount_next + {{(LANE_CNT_W - 1) {1'b0}}, beta_count2_reg[i]};
     end
   end
 
@@ -243,6 +283,8 @@ module ekt_emit (
   reg [MPAR-1:0] shortened3_reg;
   reg [MPAR-1:0] dold3_reg;
   reg has3_reg;
+  reg [LANE_SUM_W-1:0] wsum3_reg;
+  reg [LANE_CNT_W-1:0] bcount3_reg;
 
   always @(posedge clk_gated) begin
     if (stage_valid_reg[2]) begin
@@ -252,19 +294,21 @@ module ekt_emit (
       shortened3_reg <= shortened2_reg;
       dold3_reg <= dold2_reg;
       has3_reg <= has2_reg;
+      wsum3_reg <= wsum_next;
+      bcount3_reg <= bcount_next;
     end
   end
 
   // Saturate, sign and write-back values
   reg [MPAR*V_W-1:0] v_next;
   reg [MPAR-1:0] d_next;
-  reg [PROD_W-5:0] scaled;
+  reg [SCALED_W-1:0] scaled;
   reg [V_W-1:0] magnitude;
 
   always @(*) begin : write_back
     integer i;
     for (i = 0; i < MPAR; i = i + 1) begin
-      scaled = product_reg[i*PROD_W+4+:PROD_W-4];
+      scaled = product_reg[i*PROD_W+SHIFT+:SCALED_W];
       magnitude = (scaled > VMAX_WIDE) ? VMAX_V : scaled[V_W-1:0];
       if (shortened3_reg[i]) begin
         v_next[i*V_W+:V_W] = {V_W{1'b0}};
@@ -279,6 +323,8 @@ module ekt_emit (
   reg [MPAR*V_W-1:0] v_reg;
   reg [MPAR-1:0] d_reg;
   reg [MPAR*W_W-1:0] w4_reg;
+  reg [LANE_SUM_W-1:0] wsum4_reg;
+  reg [LANE_CNT_W-1:0] bcount4_reg;
   reg codeword_reg;
   reg changed_reg;
 
@@ -287,6 +333,8 @@ module ekt_emit (
       v_reg <= v_next;
       d_reg <= d_next;
       w4_reg <= w3_reg;
+      wsum4_reg <= wsum3_reg;
+      bcount4_reg <= bcount3_reg;
       codeword_reg <= has3_reg;
       changed_reg <= (changed_reg & ~stage_first_reg[3]) | (d_next != dold3_reg);
     end
@@ -298,6 +346,9 @@ module ekt_emit (
   assign out_v = v_reg;
   assign out_d = d_reg;
   assign out_w = w4_reg;
+  // Statistics read zero between words, so the engine can add them unqualified
+  assign out_wsum = wsum4_reg & {LANE_SUM_W{out_valid}};
+  assign out_bcount = bcount4_reg & {LANE_CNT_W{out_valid}};
   assign out_codeword = codeword_reg;
   assign out_changed = changed_reg;
 

@@ -23,6 +23,8 @@ module ekt_lane (
     out_v,
     out_d,
     out_w,
+    out_wsum,
+    out_bcount,
     out_codeword,
     out_changed,
     gate_rcv_en,
@@ -64,6 +66,8 @@ module ekt_lane (
   output wire [MPAR*V_W-1:0] out_v;
   output wire [MPAR-1:0] out_d;
   output wire [MPAR*W_W-1:0] out_w;
+  output wire [LANE_SUM_W-1:0] out_wsum;
+  output wire [LANE_CNT_W-1:0] out_bcount;
   output wire out_codeword;
   output wire out_changed;
   output wire gate_rcv_en;
@@ -117,7 +121,8 @@ module ekt_lane (
   wire [NLEAST*MAG_W-1:0] ctx_least_mag;
   wire ctx_parity;
   wire [`EKT_SHORT_W-1:0] ctx_shortening;
-  wire [`EKT_ALPHA_W-1:0] ctx_alpha;
+  wire [`EKT_COEF_W-1:0] ctx_coef;
+  wire ctx_adapt;
   wire [BETA_W-1:0] ctx_beta;
   wire [BANK_W-1:0] mag_rd_bank;
   wire [NCOMP*POS_W-1:0] mag_rd_pos;
@@ -152,7 +157,8 @@ module ekt_lane (
       .ctx_least_mag  (ctx_least_mag),
       .ctx_parity     (ctx_parity),
       .ctx_shortening (ctx_shortening),
-      .ctx_alpha      (ctx_alpha),
+      .ctx_coef       (ctx_coef),
+      .ctx_adapt      (ctx_adapt),
       .ctx_beta       (ctx_beta),
       .mag_rd_bank    (mag_rd_bank),
       .mag_rd_pos     (mag_rd_pos),
@@ -193,7 +199,8 @@ module ekt_lane (
   wire [2*2*N-1:0] result_pick;
   wire [2*NCOMP*MET_W-1:0] result_delta;
   wire [2*`EKT_SHORT_W-1:0] result_shortening;
-  wire [2*`EKT_ALPHA_W-1:0] result_alpha;
+  wire [2*`EKT_COEF_W-1:0] result_coef;
+  wire [1:0] result_adapt;
   wire [2*BETA_W-1:0] result_beta;
 
   ekt_select #(
@@ -217,7 +224,8 @@ module ekt_lane (
       .ctx_least_mag    (ctx_least_mag),
       .ctx_parity       (ctx_parity),
       .ctx_shortening   (ctx_shortening),
-      .ctx_alpha        (ctx_alpha),
+      .ctx_coef         (ctx_coef),
+      .ctx_adapt        (ctx_adapt),
       .ctx_beta         (ctx_beta),
       .mag_rd_bank      (mag_rd_bank),
       .mag_rd_pos       (mag_rd_pos),
@@ -228,7 +236,8 @@ module ekt_lane (
       .result_pick      (result_pick),
       .result_delta     (result_delta),
       .result_shortening(result_shortening),
-      .result_alpha     (result_alpha),
+      .result_coef      (result_coef),
+      .result_adapt     (result_adapt),
       .result_beta      (result_beta)
   );
 
@@ -249,7 +258,8 @@ module ekt_lane (
       .result_pick      (result_pick),
       .result_delta     (result_delta),
       .result_shortening(result_shortening),
-      .result_alpha     (result_alpha),
+      .result_coef      (result_coef),
+      .result_adapt     (result_adapt),
       .result_beta      (result_beta),
       .out_valid        (out_valid),
       .out_first        (out_first),
@@ -257,6 +267,8 @@ module ekt_lane (
       .out_v            (out_v),
       .out_d            (out_d),
       .out_w            (out_w),
+      .out_wsum         (out_wsum),
+      .out_bcount       (out_bcount),
       .out_codeword     (out_codeword),
       .out_changed      (out_changed)
   );

@@ -29,7 +29,8 @@ module ekt_receive (
     ctx_least_mag,
     ctx_parity,
     ctx_shortening,
-    ctx_alpha,
+    ctx_coef,
+    ctx_adapt,
     ctx_beta,
     mag_rd_bank,
     mag_rd_pos,
@@ -77,7 +78,8 @@ module ekt_receive (
   output wire [NLEAST*MAG_W-1:0] ctx_least_mag;
   output wire ctx_parity;
   output wire [`EKT_SHORT_W-1:0] ctx_shortening;
-  output wire [`EKT_ALPHA_W-1:0] ctx_alpha;
+  output wire [`EKT_COEF_W-1:0] ctx_coef;
+  output wire ctx_adapt;
   output wire [BETA_W-1:0] ctx_beta;
   input wire [BANK_W-1:0] mag_rd_bank;
   input wire [`EKT_NCOMP*POS_W-1:0] mag_rd_pos;
@@ -381,7 +383,8 @@ module ekt_receive (
   reg [NLEAST*MAG_W-1:0] ctx_mag_mem[0:NBANK-1];
   reg ctx_parity_mem[0:NBANK-1];
   reg [`EKT_SHORT_W-1:0] ctx_shortening_mem[0:NBANK-1];
-  reg [`EKT_ALPHA_W-1:0] ctx_alpha_mem[0:NBANK-1];
+  reg [`EKT_COEF_W-1:0] ctx_coef_mem[0:NBANK-1];
+  reg ctx_adapt_mem[0:NBANK-1];
   reg [BETA_W-1:0] ctx_beta_mem[0:NBANK-1];
 
   always @(posedge clk_gated) begin
@@ -390,7 +393,8 @@ module ekt_receive (
       ctx_mag_mem[band_bank] <= least_mag;
       ctx_parity_mem[band_bank] <= band_info[BI_PAR_BIT];
       ctx_shortening_mem[band_bank] <= band_info[BI_SHORT_LSB+:`EKT_SHORT_W];
-      ctx_alpha_mem[band_bank] <= band_info[BI_ALPHA_LSB+:`EKT_ALPHA_W];
+      ctx_coef_mem[band_bank] <= band_info[BI_COEF_LSB+:`EKT_COEF_W];
+      ctx_adapt_mem[band_bank] <= band_info[BI_ADAPT_BIT];
       ctx_beta_mem[band_bank] <= band_info[BI_BETA_LSB+:BETA_W];
     end
   end
@@ -399,7 +403,8 @@ module ekt_receive (
   assign ctx_least_mag = ctx_mag_mem[ctx_rd_bank];
   assign ctx_parity = ctx_parity_mem[ctx_rd_bank];
   assign ctx_shortening = ctx_shortening_mem[ctx_rd_bank];
-  assign ctx_alpha = ctx_alpha_mem[ctx_rd_bank];
+  assign ctx_coef = ctx_coef_mem[ctx_rd_bank];
+  assign ctx_adapt = ctx_adapt_mem[ctx_rd_bank];
   assign ctx_beta = ctx_beta_mem[ctx_rd_bank];
 
 endmodule

@@ -23,7 +23,8 @@ module ekt_select (
     ctx_least_mag,
     ctx_parity,
     ctx_shortening,
-    ctx_alpha,
+    ctx_coef,
+    ctx_adapt,
     ctx_beta,
     mag_rd_bank,
     mag_rd_pos,
@@ -34,7 +35,8 @@ module ekt_select (
     result_pick,
     result_delta,
     result_shortening,
-    result_alpha,
+    result_coef,
+    result_adapt,
     result_beta
 );
 
@@ -71,7 +73,8 @@ module ekt_select (
   input wire [NLEAST*MAG_W-1:0] ctx_least_mag;
   input wire ctx_parity;
   input wire [`EKT_SHORT_W-1:0] ctx_shortening;
-  input wire [`EKT_ALPHA_W-1:0] ctx_alpha;
+  input wire [`EKT_COEF_W-1:0] ctx_coef;
+  input wire ctx_adapt;
   input wire [BETA_W-1:0] ctx_beta;
   output wire [BANK_W-1:0] mag_rd_bank;
   output wire [NCOMP*POS_W-1:0] mag_rd_pos;
@@ -82,7 +85,8 @@ module ekt_select (
   output wire [2*2*N-1:0] result_pick;
   output wire [2*NCOMP*MET_W-1:0] result_delta;
   output wire [2*`EKT_SHORT_W-1:0] result_shortening;
-  output wire [2*`EKT_ALPHA_W-1:0] result_alpha;
+  output wire [2*`EKT_COEF_W-1:0] result_coef;
+  output wire [1:0] result_adapt;
   output wire [2*BETA_W-1:0] result_beta;
 
   // Bank index, delayed to the cycle before the first candidate
@@ -155,10 +159,12 @@ module ekt_select (
   reg work_parity_reg;
   reg [BANK_W-1:0] work_bank_reg;
   reg [`EKT_SHORT_W-1:0] work_shortening_reg;
-  reg [`EKT_ALPHA_W-1:0] work_alpha_reg;
+  reg [`EKT_COEF_W-1:0] work_coef_reg;
+  reg work_adapt_reg;
   reg [BETA_W-1:0] work_beta_reg;
   reg [`EKT_SHORT_W-1:0] tail_shortening_reg;
-  reg [`EKT_ALPHA_W-1:0] tail_alpha_reg;
+  reg [`EKT_COEF_W-1:0] tail_coef_reg;
+  reg tail_adapt_reg;
   reg [BETA_W-1:0] tail_beta_reg;
 
   // We keep the fields emit needs apart until the handoff, because the next
@@ -170,12 +176,14 @@ module ekt_select (
       work_parity_reg <= ctx_parity;
       work_bank_reg <= ctx_rd_bank;
       work_shortening_reg <= ctx_shortening;
-      work_alpha_reg <= ctx_alpha;
+      work_coef_reg <= ctx_coef;
+      work_adapt_reg <= ctx_adapt;
       work_beta_reg <= ctx_beta;
     end
     if (cand_last) begin
       tail_shortening_reg <= work_shortening_reg;
-      tail_alpha_reg <= work_alpha_reg;
+      tail_coef_reg <= work_coef_reg;
+      tail_adapt_reg <= work_adapt_reg;
       tail_beta_reg <= work_beta_reg;
     end
   end
@@ -405,7 +413,8 @@ module ekt_select (
   reg [2*N-1:0] pick_reg[0:1];
   reg [NCOMP*MET_W-1:0] delta_reg[0:1];
   reg [`EKT_SHORT_W-1:0] shortening_reg[0:1];
-  reg [`EKT_ALPHA_W-1:0] alpha_reg[0:1];
+  reg [`EKT_COEF_W-1:0] coef_reg[0:1];
+  reg adapt_reg[0:1];
   reg [BETA_W-1:0] beta_reg[0:1];
 
   always @(posedge clk_gated) begin
@@ -415,7 +424,8 @@ module ekt_select (
       pick_reg[write_sel_reg] <= pick;
       delta_reg[write_sel_reg] <= delta;
       shortening_reg[write_sel_reg] <= tail_shortening_reg;
-      alpha_reg[write_sel_reg] <= tail_alpha_reg;
+      coef_reg[write_sel_reg] <= tail_coef_reg;
+      adapt_reg[write_sel_reg] <= tail_adapt_reg;
       beta_reg[write_sel_reg] <= tail_beta_reg;
     end
   end
@@ -425,7 +435,8 @@ module ekt_select (
   assign result_pick = {pick_reg[1], pick_reg[0]};
   assign result_delta = {delta_reg[1], delta_reg[0]};
   assign result_shortening = {shortening_reg[1], shortening_reg[0]};
-  assign result_alpha = {alpha_reg[1], alpha_reg[0]};
+  assign result_coef = {coef_reg[1], coef_reg[0]};
+  assign result_adapt = {adapt_reg[1], adapt_reg[0]};
   assign result_beta = {beta_reg[1], beta_reg[0]};
 
 endmodule

@@ -1,4 +1,4 @@
-// F, W and V of every emitted position against exact arithmetic
+// F, W, V and the word statistics of every emitted word against exact arithmetic
 `include "ekt_defs.vh"
 
 module ekt_emit_checker #(
@@ -8,7 +8,10 @@ module ekt_emit_checker #(
     clk,
     rst_n,
     stage_valid,
+    word,
     has,
+    adapt,
+    shortening,
     pick_slice,
     beta,
     deltas,
@@ -18,21 +21,28 @@ module ekt_emit_checker #(
     reliability_reg,
     w2_reg,
     abs2_reg,
-    alpha2_reg,
+    coef2_reg,
     shortened2_reg,
-    v_reg
+    competitor2_reg,
+    beta_count2_reg,
+    v_reg,
+    out_wsum,
+    out_bcount
 );
 
   `include "ekt_params.vh"
 
   localparam integer NCOMP = `EKT_NCOMP;
-  localparam integer ALPHA_W = `EKT_ALPHA_W;
+  localparam integer COEF_W = `EKT_COEF_W;
   localparam integer ABS_W = W_W - 1;
 
   input wire clk;
   input wire rst_n;
   input wire [4:0] stage_valid;
+  input wire [TILE_W-1:0] word;
   input wire has;
+  input wire adapt;
+  input wire [`EKT_SHORT_W-1:0] shortening;
   input wire [2*MPAR-1:0] pick_slice;
   input wire [BETA_W-1:0] beta;
   input wire [NCOMP*MET_W-1:0] deltas;
@@ -42,12 +52,24 @@ module ekt_emit_checker #(
   input wire [MPAR*RP_W-1:0] reliability_reg;
   input wire [MPAR*W_W-1:0] w2_reg;
   input wire [MPAR*ABS_W-1:0] abs2_reg;
-  input wire [ALPHA_W-1:0] alpha2_reg;
+  input wire [COEF_W-1:0] coef2_reg;
   input wire [MPAR-1:0] shortened2_reg;
+  input wire [MPAR-1:0] competitor2_reg;
+  input wire [MPAR-1:0] beta_count2_reg;
   input wire [MPAR*V_W-1:0] v_reg;
+  input wire [LANE_SUM_W-1:0] out_wsum;
+  input wire [LANE_CNT_W-1:0] out_bcount;
 
   function automatic int signed_field(input logic [31:0] value, input int width);
     return (value[width-1] && width < 32) ? int'(value) - (1 << width) : int'(value);
+  endfunction
+
+  // Magnitude scaled by A / 128, rounded half up and saturated at VMAX
+  function automatic int coef_scale(input int coef, input int magnitude, output bit saturated);
+    int product;
+    product   = (coef * magnitude + 64) >> 7;
+    saturated = product > VMAX;
+    return saturated ? VMAX : product;
   endfunction
 
   // Exact values, one pipeline stage behind the design's registers
@@ -58,6 +80,14 @@ module ekt_emit_checker #(
   int v_exact4[MPAR];
   logic [MPAR-1:0] beta_path1;
   logic [MPAR-1:0] beta_path2;
+  logic [MPAR-1:0] counted1;
+  logic [MPAR-1:0] counted2;
+  logic adapt1;
+  logic adapt2;
+  int wsum_exact3;
+  int wsum_exact4;
+  int bcount_exact3;
+  int bcount_exact4;
   logic decoded_saturated3;
   logic beta_saturated3;
   logic decoded_saturated4;
@@ -73,25 +103,37 @@ module ekt_emit_checker #(
         f_exact[i] <= decision[i] ? -term : term;
         r_exact[i] <= (has && pick != 0) ? signed_field(32'(rp_reg[i*RP_W+:RP_W]), RP_W) : 0;
         beta_path1[i] <= has && (pick == 0);
+        counted1[i] <= has && (int'(word) * MPAR + i >= int'(shortening));
       end
+      adapt1 <= adapt;
     end
 
     if (stage_valid[1]) begin
       for (int i = 0; i < MPAR; i++) w_exact[i] <= f_exact[i] - r_exact[i];
       beta_path2 <= beta_path1;
+      counted2 <= counted1;
+      adapt2 <= adapt1;
     end
 
     if (stage_valid[2]) begin
       logic decoded_saturated;
       logic beta_saturated;
+      int   wsum;
+      int   bcount;
       decoded_saturated = 1'b0;
       beta_saturated = 1'b0;
+      wsum = 0;
+      bcount = 0;
       for (int i = 0; i < MPAR; i++) begin
         int magnitude;
         int scaled;
         bit saturated;
         magnitude = (w_exact[i] < 0) ? -w_exact[i] : w_exact[i];
-        scaled = ekt_check_pkg::alpha_scale(int'(alpha2_reg), magnitude, VMAX, saturated);
+        scaled = coef_scale(int'(coef2_reg), magnitude, saturated);
+        if (adapt2 && counted2[i]) begin
+          if (beta_path2[i]) bcount++;
+          else wsum += magnitude;
+        end
         if (!shortened2_reg[i] && saturated) begin
           if (beta_path2[i]) beta_saturated = 1'b1;
           else decoded_saturated = 1'b1;
@@ -100,12 +142,16 @@ module ekt_emit_checker #(
       end
       decoded_saturated3 <= decoded_saturated;
       beta_saturated3 <= beta_saturated;
+      wsum_exact3 <= wsum;
+      bcount_exact3 <= bcount;
     end
 
     if (stage_valid[3]) begin
       v_exact4 <= v_exact3;
       decoded_saturated4 <= decoded_saturated3;
       beta_saturated4 <= beta_saturated3;
+      wsum_exact4 <= wsum_exact3;
+      bcount_exact4 <= bcount_exact3;
     end
   end
 
@@ -136,16 +182,38 @@ module ekt_emit_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid[2] |-> w_match)
   else $error("emit: W %h, |W| %h off the exact difference", w2_reg, abs2_reg);
 
-  // V = sign(W) min(VMAX, (alpha |W| + 8) >> 4), zero where shortened
+  // V = sign(W) min(VMAX, (A |W| + 64) >> 7), zero where shortened
   a_emit_v_saturated :
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid[4] |-> v_match)
   else $error("emit: V %h off the saturated exact value", v_reg);
+
+  // |W| sum over competitor positions and beta count, unshortened only
+  a_emit_stat_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid[4] |-> int'(out_wsum) == wsum_exact4 && int'(out_bcount) == bcount_exact4)
+  else
+    $error(
+        "emit: word statistics %0d %0d, exact %0d %0d",
+        out_wsum,
+        out_bcount,
+        wsum_exact4,
+        bcount_exact4
+    );
+
+  // The statistics adders see zeros for a band with ADAPT clear
+  a_emit_stat_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid[2] && !adapt2 |-> competitor2_reg == '0 && beta_count2_reg == '0);
 
   c_emit_v_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) stage_valid[4] && decoded_saturated4);
 
   c_beta_v_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) stage_valid[4] && beta_saturated4);
+
+  c_emit_stat_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      stage_valid[4] && wsum_exact4 > 0 && bcount_exact4 > 0);
 
 endmodule
 
@@ -156,7 +224,10 @@ bind ekt_emit ekt_emit_checker #(
     .clk            (clk),
     .rst_n          (rst_n),
     .stage_valid    (stage_valid_reg),
+    .word           (word_reg),
     .has            (has),
+    .adapt          (adapt),
+    .shortening     (shortening),
     .pick_slice     (pick_slice),
     .beta           (beta),
     .deltas         (deltas),
@@ -166,7 +237,11 @@ bind ekt_emit ekt_emit_checker #(
     .reliability_reg(reliability_reg),
     .w2_reg         (w2_reg),
     .abs2_reg       (abs2_reg),
-    .alpha2_reg     (alpha2_reg),
+    .coef2_reg      (coef2_reg),
     .shortened2_reg (shortened2_reg),
-    .v_reg          (v_reg)
+    .competitor2_reg(competitor2_reg),
+    .beta_count2_reg(beta_count2_reg),
+    .v_reg          (v_reg),
+    .out_wsum       (out_wsum),
+    .out_bcount     (out_bcount)
 );

@@ -1,4 +1,4 @@
-// Lane band handshakes, schedule and magnitude bank rotation
+// Lane band handshakes, schedule, word statistics and magnitude bank rotation
 `include "ekt_defs.vh"
 
 module ekt_lane_checker #(
@@ -12,10 +12,12 @@ module ekt_lane_checker #(
     input wire rcv_valid,
     input wire rcv_first,
     input wire rcv_last,
+    input wire rcv_adapt,
     input wire emit_valid,
     input wire out_valid,
     input wire out_first,
     input wire out_last,
+    input wire out_stat_zero,
     input wire gate_rcv_en,
     input wire gate_proc_en,
     input wire gate_emit_en,
@@ -101,6 +103,34 @@ module ekt_lane_checker #(
   a_out_marks :
   assert property (@(posedge clk) disable iff (!rst_n) (out_first || out_last) |-> out_valid);
 
+  // Word statistics only for adaptive bands, and only with a word
+  logic band_adapt[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      band_adapt.delete();
+    end else begin
+      if (out_valid && out_last && band_adapt.size() != 0) void'(band_adapt.pop_front());
+      if (rcv_valid && rcv_first) band_adapt.push_back(rcv_adapt);
+    end
+  end
+
+  a_stat_idle_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_valid |-> out_stat_zero)
+  else $error("lane: word statistics not zero without a word");
+
+  a_stat_adapt_clear_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && band_adapt.size() != 0 && !band_adapt[0] |-> out_stat_zero)
+  else $error("lane: word statistics not zero for a band with ADAPT clear");
+
+  a_stat_band_known :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> band_adapt.size() != 0);
+
+  c_stat_adaptive_word :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_valid && band_adapt.size() != 0 && band_adapt[0] && !out_stat_zero);
+
   // Algebraic results on time and in pattern order
   a_alg_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,23 +197,25 @@ bind ekt_lane ekt_lane_checker #(
     .NBANK    (NBANK),
     .BANK_W   (BANK_W)
 ) u_lane_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .rcv_valid   (rcv_valid),
-    .rcv_first   (rcv_first),
-    .rcv_last    (rcv_last),
-    .emit_valid  (emit_valid),
-    .out_valid   (out_valid),
-    .out_first   (out_first),
-    .out_last    (out_last),
-    .gate_rcv_en (gate_rcv_en),
-    .gate_proc_en(gate_proc_en),
-    .gate_emit_en(gate_emit_en),
-    .band_start  (band_start),
-    .cand_valid  (cand_valid),
-    .cand_pattern(cand_pattern),
-    .mag_wr_en   (u_receive.mag_wr_en),
-    .mag_wr_bank (u_receive.mag_wr_bank),
-    .mag_wr_first(u_receive.mag_wr_word == 0),
-    .mag_rd_bank (mag_rd_bank)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .rcv_valid    (rcv_valid),
+    .rcv_first    (rcv_first),
+    .rcv_last     (rcv_last),
+    .rcv_adapt    (rcv_info[BI_ADAPT_BIT]),
+    .emit_valid   (emit_valid),
+    .out_valid    (out_valid),
+    .out_first    (out_first),
+    .out_last     (out_last),
+    .out_stat_zero(out_wsum == '0 && out_bcount == '0),
+    .gate_rcv_en  (gate_rcv_en),
+    .gate_proc_en (gate_proc_en),
+    .gate_emit_en (gate_emit_en),
+    .band_start   (band_start),
+    .cand_valid   (cand_valid),
+    .cand_pattern (cand_pattern),
+    .mag_wr_en    (u_receive.mag_wr_en),
+    .mag_wr_bank  (u_receive.mag_wr_bank),
+    .mag_wr_first (u_receive.mag_wr_word == 0),
+    .mag_rd_bank  (mag_rd_bank)
 );

@@ -27,6 +27,8 @@ package lane_tb_pkg;
     int code;
     int shortening;
     int alpha;
+    int coef;
+    bit adapt;
     int beta;
     int rp[NPOS];
     bit dold[NPOS];
@@ -56,6 +58,10 @@ package lane_tb_pkg;
     int ncomp;
     int decision;
 
+    // Where W comes from a competitor and where from beta
+    bit from_competitor[NPOS];
+    bit from_beta[NPOS];
+
     function new(int index, string kind, int q, int code, int shortening);
       this.index = index;
       this.kind = kind;
@@ -65,8 +71,8 @@ package lane_tb_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("band %0d (%s) code %0d s %0d alpha %0d beta %0d least {%0d %0d %0d %0d %0d}", index, kind, code, shortening,
-                       alpha, beta, least[0], least[1], least[2], least[3], least[4]);
+      return $sformatf("band %0d (%s) code %0d s %0d alpha %0d A %0d adapt %0d beta %0d least {%0d %0d %0d %0d %0d}", index, kind,
+                       code, shortening, alpha, coef, adapt, beta, least[0], least[1], least[2], least[3], least[4]);
     endfunction
 
     // Five least reliable, lower position first on ties
@@ -150,11 +156,22 @@ package lane_tb_pkg;
       return {text, " }"};
     endfunction
 
-    // alpha x W / 16 rounded half up, saturated, with the sign of W
+    // A x W / 128 rounded half up, saturated, with the sign of W
     function int scale(int extrinsic, int vmax);
-      int size = (alpha * magnitude(extrinsic) + 8) >> 4;
+      int size = (coef * magnitude(extrinsic) + 64) >> 7;
       if (size > vmax) size = vmax;
       return extrinsic < 0 ? -size : size;
+    endfunction
+
+    // The word's |W| sum and beta count over its unshortened positions
+    function void word_statistics(int word, int mpar, output int wsum, output int bcount);
+      wsum   = 0;
+      bcount = 0;
+      for (int k = 0; k < mpar; k++) begin
+        int position = word * mpar + k;
+        if (position >= shortening && from_competitor[position]) wsum += magnitude(w[position]);
+        if (position >= shortening && from_beta[position]) bcount++;
+      end
     endfunction
 
     // Candidates, decision, soft output and write-back, against the model
@@ -207,6 +224,8 @@ package lane_tb_pkg;
           end
           if (competitor >= 0) wj = (metric[competitor] - metric[decided]) * pm(ref_d[j]) - rp[j];
           else wj = beta * pm(ref_d[j]);
+          from_competitor[j] = competitor >= 0;
+          from_beta[j] = competitor < 0;
         end
         ref_w[j] = wj;
         ref_v[j] = scale(wj, vmax);
@@ -256,6 +275,8 @@ package lane_tb_pkg;
         1: band.alpha = 16;
         default: band.alpha = $urandom_range(16, 0);
       endcase
+      band.coef  = 8 * band.alpha;
+      band.adapt = $urandom_range(1, 0);
       case ($urandom_range(9, 0))
         0: band.beta = 0;
         1: band.beta = (1 << (q + 1)) - 1;
@@ -514,6 +535,8 @@ package lane_tb_pkg;
     int largest_w = 0;
     int gate_open_cycles = 0;
     int resets = 0;
+    int adaptive = 0;
+    int stat_words = 0;
 
     function new(virtual lane_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif);
       this.vif = vif;
@@ -548,7 +571,8 @@ package lane_tb_pkg;
         vif.rcv_info[BI_PAR_BIT] = band.parity;
         vif.rcv_info[BI_CODE_LSB+:2] = 2'(band.code);
         vif.rcv_info[BI_SHORT_LSB+:6] = 6'(band.shortening);
-        vif.rcv_info[BI_ALPHA_LSB+:5] = 5'(band.alpha);
+        vif.rcv_info[BI_COEF_LSB+:`EKT_COEF_W] = `EKT_COEF_W'(band.coef);
+        vif.rcv_info[BI_ADAPT_BIT] = band.adapt;
         vif.rcv_info[BI_BETA_LSB+:BETA_W] = BETA_W'(band.beta);
       end else begin
         for (int i = 0; i < BAND_INFO_W; i++) vif.rcv_info[i] = 1'($urandom);
@@ -570,6 +594,7 @@ package lane_tb_pkg;
       if (band.ncomp == 3) three_competitors++;
       if (band.codeword && band.decision >= 12) late_decision++;
       if (band.changed) changed_words++;
+      if (band.adapt) adaptive++;
       foreach (band.w[j]) if (magnitude(band.w[j]) > largest_w) largest_w = magnitude(band.w[j]);
     endfunction
 
@@ -586,6 +611,15 @@ package lane_tb_pkg;
         if (got_w != band.w[position] || got_v != band.v[position] || got_d != int'(band.d[position]))
           fail($sformatf("%s position %0d: expected W %0d V %0d D %0d, got W %0d V %0d D %0d", where, position, band.w[position],
                          band.v[position], band.d[position], got_w, got_v, got_d));
+      end
+      begin
+        int wsum = 0;
+        int bcount = 0;
+        if (band.adapt) band.word_statistics(word, MPAR, wsum, bcount);
+        if (int'(vif.out_wsum) != wsum || int'(vif.out_bcount) != bcount)
+          fail($sformatf("%s: expected |W| sum %0d beta count %0d, got %0d %0d", where, wsum, bcount, vif.out_wsum,
+                         vif.out_bcount));
+        if (band.adapt && wsum > 0) stat_words++;
       end
       if (word == TILES - 1 && (vif.out_codeword !== band.codeword || vif.out_changed !== band.changed))
         fail($sformatf("%s: expected codeword %0d changed %0d, got %b %b", where, band.codeword, band.changed, vif.out_codeword,
@@ -604,6 +638,8 @@ package lane_tb_pkg;
         end
       end
       if (!expected && vif.out_valid !== 1'b0) fail($sformatf("cycle %0d: out_valid is %b with no word due", cycle, vif.out_valid));
+      if (!expected && (vif.out_wsum !== '0 || vif.out_bcount !== '0))
+        fail($sformatf("cycle %0d: word statistics %0d %0d with no word due", cycle, vif.out_wsum, vif.out_bcount));
 
       if (vif.gate_rcv_en || vif.gate_proc_en || vif.gate_emit_en) gate_open_cycles++;
       if (cycle > busy_until && cycle > quiet_until && !vif.test_en &&
@@ -686,8 +722,9 @@ package lane_tb_pkg;
     function string summary();
       return $sformatf({"%0d bands: %0d without candidate, %0d with beta only, %0d with three competitors, ",
                         "%0d decided by pattern 12 to 15, %0d changed, largest |W| %0d; %0d resets, ",
-                        "%0d cycles with a gate open"}, decoded, no_candidate, beta_only, three_competitors, late_decision,
-                       changed_words, largest_w, resets, gate_open_cycles);
+                        "%0d cycles with a gate open; %0d adaptive, %0d words with a |W| sum"}, decoded, no_candidate,
+                       beta_only, three_competitors, late_decision, changed_words, largest_w, resets, gate_open_cycles,
+                       adaptive, stat_words);
     endfunction
   endclass
 

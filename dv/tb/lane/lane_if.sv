@@ -27,6 +27,8 @@ interface lane_if #(
   logic [    MPAR*V_W-1:0]   out_v;
   logic [        MPAR-1:0]   out_d;
   logic [    MPAR*W_W-1:0]   out_w;
+  logic [  LANE_SUM_W-1:0]   out_wsum;
+  logic [  LANE_CNT_W-1:0]   out_bcount;
   logic                      out_codeword;
   logic                      out_changed;
 

@@ -40,6 +40,8 @@ module tb_lane #(
       .out_v(bus.out_v),
       .out_d(bus.out_d),
       .out_w(bus.out_w),
+      .out_wsum(bus.out_wsum),
+      .out_bcount(bus.out_bcount),
       .out_codeword(bus.out_codeword),
       .out_changed(bus.out_changed),
       .gate_rcv_en(bus.gate_rcv_en),
