@@ -117,7 +117,7 @@ package lane_tb_pkg;
         ekt_dpi_word_rprime(j, rp[j]);
         ekt_dpi_word_dold(j, int'(dold[j]));
       end
-      ekt_dpi_word_decode(q, code, shortening, beta, alpha);
+      ekt_dpi_word_decode_coef(q, code, shortening, beta, coef);
       for (int j = 0; j < NPOS; j++) begin
         w[j] = ekt_dpi_word_w(j);
         v[j] = ekt_dpi_word_v(j);
@@ -144,6 +144,23 @@ package lane_tb_pkg;
                          set_text(model_ok, model_nerr, model_errors), set_text(ref_ok[n], ref_nerr[n], ref_errors[n])));
       end
       check_soft_output(ref_ok, ref_nerr, ref_errors);
+      check_statistics();
+    endfunction
+
+    // Band totals of the word statistics against the model's S_C and N_B contributions
+    function void check_statistics();
+      int wsum = 0;
+      int bcount = 0;
+      for (int word = 0; word < NPOS; word++) begin
+        int word_wsum;
+        int word_bcount;
+        word_statistics(word, 1, word_wsum, word_bcount);
+        wsum += word_wsum;
+        bcount += word_bcount;
+      end
+      if (ekt_dpi_word_wsum() != wsum || ekt_dpi_word_bcount() != bcount)
+        fail($sformatf("%s: model |W| sum %0d beta count %0d, testbench reference %0d %0d", describe(), ekt_dpi_word_wsum(),
+                       ekt_dpi_word_bcount(), wsum, bcount));
     endfunction
 
     static function string set_text(bit ok, int nerr, int errors[3]);
@@ -161,6 +178,10 @@ package lane_tb_pkg;
       int size = (coef * magnitude(extrinsic) + 64) >> 7;
       if (size > vmax) size = vmax;
       return extrinsic < 0 ? -size : size;
+    endfunction
+
+    static function int min_vmax(int size, int vmax);
+      return size > vmax ? vmax : size;
     endfunction
 
     // The word's |W| sum and beta count over its unshortened positions
@@ -229,6 +250,8 @@ package lane_tb_pkg;
         end
         ref_w[j] = wj;
         ref_v[j] = scale(wj, vmax);
+        if (coef == 8 * alpha && magnitude(ref_v[j]) != min_vmax((alpha * magnitude(wj) + 8) >> 4, vmax))
+          fail($sformatf("%s position %0d: A = 8 alpha gives V %0d, the alpha rule does not", describe(), j, ref_v[j]));
         if (j < shortening) begin
           ref_v[j] = 0;
           ref_d[j] = 0;
@@ -251,6 +274,9 @@ package lane_tb_pkg;
     int q;
     int vmax;
     int count = 0;
+
+    // A drawn from 0 to 255 for half the bands, otherwise 8 x alpha
+    bit random_coef = 0;
 
     // Error probabilities in 1/1024
     int noise_levels[6] = '{0, 8, 24, 48, 96, 192};
@@ -275,7 +301,14 @@ package lane_tb_pkg;
         1: band.alpha = 16;
         default: band.alpha = $urandom_range(16, 0);
       endcase
-      band.coef  = 8 * band.alpha;
+      band.coef = 8 * band.alpha;
+      if (random_coef && $urandom_range(1, 0) == 1) begin
+        case ($urandom_range(9, 0))
+          0: band.coef = 0;
+          1: band.coef = 255;
+          default: band.coef = $urandom_range(255, 0);
+        endcase
+      end
       band.adapt = $urandom_range(1, 0);
       case ($urandom_range(9, 0))
         0: band.beta = 0;
@@ -537,6 +570,7 @@ package lane_tb_pkg;
     int resets = 0;
     int adaptive = 0;
     int stat_words = 0;
+    int fine_coef = 0;
 
     function new(virtual lane_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif);
       this.vif = vif;
@@ -595,6 +629,7 @@ package lane_tb_pkg;
       if (band.codeword && band.decision >= 12) late_decision++;
       if (band.changed) changed_words++;
       if (band.adapt) adaptive++;
+      if (band.coef % 8 != 0) fine_coef++;
       foreach (band.w[j]) if (magnitude(band.w[j]) > largest_w) largest_w = magnitude(band.w[j]);
     endfunction
 
@@ -722,9 +757,9 @@ package lane_tb_pkg;
     function string summary();
       return $sformatf({"%0d bands: %0d without candidate, %0d with beta only, %0d with three competitors, ",
                         "%0d decided by pattern 12 to 15, %0d changed, largest |W| %0d; %0d resets, ",
-                        "%0d cycles with a gate open; %0d adaptive, %0d words with a |W| sum"}, decoded, no_candidate,
-                       beta_only, three_competitors, late_decision, changed_words, largest_w, resets, gate_open_cycles,
-                       adaptive, stat_words);
+                        "%0d cycles with a gate open; %0d adaptive, %0d words with a |W| sum, %0d with A not a ",
+                        "multiple of 8"}, decoded, no_candidate, beta_only, three_competitors, late_decision, changed_words,
+                       largest_w, resets, gate_open_cycles, adaptive, stat_words, fine_coef);
     endfunction
   endclass
 

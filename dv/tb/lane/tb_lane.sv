@@ -141,6 +141,7 @@ module tb_lane #(
         endcase
       end
     end else begin
+      generator.random_coef = 1;
       random_bands();
       agent.bands[0].gap = 0;
     end
@@ -152,6 +153,8 @@ module tb_lane #(
     $display("seed %0d, MPAR %0d, Q %0d, %s", seed, MPAR, LLR_WIDTH, agent.summary());
     if (mode == "directed" && (agent.no_candidate == 0 || agent.beta_only == 0 || agent.late_decision == 0 || agent.resets == 0))
       $fatal(1, "directed test missed a case: %s", agent.summary());
+    if (mode == "random" && nbands >= 100 && (agent.fine_coef == 0 || agent.adaptive == 0 || agent.stat_words == 0))
+      $fatal(1, "random test missed a case: %s", agent.summary());
     $display("TEST PASSED");
     $finish;
   end
