@@ -28,6 +28,7 @@ class tb_top_profile;
   rand int early_term;
   rand int threshold;
   rand bit soft_export;
+  bit adapt;
   rand int alpha[17];
   rand int beta[17];
 
@@ -43,6 +44,11 @@ class tb_top_profile;
 
   // Percentage of draws with EXPORT set
   int export_pct;
+
+  // Percentage of draws with ADAPT set. It is drawn after randomize() and
+  // only when above zero, so that tests which leave it at zero keep their
+  // random sequence.
+  int adapt_pct;
 
   // Every range is a dist of equal weights, because Verilator's solver
   // favours the top of a plain inside range
@@ -121,6 +127,7 @@ class tb_top_profile;
     this.q = q;
     max_limit = 8;
     export_pct = 50;
+    adapt_pct = 0;
     for (int h = 1; h <= 16; h++) begin
       ramp_alpha[h] = (h < 9) ? 2 * (h - 1) : 16;
       ramp_beta[h]  = (h < 9) ? 4 * h : 32;
@@ -151,6 +158,7 @@ class tb_top_profile;
     early_term = 1;
     threshold = vmax();
     soft_export = 0;
+    adapt = 0;
     for (int h = 1; h <= 16; h++) begin
       alpha[h] = (h <= 8) ? reset_alpha[h-1] : 15;
       beta[h]  = ((h <= 8) ? reset_beta[h-1] : reset_beta[7]) << (q - 4);
@@ -165,6 +173,7 @@ class tb_top_profile;
     early_term = other.early_term;
     threshold = other.threshold;
     soft_export = other.soft_export;
+    adapt = other.adapt;
     for (int h = 1; h <= 16; h++) begin
       alpha[h] = other.alpha[h];
       beta[h]  = other.beta[h];
@@ -178,16 +187,43 @@ class tb_top_profile;
   endfunction
 
   // Random valid settings; max_limit keeps MPAR=2 runs short
-  function void randomize_fields(int max_limit, int export_pct = 50);
+  function void randomize_fields(int max_limit, int export_pct = 50, int adapt_pct = 0);
     this.max_limit = max_limit;
     this.export_pct = export_pct;
+    this.adapt_pct = adapt_pct;
     if (randomize() != 1) $fatal(1, "profile randomize() failed, max_limit %0d", max_limit);
+    if (adapt_pct > 0) begin
+      adapt = ($urandom_range(99, 0) < adapt_pct);
+      if ($urandom_range(1, 0) == 1) set_published_alpha();
+    end
+  endfunction
+
+  // Pyndiah's schedule 0, 0.2, 0.3, 0.5, 0.7, 0.9, 1, 1 in sixteenths, then 1
+  function void set_published_alpha();
+    int schedule[8] = '{0, 3, 5, 8, 11, 14, 16, 16};
+    for (int h = 1; h <= 16; h++) alpha[h] = (h <= 8) ? schedule[h-1] : 16;
+  endfunction
+
+  function bit published_alpha();
+    tb_top_profile copy = new(q);
+    copy.set_published_alpha();
+    for (int h = 1; h <= 16; h++) if (alpha[h] != copy.alpha[h]) return 0;
+    return 1;
   endfunction
 
   // Register images, reserved bits zero
   function bit [31:0] ctrl_word();
     return {
-      2'b0, 6'(threshold), 6'b0, 1'(soft_export), 1'(early_term), 5'b0, 3'(limit - 1), 6'b0, 2'(code)
+      2'b0,
+      6'(threshold),
+      5'b0,
+      1'(adapt),
+      1'(soft_export),
+      1'(early_term),
+      5'b0,
+      3'(limit - 1),
+      6'b0,
+      2'(code)
     };
   endfunction
 
@@ -210,12 +246,13 @@ class tb_top_profile;
   function void to_model(int idx);
     ekt_dpi_profile(idx, code, s_rows, s_cols, limit, early_term, threshold);
     ekt_dpi_profile_export(idx, soft_export);
+    ekt_dpi_profile_adapt(idx, adapt);
     for (int h = 1; h <= 16; h++) ekt_dpi_profile_table(idx, h, alpha[h], beta[h]);
   endfunction
 
   function string image();
-    return $sformatf("code %0d s_r %0d s_c %0d L %0d ET %0d thr %0d EXPORT %0d", code, s_rows,
-                     s_cols, limit, early_term, threshold, soft_export);
+    return $sformatf("code %0d s_r %0d s_c %0d L %0d ET %0d thr %0d EXPORT %0d ADAPT %0d", code,
+                     s_rows, s_cols, limit, early_term, threshold, soft_export, adapt);
   endfunction
 endclass
 
@@ -435,6 +472,18 @@ class tb_top_expect;
 
   // Engine holding the frame, -1 until the mask or STATUS shows it
   int engine = -1;
+
+  // Effective coefficient A(h) of the model for h = 1 to HALF, and the
+  // updates of ekt_alpha_adapt seen so far for the frame's sequence number
+  int seq;
+  bit adapt;
+  int coef[$];
+  int coef_updates;
+  string coef_unit;
+  int coef_ctx;
+
+  // Cover points that the frame hits when it is delivered
+  string covers[$];
 
   // Engine choice at the first beat, checked once every frame it depends on is placed
   bit choice_open;

@@ -171,6 +171,7 @@ class tb_top_regs;
           prof.limit = data[10:8] + 1;
           prof.early_term = data[16];
           prof.soft_export = data[17];
+          prof.adapt = data[18];
           prof.threshold = data[29:24];
         end
         `EKT_PROF_SHORTEN: begin

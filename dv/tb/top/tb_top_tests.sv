@@ -8,6 +8,7 @@ class tb_top_test;
   int mpar;
   int frames;
   int max_limit;
+  int adapt_pct;
   longint half_cycles;
   string required[$];
 
@@ -20,6 +21,7 @@ class tb_top_test;
     half_cycles = (128 / mpar) * (128 / mpar) + 300;
     if (!$value$plusargs("frames=%d", frames)) frames = default_frames();
     if (!$value$plusargs("max_limit=%d", max_limit)) max_limit = 3;
+    if (!$value$plusargs("adapt_pct=%d", adapt_pct)) adapt_pct = 0;
     env.max_cycles = longint'((frames > 12) ? frames + 8 : 20) * 16 * half_cycles + 200000;
     void'($value$plusargs("max_cycles=%d", env.max_cycles));
   endfunction
@@ -121,10 +123,11 @@ class tb_top_test;
     write(`EKT_REG_COMMIT, {24'b0, mask});
   endtask
 
-  // About half the profiles drawn here export their frames
+  // About half the profiles drawn here export their frames, and +adapt_pct
+  // of them set ADAPT
   function tb_top_profile random_profile(int limit_cap, int export_pct = 50);
     tb_top_profile prof = new(q);
-    prof.randomize_fields(limit_cap, export_pct);
+    prof.randomize_fields(limit_cap, export_pct, adapt_pct);
     return prof;
   endfunction
 
@@ -266,6 +269,11 @@ class tb_top_test_rand_profiles extends tb_top_test;
     if (random_resets == 0)
       required = '{"profile_switch", "frame_lenerr", "apb_write_error", "half_16"};
     else required = '{"apb_write_error", "reset_in_traffic", "first_cycle_beat", "apb_first_cycle"};
+    if (adapt_pct > 0 && random_resets == 0) begin
+      required.push_back("adapt_frame");
+      required.push_back("adapt_soft_frame");
+      required.push_back("adapt_half_16");
+    end
   endfunction
 
   virtual function int default_frames();
@@ -282,6 +290,7 @@ class tb_top_test_rand_profiles extends tb_top_test;
       tb_top_profile longest = random_profile(8);
       longest.limit = 8;
       longest.early_term = 0;
+      if (adapt_pct > 0) longest.adapt = 1;
       program_profile(7, longest);
     end
     commit(8'hFF);
