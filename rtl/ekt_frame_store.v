@@ -20,6 +20,7 @@ module ekt_frame_store (
     ing_ready,
     ing_ready_slot,
     ing_ready_lenerr,
+    ing_ready_sr,
     eng_take,
     eng_take_slot,
     eng_rd_en,
@@ -72,6 +73,7 @@ module ekt_frame_store (
   input wire ing_ready;
   input wire [SLOT_IDX_W-1:0] ing_ready_slot;
   input wire ing_ready_lenerr;
+  input wire [SR_W-1:0] ing_ready_sr;
 
   input wire eng_take;
   input wire [SLOT_IDX_W-1:0] eng_take_slot;
@@ -227,9 +229,11 @@ module ekt_frame_store (
             desc_reg[slot][DS_LENERR_BIT]             <= 1'b0;
             desc_reg[slot][DS_HALF_LSB+:`EKT_HALF_W]  <= {`EKT_HALF_W{1'b0}};
             desc_reg[slot][DS_FAIL_BIT]               <= 1'b0;
+            desc_reg[slot][DS_SR_LSB+:SR_W]           <= {SR_W{1'b0}};
           end
           if (ing_ready && (ing_ready_slot == INDEX) && (state_reg[slot] == `EKT_SLOT_LOADING)) begin
-            desc_reg[slot][DS_LENERR_BIT] <= ing_ready_lenerr;
+            desc_reg[slot][DS_LENERR_BIT]   <= ing_ready_lenerr;
+            desc_reg[slot][DS_SR_LSB+:SR_W] <= ing_ready_sr;
           end
           if (eng_done && (eng_done_slot == INDEX) && (state_reg[slot] == `EKT_SLOT_DECODING)) begin
             desc_reg[slot][DS_HALF_LSB+:`EKT_HALF_W] <= eng_done_half;

@@ -3,9 +3,9 @@
 // Input side of the decoder. At the first beat of a frame we pick the engine
 // and slot, snapshot the named profile, and queue the frame for the band
 // buffer writer. Every beat then goes through the gearbox into the band
-// buffer. Counting beats against the expected length finds early and late
-// TLAST, and a slot is handed to its engine only after its TLAST and its last
-// word.
+// buffer, and its sample magnitudes into the frame's S_R. Counting beats
+// against the expected length finds early and late TLAST, and a slot is
+// handed to its engine only after its TLAST and its last word.
 module ekt_ingress #(
     parameter integer NENG = 4,
     parameter integer MPAR = 8,
@@ -33,6 +33,7 @@ module ekt_ingress #(
     ing_ready,
     ing_ready_slot,
     ing_ready_lenerr,
+    ing_ready_sr,
     order_push,
     order_data,
     busy
@@ -69,6 +70,7 @@ module ekt_ingress #(
   output wire [NENG-1:0] ing_ready;
   output wire [`EKT_SLOT_IDX_W-1:0] ing_ready_slot;
   output wire ing_ready_lenerr;
+  output wire [SR_W-1:0] ing_ready_sr;
 
   output wire order_push;
   output wire [ENG_W+`EKT_SLOT_IDX_W-1:0] order_data;
@@ -186,6 +188,7 @@ module ekt_ingress #(
   wire early_end = accept_data && s_axis_tlast && !beat_is_last;
   wire late_end = accept_data && !s_axis_tlast && beat_is_last;
   wire input_end = (accept_first && s_axis_tlast) || (accept_data && (s_axis_tlast || beat_is_last));
+  wire beat_valid = accept_first || accept_data;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -268,6 +271,128 @@ module ekt_ingress #(
     end
   end
 
+  // S_R adder tree
+  //
+  // Every beat that goes to the gearbox is summed, but only the samples up to
+  // the expected length count, so the tail of the last expected beat is masked
+  // and dropped beats never enter. Each beat carries its record index through
+  // the tree, because the next frame's first beat can follow at once.
+  localparam integer MAG_BITS = Q - 1;
+  localparam integer QUAD_W = MAG_BITS + 2;
+  localparam integer HALF_SUM_W = MAG_BITS + 4;
+  localparam integer NQUAD = `EKT_IN_SAMPLES / 4;
+
+  wire [5:0] beat_samples = (accept_data && beat_is_last) ? col_left_reg[5:0] : 6'd32;
+
+  reg sr_valid1_reg;
+  reg sr_first1_reg;
+  reg sr_last1_reg;
+  reg sr_rec1_reg;
+  reg [`EKT_IN_SAMPLES*MAG_BITS-1:0] sr_mag_reg;
+
+  always @(posedge clk) begin : sr_stage1
+    integer n;
+    if (beat_valid) begin
+      for (n = 0; n < `EKT_IN_SAMPLES; n = n + 1) begin
+        sr_mag_reg[n*MAG_BITS+:MAG_BITS] <=
+            (n[5:0] < beat_samples) ? s_axis_tdata[n*Q+:MAG_BITS] : {MAG_BITS{1'b0}};
+      end
+    end
+  end
+
+  // Sums of four magnitudes
+  reg [NQUAD*QUAD_W-1:0] quad_next;
+  always @(*) begin : sr_quads
+    integer n;
+    for (n = 0; n < NQUAD; n = n + 1) begin
+      quad_next[n*QUAD_W+:QUAD_W] =
+          ({2'b00, sr_mag_reg[(4*n)*MAG_BITS+:MAG_BITS]} + {2'b00, sr_mag_reg[(4*n+1)*MAG_BITS+:MAG_BITS]}) +
+          ({2'b00, sr_mag_reg[(4*n+2)*MAG_BITS+:MAG_BITS]} + {2'b00, sr_mag_reg[(4*n+3)*MAG_BITS+:MAG_BITS]});
+    end
+  end
+
+  reg sr_valid2_reg;
+  reg sr_first2_reg;
+  reg sr_last2_reg;
+  reg sr_rec2_reg;
+  reg [NQUAD*QUAD_W-1:0] sr_quad_reg;
+
+  always @(posedge clk) begin
+    if (sr_valid1_reg) begin
+      sr_quad_reg <= quad_next;
+    end
+  end
+
+  // Sums of sixteen magnitudes
+  reg [2*HALF_SUM_W-1:0] half_next;
+  always @(*) begin : sr_halves
+    integer n;
+    for (n = 0; n < 2; n = n + 1) begin
+      half_next[n*HALF_SUM_W+:HALF_SUM_W] =
+          ({2'b00, sr_quad_reg[(4*n)*QUAD_W+:QUAD_W]} + {2'b00, sr_quad_reg[(4*n+1)*QUAD_W+:QUAD_W]}) +
+          ({2'b00, sr_quad_reg[(4*n+2)*QUAD_W+:QUAD_W]} + {2'b00, sr_quad_reg[(4*n+3)*QUAD_W+:QUAD_W]});
+    end
+  end
+
+  reg sr_valid3_reg;
+  reg sr_first3_reg;
+  reg sr_last3_reg;
+  reg sr_rec3_reg;
+  reg [2*HALF_SUM_W-1:0] sr_half_reg;
+
+  always @(posedge clk) begin
+    if (sr_valid2_reg) begin
+      sr_half_reg <= half_next;
+    end
+  end
+
+  // Frame accumulator
+  reg [SR_W-1:0] sr_acc_reg;
+  reg [SR_W-1:0] rec_sr_reg[0:1];
+
+  wire [SR_W-1:0] sr_base = sr_first3_reg ? {SR_W{1'b0}} : sr_acc_reg;
+  wire [SR_W-1:0] sr_total = sr_base + {{(SR_W - HALF_SUM_W) {1'b0}}, sr_half_reg[0+:HALF_SUM_W]} +
+      {{(SR_W - HALF_SUM_W) {1'b0}}, sr_half_reg[HALF_SUM_W+:HALF_SUM_W]};
+
+  always @(posedge clk) begin
+    if (sr_valid3_reg) begin
+      sr_acc_reg <= sr_total;
+      if (sr_last3_reg) begin
+        rec_sr_reg[sr_rec3_reg] <= sr_total;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sr_valid1_reg <= 1'b0;
+      sr_first1_reg <= 1'b0;
+      sr_last1_reg  <= 1'b0;
+      sr_rec1_reg   <= 1'b0;
+      sr_valid2_reg <= 1'b0;
+      sr_first2_reg <= 1'b0;
+      sr_last2_reg  <= 1'b0;
+      sr_rec2_reg   <= 1'b0;
+      sr_valid3_reg <= 1'b0;
+      sr_first3_reg <= 1'b0;
+      sr_last3_reg  <= 1'b0;
+      sr_rec3_reg   <= 1'b0;
+    end else begin
+      sr_valid1_reg <= beat_valid;
+      sr_first1_reg <= accept_first;
+      sr_last1_reg  <= input_end;
+      sr_rec1_reg   <= accept_first ? rec_push_ptr_reg : rec_in_ptr_reg;
+      sr_valid2_reg <= sr_valid1_reg;
+      sr_first2_reg <= sr_first1_reg;
+      sr_last2_reg  <= sr_last1_reg;
+      sr_rec2_reg   <= sr_rec1_reg;
+      sr_valid3_reg <= sr_valid2_reg;
+      sr_first3_reg <= sr_first2_reg;
+      sr_last3_reg  <= sr_last2_reg;
+      sr_rec3_reg   <= sr_rec2_reg;
+    end
+  end
+
   // Claim and order FIFO push, one cycle after the first beat
   reg claim_valid_reg;
   reg [ENG_W-1:0] claim_eng_reg;
@@ -319,7 +444,7 @@ module ekt_ingress #(
       .start(accept_first),
       .start_srow(named_srow),
       .start_scol(named_scol),
-      .beat_valid(accept_first || accept_data),
+      .beat_valid(beat_valid),
       .beat_data(s_axis_tdata),
       .input_end(input_end),
       .room(gear_room),
@@ -369,6 +494,7 @@ module ekt_ingress #(
   reg [ENG_W-1:0] ready_eng_reg;
   reg [SIDX_W-1:0] ready_slot_reg;
   reg ready_lenerr_reg;
+  reg [SR_W-1:0] ready_sr_reg;
 
   // The writer output is two stages behind its issue, and the record it
   // belongs to is still at the head of the queue until the frame is ready.
@@ -392,6 +518,7 @@ module ekt_ingress #(
       ready_eng_reg <= rec_eng_reg[rec_pop_ptr_reg];
       ready_slot_reg <= rec_slot_reg[rec_pop_ptr_reg];
       ready_lenerr_reg <= rec_lenerr_reg[rec_pop_ptr_reg];
+      ready_sr_reg <= rec_sr_reg[rec_pop_ptr_reg];
     end
   end
 
@@ -410,6 +537,7 @@ module ekt_ingress #(
   assign ing_wr_data = wr_data;
   assign ing_ready_slot = ready_slot_reg;
   assign ing_ready_lenerr = ready_lenerr_reg;
+  assign ing_ready_sr = ready_sr_reg;
 
   assign s_axis_tready = ready_now && rst_n;
   assign busy = in_frame_reg;

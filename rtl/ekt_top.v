@@ -126,6 +126,7 @@ module ekt_top #(
   wire [NENG-1:0] ing_ready;
   wire [SIDX_W-1:0] ing_ready_slot;
   wire ing_ready_lenerr;
+  wire [SR_W-1:0] ing_ready_sr;
   wire order_push;
   wire [ORDER_W-1:0] order_push_data;
 
@@ -156,6 +157,7 @@ module ekt_top #(
       .ing_ready(ing_ready),
       .ing_ready_slot(ing_ready_slot),
       .ing_ready_lenerr(ing_ready_lenerr),
+      .ing_ready_sr(ing_ready_sr),
       .order_push(order_push),
       .order_data(order_push_data),
       .busy(ingress_busy)
@@ -296,6 +298,7 @@ module ekt_top #(
           .ing_ready(ing_ready[ge]),
           .ing_ready_slot(ing_ready_slot),
           .ing_ready_lenerr(ing_ready_lenerr),
+          .ing_ready_sr(ing_ready_sr),
           .eng_take(eng_take),
           .eng_take_slot(eng_take_slot),
           .eng_rd_en(eng_rd_en),

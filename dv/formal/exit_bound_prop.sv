@@ -83,6 +83,7 @@ module exit_bound_prop #(
       .ing_ready(ready),
       .ing_ready_slot(ready_slot),
       .ing_ready_lenerr(1'b0),
+      .ing_ready_sr({SR_W{1'b0}}),
       .eng_take(eng_take),
       .eng_take_slot(eng_take_slot),
       .eng_rd_en(1'b0),

@@ -198,6 +198,7 @@ module frame_order_prop #(
           .ing_ready(ready && (ready_eng == ENGINE)),
           .ing_ready_slot(ready_slot),
           .ing_ready_lenerr(ready_lenerr),
+          .ing_ready_sr({SR_W{1'b0}}),
           .eng_take(eng_take_free[ge]),
           .eng_take_slot(eng_take_slot_free[2*ge+:2]),
           .eng_rd_en(1'b0),

@@ -19,6 +19,7 @@ module slot_owner_prop #(
     input wire ing_ready,
     input wire [1:0] ing_ready_slot,
     input wire ing_ready_lenerr,
+    input wire [31:0] ing_ready_sr_free,
     input wire eng_take,
     input wire [1:0] eng_take_slot,
     input wire eng_rd_en,
@@ -71,6 +72,7 @@ module slot_owner_prop #(
   wire [WORD_W-1:0] ing_wr_data = ing_wr_data_free[WORD_W-1:0];
   wire [WORD_W-1:0] eng_wr_data = eng_wr_data_free[WORD_W-1:0];
   wire [PROFILE_W-1:0] ing_claim_profile = ing_claim_profile_free[PROFILE_W-1:0];
+  wire [SR_W-1:0] ing_ready_sr = ing_ready_sr_free[SR_W-1:0];
 
   wire [WORD_W-1:0] eng_rd_data;
   wire [WORD_W-1:0] egr_rd_data;
@@ -95,6 +97,7 @@ module slot_owner_prop #(
       .ing_ready(ing_ready),
       .ing_ready_slot(ing_ready_slot),
       .ing_ready_lenerr(ing_ready_lenerr),
+      .ing_ready_sr(ing_ready_sr),
       .eng_take(eng_take),
       .eng_take_slot(eng_take_slot),
       .eng_rd_en(eng_rd_en),
@@ -141,6 +144,7 @@ module slot_owner_prop #(
   reg [    PROFILE_W-1:0] past_profile_reg;
   reg [              2:0] past_pidx_reg;
   reg                     past_lenerr_reg;
+  reg [         SR_W-1:0] past_sr_reg;
   reg [  `EKT_HALF_W-1:0] past_half_reg;
   reg                     past_fail_reg;
   reg [              1:0] since_reset_reg = 2'd0;
@@ -167,6 +171,7 @@ module slot_owner_prop #(
     past_profile_reg <= ing_claim_profile;
     past_pidx_reg <= ing_claim_pidx;
     past_lenerr_reg <= ing_ready_lenerr;
+    past_sr_reg <= ing_ready_sr;
     past_half_reg <= eng_done_half;
     past_fail_reg <= eng_done_fail;
     since_reset_reg <= !rst_n ? 2'd0 : (since_reset_reg == 2'd3) ? 2'd3 : since_reset_reg + 2'd1;
@@ -206,7 +211,8 @@ module slot_owner_prop #(
       wire desc_ready = (last == LOADING) && readied;
       wire desc_done = (last == DECODING) && finished;
       wire [DESC_W-1:0] done_fields = {{(DESC_W - `EKT_HALF_W - 1) {1'b0}}, 1'b1, {`EKT_HALF_W{1'b1}}} << DS_HALF_LSB;
-      wire [DESC_W-1:0] ready_fields = {{(DESC_W - 1) {1'b0}}, 1'b1} << DS_LENERR_BIT;
+      wire [DESC_W-1:0] ready_fields = ({{(DESC_W - 1) {1'b0}}, 1'b1} << DS_LENERR_BIT)
+          | ({{(DESC_W - SR_W) {1'b0}}, {SR_W{1'b1}}} << DS_SR_LSB);
       wire [DESC_W-1:0] open_fields = (desc_ready ? ready_fields : {DESC_W{1'b0}})
           | (desc_done ? done_fields : {DESC_W{1'b0}});
       wire [DESC_W-1:0] changed = desc ^ last_desc;
@@ -247,8 +253,12 @@ module slot_owner_prop #(
             assert (desc[DS_PIDX_LSB+:`EKT_PROF_W] == past_pidx_reg);
             assert (desc[DS_LENERR_BIT] == 1'b0);
             assert (desc[DS_HALF_LSB+:`EKT_HALF_W] == {`EKT_HALF_W{1'b0}});
+            assert (desc[DS_SR_LSB+:SR_W] == {SR_W{1'b0}});
           end
-          if (desc_ready) assert (desc[DS_LENERR_BIT] == past_lenerr_reg);
+          if (desc_ready) begin
+            assert (desc[DS_LENERR_BIT] == past_lenerr_reg);
+            assert (desc[DS_SR_LSB+:SR_W] == past_sr_reg);
+          end
           if (desc_done) begin
             assert (desc[DS_HALF_LSB+:`EKT_HALF_W] == past_half_reg);
             assert (desc[DS_FAIL_BIT] == past_fail_reg);

@@ -6,7 +6,8 @@ module ekt_frame_store_checker #(
     parameter int LLR_WIDTH = 5,
     parameter int DESC_BITS = 1,
     parameter int WORD_BITS = 1,
-    parameter int PROFILE_BITS = 1
+    parameter int PROFILE_BITS = 1,
+    parameter int SR_BITS = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,6 +32,7 @@ module ekt_frame_store_checker #(
     input logic egr_free,
     input logic [1:0] egr_free_slot,
     input logic ing_ready_lenerr,
+    input logic [SR_BITS-1:0] ing_ready_sr,
     input logic [`EKT_SEQ_W-1:0] ing_claim_seq,
     input logic [PROFILE_BITS-1:0] ing_claim_profile,
     input logic [`EKT_PROF_W-1:0] ing_claim_pidx,
@@ -104,6 +106,7 @@ module ekt_frame_store_checker #(
   logic [PROFILE_W-1:0] profile_last;
   logic [`EKT_PROF_W-1:0] pidx_last;
   logic lenerr_last;
+  logic [SR_W-1:0] sr_last;
   logic [`EKT_HALF_W-1:0] half_last;
   logic fail_last;
 
@@ -128,6 +131,7 @@ module ekt_frame_store_checker #(
     profile_last <= ing_claim_profile;
     pidx_last <= ing_claim_pidx;
     lenerr_last <= ing_ready_lenerr;
+    sr_last <= ing_ready_sr;
     half_last <= eng_done_half;
     fail_last <= eng_done_fail;
   end
@@ -154,7 +158,10 @@ module ekt_frame_store_checker #(
 
       // Descriptor fields change only at claim, ready and done
       open_fields = '0;
-      if (readied) open_fields[DS_LENERR_BIT] = 1'b1;
+      if (readied) begin
+        open_fields[DS_LENERR_BIT]   = 1'b1;
+        open_fields[DS_SR_LSB+:SR_W] = '1;
+      end
       if (finished) begin
         open_fields[DS_HALF_LSB+:`EKT_HALF_W] = '1;
         open_fields[DS_FAIL_BIT] = 1'b1;
@@ -162,9 +169,10 @@ module ekt_frame_store_checker #(
       desc_owned[s] = claimed ? (desc[DS_SEQ_LSB+:`EKT_SEQ_W] == seq_last && !desc[DS_LENERR_BIT]
                                  && desc[DS_PROFILE_LSB+:PROFILE_W] == profile_last
                                  && desc[DS_PIDX_LSB+:`EKT_PROF_W] == pidx_last
-                                 && desc[DS_HALF_LSB+:`EKT_HALF_W] == '0 && !desc[DS_FAIL_BIT])
+                                 && desc[DS_HALF_LSB+:`EKT_HALF_W] == '0 && !desc[DS_FAIL_BIT]
+                                 && desc[DS_SR_LSB+:SR_W] == '0)
           : ((changed & ~open_fields) == '0
-             && (!readied || desc[DS_LENERR_BIT] == lenerr_last)
+             && (!readied || (desc[DS_LENERR_BIT] == lenerr_last && desc[DS_SR_LSB+:SR_W] == sr_last))
              && (!finished || (desc[DS_HALF_LSB+:`EKT_HALF_W] == half_last && desc[DS_FAIL_BIT] == fail_last)));
     end
   end
@@ -272,7 +280,8 @@ bind ekt_frame_store ekt_frame_store_checker #(
     .LLR_WIDTH(LLR_WIDTH),
     .DESC_BITS(DESC_W),
     .WORD_BITS(WORD_W),
-    .PROFILE_BITS(PROFILE_W)
+    .PROFILE_BITS(PROFILE_W),
+    .SR_BITS(SR_W)
 ) u_frame_store_checker (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -297,6 +306,7 @@ bind ekt_frame_store ekt_frame_store_checker #(
     .egr_free         (egr_free),
     .egr_free_slot    (egr_free_slot),
     .ing_ready_lenerr (ing_ready_lenerr),
+    .ing_ready_sr     (ing_ready_sr),
     .ing_claim_seq    (ing_claim_seq),
     .ing_claim_profile(ing_claim_profile),
     .ing_claim_pidx   (ing_claim_pidx),

@@ -2,39 +2,56 @@
 `include "ekt_defs.vh"
 
 module ekt_ingress_checker #(
-    parameter integer NENG = 4
+    parameter integer NENG = 4,
+    parameter integer MPAR = 8,
+    parameter integer LLR_WIDTH = 5,
+    parameter integer SR_BITS = 1
 ) (
-    input wire                          clk,
-    input wire                          rst_n,
-    input wire [NENG*3*`EKT_SLOT_W-1:0] slot_state,
-    input wire                          accept_first,
-    input wire [                   1:0] alloc_eng,
-    input wire [   `EKT_SLOT_IDX_W-1:0] alloc_slot,
-    input wire                          in_frame,
-    input wire [                   1:0] rec_valid,
-    input wire [                   1:0] rec_tlast,
-    input wire                          rec_push_ptr,
-    input wire                          rec_pop_ptr,
-    input wire                          rec_in_ptr,
-    input wire                          writer_done,
-    input wire                          gear_start,
-    input wire                          gear_beat,
-    input wire                          gear_active,
-    input wire                          gear_ended,
-    input wire                          gear_emit,
-    input wire                          gear_frame_done,
-    input wire [                   6:0] ring_count,
-    input wire [                   6:0] ring_read,
-    input wire [                   1:0] ring_write,
-    input wire                          seg_valid,
-    input wire                          seg_half,
-    input wire                          seg_band_done,
-    input wire [                   1:0] full,
-    input wire                          writer_half,
-    input wire                          writer_issue,
-    input wire                          writer_shortened,
-    input wire                          release_half
+    input wire                                 clk,
+    input wire                                 rst_n,
+    input wire [       NENG*3*`EKT_SLOT_W-1:0] slot_state,
+    input wire                                 accept_first,
+    input wire [                          1:0] alloc_eng,
+    input wire [          `EKT_SLOT_IDX_W-1:0] alloc_slot,
+    input wire                                 in_frame,
+    input wire [                          1:0] rec_valid,
+    input wire [                          1:0] rec_tlast,
+    input wire                                 rec_push_ptr,
+    input wire                                 rec_pop_ptr,
+    input wire                                 rec_in_ptr,
+    input wire                                 writer_done,
+    input wire                                 gear_start,
+    input wire                                 gear_beat,
+    input wire                                 gear_active,
+    input wire                                 gear_ended,
+    input wire                                 gear_emit,
+    input wire                                 gear_frame_done,
+    input wire [                          6:0] ring_count,
+    input wire [                          6:0] ring_read,
+    input wire [                          1:0] ring_write,
+    input wire                                 seg_valid,
+    input wire                                 seg_half,
+    input wire                                 seg_band_done,
+    input wire [                          1:0] full,
+    input wire                                 writer_half,
+    input wire                                 writer_issue,
+    input wire                                 writer_shortened,
+    input wire                                 release_half,
+    input wire                                 accept,
+    input wire [`EKT_IN_SAMPLES*LLR_WIDTH-1:0] beat_data,
+    input wire                                 beat_tlast,
+    input wire [             `EKT_SHORT_W-1:0] named_srow,
+    input wire [             `EKT_SHORT_W-1:0] named_scol,
+    input wire                                 sum_beat,
+    input wire                                 sum_beat_rec,
+    input wire [                          2:0] sum_valid,
+    input wire [                          2:0] sum_rec,
+    input wire                                 sum_masked,
+    input wire                                 ready_valid,
+    input wire [                  SR_BITS-1:0] ready_sr
 );
+
+  `include "ekt_params.vh"
 
   localparam integer RING = 3 * `EKT_IN_SAMPLES;
   localparam integer ROOM = RING - `EKT_IN_SAMPLES;
@@ -175,10 +192,74 @@ module ekt_ingress_checker #(
   c_band_halves_full :
   cover property (@(posedge clk) disable iff (!rst_n) full == 2'b11);
 
+  // S_R is taken from the record when the writer finishes, so every beat of
+  // that frame must have left the adder tree by then.
+  wire sum_pending = (sum_beat && sum_beat_rec == rec_pop_ptr)
+      || (sum_valid[0] && sum_rec[0] == rec_pop_ptr)
+      || (sum_valid[1] && sum_rec[1] == rec_pop_ptr)
+      || (sum_valid[2] && sum_rec[2] == rec_pop_ptr);
+
+  a_sr_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) writer_done |-> !sum_pending)
+  else $error("ingress: S_R taken while a beat of its frame is still in the adder tree");
+
+  // Reference S_R, counted from the accepted beats and the named shortening
+  // alone: the magnitudes of the first (128 - s_r)(128 - s_c) samples
+  int ref_expected;
+  int ref_count;
+  longint ref_sum;
+  logic ref_rec;
+  longint ref_sr[2];
+  longint ready_ref;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_expected <= 0;
+      ref_count <= 0;
+      ref_sum <= 0;
+    end else begin
+      if (accept) begin
+        int expected;
+        int counted;
+        longint sum;
+        logic rec;
+        expected = accept_first ? (128 - int'(named_srow)) * (128 - int'(named_scol)) : ref_expected;
+        counted = accept_first ? 0 : ref_count;
+        sum = accept_first ? 0 : ref_sum;
+        rec = accept_first ? rec_push_ptr : ref_rec;
+        for (int n = 0; n < `EKT_IN_SAMPLES; n++) begin
+          if (counted < expected) begin
+            sum += longint'(beat_data[n*LLR_WIDTH+:LLR_WIDTH-1]);
+            counted++;
+          end
+        end
+        ref_expected <= expected;
+        ref_count <= counted;
+        ref_sum <= sum;
+        ref_rec <= rec;
+        if (beat_tlast) ref_sr[rec] <= sum;
+      end
+      if (writer_done) ready_ref <= ref_sr[rec_pop_ptr];
+    end
+  end
+
+  a_sr_value :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_valid |-> longint'(ready_sr) == ready_ref)
+  else
+    $error(
+        "ingress: S_R %0d handed over, the frame's accepted samples give %0d", ready_sr, ready_ref
+    );
+
+  c_sr_tail_masked :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_masked);
+
 endmodule
 
 bind ekt_ingress ekt_ingress_checker #(
-    .NENG(NENG)
+    .NENG(NENG),
+    .MPAR(MPAR),
+    .LLR_WIDTH(LLR_WIDTH),
+    .SR_BITS(SR_W)
 ) u_ingress_checker (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -209,5 +290,17 @@ bind ekt_ingress ekt_ingress_checker #(
     .writer_half     (u_band_buffer.half_reg),
     .writer_issue    (u_band_buffer.issue),
     .writer_shortened(u_band_buffer.band_shortened),
-    .release_half    (u_band_buffer.release_half)
+    .release_half    (u_band_buffer.release_half),
+    .accept          (accept),
+    .beat_data       (s_axis_tdata),
+    .beat_tlast      (s_axis_tlast),
+    .named_srow      (named_srow),
+    .named_scol      (named_scol),
+    .sum_beat        (beat_valid),
+    .sum_beat_rec    (accept_first ? rec_push_ptr_reg : rec_in_ptr_reg),
+    .sum_valid       ({sr_valid3_reg, sr_valid2_reg, sr_valid1_reg}),
+    .sum_rec         ({sr_rec3_reg, sr_rec2_reg, sr_rec1_reg}),
+    .sum_masked      (beat_valid && beat_samples != 6'd32),
+    .ready_valid     (ready_valid_reg),
+    .ready_sr        (ing_ready_sr)
 );
