@@ -144,14 +144,17 @@ SIGN and D can differ, because a decision need not agree with the value that
 the next half-iteration would have read. TUSER carries the status word of
 the output stream on the TLAST beat and is zero on every other beat.
 
-R'_out is scaled by ``alpha[a]`` of the frame's profile copy, where a = h + 1
-for a frame that stopped after half-iteration h, and a = 16 at h = 16. With
-early termination off a frame of limit L stops at h = 2L, so only
-``alpha[2L+1]`` (``alpha[16]`` at L = 8) scales its exported values. With
-early termination on it can stop at any h from 2 to 2L, so every one of
-``alpha[3]`` to ``alpha[2L+1]`` can. Software that exports a profile must
-set these alphas for that purpose. A zero there exports R'_out = R, the
-channel value, for every position of a frame that stops at that point.
+R'_out is scaled by the coefficient A(h) of the frame's last half-iteration
+h. With ADAPT clear, A(h) is 8 * ``alpha[a]`` of the frame's profile copy,
+where a = h + 1, and a = 16 at h = 16. With early termination off a frame of limit
+L stops at h = 2L, so only ``alpha[2L+1]`` (``alpha[16]`` at L = 8) scales
+its exported values. With early termination on it can stop at any h from 2
+to 2L, so every one of ``alpha[3]`` to ``alpha[2L+1]`` can. Software that
+exports a profile must set these alphas for that purpose. A zero there
+exports R'_out = R, the channel value, for every position of a frame that
+stops at that point. With ADAPT set, A(h) also carries the frame's own
+measured ratio, and the scale of R'_out changes from frame to frame, but a
+zero ``alpha[a]`` still gives A(h) = 0 and R'_out = R.
 
 Output order
 ------------
@@ -248,6 +251,7 @@ bits    field   reset     values
 10:8    LIMIT   3         iteration limit L minus 1, so L is 1 to 8
 16      ET      1         early termination on
 17      EXPORT  0         the profile's frames leave on ``m_soft_axis``
+18      ADAPT   0         the profile's frames scale W by an adaptive coefficient
 29:24   THR     VMAX      skip threshold, 0 to VMAX, larger values rejected
 ======  ======  ========  ==================================================
 
@@ -276,8 +280,20 @@ beta   B1  B2  B3  B4  B5  B6  B7  B8  B8
 
 where B1 to B8 are 3, 5, 7, 9, 11, 13, 14, 15 scaled by 2^(Q-4) (so 6, 10,
 ..., 30 at Q = 5). Every profile resets to these tables, with CODE 0, no
-shortening, LIMIT 3 (four iterations), ET on, EXPORT off and THR = VMAX (no
-skipping).
+shortening, LIMIT 3 (four iterations), ET on, EXPORT off, ADAPT off and
+THR = VMAX (no skipping).
+
+With ADAPT clear, half-iteration h scales the extrinsic W by ``alpha[a]``
+sixteenths (a = h + 1), exactly as the table gives it. With ADAPT set, the
+decoder also multiplies it by the ratio of the frame's mean input
+reliability to the mean extrinsic reliability it measures, so the alpha
+table is then read in normalized units, where 16 stands for 1. For example,
+the published schedule 0, 0.2, 0.3, 0.5, 0.7, 0.9, 1, 1 is written as 0, 3,
+5, 8, 11, 14, 16, 16 (and 16 for h = 9 to 16). The rule for the coefficient,
+A(h), is given under "Effective coefficient" in the decoding algorithm
+chapter. Its statistics come from the frame itself, so after a length error
+only the samples used count (an erasure counts zero). ADAPT leaves beta and
+the skip threshold as they are, and the encoder ignores it.
 
 Reads of a profile register return its staging value, and frames never use
 the staging registers. A COMMIT write copies the staging registers of every
@@ -304,6 +320,11 @@ Meeting requests
        are in flight
      - each frame leaves on the stream that its own copy selects, in
        acceptance order with the others
+   * - a COMMIT that changes ADAPT of profile p while frames that named p
+       are in flight
+     - each frame is decoded with the ADAPT of its own copy, so the change
+       takes effect from the next frame whose first beat names p after the
+       commit
    * - the TLAST beat of a frame waits at the head on one stream, and both
        TREADYs rise in the same cycle while the next frame's first beat is
        already waiting
