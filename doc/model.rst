@@ -15,7 +15,7 @@ file                     contents
 =======================  ==========================================================
 ekt_model.h, .c          GF(2^7), the algebraic decoder, one word, one frame,
                          the input stream rules, the output packing and the encoder
-ekt_float.c              the floating-point model
+ekt_float.c              the floating-point model, with its adaptive and ideal modes
 ekt_dpi.c                the functions imported by ``ekt_dpi.svh``
 ekt_regs_dpi.c           the register header's values by macro name, for ``regs_header``
 ekt_cli_main.c           command-line program, also the engine of ``ber.py``
@@ -38,6 +38,42 @@ testbench. Verilator compiles these files as C++, so the header and the DPI
 file carry ``extern "C"`` guards and the code is kept valid in both
 languages.
 
+Adaptive coefficient
+--------------------
+
+Every half-iteration h writes V with its effective coefficient A(h), in 1/128
+units, following "Write-back" and "Effective coefficient" in the decoding
+algorithm chapter. The frame decoder sets A(h) before the first word of h. With
+ADAPT clear it is 8 x alpha[a], and the model then gives exactly the bits of the
+older alpha rule, because ``(8 alpha |W| + 64) >> 7`` equals
+``(alpha |W| + 8) >> 4``.
+With ADAPT set, A(1) is 8 x alpha[2] and A(h) for h of 2 or more comes from
+S_R and the sums of h-1, all in 64-bit integers.
+
+S_R of a stream frame is summed in ``ekt_frame_load_samples`` from the samples
+it places, which are exactly the accepted ones. Erasures add nothing and
+samples past the expected count are never placed. A matrix frame takes the sum
+of ``|R|`` over its unshortened positions when it is decoded, unless
+``matrix_sr`` has given a value. The two agree for any frame that the stream
+could have sent, because an erasure holds R = 0.
+
+Each word reports its own share of the sums. A decoded word marks the positions
+where some competitor differs from the decision, adds their ``|W|`` to its
+``wsum`` and counts its other unshortened positions in ``bcount``. A skipped
+word counts its 128 - s unshortened positions, and a word with no candidate
+reports zero for both. The frame decoder adds these into S_C(h) and N_B(h) and
+never visits a wholly shortened word, so those add nothing. The sums are kept
+whatever ADAPT is, so a frame with ADAPT clear still reports them. The lanes
+hold their statistics outputs at zero for such bands, so a testbench should
+compare them only when ADAPT is set.
+
+For the example of the algorithm chapter (S_R = 131,072, N_B(1) = 10,000,
+S_C(1) = 60,000, beta[2] = 8, alpha[3] = 5), ``ekt_coef_adaptive`` gives
+A(2) = 37. With the published schedule a code-0 frame at 3.3 dB typically runs
+A = 24, 32, 37, 39, 41, 39, 36 over half-iterations 1 to 7. The estimate E(h)
+is dominated by N_B x beta[h] from the second half-iteration on, so A settles
+near 8 x alpha x (mean ``|R|``) / beta.
+
 DPI functions
 -------------
 
@@ -55,6 +91,7 @@ profile(idx, ...)             code, shortening, L (1 to 8), early termination
                               and skip threshold of one profile
 profile_table(idx, h, a, b)   alpha[h] and beta[h], h from 1 to 16
 profile_export(idx, e)        EXPORT of one profile
+profile_adapt(idx, a)         ADAPT of one profile
 frame_begin(q, idx)           snapshot of profile idx for a stream frame
 frame_sample(code)            one Q-bit sample, 32 for every accepted beat
 frame_end()                   length rules of the input stream, then decode
@@ -67,15 +104,24 @@ soft_beats, soft_data(b, w)   soft output of the same frame, word w (0 to 7)
 soft_value(n)                 R'_out of information position n
 matrix_begin(q, idx)          empty matrix; shortened positions are filled
 matrix_r(row, col, R)         R of a transmitted position, two's complement
+matrix_sr(sr)                 S_R of the matrix frame after matrix_begin, used
+                              in place of the sum of ``|R|``
 matrix_decode()               decode the matrix
 matrix_d, matrix_v            final D and V, including the V of the last pass
 frame_half, _failure,         status fields of the last frame, from either
 _corrected, _skipped(h)       entry; skipped counts wholly shortened words
 frame_word_skipped(h, i),     skip decision and W of word i of half-iteration
 frame_word_w(h, i, j)         h of the last frame, for the engine's lane check
+frame_sr()                    S_R of the last frame
+frame_nb(h), frame_sc(h),     N_B(h), S_C(h) and A(h) of the last frame, for h
+frame_coef(h)                 from 1 to frame_half, and 0 outside
 word_rprime, word_dold        R' and old D of one word
 word_decode(q, code, s,       decode as a lane does, with beta[h] and the alpha
 beta, alpha)                  of the V it writes, and no skip decision
+word_decode_coef(q, code, s,  the same with V scaled by A (0 to 255), for
+beta, coef)                   adaptive bands
+word_wsum, word_bcount        the decoded word's share of S_C and N_B, 0 for a
+                              word with no candidate
 alg(code, s, S1, S3, S5,      the 16 patterns from the syndromes of y
 p0..p4)
 gf_mul, gf_inv,               field helpers; gf_inv(0) is 0 and a position
@@ -161,6 +207,27 @@ positions, the patterns, the decision, the competitors, the skip rule and the
 stopping rule are as in the fixed-point model, and it shares the algebraic
 decoder with it.
 
+With ADAPT set the scale of W becomes a real number, taken from the same sums
+as in the fixed-point model but over the unquantized values. S_R is the sum of
+``|R|`` over the unshortened positions, and for h of 2 or more
+
+  A(h) = alpha[a]/16 x S_R / (S_C(h-1) + N_B(h-1) x beta[h])
+
+with no floor and no clamp. A(1), and A(h) whenever the denominator is zero,
+is alpha[a]/16.
+
+The ideal mode (``EKT_FLOAT_IDEAL``) shows what the one-pass lag of that
+estimate costs. It scales every half-iteration, the first one included, by its
+own sums:
+
+  A_ideal(h) = alpha[a]/16 x S_R / (S_C(h) + N_B(h) x beta[h])
+
+The hardware cannot do this, because every W of a half-iteration must be known
+before its first V is written. The model can, because it keeps the pass's W in
+a separate matrix and writes V once the pass is complete. Words of one pass read
+only their own positions, so this changes nothing else. The ideal mode uses
+the adaptive rule whatever the profile's ADAPT bit says.
+
 Running BER
 -----------
 
@@ -178,9 +245,23 @@ width. The frames are generated and decoded in chunks of 100 by ``--jobs``
 processes (4 by default). Each chunk is seeded from the seed, the Eb/N0 and
 the chunk number, so a result does not depend on the number of processes.
 
+``--adapt`` sets ADAPT. ``--schedule published`` replaces the alpha table with
+the schedule of "Near-Optimum Decoding of Product Codes: Block Turbo Codes"
+(Pyndiah), 0, 0.2, 0.3, 0.5, 0.7, 0.9 and then 1, which in 1/16 units rounded
+is 0, 3, 5, 8, 11, 14, 16, 16 and so on. The beta table stays the reset one.
+``--ideal`` adds the ideal floating-point mode as a third model, and it is on
+by default with ``--adapt`` (``--no-ideal`` turns it off). The make variables
+``CODE``, ``ADAPT=1``, ``SCHEDULE`` and ``IDEAL`` pass the same options, for
+example::
+
+  make ber SWEEP=1 FRAMES=3000 CODE=1 ADAPT=1 SCHEDULE=published
+
 ``--sweep`` runs a range of Eb/N0 (``--start``, ``--stop``, ``--step``),
 interpolates log10(BER) of each model to find where it crosses 1e-5, and
-checks the distance against the 0.3 dB target. A point with no errors is
+checks the distance between the fixed-point and floating-point models against
+the 0.3 dB target. Both run in the same mode, so in an adaptive sweep the
+target applies to the two adaptive models, and the ideal point is printed
+beside them without a target. A point with no errors is
 taken as half an error, so a crossing next to it is an upper bound. With
 ``--power`` the sweep then moves 0.5 dB above the floating-point crossing and
 prints the skip rates and the lane duty for several skip thresholds
@@ -203,8 +284,10 @@ words, and with ``--export`` the soft beats instead, one line of 64 hex digits
 a beat with byte 0 last), and ``ekt_cli ber FILE`` prints one line a frame: frame number,
 fixed-point bit errors, half-iterations and failure, the same three for the
 floating-point model, the words skipped in half-iterations 1 to 16 (-1 past
-the last one run), and the predicted enabled lane-cycles and lane-cycles of
-the fixed reference run. ``awgn.py --out FILE`` writes such a file.
+the last one run), the predicted enabled lane-cycles and lane-cycles of
+the fixed reference run, and the bit errors, half-iterations and failure of
+the ideal mode (-1, 0 and 0 without ``--ideal``). ``--adapt 1`` sets ADAPT.
+``awgn.py --out FILE`` writes such a file.
 
 Measured results
 ----------------
@@ -256,6 +339,40 @@ chapter. Skipping a word whose y is already a codeword never changes its
 decision, because pattern 0 then gives y itself with metric 0, so the
 threshold only trades the competitors' soft output for beta. The sweep with
 THR = 0 in the first table shows no measurable loss.
+
+Adaptive coefficient results
+----------------------------
+
+The table compares, for each code without shortening, the reset table with
+ADAPT clear against the adaptive mode with the published schedule. Every
+figure is a 1e-5 point at Q = 5, seed 1, 3,000 frames a point and steps of
+0.05 dB. The table rows are
+``make ber SWEEP=1 FRAMES=3000 CODE=C BER_ARGS="--start S --stop T --step 0.05"``
+and the adaptive rows add ``ADAPT=1 SCHEDULE=published``, with S to T of
+3.1 to 3.8 dB at code 0, 3.2 to 3.9 dB at code 1 and 3.9 to 4.7 dB at code 2.
+The distance is the one the sweep prints, taken before rounding.
+
+=====  ===========  ===========  ===========  ===========  ===========  ==========
+code   table        table        adaptive     adaptive     ideal        adaptive
+       float        fixed        float        fixed        float        distance
+=====  ===========  ===========  ===========  ===========  ===========  ==========
+0      3.40 dB      3.43 dB      3.27 dB      3.31 dB      3.28 dB      0.03 dB
+1      3.52 dB      3.56 dB      3.42 dB      3.45 dB      3.41 dB      0.03 dB
+2      4.16 dB      4.19 dB      4.24 dB      4.28 dB      4.24 dB      0.04 dB
+=====  ===========  ===========  ===========  ===========  ===========  ==========
+
+At code 0 the fixed-point adaptive point is 0.03 dB from the floating-point
+adaptive one, well inside the 0.3 dB target. The same adaptive sweep with
+``--seed 2`` added to ``BER_ARGS`` (3.1 to 3.5 dB) gives 3.27 dB floating
+point, 3.30 dB fixed point and 3.27 dB ideal. The code-0 table row repeats the
+scale-8 row above, because each point draws the same frames.
+
+The published schedule in adaptive mode gains about 0.1 dB over the reset
+table at codes 0 and 1 and loses about 0.1 dB at code 2. The ideal mode is
+within 0.01 dB of the lagged estimate at every code, so the one-pass lag of
+E(h) costs nothing that 3,000 frames a point can resolve. In the frames we
+inspected, N_B covers about 90% of the unshortened positions from the first
+half-iteration on, and that part of E(h) already uses beta[h].
 
 Checks
 ------
