@@ -7,6 +7,8 @@ ekt_stage_follower.v
 ekt_rprime_stage.v
 ekt_skip_path.v
 ekt_iteration_control.v
+ekt_coef_divide.v
+ekt_alpha_adapt.v
 ekt_lane_steer.v
 ekt_receive_feed.v
 ekt_emit_feed.v

@@ -7,7 +7,9 @@
 // time, and the receive, emit and write-back stages fire a fixed number of
 // cycles after that start, so nothing inside the engine ever stalls. Once a
 // band's skip mask is known its decoded words are steered onto the lowest
-// lanes, and write-back puts them back in place.
+// lanes, and write-back puts them back in place. The receive feed and the
+// skip decision read each band's coefficient A by its context from the
+// adaptive coefficient unit.
 module ekt_engine (
     clk,
     rst_n,
@@ -43,7 +45,8 @@ module ekt_engine (
   localparam integer SLOT_IDX_W = `EKT_SLOT_IDX_W;
   localparam integer STATE_W = `EKT_SLOT_W;
   localparam integer HALF_W = `EKT_HALF_W;
-  localparam integer ALPHA_W = `EKT_ALPHA_W;
+  localparam integer COEF_W = `EKT_COEF_W;
+  localparam integer SEQ_W = `EKT_SEQ_W;
   localparam integer SHORT_W = `EKT_SHORT_W;
   localparam integer CODE_W = `EKT_CODE_W;
   localparam integer LIMIT_W = `EKT_LIMIT_W;
@@ -108,8 +111,10 @@ module ekt_engine (
   wire [   SHORT_W-1:0] band_short;
   wire [   SHORT_W-1:0] band_whole;
   wire [     THR_W-1:0] band_thr;
-  wire [   ALPHA_W-1:0] band_alpha;
   wire [    BETA_W-1:0] band_beta;
+  wire [     SEQ_W-1:0] band_seq;
+  wire                  band_adapt;
+  wire                  take_ctx;
   wire [   LIMIT_W-1:0] band_limit;
   wire                  band_et;
   wire                  read_first;
@@ -130,6 +135,7 @@ module ekt_engine (
       .slot_state   (slot_state),
       .slot_desc    (slot_desc),
       .eng_take     (eng_take),
+      .eng_take_ctx (take_ctx),
       .eng_take_slot(eng_take_slot),
       .eng_rd_en    (eng_rd_en),
       .eng_rd_slot  (eng_rd_slot),
@@ -150,8 +156,9 @@ module ekt_engine (
       .band_short   (band_short),
       .band_whole   (band_whole),
       .band_thr     (band_thr),
-      .band_alpha   (band_alpha),
       .band_beta    (band_beta),
+      .band_seq     (band_seq),
+      .band_adapt   (band_adapt),
       .band_limit   (band_limit),
       .band_et      (band_et),
       .read_first   (read_first),
@@ -178,8 +185,9 @@ module ekt_engine (
   reg [    SHORT_W-1:0] ring_short      [0:RING-1];
   reg [    SHORT_W-1:0] ring_whole      [0:RING-1];
   reg [      THR_W-1:0] ring_thr        [0:RING-1];
-  reg [    ALPHA_W-1:0] ring_alpha      [0:RING-1];
   reg [     BETA_W-1:0] ring_beta       [0:RING-1];
+  reg [      SEQ_W-1:0] ring_seq        [0:RING-1];
+  reg                   ring_adapt      [0:RING-1];
   reg [    LIMIT_W-1:0] ring_limit      [0:RING-1];
   reg                   ring_et         [0:RING-1];
   reg [       MPAR-1:0] ring_skip       [0:RING-1];
@@ -213,8 +221,9 @@ module ekt_engine (
       ring_short[ring_wr_ptr_reg] <= band_short;
       ring_whole[ring_wr_ptr_reg] <= band_whole;
       ring_thr[ring_wr_ptr_reg]   <= band_thr;
-      ring_alpha[ring_wr_ptr_reg] <= band_alpha;
       ring_beta[ring_wr_ptr_reg]  <= band_beta;
+      ring_seq[ring_wr_ptr_reg]   <= band_seq;
+      ring_adapt[ring_wr_ptr_reg] <= band_adapt;
       ring_limit[ring_wr_ptr_reg] <= band_limit;
       ring_et[ring_wr_ptr_reg]    <= band_et;
     end
@@ -248,17 +257,26 @@ module ekt_engine (
   );
 
   // Iteration control
+  wire [ 2*COEF_W-1:0] coef;
   reg  [   RING_W-1:0] check_ptr_reg;
   reg  [   CODE_W-1:0] check_code_reg;
   reg  [    THR_W-1:0] check_thr_reg;
   reg                  check_row_reg;
   reg  [   TILE_W-1:0] check_index_reg;
+  reg  [  SHORT_W-1:0] check_short_reg;
   reg  [  SHORT_W-1:0] check_whole_reg;
-  reg  [  ALPHA_W-1:0] check_alpha_reg;
+  reg  [   COEF_W-1:0] check_coef_reg;
+  reg                  check_adapt_reg;
   reg  [   BETA_W-1:0] check_beta_reg;
+  reg                  check_ctx_reg;
+  reg  [    SEQ_W-1:0] check_seq_reg;
   wire                 skip_valid;
   wire [     MPAR-1:0] skip_mask;
   wire [      V_W-1:0] skip_mag;
+  wire                 skip_stat_valid;
+  wire                 skip_stat_ctx;
+  wire [    SEQ_W-1:0] skip_stat_seq;
+  wire [     NB_W-1:0] skip_stat_count;
   wire [MPAR*GF_W-1:0] word_s1;
   wire [MPAR*GF_W-1:0] word_s3;
   wire [MPAR*GF_W-1:0] word_s5;
@@ -273,15 +291,21 @@ module ekt_engine (
   wire [     MPAR-1:0] flag_codeword;
   wire [     MPAR-1:0] flag_changed;
 
-  // The checked band's fields are held a band ahead of its word-check result
+  // The checked band's fields are held a band ahead of its word-check
+  // result. A is read here every cycle, and the value the skip decision uses
+  // is the one read in the cycle before skip_valid.
   always @(posedge clk) begin
     check_code_reg  <= ring_code[check_ptr_reg];
     check_thr_reg   <= ring_thr[check_ptr_reg];
     check_row_reg   <= ring_row[check_ptr_reg];
     check_index_reg <= ring_index[check_ptr_reg];
+    check_short_reg <= ring_short[check_ptr_reg];
     check_whole_reg <= ring_whole[check_ptr_reg];
-    check_alpha_reg <= ring_alpha[check_ptr_reg];
+    check_coef_reg  <= coef[ring_ctx[check_ptr_reg]*COEF_W+:COEF_W];
+    check_adapt_reg <= ring_adapt[check_ptr_reg];
     check_beta_reg  <= ring_beta[check_ptr_reg];
+    check_ctx_reg   <= ring_ctx[check_ptr_reg];
+    check_seq_reg   <= ring_seq[check_ptr_reg];
   end
 
   always @(posedge clk) begin
@@ -295,7 +319,6 @@ module ekt_engine (
   always @(posedge clk) begin
     if (skip_valid) begin
       ring_skip[check_ptr_reg] <= skip_mask;
-      ring_mag[check_ptr_reg]  <= skip_mag;
     end
   end
 
@@ -332,8 +355,10 @@ module ekt_engine (
       .dst      (steer_dst)
   );
 
+  // The skip magnitude comes a cycle after the mask, with the steering
   always @(posedge clk) begin
     if (steer_valid_reg) begin
+      ring_mag[steer_ptr_reg]  <= skip_mag;
       ring_used[steer_ptr_reg] <= steer_used;
       ring_src[steer_ptr_reg]  <= steer_src;
       ring_dst[steer_ptr_reg]  <= steer_dst;
@@ -344,42 +369,50 @@ module ekt_engine (
       .MPAR     (MPAR),
       .LLR_WIDTH(LLR_WIDTH)
   ) u_iteration_control (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .check_valid  (check_valid),
-      .check_first  (check_first),
-      .check_last   (check_last),
-      .check_rp     (check_rp),
-      .check_code   (check_code_reg),
-      .check_thr    (check_thr_reg),
-      .check_row    (check_row_reg),
-      .check_index  (check_index_reg),
-      .check_whole  (check_whole_reg),
-      .check_alpha  (check_alpha_reg),
-      .check_beta   (check_beta_reg),
-      .skip_valid   (skip_valid),
-      .skip_mask    (skip_mask),
-      .skip_mag     (skip_mag),
-      .word_s1      (word_s1),
-      .word_s3      (word_s3),
-      .word_s5      (word_s5),
-      .word_parity  (word_parity),
-      .skip_row_inc (skip_row_inc),
-      .skip_col_inc (skip_col_inc),
-      .flag_valid   (flag_valid),
-      .flag_ctx     (flag_ctx),
-      .flag_half    (flag_half),
-      .flag_last    (flag_last),
-      .flag_limit   (flag_limit),
-      .flag_et      (flag_et),
-      .flag_skip    (flag_skip),
-      .flag_codeword(flag_codeword),
-      .flag_changed (flag_changed),
-      .dec_valid    (dec_valid),
-      .dec_ctx      (dec_ctx),
-      .dec_stop     (dec_stop),
-      .dec_half     (dec_half),
-      .dec_fail     (dec_fail)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .check_valid    (check_valid),
+      .check_first    (check_first),
+      .check_last     (check_last),
+      .check_rp       (check_rp),
+      .check_code     (check_code_reg),
+      .check_thr      (check_thr_reg),
+      .check_row      (check_row_reg),
+      .check_index    (check_index_reg),
+      .check_whole    (check_whole_reg),
+      .check_coef     (check_coef_reg),
+      .check_adapt    (check_adapt_reg),
+      .check_beta     (check_beta_reg),
+      .check_short    (check_short_reg),
+      .check_ctx      (check_ctx_reg),
+      .check_seq      (check_seq_reg),
+      .skip_valid     (skip_valid),
+      .skip_mask      (skip_mask),
+      .skip_mag       (skip_mag),
+      .skip_stat_valid(skip_stat_valid),
+      .skip_stat_ctx  (skip_stat_ctx),
+      .skip_stat_seq  (skip_stat_seq),
+      .skip_stat_count(skip_stat_count),
+      .word_s1        (word_s1),
+      .word_s3        (word_s3),
+      .word_s5        (word_s5),
+      .word_parity    (word_parity),
+      .skip_row_inc   (skip_row_inc),
+      .skip_col_inc   (skip_col_inc),
+      .flag_valid     (flag_valid),
+      .flag_ctx       (flag_ctx),
+      .flag_half      (flag_half),
+      .flag_last      (flag_last),
+      .flag_limit     (flag_limit),
+      .flag_et        (flag_et),
+      .flag_skip      (flag_skip),
+      .flag_codeword  (flag_codeword),
+      .flag_changed   (flag_changed),
+      .dec_valid      (dec_valid),
+      .dec_ctx        (dec_ctx),
+      .dec_stop       (dec_stop),
+      .dec_half       (dec_half),
+      .dec_fail       (dec_fail)
   );
 
   // Receive input
@@ -408,7 +441,8 @@ module ekt_engine (
       .entry_src     (ring_src[rcv_ptr]),
       .entry_code    (ring_code[rcv_ptr]),
       .entry_short   (ring_short[rcv_ptr]),
-      .entry_alpha   (ring_alpha[rcv_ptr]),
+      .entry_coef    (coef[ring_ctx[rcv_ptr]*COEF_W+:COEF_W]),
+      .entry_adapt   (ring_adapt[rcv_ptr]),
       .entry_beta    (ring_beta[rcv_ptr]),
       .push          (check_valid),
       .push_rp       (check_rp),
@@ -459,15 +493,17 @@ module ekt_engine (
   // Lanes. Write-back runs on the fixed schedule, so the lanes' output
   // strobes are only checked by the bound checker, and W is for lane tests.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       MPAR-1:0] lane_out_valid;
-  wire [       MPAR-1:0] lane_out_first;
-  wire [       MPAR-1:0] lane_out_last;
-  wire [SAMPLES*W_W-1:0] lane_out_w;
+  wire [           MPAR-1:0] lane_out_valid;
+  wire [           MPAR-1:0] lane_out_first;
+  wire [           MPAR-1:0] lane_out_last;
+  wire [    SAMPLES*W_W-1:0] lane_out_w;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [SAMPLES*V_W-1:0] lane_out_v;
-  wire [    SAMPLES-1:0] lane_out_d;
-  wire [       MPAR-1:0] lane_out_codeword;
-  wire [       MPAR-1:0] lane_out_changed;
+  wire [    SAMPLES*V_W-1:0] lane_out_v;
+  wire [MPAR*LANE_SUM_W-1:0] lane_out_wsum;
+  wire [MPAR*LANE_CNT_W-1:0] lane_out_bcount;
+  wire [        SAMPLES-1:0] lane_out_d;
+  wire [           MPAR-1:0] lane_out_codeword;
+  wire [           MPAR-1:0] lane_out_changed;
 
   genvar lane;
   generate
@@ -493,6 +529,8 @@ module ekt_engine (
           .out_v       (lane_out_v[lane*MPAR*V_W+:MPAR*V_W]),
           .out_d       (lane_out_d[lane*MPAR+:MPAR]),
           .out_w       (lane_out_w[lane*MPAR*W_W+:MPAR*W_W]),
+          .out_wsum    (lane_out_wsum[lane*LANE_SUM_W+:LANE_SUM_W]),
+          .out_bcount  (lane_out_bcount[lane*LANE_CNT_W+:LANE_CNT_W]),
           .out_codeword(lane_out_codeword[lane]),
           .out_changed (lane_out_changed[lane]),
           .gate_rcv_en (lane_gate_en[3*lane]),
@@ -502,8 +540,19 @@ module ekt_engine (
     end
   endgenerate
 
+  // Update strobes of A are for the bound checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire              coef_update;
+  wire              coef_update_ctx;
+  wire [ SEQ_W-1:0] coef_update_seq;
+  wire [HALF_W-1:0] coef_update_half;
+  wire [COEF_W-1:0] coef_update_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Write-back. Its word strobes are used by the bound checker only.
   wire [RING_W-1:0] merge_ptr;
+  wire              merge_ctx;
+  wire [ SEQ_W-1:0] merge_seq;
   /* verilator lint_off UNUSEDSIGNAL */
   wire              merge_active;
   wire              merge_first;
@@ -526,6 +575,7 @@ module ekt_engine (
       .merge_ptr        (merge_ptr),
       .entry_time       (ring_time[merge_ptr]),
       .entry_ctx        (ring_ctx[merge_ptr]),
+      .entry_seq        (ring_seq[merge_ptr]),
       .entry_slot       (ring_slot[merge_ptr]),
       .entry_half       (ring_half[merge_ptr]),
       .entry_row        (ring_row[merge_ptr]),
@@ -547,6 +597,8 @@ module ekt_engine (
       .merge_active     (merge_active),
       .merge_first      (merge_first),
       .merge_final      (merge_final),
+      .merge_ctx        (merge_ctx),
+      .merge_seq        (merge_seq),
       .merge_skip       (merge_skip),
       .merge_used       (merge_used),
       .eng_wr_en        (eng_wr_en),
@@ -562,6 +614,39 @@ module ekt_engine (
       .flag_skip        (flag_skip),
       .flag_codeword    (flag_codeword),
       .flag_changed     (flag_changed)
+  );
+
+  // Adaptive coefficient. The lanes' statistics of a word come with its
+  // write-back merge, so they carry the merging band's tag.
+  ekt_alpha_adapt #(
+      .MPAR     (MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_alpha_adapt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slot_desc        (slot_desc),
+      .take             (eng_take),
+      .take_ctx         (take_ctx),
+      .take_slot        (eng_take_slot),
+      .dec_valid        (dec_valid),
+      .dec_ctx          (dec_ctx),
+      .dec_stop         (dec_stop),
+      .dec_half         (dec_half),
+      .lane_stat_valid  (lane_out_valid),
+      .lane_stat_wsum   (lane_out_wsum),
+      .lane_stat_bcount (lane_out_bcount),
+      .lane_stat_ctx    (merge_ctx),
+      .lane_stat_seq    (merge_seq),
+      .skip_stat_valid  (skip_stat_valid),
+      .skip_stat_ctx    (skip_stat_ctx),
+      .skip_stat_seq    (skip_stat_seq),
+      .skip_stat_count  (skip_stat_count),
+      .coef             (coef),
+      .coef_update      (coef_update),
+      .coef_update_ctx  (coef_update_ctx),
+      .coef_update_seq  (coef_update_seq),
+      .coef_update_half (coef_update_half),
+      .coef_update_value(coef_update_value)
   );
 
 endmodule

@@ -19,11 +19,19 @@ module ekt_iteration_control (
     check_row,
     check_index,
     check_whole,
-    check_alpha,
+    check_coef,
+    check_adapt,
     check_beta,
+    check_short,
+    check_ctx,
+    check_seq,
     skip_valid,
     skip_mask,
     skip_mag,
+    skip_stat_valid,
+    skip_stat_ctx,
+    skip_stat_seq,
+    skip_stat_count,
     word_s1,
     word_s3,
     word_s5,
@@ -53,12 +61,18 @@ module ekt_iteration_control (
 
   localparam integer GF_W = `EKT_GF_W;
   localparam integer HALF_W = `EKT_HALF_W;
-  localparam integer ALPHA_W = `EKT_ALPHA_W;
+  localparam integer COEF_W = `EKT_COEF_W;
+  localparam integer SEQ_W = `EKT_SEQ_W;
+  localparam integer SHORT_W = `EKT_SHORT_W;
   localparam integer LINE_W = `EKT_POS_W;
-  localparam integer PRODUCT_W = ALPHA_W + BETA_W;
+  localparam integer PRODUCT_W = COEF_W + BETA_W;
+  localparam integer SHIFT = `EKT_COEF_SHIFT;
   localparam integer COUNT_W = 4;
-  localparam [PRODUCT_W-1:0] ROUND_HALF = 8;
-  localparam [PRODUCT_W-5:0] MAG_LIMIT = VMAX[PRODUCT_W-5:0];
+  localparam integer WORDS_W = $clog2(MPAR + 1);
+  localparam integer LENGTH_W = LINE_W + 1;
+  localparam [PRODUCT_W-1:0] ROUND_HALF = 1 << (SHIFT - 1);
+  localparam [PRODUCT_W-SHIFT-1:0] MAG_LIMIT = VMAX[PRODUCT_W-SHIFT-1:0];
+  localparam [LENGTH_W-1:0] WORD_LENGTH = `EKT_N;
 
   input wire clk;
   input wire rst_n;
@@ -72,12 +86,20 @@ module ekt_iteration_control (
   input wire check_row;
   input wire [TILE_W-1:0] check_index;
   input wire [`EKT_SHORT_W-1:0] check_whole;
-  input wire [ALPHA_W-1:0] check_alpha;
+  input wire [COEF_W-1:0] check_coef;
+  input wire check_adapt;
   input wire [BETA_W-1:0] check_beta;
+  input wire [SHORT_W-1:0] check_short;
+  input wire check_ctx;
+  input wire [SEQ_W-1:0] check_seq;
 
   output wire skip_valid;
   output wire [MPAR-1:0] skip_mask;
   output wire [V_W-1:0] skip_mag;
+  output wire skip_stat_valid;
+  output wire skip_stat_ctx;
+  output wire [SEQ_W-1:0] skip_stat_seq;
+  output wire [NB_W-1:0] skip_stat_count;
   output wire [MPAR*GF_W-1:0] word_s1;
   output wire [MPAR*GF_W-1:0] word_s3;
   output wire [MPAR*GF_W-1:0] word_s5;
@@ -109,6 +131,7 @@ module ekt_iteration_control (
   wire [MPAR-1:0] parity_bus;
   wire [MPAR*MAG_W-1:0] minmag_bus;
   wire [MPAR-1:0] skip_lane;
+  wire [MPAR-1:0] whole_lane;
   wire check_any;
 
   genvar lane;
@@ -147,6 +170,7 @@ module ekt_iteration_control (
           && ((check_code != `EKT_CODE_T3) || (s5_bus[lane*GF_W+:GF_W] == {GF_W{1'b0}}));
       assign codeword = syndromes_zero && !parity_bus[lane];
       assign skip_lane[lane] = whole || (codeword && (minmag_bus[lane*MAG_W+:MAG_W] > check_thr));
+      assign whole_lane[lane] = whole;
     end
   endgenerate
 
@@ -168,18 +192,71 @@ module ekt_iteration_control (
     end
   end
 
-  // Skip value magnitude, sat(alpha[a] x beta[h]) rounded half up
+  // Skip value magnitude, min(VMAX, (A x beta[h] + 64) >> 7), one cycle
+  // after the skip mask to keep the multiply out of the word-check path
   wire [PRODUCT_W-1:0] product;
-  // The low four bits lie below the 1/16 unit of alpha and are dropped
+  // The low bits lie below the 1/128 unit of A and are dropped
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PRODUCT_W-1:0] product_rounded;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [PRODUCT_W-5:0] rounded;
+  wire [PRODUCT_W-SHIFT-1:0] rounded;
+  reg [V_W-1:0] skip_mag_reg;
 
-  assign product         = check_alpha * check_beta;
+  assign product         = check_coef * check_beta;
   assign product_rounded = product + ROUND_HALF;
-  assign rounded         = product_rounded[PRODUCT_W-1:4];
-  assign skip_mag        = (rounded > MAG_LIMIT) ? VMAX[V_W-1:0] : rounded[V_W-1:0];
+  assign rounded         = product_rounded[PRODUCT_W-1:SHIFT];
+
+  always @(posedge clk) begin
+    if (check_any) begin
+      skip_mag_reg <= (rounded > MAG_LIMIT) ? VMAX[V_W-1:0] : rounded[V_W-1:0];
+    end
+  end
+
+  // Beta positions of the band's skipped words that are not wholly
+  // shortened, 128 - s each, reported two cycles after the skip mask
+  reg                    stat_valid_reg;
+  reg                    stat_ctx_reg;
+  reg     [   SEQ_W-1:0] stat_seq_reg;
+  reg     [ WORDS_W-1:0] stat_words_reg;
+  reg     [LENGTH_W-1:0] stat_length_reg;
+  reg                    count_valid_reg;
+  reg                    count_ctx_reg;
+  reg     [   SEQ_W-1:0] count_seq_reg;
+  reg     [    NB_W-1:0] count_reg;
+  reg     [ WORDS_W-1:0] open_words;
+  integer                w;
+
+  always @(*) begin
+    open_words = {WORDS_W{1'b0}};
+    for (w = 0; w < MPAR; w = w + 1) begin
+      open_words = open_words + {{(WORDS_W - 1) {1'b0}}, skip_lane[w] && !whole_lane[w]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_valid_reg  <= 1'b0;
+      count_valid_reg <= 1'b0;
+    end else begin
+      stat_valid_reg  <= check_any;
+      count_valid_reg <= stat_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (check_any) begin
+      stat_ctx_reg    <= check_ctx;
+      stat_seq_reg    <= check_seq;
+      stat_words_reg  <= check_adapt ? open_words : {WORDS_W{1'b0}};
+      stat_length_reg <= WORD_LENGTH - {2'b00, check_short};
+    end
+    if (stat_valid_reg) begin
+      count_ctx_reg <= stat_ctx_reg;
+      count_seq_reg <= stat_seq_reg;
+      count_reg     <= {{(NB_W - WORDS_W) {1'b0}}, stat_words_reg}
+          * {{(NB_W - LENGTH_W) {1'b0}}, stat_length_reg};
+    end
+  end
 
   // Skipped words counted per pass
   reg     [COUNT_W-1:0] skip_count;
@@ -261,18 +338,23 @@ module ekt_iteration_control (
     end
   end
 
-  assign skip_valid   = check_any;
-  assign skip_mask    = skip_lane;
-  assign word_s1      = s1_reg;
-  assign word_s3      = s3_reg;
-  assign word_s5      = s5_reg;
-  assign word_parity  = parity_reg;
-  assign skip_row_inc = skip_row_reg;
-  assign skip_col_inc = skip_col_reg;
-  assign dec_valid    = dec_valid_reg;
-  assign dec_ctx      = dec_ctx_reg;
-  assign dec_stop     = dec_stop_reg;
-  assign dec_half     = dec_half_reg;
-  assign dec_fail     = dec_fail_reg;
+  assign skip_valid      = check_any;
+  assign skip_mask       = skip_lane;
+  assign skip_mag        = skip_mag_reg;
+  assign skip_stat_valid = count_valid_reg;
+  assign skip_stat_ctx   = count_ctx_reg;
+  assign skip_stat_seq   = count_seq_reg;
+  assign skip_stat_count = count_reg;
+  assign word_s1         = s1_reg;
+  assign word_s3         = s3_reg;
+  assign word_s5         = s5_reg;
+  assign word_parity     = parity_reg;
+  assign skip_row_inc    = skip_row_reg;
+  assign skip_col_inc    = skip_col_reg;
+  assign dec_valid       = dec_valid_reg;
+  assign dec_ctx         = dec_ctx_reg;
+  assign dec_stop        = dec_stop_reg;
+  assign dec_half        = dec_half_reg;
+  assign dec_fail        = dec_fail_reg;
 
 endmodule

@@ -4,7 +4,8 @@
 // RCV_HIT cycles after a band's start we replay its R' words from the
 // receive delay, now that the band's lane steering is known. Used lane j
 // takes word src[j] of the band with that word's syndromes and the band's
-// code, shortening, alpha and beta.
+// code, shortening, coefficient A, ADAPT bit and beta. A is read by the
+// band's context here, so it must be final by the hit.
 module ekt_receive_feed (
     clk,
     rst_n,
@@ -16,7 +17,8 @@ module ekt_receive_feed (
     entry_src,
     entry_code,
     entry_short,
-    entry_alpha,
+    entry_coef,
+    entry_adapt,
     entry_beta,
     push,
     push_rp,
@@ -43,7 +45,7 @@ module ekt_receive_feed (
   localparam integer GF_W = `EKT_GF_W;
   localparam integer CODE_W = `EKT_CODE_W;
   localparam integer SHORT_W = `EKT_SHORT_W;
-  localparam integer ALPHA_W = `EKT_ALPHA_W;
+  localparam integer COEF_W = `EKT_COEF_W;
   localparam integer RD_LAT = `EKT_RAM_RD_LAT;
   localparam integer RP_WORD_W = MPAR * MPAR * RP_W;
   localparam integer LANE_W = $clog2(MPAR);
@@ -60,7 +62,8 @@ module ekt_receive_feed (
   input wire [MPAR*LANE_W-1:0] entry_src;
   input wire [CODE_W-1:0] entry_code;
   input wire [SHORT_W-1:0] entry_short;
-  input wire [ALPHA_W-1:0] entry_alpha;
+  input wire [COEF_W-1:0] entry_coef;
+  input wire entry_adapt;
   input wire [BETA_W-1:0] entry_beta;
   input wire push;
   input wire [RP_WORD_W-1:0] push_rp;
@@ -136,14 +139,16 @@ module ekt_receive_feed (
   // Band fields
   reg [ CODE_W-1:0] code_reg;
   reg [SHORT_W-1:0] short_reg;
-  reg [ALPHA_W-1:0] alpha_reg;
+  reg [ COEF_W-1:0] coef_reg;
+  reg               adapt_reg;
   reg [ BETA_W-1:0] beta_reg;
 
   always @(posedge clk) begin
     if (rcv_hit) begin
       code_reg  <= entry_code;
       short_reg <= entry_short;
-      alpha_reg <= entry_alpha;
+      coef_reg  <= entry_coef;
+      adapt_reg <= entry_adapt;
       beta_reg  <= entry_beta;
     end
   end
@@ -187,7 +192,8 @@ module ekt_receive_feed (
         info_reg[i][BI_PAR_BIT]            <= word_parity[word];
         info_reg[i][BI_CODE_LSB+:CODE_W]   <= code_reg;
         info_reg[i][BI_SHORT_LSB+:SHORT_W] <= short_reg;
-        info_reg[i][BI_ALPHA_LSB+:ALPHA_W] <= alpha_reg;
+        info_reg[i][BI_COEF_LSB+:COEF_W]   <= coef_reg;
+        info_reg[i][BI_ADAPT_BIT]          <= adapt_reg;
         info_reg[i][BI_BETA_LSB+:BETA_W]   <= beta_reg;
       end
     end

@@ -14,6 +14,7 @@ module ekt_sequencer (
     slot_state,
     slot_desc,
     eng_take,
+    eng_take_ctx,
     eng_take_slot,
     eng_rd_en,
     eng_rd_slot,
@@ -34,8 +35,9 @@ module ekt_sequencer (
     band_short,
     band_whole,
     band_thr,
-    band_alpha,
     band_beta,
+    band_seq,
+    band_adapt,
     band_limit,
     band_et,
     read_first,
@@ -58,13 +60,10 @@ module ekt_sequencer (
   localparam integer STATE_W = `EKT_SLOT_W;
   localparam integer SEQ_W = `EKT_SEQ_W;
   localparam integer HALF_W = `EKT_HALF_W;
-  localparam integer ALPHA_W = `EKT_ALPHA_W;
   localparam integer WAIT_W = $clog2(BAND_CYCLES);
   localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
   localparam integer BAND_WAIT_VALUE = BAND_CYCLES - 1;
-  localparam integer LAST_HALF_VALUE = `EKT_NHALF;
   localparam [WAIT_W-1:0] BAND_WAIT = BAND_WAIT_VALUE[WAIT_W-1:0];
-  localparam [HALF_W-1:0] LAST_HALF = LAST_HALF_VALUE[HALF_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -72,6 +71,7 @@ module ekt_sequencer (
   input wire [NSLOT*DESC_W-1:0] slot_desc;
 
   output wire eng_take;
+  output wire eng_take_ctx;
   output wire [SLOT_IDX_W-1:0] eng_take_slot;
   output wire eng_rd_en;
   output wire [SLOT_IDX_W-1:0] eng_rd_slot;
@@ -93,8 +93,9 @@ module ekt_sequencer (
   output wire [`EKT_SHORT_W-1:0] band_short;
   output wire [`EKT_SHORT_W-1:0] band_whole;
   output wire [THR_W-1:0] band_thr;
-  output wire [ALPHA_W-1:0] band_alpha;
   output wire [BETA_W-1:0] band_beta;
+  output wire [SEQ_W-1:0] band_seq;
+  output wire band_adapt;
   output wire [`EKT_LIMIT_W-1:0] band_limit;
   output wire band_et;
   output wire read_first;
@@ -190,18 +191,15 @@ module ekt_sequencer (
   wire [SLOT_IDX_W-1:0] start_slot;
   wire [    HALF_W-1:0] start_half;
   wire [    DESC_W-1:0] start_desc;
-  wire [           3:0] alpha_entry;
   wire [           3:0] beta_entry;
   wire                  start_row;
 
-  assign start_slot  = ctx_slot_reg[start_ctx];
-  assign start_half  = ctx_half_reg[start_ctx];
-  assign start_desc  = slot_desc[start_slot*DESC_W+:DESC_W];
-  assign start_row   = start_half[0];
+  assign start_slot = ctx_slot_reg[start_ctx];
+  assign start_half = ctx_half_reg[start_ctx];
+  assign start_desc = slot_desc[start_slot*DESC_W+:DESC_W];
+  assign start_row  = start_half[0];
 
-  // Half-iteration h scales by alpha[h+1], and by alpha[16] at h = 16
-  assign alpha_entry = (start_half == LAST_HALF) ? 4'd15 : start_half[3:0];
-  assign beta_entry  = start_half[3:0] - 4'd1;
+  assign beta_entry = start_half[3:0] - 4'd1;
 
   reg                    band_start_reg;
   reg                    band_ctx_reg;
@@ -214,8 +212,9 @@ module ekt_sequencer (
   reg [`EKT_SHORT_W-1:0] band_short_reg;
   reg [`EKT_SHORT_W-1:0] band_whole_reg;
   reg [       THR_W-1:0] band_thr_reg;
-  reg [     ALPHA_W-1:0] band_alpha_reg;
   reg [      BETA_W-1:0] band_beta_reg;
+  reg [       SEQ_W-1:0] band_seq_reg;
+  reg                    band_adapt_reg;
   reg [`EKT_LIMIT_W-1:0] band_limit_reg;
   reg                    band_et_reg;
   reg                    read_valid_reg;
@@ -271,8 +270,9 @@ module ekt_sequencer (
       band_whole_reg <= start_row ? start_desc[DS_PROFILE_LSB+PF_SROW_LSB+:`EKT_SHORT_W]
                                   : start_desc[DS_PROFILE_LSB+PF_SCOL_LSB+:`EKT_SHORT_W];
       band_thr_reg <= start_desc[DS_PROFILE_LSB+PF_THR_LSB+:THR_W];
-      band_alpha_reg <= start_desc[DS_PROFILE_LSB+PF_ALPHA_LSB+alpha_entry*ALPHA_W+:ALPHA_W];
       band_beta_reg <= start_desc[DS_PROFILE_LSB+PF_BETA_LSB+beta_entry*BETA_W+:BETA_W];
+      band_seq_reg <= start_desc[DS_SEQ_LSB+:SEQ_W];
+      band_adapt_reg <= start_desc[DS_PROFILE_LSB+PF_ADAPT_BIT];
       band_limit_reg <= start_desc[DS_PROFILE_LSB+PF_LIMIT_LSB+:`EKT_LIMIT_W];
       band_et_reg <= start_desc[DS_PROFILE_LSB+PF_ET_BIT];
     end
@@ -323,6 +323,7 @@ module ekt_sequencer (
   end
 
   assign eng_take = take_now;
+  assign eng_take_ctx = take_ctx;
   assign eng_take_slot = take_slot;
   assign eng_rd_en = read_valid_reg;
   assign eng_rd_slot = band_slot_reg;
@@ -344,8 +345,9 @@ module ekt_sequencer (
   assign band_short = band_short_reg;
   assign band_whole = band_whole_reg;
   assign band_thr = band_thr_reg;
-  assign band_alpha = band_alpha_reg;
   assign band_beta = band_beta_reg;
+  assign band_seq = band_seq_reg;
+  assign band_adapt = band_adapt_reg;
   assign band_limit = band_limit_reg;
   assign band_et = band_et_reg;
   assign read_first = read_valid_reg && (read_word_reg == {TILE_W{1'b0}});

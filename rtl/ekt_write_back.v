@@ -5,7 +5,8 @@
 // word's V and D from the skip path or, when it was decoded, from lane
 // dst[i] that it was steered to, put the word back in tile order and write
 // it to the address it was read from. With the band's last word the codeword
-// and changed flags of every word go to iteration control in word order.
+// and changed flags of every word go to iteration control in word order. The
+// band's context and sequence number tag the lanes' statistics of the word.
 module ekt_write_back (
     clk,
     rst_n,
@@ -14,6 +15,7 @@ module ekt_write_back (
     merge_ptr,
     entry_time,
     entry_ctx,
+    entry_seq,
     entry_slot,
     entry_half,
     entry_row,
@@ -35,6 +37,8 @@ module ekt_write_back (
     merge_active,
     merge_first,
     merge_final,
+    merge_ctx,
+    merge_seq,
     merge_skip,
     merge_used,
     eng_wr_en,
@@ -62,6 +66,7 @@ module ekt_write_back (
 
   localparam integer SLOT_IDX_W = `EKT_SLOT_IDX_W;
   localparam integer HALF_W = `EKT_HALF_W;
+  localparam integer SEQ_W = `EKT_SEQ_W;
   localparam integer SHORT_W = `EKT_SHORT_W;
   localparam integer LIMIT_W = `EKT_LIMIT_W;
   localparam integer LINE_W = `EKT_POS_W;
@@ -76,6 +81,7 @@ module ekt_write_back (
   output wire [RING_W-1:0] merge_ptr;
   input wire [TIME_W-1:0] entry_time;
   input wire entry_ctx;
+  input wire [SEQ_W-1:0] entry_seq;
   input wire [SLOT_IDX_W-1:0] entry_slot;
   input wire [HALF_W-1:0] entry_half;
   input wire entry_row;
@@ -97,6 +103,8 @@ module ekt_write_back (
   output wire merge_active;
   output wire merge_first;
   output wire merge_final;
+  output wire merge_ctx;
+  output wire [SEQ_W-1:0] merge_seq;
   output wire [MPAR-1:0] merge_skip;
   output wire [MPAR-1:0] merge_used;
   output wire eng_wr_en;
@@ -151,6 +159,7 @@ module ekt_write_back (
   );
 
   reg                    merge_ctx_reg;
+  reg  [      SEQ_W-1:0] merge_seq_reg;
   reg  [ SLOT_IDX_W-1:0] merge_slot_reg;
   reg  [     HALF_W-1:0] merge_half_reg;
   reg                    merge_row_reg;
@@ -180,6 +189,7 @@ module ekt_write_back (
   always @(posedge clk) begin
     if (merge_hit) begin
       merge_ctx_reg   <= entry_ctx;
+      merge_seq_reg   <= entry_seq;
       merge_slot_reg  <= entry_slot;
       merge_half_reg  <= entry_half;
       merge_row_reg   <= entry_row;
@@ -315,6 +325,8 @@ module ekt_write_back (
     end
   end
 
+  assign merge_ctx     = merge_ctx_reg;
+  assign merge_seq     = merge_seq_reg;
   assign merge_skip    = merge_skip_reg;
   assign merge_used    = merge_used_reg;
   assign eng_wr_en     = write_valid_reg;

@@ -58,7 +58,21 @@ module ekt_engine_checker #(
     input logic start_now,
     input logic start_ctx,
     input logic take_now,
-    input logic take_ctx
+    input logic take_ctx,
+    input logic [2*`EKT_COEF_W-1:0] coef,
+    input logic coef_update,
+    input logic coef_update_ctx,
+    input logic [`EKT_SEQ_W-1:0] coef_update_seq,
+    input logic [`EKT_HALF_W-1:0] coef_update_half,
+    input logic [`EKT_COEF_W-1:0] coef_update_value,
+    input logic rcv_ctx,
+    input logic [`EKT_SEQ_W-1:0] rcv_seq,
+    input logic [`EKT_HALF_W-1:0] rcv_half,
+    input logic skip_valid,
+    input logic check_ctx,
+    input logic [`EKT_SEQ_W-1:0] check_seq,
+    input logic [`EKT_HALF_W-1:0] check_half,
+    input logic [`EKT_COEF_W-1:0] check_coef
 );
 
   `include "ekt_params.vh"
@@ -310,6 +324,60 @@ module ekt_engine_checker #(
         elapsed[dec_ctx]
     );
 
+  // A(h) is final wherever a band reads it: the band's context has had the
+  // update of the band's frame and half-iteration, and no later one. The
+  // receive feed loads A at its hit, and the skip decision uses the A it
+  // read in the cycle before skip_valid.
+  logic [1:0] coef_known;
+  logic [`EKT_SEQ_W-1:0] coef_seq[2];
+  logic [`EKT_HALF_W-1:0] coef_half[2];
+  logic [`EKT_COEF_W-1:0] coef_value[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) coef_known <= '0;
+    else if (coef_update) coef_known[coef_update_ctx] <= 1'b1;
+    if (coef_update) begin
+      coef_seq[coef_update_ctx]   <= coef_update_seq;
+      coef_half[coef_update_ctx]  <= coef_update_half;
+      coef_value[coef_update_ctx] <= coef_update_value;
+    end
+  end
+
+  logic update_now;
+  logic rcv_coef_final;
+  logic check_coef_final;
+
+  assign update_now = coef_update && coef_update_ctx == rcv_ctx;
+  assign rcv_coef_final = (update_now || coef_known[rcv_ctx])
+      && (update_now ? coef_update_seq : coef_seq[rcv_ctx]) == rcv_seq
+      && (update_now ? coef_update_half : coef_half[rcv_ctx]) == rcv_half
+      && coef[rcv_ctx*`EKT_COEF_W+:`EKT_COEF_W] == (update_now ? coef_update_value : coef_value[rcv_ctx]);
+  assign check_coef_final = coef_known[check_ctx] && coef_seq[check_ctx] == check_seq
+      && coef_half[check_ctx] == check_half && check_coef == coef_value[check_ctx];
+
+  a_rcv_coef_final :
+  assert property (@(posedge clk) disable iff (!rst_n) rcv_hit |-> rcv_coef_final)
+  else
+    $error(
+        "engine: receive of frame %0d half-iteration %0d reads A of frame %0d half-iteration %0d",
+        rcv_seq,
+        rcv_half,
+        coef_seq[rcv_ctx],
+        coef_half[rcv_ctx]
+    );
+
+  a_check_coef_final :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_valid |-> check_coef_final)
+  else
+    $error(
+        "engine: skip decision of frame %0d half-iteration %0d used A %0d, final A is %0d of half-iteration %0d",
+        check_seq,
+        check_half,
+        check_coef,
+        coef_value[check_ctx],
+        coef_half[check_ctx]
+    );
+
   c_two_contexts :
   cover property (@(posedge clk) disable iff (!rst_n) ctx_active == 2'b11);
 
@@ -378,5 +446,19 @@ bind ekt_engine ekt_engine_checker #(
     .start_now     (u_sequencer.start_now),
     .start_ctx     (u_sequencer.start_ctx),
     .take_now      (u_sequencer.take_now),
-    .take_ctx      (u_sequencer.take_ctx)
+    .take_ctx      (u_sequencer.take_ctx),
+    .coef          (coef),
+    .coef_update   (coef_update),
+    .coef_update_ctx(coef_update_ctx),
+    .coef_update_seq(coef_update_seq),
+    .coef_update_half(coef_update_half),
+    .coef_update_value(coef_update_value),
+    .rcv_ctx       (ring_ctx[rcv_ptr]),
+    .rcv_seq       (ring_seq[rcv_ptr]),
+    .rcv_half      (ring_half[rcv_ptr]),
+    .skip_valid    (skip_valid),
+    .check_ctx     (check_ctx_reg),
+    .check_seq     (check_seq_reg),
+    .check_half    (ring_half[check_ptr_reg]),
+    .check_coef    (check_coef_reg)
 );

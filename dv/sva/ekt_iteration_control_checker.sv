@@ -1,4 +1,4 @@
-// Skip value magnitude against the saturated exact product alpha x beta
+// Skip value magnitude and skip statistics of iteration control
 `include "ekt_defs.vh"
 
 module ekt_iteration_control_checker #(
@@ -11,15 +11,24 @@ module ekt_iteration_control_checker #(
     skip_lane,
     check_index,
     check_whole,
-    check_alpha,
+    check_short,
+    check_coef,
+    check_adapt,
     check_beta,
-    skip_mag
+    check_ctx,
+    check_seq,
+    skip_mag,
+    skip_stat_valid,
+    skip_stat_ctx,
+    skip_stat_seq,
+    skip_stat_count
 );
 
   `include "ekt_params.vh"
 
   localparam integer SHORT_W = `EKT_SHORT_W;
-  localparam integer ALPHA_W = `EKT_ALPHA_W;
+  localparam integer COEF_W = `EKT_COEF_W;
+  localparam integer SEQ_W = `EKT_SEQ_W;
 
   input wire clk;
   input wire rst_n;
@@ -27,37 +36,76 @@ module ekt_iteration_control_checker #(
   input wire [MPAR-1:0] skip_lane;
   input wire [TILE_W-1:0] check_index;
   input wire [SHORT_W-1:0] check_whole;
-  input wire [ALPHA_W-1:0] check_alpha;
+  input wire [SHORT_W-1:0] check_short;
+  input wire [COEF_W-1:0] check_coef;
+  input wire check_adapt;
   input wire [BETA_W-1:0] check_beta;
+  input wire check_ctx;
+  input wire [SEQ_W-1:0] check_seq;
   input wire [V_W-1:0] skip_mag;
+  input wire skip_stat_valid;
+  input wire skip_stat_ctx;
+  input wire [SEQ_W-1:0] skip_stat_seq;
+  input wire [NB_W-1:0] skip_stat_count;
+
+  // Magnitude scaled by A / 128, rounded half up and saturated at VMAX
+  function automatic int coef_scale(input int coef, input int magnitude, output bit saturated);
+    int product;
+    product   = (coef * magnitude + 64) >> 7;
+    saturated = product > VMAX;
+    return saturated ? VMAX : product;
+  endfunction
 
   int   scaled;
+  int   count;
   bit   saturated;
-  logic mag_match;
   logic saturated_skip;
 
   always_comb begin
     logic [MPAR-1:0] whole;
-    scaled = ekt_check_pkg::alpha_scale(int'(check_alpha), int'(check_beta), VMAX, saturated);
-    mag_match = int'(skip_mag) == scaled;
-    for (int lane = 0; lane < MPAR; lane++)
-    whole[lane] = int'(check_index) * MPAR + lane < int'(check_whole);
+    int open_words;
+    scaled = coef_scale(int'(check_coef), int'(check_beta), saturated);
+    open_words = 0;
+    for (int lane = 0; lane < MPAR; lane++) begin
+      whole[lane] = int'(check_index) * MPAR + lane < int'(check_whole);
+      if (skip_lane[lane] && !whole[lane]) open_words++;
+    end
+    count = check_adapt ? open_words * (128 - int'(check_short)) : 0;
     saturated_skip = saturated && ((skip_lane & ~whole) != '0);
   end
 
-  // The magnitude of V = beta pm(y) scaled by alpha, as for a decoded word
+  // The magnitude of V = beta pm(y) scaled by A, as for a decoded word, in
+  // the cycle after the mask
+  int scaled_reg;
+
+  always_ff @(posedge clk) begin
+    if (skip_valid) scaled_reg <= scaled;
+  end
+
   a_skip_mag_saturated :
-  assert property (@(posedge clk) disable iff (!rst_n) skip_valid |-> mag_match)
-  else
-    $error(
-        "iteration control: skip magnitude %0d for alpha %0d, beta %0d",
-        skip_mag,
-        check_alpha,
-        check_beta
-    );
+  assert property (@(posedge clk) disable iff (!rst_n) skip_valid |=> int'(skip_mag) == scaled_reg)
+  else $error("iteration control: skip magnitude %0d, expected %0d", skip_mag, scaled_reg);
+
+  // Each band reports its beta positions two cycles after its mask, with its tag
+  a_skip_stat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_valid |-> ##2 skip_stat_valid && int'(skip_stat_count) == $past(
+      count, 2
+  ) && skip_stat_ctx == $past(
+      check_ctx, 2
+  ) && skip_stat_seq == $past(
+      check_seq, 2
+  ))
+  else $error("iteration control: skip statistics %0d, expected %0d", skip_stat_count, $past(count, 2));
+
+  a_skip_stat_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_stat_valid |-> $past(skip_valid, 2));
 
   c_skip_v_saturated :
   cover property (@(posedge clk) disable iff (!rst_n) skip_valid && saturated_skip);
+
+  c_skip_counted :
+  cover property (@(posedge clk) disable iff (!rst_n) skip_valid && count != 0);
 
 endmodule
 
@@ -65,13 +113,21 @@ bind ekt_iteration_control ekt_iteration_control_checker #(
     .MPAR     (MPAR),
     .LLR_WIDTH(LLR_WIDTH)
 ) u_iteration_control_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .skip_valid (check_any),
-    .skip_lane  (skip_lane),
-    .check_index(check_index),
-    .check_whole(check_whole),
-    .check_alpha(check_alpha),
-    .check_beta (check_beta),
-    .skip_mag   (skip_mag)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .skip_valid     (check_any),
+    .skip_lane      (skip_lane),
+    .check_index    (check_index),
+    .check_whole    (check_whole),
+    .check_short    (check_short),
+    .check_coef     (check_coef),
+    .check_adapt    (check_adapt),
+    .check_beta     (check_beta),
+    .check_ctx      (check_ctx),
+    .check_seq      (check_seq),
+    .skip_mag       (skip_mag),
+    .skip_stat_valid(skip_stat_valid),
+    .skip_stat_ctx  (skip_stat_ctx),
+    .skip_stat_seq  (skip_stat_seq),
+    .skip_stat_count(skip_stat_count)
 );

@@ -70,6 +70,14 @@ class engine_env #(
   int w_bands;
   longint w_words;
 
+  // A check
+  int coef_updates;
+  int coef_adapted;
+  int coef_clamped;
+  int zero_estimates;
+  int stop_then_table;
+  int adaptive_stop;
+
   function new(virtual engine_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif);
     this.vif = vif;
     max_in_flight = NSLOT;
@@ -82,6 +90,7 @@ class engine_env #(
     exp_skip_cols = 0;
     stall_limit = 40 * (NWORDS + 400);
     choices = 0;
+    adaptive_stop = -100;
     for (int s = 0; s < NSLOT; s++) begin
       reads[s] = new[NWORDS];
       writes[s] = new[NWORDS];
@@ -118,6 +127,7 @@ class engine_env #(
     vector[PF_LIMIT_LSB+:`EKT_LIMIT_W] = 3'(p.limit - 1);
     vector[PF_ET_BIT] = p.early_term[0];
     vector[PF_THR_LSB+:THR_W] = p.threshold[THR_W-1:0];
+    vector[PF_ADAPT_BIT] = p.adapt[0];
     for (int h = 1; h <= `EKT_NHALF; h++) begin
       vector[PF_ALPHA_LSB+(h-1)*`EKT_ALPHA_W+:`EKT_ALPHA_W] = p.alpha[h][`EKT_ALPHA_W-1:0];
       vector[PF_BETA_LSB+(h-1)*BETA_W+:BETA_W] = p.beta[h][BETA_W-1:0];
@@ -183,6 +193,8 @@ class engine_env #(
       fail($sformatf("%s, slot %0d status: expected half %0d fail %0d, got half %0d fail %0d",
                      f.describe(), f.slot, f.exp_half, f.exp_fail, half, failure));
     check_desc_fields(f, "at DONE");
+    if (f.coef_seen != f.exp_half)
+      fail($sformatf("%s: %0d updates of A for %0d half-iterations", f.describe(), f.coef_seen, f.exp_half));
     if (int'(desc[DS_LENERR_BIT]) != f.lenerr)
       fail($sformatf("%s, slot %0d length error: expected %0d, got %0d", f.describe(), f.slot,
                      f.lenerr, desc[DS_LENERR_BIT]));
@@ -192,7 +204,8 @@ class engine_env #(
     logic [DESC_W-1:0] desc = desc_of(f.slot);
     if (desc[DS_PROFILE_LSB+:PROFILE_W] != pack_profile(f.prof) ||
         int'(desc[DS_PIDX_LSB+:`EKT_PROF_W]) != f.prof.idx ||
-        int'(desc[DS_SEQ_LSB+:`EKT_SEQ_W]) != f.seq)
+        int'(desc[DS_SEQ_LSB+:`EKT_SEQ_W]) != f.seq ||
+        (when != "after claim" && int'(desc[DS_SR_LSB+:SR_W]) != f.sr))
       fail($sformatf("%s, slot %0d descriptor %s: expected profile %h index %0d seq %0d, got %h %0d %0d",
                      f.describe(), f.slot, when, pack_profile(f.prof), f.prof.idx, f.seq,
                      desc[DS_PROFILE_LSB+:PROFILE_W], desc[DS_PIDX_LSB+:`EKT_PROF_W],
@@ -224,6 +237,7 @@ class engine_env #(
     vif.ing_ready = 0;
     vif.ing_ready_slot = 0;
     vif.ing_ready_lenerr = 0;
+    vif.ing_ready_sr = '0;
     vif.egr_take = 0;
     vif.egr_take_slot = 0;
     vif.egr_rd_en = 0;
@@ -279,6 +293,7 @@ class engine_env #(
     vif.ing_ready = 1;
     vif.ing_ready_slot = 2'(f.slot);
     vif.ing_ready_lenerr = f.lenerr[0];
+    vif.ing_ready_sr = SR_W'(f.sr);
     @(negedge vif.clk);
     vif.ing_ready = 0;
   endtask
@@ -312,6 +327,7 @@ class engine_env #(
         vif.ing_ready = 1;
         vif.ing_ready_slot = 2'(batch[i].slot);
         vif.ing_ready_lenerr = batch[i].lenerr[0];
+        vif.ing_ready_sr = SR_W'(batch[i].sr);
       end
       @(negedge vif.clk);
       vif.ing_ready = 0;
@@ -509,9 +525,13 @@ class engine_env #(
       end
     end
     if (vif.eng_done) begin
+      if (slot_frame[vif.eng_done_slot] != null && slot_frame[vif.eng_done_slot].prof.adapt) adaptive_stop = cycle;
       note_request(REQ_DONE, vif.eng_done_slot, "engine");
       done_half[vif.eng_done_slot] = vif.eng_done_half;
     end
+    if (vif.eng_take && adaptive_stop >= 0 && cycle - adaptive_stop <= 4 && slot_frame[vif.eng_take_slot] != null &&
+        !slot_frame[vif.eng_take_slot].prof.adapt)
+      stop_then_table++;
 
     // Port ownership
     if (vif.ing_wr_en && state_of(vif.ing_wr_slot) != `EKT_SLOT_LOADING)
@@ -528,6 +548,7 @@ class engine_env #(
       note_band_read(vif.eng_rd_slot);
     end
     check_lane_outputs();
+    if (vif.coef_update) check_coef_update();
     if (vif.eng_wr_en) begin
       if (vif.eng_wr_slot >= NSLOT || state_of(vif.eng_wr_slot) != `EKT_SLOT_DECODING)
         fail($sformatf("engine write to slot %0d in state %s", vif.eng_wr_slot,
@@ -556,6 +577,24 @@ class engine_env #(
 
     if (cycle - last_change > stall_limit)
       fail($sformatf("no slot changed state for %0d cycles", stall_limit));
+  endfunction
+
+  // Every half-iteration of a frame gets exactly one A, the model's
+  function void check_coef_update();
+    engine_frame f = null;
+    int half = int'(vif.coef_update_half);
+    int value = int'(vif.coef_update_value);
+    foreach (order[i]) if (order[i].seq == int'(vif.coef_update_seq)) f = order[i];
+    if (f == null) fail($sformatf("update of A for frame seq %0d, which is not held", vif.coef_update_seq));
+    if (half != f.coef_seen + 1 || half > f.exp_half)
+      fail($sformatf("%s: update of A for half-iteration %0d after %0d updates, model stops at %0d",
+                     f.describe(), half, f.coef_seen, f.exp_half));
+    if (value != f.exp_coef[half])
+      fail($sformatf("%s: A(%0d) = %0d, model gives %0d", f.describe(), half, value, f.exp_coef[half]));
+    f.coef_seen++;
+    coef_updates++;
+    if (f.prof.adapt && half > 1 && value != 8 * f.prof.alpha[(half == 16) ? 16 : half + 1]) coef_adapted++;
+    if (f.prof.adapt && half > 1 && value == `EKT_COEF_MAX) coef_clamped++;
   endfunction
 
   // Decoded words of a band go to lanes 0, 1, ... in the order of their index
@@ -667,6 +706,7 @@ class engine_env #(
       "one_flip": f.fill_flips(1);
       "skip_sign": f.fill_skip_sign();
       "steer": f.fill_steer(MPAR, p.threshold);
+      "clean": f.fill_flips(0);
       default: $fatal(1, "unknown frame kind %s", kind);
     endcase
     f.lenerr = ($urandom_range(7) == 0);
@@ -675,8 +715,12 @@ class engine_env #(
   endfunction
 
   function void add(engine_profile p, string kind);
-    load_queue.push_back(make_frame(p, kind));
+    engine_frame f = make_frame(p, kind);
+    load_queue.push_back(f);
     frames_expected++;
+    if (p.adapt)
+      for (int h = 2; h <= f.exp_half; h++)
+        if (ekt_dpi_frame_sc(h - 1) + ekt_dpi_frame_nb(h - 1) * p.beta[h] == 0) zero_estimates++;
   endfunction
 
   function engine_profile random_profile(int idx, int q);
@@ -684,6 +728,24 @@ class engine_env #(
     p.code = $urandom_range(2);
     p.s_rows = $urandom_range(48);
     p.s_cols = $urandom_range(48);
+    return p;
+  endfunction
+
+  // The published schedule in normalized units (0, 0.2, 0.3, 0.5, 0.7, 0.9,
+  // 1, 1) with ADAPT set
+  function void adaptive(engine_profile p);
+    int schedule[8] = '{0, 3, 5, 8, 11, 14, 16, 16};
+    p.adapt = 1;
+    for (int h = 1; h <= `EKT_NHALF; h++) p.alpha[h] = (h <= 8) ? schedule[h-1] : `EKT_ALPHA_MAX;
+  endfunction
+
+  // Adaptive, eight iterations and no early termination, so h reaches 16
+  function engine_profile adaptive_limit(int idx);
+    engine_profile p = new(idx, Q);
+    adaptive(p);
+    p.limit = 8;
+    p.early_term = 0;
+    p.alpha[16] = 12;
     return p;
   endfunction
 
@@ -825,6 +887,91 @@ class engine_env #(
         for (int n = 0; n < ((name == "eng_reset_take") ? 1 : NSLOT); n++) add(p[1], "light");
         add(p[0], "medium");
       end
+      "eng_adapt_one_context": begin
+        max_in_flight = 1;
+        for (int i = 0; i < 3; i++) begin
+          p[i] = random_profile(i, Q);
+          p[i].limit = $urandom_range(4, 2);
+          adaptive(p[i]);
+        end
+        p[1].early_term = 0;
+        p[2].alpha[3] = 0;
+        p[2].alpha[5] = 0;
+        p[3] = adaptive_limit(3);
+        for (int n = 0; n < frames(5); n++) add(p[n%3], rough[n%4]);
+        add(p[3], "medium");
+        add(p[0], "one_flip");
+      end
+      "eng_adapt_two_contexts": begin
+        burst_start = 1;
+        long_drains = 1;
+        p[1] = random_profile(1, Q);
+        p[1].limit = 3;
+        p[1].threshold = $urandom_range(8, 3);
+        adaptive(p[1]);
+        p[2].code = 1;
+        p[2].s_rows = 10;
+        p[2].s_cols = 20;
+        adaptive(p[2]);
+        for (int n = 0; n < frames(9); n++) add(p[n%3], noisy[$urandom_range(3)]);
+      end
+      "eng_adapt_stop_then_table": begin
+        // Adaptive frames that stop early between frames with ADAPT clear
+        // that run to their limit, so the frame waiting READY when an
+        // adaptive frame stops has ADAPT clear
+        p[1] = random_profile(1, Q);
+        adaptive(p[1]);
+        p[2] = random_profile(2, Q);
+        p[2].early_term = 0;
+        p[2].limit = 3;
+        for (int n = 0; n < frames(9); n++) add(p[(n%3 == 0) ? 1 : 2], (n % 3 == 0) ? "light" : "medium");
+      end
+      "eng_adapt_corners": begin
+        // E = 0: a strong codeword gives every position beta, and beta[2] =
+        // beta[3] = 0 make the estimate zero
+        p[1].threshold = $urandom_range(1) ? VMAX : 4;
+        adaptive(p[1]);
+        p[1].early_term = 0;
+        p[1].limit = 2;
+        p[1].beta[2] = 0;
+        p[1].beta[3] = 0;
+        // Clamp: alpha 16 over an estimate of about one per position
+        adaptive(p[2]);
+        for (int h = 1; h <= `EKT_NHALF; h++) begin
+          p[2].alpha[h] = `EKT_ALPHA_MAX;
+          p[2].beta[h] = 1;
+        end
+        // A zero alpha and the last half-iteration
+        p[3] = adaptive_limit(3);
+        p[3].alpha[4] = 0;
+        p[3].alpha[9] = 0;
+        for (int n = 0; n < frames(2); n++) begin
+          add(p[1], "clean");
+          add(p[2], "light");
+          add(p[3], "medium");
+        end
+        p[4] = random_profile(4, Q);
+        adaptive(p[4]);
+        p[4].limit = 3;
+        add(p[4], "random");
+        load_queue[load_queue.size()-1].sr_override = (1 << SR_W) - 1;
+        load_queue[load_queue.size()-1].predict();
+      end
+      "eng_adapt_random_profiles": begin
+        long_drains = 1;
+        for (int n = 0; n < frames(8); n++) begin
+          engine_profile profile = random_profile(n % 8, Q);
+          profile.limit = ($urandom_range(3) == 0) ? $urandom_range(8, 1) : $urandom_range(3, 1);
+          profile.early_term = $urandom_range(3) != 0;
+          profile.threshold = $urandom_range(VMAX);
+          profile.adapt = $urandom_range(3) != 0;
+          for (int h = 1; h <= `EKT_NHALF; h++) begin
+            profile.alpha[h] = ($urandom_range(3) == 0) ? `EKT_ALPHA_MAX * $urandom_range(1) : $urandom_range(`EKT_ALPHA_MAX);
+            profile.beta[h] = ($urandom_range(3) == 0) ? (1 << BETA_W) - 1 : $urandom_range((1 << BETA_W) - 1);
+          end
+          add(profile, rough[$urandom_range(3)]);
+        end
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
@@ -882,7 +1029,14 @@ class engine_env #(
         fail($sformatf("%s half %0d band %0d decoded by the model never left the lanes", band_queue[i].f.describe(),
                        band_queue[i].h, band_queue[i].band));
     if (w_bands == 0) fail("no lane W value was checked");
+    if (name.substr(0, 8) == "eng_adapt" && coef_adapted == 0) fail("no adaptive A differed from the table");
+    if (name == "eng_adapt_corners" && (coef_clamped == 0 || zero_estimates == 0))
+      fail($sformatf("corners missed: %0d clamped A, %0d zero estimates", coef_clamped, zero_estimates));
+    if (name == "eng_adapt_stop_then_table" && stop_then_table == 0)
+      fail("no frame with ADAPT clear was taken right after an adaptive frame stopped");
     $display("W checked on %0d bands, %0d lane words", w_bands, w_words);
+    $display("A checked on %0d updates, %0d adapted away from the table, %0d clamped, %0d zero estimates, %0d table takes after an adaptive stop",
+             coef_updates, coef_adapted, coef_clamped, zero_estimates, stop_then_table);
     $display("%0d frames, %0d cycles, skipped rows %0d columns %0d, %0d takes with a choice of slot",
              frames_done, cycle, skip_rows, skip_cols, choices);
     $display("TEST PASSED");

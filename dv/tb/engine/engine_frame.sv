@@ -9,6 +9,7 @@ class engine_profile;
   int limit;
   int early_term;
   int threshold;
+  int adapt;
   int alpha[17];
   int beta[17];
 
@@ -24,6 +25,7 @@ class engine_profile;
     limit = 4;
     early_term = 1;
     threshold = vmax();
+    adapt = 0;
     alpha[0] = 0;
     beta[0] = 0;
     for (int h = 1; h <= 16; h++) begin
@@ -56,6 +58,7 @@ class engine_profile;
     other.limit = limit;
     other.early_term = early_term;
     other.threshold = threshold;
+    other.adapt = adapt;
     other.alpha = alpha;
     other.beta = beta;
     return other;
@@ -63,12 +66,13 @@ class engine_profile;
 
   function void to_model();
     ekt_dpi_profile(idx, code, s_rows, s_cols, limit, early_term, threshold);
+    ekt_dpi_profile_adapt(idx, adapt);
     for (int h = 1; h <= 16; h++) ekt_dpi_profile_table(idx, h, alpha[h], beta[h]);
   endfunction
 
   function string describe();
-    return $sformatf("profile %0d (code %0d, s_r %0d, s_c %0d, L %0d, ET %0d, thr %0d)", idx, code,
-                     s_rows, s_cols, limit, early_term, threshold);
+    return $sformatf("profile %0d (code %0d, s_r %0d, s_c %0d, L %0d, ET %0d, thr %0d, ADAPT %0d)", idx,
+                     code, s_rows, s_cols, limit, early_term, threshold, adapt);
   endfunction
 endclass
 
@@ -87,6 +91,12 @@ class engine_frame;
   int exp_fail;
   int exp_skip_rows;
   int exp_skip_cols;
+  // S_R in the descriptor (the model's sum unless sr_override is set) and A
+  // of every half-iteration
+  int sr;
+  int sr_override;
+  int exp_coef[17];
+  int coef_seen;
   // Model skip decision of every word and W of every decoded word, per half-iteration
   bit word_skipped[17][128];
   shortint word_w[int][];
@@ -96,6 +106,8 @@ class engine_frame;
     this.kind = kind;
     q = prof.q;
     lenerr = 0;
+    sr_override = -1;
+    coef_seen = 0;
     for (int row = 0; row < 128; row++)
       for (int col = 0; col < 128; col++) begin
         bits[row][col] = 0;
@@ -229,7 +241,9 @@ class engine_frame;
     ekt_dpi_matrix_begin(q, prof.idx);
     for (int row = prof.s_rows; row < 128; row++)
       for (int col = prof.s_cols; col < 128; col++) ekt_dpi_matrix_r(row, col, r[row][col]);
+    if (sr_override >= 0) ekt_dpi_matrix_sr(sr_override);
     ekt_dpi_matrix_decode();
+    sr = ekt_dpi_frame_sr();
     for (int row = 0; row < 128; row++)
       for (int col = 0; col < 128; col++) begin
         exp_d[row][col] = ekt_dpi_matrix_d(row, col) != 0;
@@ -237,6 +251,7 @@ class engine_frame;
       end
     exp_half = ekt_dpi_frame_half();
     exp_fail = ekt_dpi_frame_failure();
+    for (int h = 1; h <= exp_half; h++) exp_coef[h] = ekt_dpi_frame_coef(h);
     exp_skip_rows = 0;
     exp_skip_cols = 0;
     for (int h = 1; h <= exp_half; h++)

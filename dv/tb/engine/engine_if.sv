@@ -24,6 +24,7 @@ interface engine_if #(
   logic ing_ready;
   logic [1:0] ing_ready_slot;
   logic ing_ready_lenerr;
+  logic [SR_W-1:0] ing_ready_sr;
 
   // Engine side
   logic eng_take;
@@ -63,4 +64,11 @@ interface engine_if #(
   logic [MPAR-1:0] lane_out_valid;
   logic [MPAR-1:0] lane_out_first;
   logic [MPAR*MPAR*W_W-1:0] lane_out_w;
+
+  // Updates of the coefficient A inside the engine
+  logic coef_update;
+  logic coef_update_ctx;
+  logic [`EKT_SEQ_W-1:0] coef_update_seq;
+  logic [`EKT_HALF_W-1:0] coef_update_half;
+  logic [`EKT_COEF_W-1:0] coef_update_value;
 endinterface

@@ -14,6 +14,7 @@
 ../../sva/ekt_delay_schedule_checker.sv
 ../../sva/ekt_rprime_checker.sv
 ../../sva/ekt_iteration_control_checker.sv
+../../sva/ekt_alpha_adapt_checker.sv
 ../../sva/ekt_convergence_checker.sv
 ../../sva/ekt_select_checker.sv
 ../../sva/ekt_emit_checker.sv

@@ -34,6 +34,7 @@ module tb_engine #(
       .ing_ready(bus.ing_ready),
       .ing_ready_slot(bus.ing_ready_slot),
       .ing_ready_lenerr(bus.ing_ready_lenerr),
+      .ing_ready_sr(bus.ing_ready_sr),
       .eng_take(bus.eng_take),
       .eng_take_slot(bus.eng_take_slot),
       .eng_rd_en(bus.eng_rd_en),
@@ -104,6 +105,13 @@ module tb_engine #(
   assign bus.lane_out_valid = u_engine.lane_out_valid;
   assign bus.lane_out_first = u_engine.lane_out_first;
   assign bus.lane_out_w     = u_engine.lane_out_w;
+
+  // Updates of A for the coefficient check
+  assign bus.coef_update       = u_engine.coef_update;
+  assign bus.coef_update_ctx   = u_engine.coef_update_ctx;
+  assign bus.coef_update_seq   = u_engine.coef_update_seq;
+  assign bus.coef_update_half  = u_engine.coef_update_half;
+  assign bus.coef_update_value = u_engine.coef_update_value;
 
   initial begin
     engine_env #(MPAR, LLR_WIDTH) env;
