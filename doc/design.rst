@@ -108,8 +108,9 @@ DRAINING    egress    none         egress      egress, after reading the last wo
 ==========  ========  ===========  ==========  ====================================
 
 The descriptor holds the frame's profile snapshot, its profile number, its
-sequence number, its length-error flag, and the half-iterations used and
-failure flag written by iteration control when the frame stops.
+sequence number, its length-error flag, the sum S_R of its sample
+magnitudes, and the half-iterations used and failure flag written by
+iteration control when the frame stops.
 
 Ingress
 -------
@@ -187,7 +188,7 @@ the engine. For each band, in order:
 6. Write-back. Each word is written back to its own address at a fixed
    latency after it was read, with V and D taken from the lane it was
    steered to. The samples of a skipped word come from the skip path, which
-   computes D = y and V from alpha and beta without any lane logic, so
+   computes D = y and V from A and beta without any lane logic, so
    skipping a word leaves the lanes' gates closed while every sample is
    still written exactly once.
 
@@ -223,6 +224,8 @@ module                     contents
                            write-back
 ``ekt_band_delay``         fixed-latency word FIFO on the RAM wrapper, for the
                            receive delay and the band-delay FIFO
+``ekt_alpha_adapt``        S_C and N_B sums and coefficient A of both contexts
+``ekt_coef_divide``        sequential divider of A, inside ``ekt_alpha_adapt``
 =========================  ==================================================
 
 Lane steering
@@ -291,7 +294,8 @@ module                     contents
 ``ekt_algebraic``          16 patterns, Peterson's method, table root finder
 ``ekt_select``             metrics, decision and three competitors, handoff
                            buffer to emit
-``ekt_emit``               W, alpha scaling, saturation, V and D
+``ekt_emit``               W, scaling by A, saturation, V and D, and the
+                           word's ``|W|`` sum and beta count
 ``ekt_clock_gate``         latch-based clock gate
 ``ekt_gf_mul``             GF(2^7) multiplier
 ``ekt_gf_inv``             GF(2^7) inverse, one register stage inside
@@ -355,6 +359,123 @@ half-iteration per context, decides after each half-iteration's last
 write-back whether the frame continues or stops (the algorithm's stopping
 rule), and writes the half-iterations used and the failure flag into the
 descriptor. It counts skipped row and column decodes.
+
+The skip value magnitude is min(VMAX, (A x beta[h] + 64) >> 7), formed from
+the A that the check stage reads by the band's context. It is registered a
+cycle after the skip mask, to keep the 8 by Q+1 bit multiply out of the word
+check path, and goes into the band's record with the lane steering. For a
+band of an adaptive frame iteration control also reports the band's beta
+positions from skipped words, 128 - s for each skipped word that is not
+wholly shortened, two cycles after the mask and tagged with the band's
+context and sequence number.
+
+Adaptive coefficient
+--------------------
+
+Emit and the skip path scale W by the effective coefficient A of the
+algorithm chapter. One ``ekt_alpha_adapt`` per engine holds A for both
+contexts, and the receive feed and the check stage read it by the band's
+context, at the points where they took alpha from the band record before.
+A cannot travel with the band from its issue. With one context active, band
+0 of half-iteration h is issued three cycles after the decision on h-1, and
+an adaptive A(h) needs the sums of h-1 and a division first. The receive
+feed loads A into the band information at its hit, and the check stage reads
+it every cycle, so the skip decision uses the A read in the cycle before
+``skip_valid``.
+
+Each context keeps these registers. A take loads the frame's fields from
+the descriptor, clears the sums and sets A(1) = 8 x alpha[2].
+
+==========  ==========  =================================================
+register    bits, Q=5   contents
+==========  ==========  =================================================
+active      1           set at the take, cleared at a stop decision
+ADAPT       1           the frame's ADAPT bit
+seq         8           the frame's sequence number (``DS_SEQ``)
+slot        2           the frame's slot, for its alpha and beta tables
+S_R         18          from the descriptor (``DS_SR``), written by ingress
+                        before the slot became READY
+S_C         23          ``|W|`` sum of competitor positions, this pass
+N_B         15          beta positions, this pass
+A           8           coefficient of the current half-iteration
+==========  ==========  =================================================
+
+Statistics reach the sums from two sides. The lanes give ``out_wsum`` and
+``out_bcount`` with every output word, and that word is merged by write-back
+in the same cycle, so the merging band's context and sequence number tag
+them. An adder tree of three register stages (inputs, the two halves of the
+lanes, the total) adds them across the lanes. Iteration control gives the
+skipped words' beta positions of each band. A statistic is added only when
+its sequence number is that of the frame its context holds. A take
+therefore drops whatever the previous frame still has in flight, and
+nothing of one frame reaches the sums of another. For a frame with ADAPT
+clear every statistic is zero, so the tree does not toggle.
+
+At a continue decision on half-iteration h-1 (h = dec_half + 1), a frame
+with ADAPT clear gets A(h) = 8 x alpha[a] two cycles later. An adaptive
+frame runs through the steps below. Cycles count from the last write-back
+of h-1 (cycle w), and the timing is the same at every m.
+
+=========  ==========================================================
+cycle      step
+=========  ==========================================================
+w - 1      last lane statistics of h-1, with the merge of the last word
+w + 1      continue decision
+w + 3      last statistics in the sums, snapshot of S_C and N_B, sums
+           cleared
+w + 4      N_B x beta[h] and alpha[a] x S_R
+w + 5      E(h) and N = 8 x alpha[a] x S_R
+w + 6      divider start, or A = 8 x alpha[a] at once when E = 0
+w + 16     quotient min(255, floor(N / E))
+w + 17     A(h) in the context's register, ``coef_update``
+=========  ==========================================================
+
+The first statistics of half-iteration h come from the skip decision of its
+band 0, so they always land after the snapshot. The first reads of A(h) are
+later than w + 17 at every m, and the margin is smallest at m = 8 with one
+context active.
+
+===  ====================  ===================  ==========
+m    skip decision read    receive feed read    margin
+===  ====================  ===================  ==========
+8    w + 24                w + 28               7
+4    w + 40                w + 44               23
+2    w + 72                w + 76               55
+===  ====================  ===================  ==========
+
+``ekt_coef_divide`` is a restoring divider. It compares the numerator with
+E << 8 first, so a quotient of 256 or more shows up as a ninth quotient bit
+and is clamped to 255, and then gives one quotient bit a cycle. Each step is
+one subtract of EST_W + 8 bits (32 at Q = 5, 33 at Q = 6). The result comes
+with ``done`` ten cycles after ``start``. One divider serves both contexts.
+Their continue decisions are at least one half-iteration's reads apart,
+(128/m)^2 cycles, and the whole pipeline above takes 16.
+
+A few cases need care.
+
+* A take and a decision result can fall in one cycle, for different
+  contexts. The take wins and the result is held for one cycle.
+* A result whose context has taken another frame since its decision is
+  dropped, with no write and no ``coef_update``. A and the sums of the new
+  frame stay as the take set them.
+* A is never computed at a stop decision, because the context may take its
+  next frame in the following cycle, and that frame must start with
+  8 x alpha[2].
+
+``coef_update`` pulses once per half-iteration of every frame, in the cycle
+in which ``coef`` first shows the new A, with the context, the frame's
+sequence number, h and the value. For h = 1 that is the cycle after the
+take. A frame that stops at h has had exactly h pulses. The bound checkers
+use it to assert that every read of A by the receive feed and the check
+stage finds the A of the band's own frame and half-iteration
+(``a_rcv_coef_final``, ``a_check_coef_final``), that A(1) is 8 x alpha[2],
+that the snapshot equals the statistics tagged for the frame since the last
+snapshot with none left in flight, that the divider is idle at every
+decision that needs it, and that every adaptive A follows the rule from its
+snapshot. The ``coef_divide`` proof of ``make formal`` shows the divider's
+quotient right for every numerator and nonzero estimate at reduced widths
+(10-bit numerator, 4-bit estimate), by k-induction of depth 20, and the same
+property runs as concurrent SVA in every simulation.
 
 Egress
 ------
@@ -732,15 +853,20 @@ Frame store
 Lane
   ``ekt_lane`` takes a band's receive stream (``rcv_valid``, ``rcv_first``,
   ``rcv_last``, ``rcv_rp`` with m R' values, and ``rcv_info`` on the first
-  word: S1, S3, S5, the parity of y, the code, the shortening s, alpha[a] and
-  beta[h], in the ``BI_*`` layout of ``ekt_params.vh``). The words come on
+  word: S1, S3, S5, the parity of y, the code, the shortening s, the
+  coefficient A, the ADAPT bit and beta[h], in the ``BI_*`` layout of
+  ``ekt_params.vh``). The words come on
   128/m consecutive cycles. Exactly ``LANE_EMIT_OFS`` cycles after
   ``rcv_first`` the engine presents the same band's R' and old D on
   ``emit_rp`` and ``emit_dold`` for 128/m cycles with ``emit_valid``, and
   ``LANE_EMIT_LAT`` cycles after each of those the lane gives ``out_v``,
   ``out_d`` and ``out_w`` with ``out_valid`` (``out_first`` and ``out_last``
   mark the band's first and last word), and the band's ``out_codeword`` and
-  ``out_changed`` flags with ``out_last``. The three gate enables come out
+  ``out_changed`` flags with ``out_last``. With each output word of an
+  adaptive band come ``out_wsum``, the ``|W|`` sum of the word's unshortened
+  positions whose W comes from a competitor, and ``out_bcount``, the count
+  of its unshortened positions whose W is beta. Both are zero for a word
+  with no candidate, for a band with ADAPT clear and between words. The three gate enables come out
   as ``gate_rcv_en``, ``gate_proc_en`` and ``gate_emit_en``.
 
 Algebraic
