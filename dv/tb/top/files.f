@@ -1,6 +1,7 @@
 -F ../../../rtl/ekt_top.f
 ../../models/fakeregfile_128x64.v
 ../../sva/ekt_check_pkg.sv
+../../sva/ekt_coef_checker.sv
 ../../sva/ekt_top_checker.sv
 ../../sva/ekt_frame_store_checker.sv
 ../../sva/ekt_engine_checker.sv
@@ -38,6 +39,7 @@ tb_top_status_tests.sv
 tb_top_exit_tests.sv
 tb_top_apb_reset_tests.sv
 tb_top_soft_tests.sv
+tb_top_adapt_tests.sv
 tb_top_handshakes.sv
 tb_top_enc_handshakes.sv
 tb_top.sv

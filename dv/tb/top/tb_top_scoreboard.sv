@@ -34,6 +34,10 @@ class tb_top_scoreboard;
   int in_limit;
   bit in_soft;
   string in_image;
+  tb_top_profile in_copy;
+  int in_samples;
+  int in_sample_count;
+  longint in_sr;
   int accepted;
   longint last_first_beat[8];
   longint last_commit[8];
@@ -86,6 +90,12 @@ class tb_top_scoreboard;
   int max_errors;
   int cover_hits[string];
 
+  // Sequence number of the next frame, as ingress counts them from reset,
+  // and coefficient updates of a frame whose TLAST beat is still to come
+  int seq_next;
+  ekt_coef_pkg::ekt_coef_update_t early_updates[$];
+  int coef_checked;
+
   function new(virtual tb_top_if vif, int q, int neng, int mpar, int seed);
     this.vif = vif;
     this.q = q;
@@ -106,6 +116,7 @@ class tb_top_scoreboard;
     mask_before_write = (1 << neng) - 1;
     last_input_last = -10;
     last_output_last = -10;
+    ekt_coef_pkg::collect = 1;
   endfunction
 
   // +max_errors=N lets a debug run print N mismatches before it stops
@@ -178,6 +189,9 @@ class tb_top_scoreboard;
     last_accepted = null;
     last_mask_write = -10;
     mask_before_write = (1 << neng) - 1;
+    seq_next = 0;
+    early_updates.delete();
+    ekt_coef_pkg::clear();
   endfunction
 
   // The events of the coming edge are taken in a fixed order, which gives the
@@ -200,6 +214,7 @@ class tb_top_scoreboard;
       if (reset_cycles > 0 && vif.irq !== 1'b0)
         fail($sformatf("irq: expected 0 in cycle %0d of a reset, got %0d", reset_cycles + 1,
                        vif.irq));
+      if (reset_cycles == 0 && ekt_coef_pkg::division_pending()) hit("reset_mid_division");
       reset_cycles++;
       handle_reset();
       hard_ready_before = vif.m_axis_tready;
@@ -244,6 +259,7 @@ class tb_top_scoreboard;
       if (expected.size() >= 3 * neng) hit("all_slots_held");
     end
     if (in_fire) input_beat(source_frame, apb_done);
+    coef_cycle();
 
     // Output
     if (vif.m_axis_tvalid && !vif.m_axis_tready || vif.m_soft_axis_tvalid && !vif.m_soft_axis_tready)
@@ -319,6 +335,7 @@ class tb_top_scoreboard;
 
   // A commit of profile p that lands while a frame naming p is in flight
   function void commit_in_flight(int p);
+    if (regs.staging[p].adapt != regs.active[p].adapt) adapt_flip_in_flight(p);
     if (in_frame && in_profile == p) begin
       hit("commit_mid_input");
       if (vif.s_axis_tvalid && vif.s_axis_tready && vif.s_axis_tlast) hit("commit_meets_input_last");
@@ -326,6 +343,15 @@ class tb_top_scoreboard;
     foreach (expected[i]) begin
       if (expected[i].profile_idx == p) hit((i == 0 && out_beat != 0) ? "commit_mid_output" :
                                             "commit_frame_held");
+    end
+  endfunction
+
+  // A commit that changes ADAPT of profile p while a frame naming p is in flight
+  function void adapt_flip_in_flight(int p);
+    if (in_frame && in_profile == p) hit("adapt_flip_mid_input");
+    foreach (expected[i]) begin
+      if (expected[i].profile_idx == p)
+        hit((i == 0 && out_beat != 0) ? "adapt_flip_mid_output" : "adapt_flip_frame_held");
     end
   endfunction
 
@@ -348,6 +374,12 @@ class tb_top_scoreboard;
       in_limit = prof.limit;
       in_soft = prof.soft_export;
       in_image = (source_frame != null) ? source_frame.image() : "unknown source frame";
+      in_copy = prof.clone();
+      in_samples = samples;
+      in_sample_count = 0;
+      in_sr = 0;
+      if (regs.commit_mask[in_profile] && regs.staging[in_profile].adapt != prof.adapt)
+        hit("adapt_flip_meets_first_beat");
       if (mask_zero_cycles >= 1)
         fail($sformatf("first beat accepted while ENGINE_EN has been 0 for %0d cycles",
                        mask_zero_cycles));
@@ -363,7 +395,14 @@ class tb_top_scoreboard;
       hit($sformatf("code_%0d", prof.code));
     end
 
-    for (int n = 0; n < 32; n++) ekt_dpi_frame_sample(int'(data[n*q+:6]) & ((1 << q) - 1));
+    for (int n = 0; n < 32; n++) begin
+      int sample = int'(data[n*q+:6]) & ((1 << q) - 1);
+      ekt_dpi_frame_sample(sample);
+      if (in_sample_count < in_samples) begin
+        in_sr += sample & ((1 << (q - 1)) - 1);
+        in_sample_count++;
+      end
+    end
     in_beats++;
     in_beat_cycles.push_back(cycle);
 
@@ -398,6 +437,7 @@ class tb_top_scoreboard;
         else exp.skip_cols += ekt_dpi_frame_skipped(h);
       end
       exp.source_image = in_image;
+      coef_expect(exp);
       exp.engine = in_engine;
       exp.choice_open = in_choice_open;
       exp.choice_held = in_choice_held;
@@ -422,7 +462,103 @@ class tb_top_scoreboard;
       else if (in_beats == 1) hit("length_single");
       else if (in_beats < in_expected_beats) hit("length_early");
       else hit("length_late");
+      if (exp.adapt && in_beats != in_expected_beats)
+        exp.covers.push_back((in_beats == 1) ? "adapt_length_single" :
+                             (in_beats < in_expected_beats) ? "adapt_length_early" :
+                             "adapt_length_late");
+
+      // Updates seen before a late TLAST beat
+      while (early_updates.size() != 0) coef_match(exp, early_updates.pop_front());
     end
+  endfunction
+
+  // A(h) of the frame just decoded by the model, for h = 1 to HALF. The
+  // model's S_R must be the sum of the magnitudes that we counted ourselves,
+  // and each A(h) the rule of the algorithm chapter applied to the model's
+  // own S_C and N_B, with the profile copy taken at the first beat.
+  function void coef_expect(tb_top_expect exp);
+    int sr = ekt_dpi_frame_sr();
+    exp.seq = seq_next;
+    exp.adapt = in_copy.adapt;
+    seq_next = (seq_next + 1) % (1 << `EKT_SEQ_W);
+    if (longint'(sr) != in_sr)
+      fail($sformatf("testbench: frame %0d has S_R %0d in the model, %0d from its samples",
+                     exp.number, sr, in_sr));
+    for (int h = 1; h <= exp.half(); h++) begin
+      int a = (h >= 16) ? 16 : h + 1;
+      int table_coef = 8 * in_copy.alpha[a];
+      int want = table_coef;
+      int got = ekt_dpi_frame_coef(h);
+      if (exp.adapt && h >= 2) begin
+        longint estimate = longint'(ekt_dpi_frame_sc(h - 1)) +
+            longint'(ekt_dpi_frame_nb(h - 1)) * in_copy.beta[h];
+        if (estimate == 0) begin
+          exp.covers.push_back("adapt_estimate_zero");
+        end else begin
+          longint quotient = longint'(table_coef) * sr / estimate;
+          want = (quotient > `EKT_COEF_MAX) ? `EKT_COEF_MAX : int'(quotient);
+          if (quotient > `EKT_COEF_MAX) exp.covers.push_back("adapt_coef_clamp");
+        end
+        if (table_coef == 0) exp.covers.push_back("adapt_alpha_zero");
+      end
+      if (got != want)
+        fail($sformatf("testbench: frame %0d A(%0d) is %0d in the model, its sums give %0d",
+                       exp.number, h, got, want));
+      exp.coef.push_back(got);
+    end
+    if (!exp.adapt) return;
+    exp.covers.push_back("adapt_frame");
+    exp.covers.push_back($sformatf("adapt_code_%0d", in_code));
+    if (in_s_rows == 48 && in_s_cols == 48) exp.covers.push_back("adapt_max_shortening");
+    if (in_soft) exp.covers.push_back("adapt_soft_frame");
+    if (exp.half() == 16) exp.covers.push_back("adapt_half_16");
+    exp.covers.push_back((exp.half() < 2 * in_limit) ? "adapt_stop_early" : "adapt_stop_limit");
+  endfunction
+
+  // Updates of A handed over by the bound checkers since the last cycle
+  function void coef_cycle();
+    while (ekt_coef_pkg::covers.size() != 0) hit(ekt_coef_pkg::covers.pop_front());
+    while (ekt_coef_pkg::updates.size() != 0) coef_update(ekt_coef_pkg::updates.pop_front());
+  endfunction
+
+  function void coef_update(ekt_coef_pkg::ekt_coef_update_t update);
+    foreach (expected[i]) begin
+      if (expected[i].seq == update.seq) begin
+        coef_match(expected[i], update);
+        return;
+      end
+    end
+    if (in_frame && update.seq == seq_next) begin
+      early_updates.push_back(update);
+      return;
+    end
+    fail($sformatf({"A check: %s context %0d gives A = %0d for half-iteration %0d of sequence",
+                    " number %0d, which no frame in flight has (%s)"}, update.unit, update.ctx,
+                   update.value, update.half, update.seq, flight_image()));
+  endfunction
+
+  function void coef_match(tb_top_expect exp, ekt_coef_pkg::ekt_coef_update_t update);
+    int half = exp.coef_updates + 1;
+    string where = $sformatf("sequence number %0d, %s context %0d, ADAPT %0d, profile %0d",
+                             exp.seq, update.unit, update.ctx, exp.adapt, exp.profile_idx);
+    if (exp.coef_updates == 0) begin
+      exp.coef_unit = update.unit;
+      exp.coef_ctx  = update.ctx;
+    end else if (update.unit != exp.coef_unit || update.ctx != exp.coef_ctx) begin
+      fail($sformatf("A check, frame %0d: updates from %s context %0d and then %s", exp.number,
+                     exp.coef_unit, exp.coef_ctx, where));
+    end
+    exp.coef_updates++;
+    coef_checked++;
+    if (update.half != half)
+      fail($sformatf("A check, frame %0d half %0d: update %0d of the frame, expected half %0d (%s)",
+                     exp.number, update.half, half, half, where));
+    else if (half > exp.coef.size())
+      fail($sformatf("A check, frame %0d half %0d: the model stops at HALF %0d, got A = %0d (%s)",
+                     exp.number, half, exp.half(), update.value, where));
+    else if (update.value != exp.coef[half-1])
+      fail($sformatf("A check, frame %0d half %0d: expected %0d, got %0d (%s, %s)", exp.number,
+                     half, exp.coef[half-1], update.value, where, exp.source_image));
   endfunction
 
   // Engine choice at a first beat. A single possible engine is known at once.
@@ -746,6 +882,10 @@ class tb_top_scoreboard;
     out_beat++;
     if (!last_expected) return;
 
+    if (exp.coef_updates != exp.half())
+      fail($sformatf("A check, frame %0d: %0d updates of A before its TLAST beat, HALF %0d (sequence number %0d)",
+                     exp.number, exp.coef_updates, exp.half(), exp.seq));
+    foreach (exp.covers[i]) hit(exp.covers[i]);
     void'(expected.pop_front());
     status_reads.delete();
     last_output_last = cycle;
@@ -791,5 +931,6 @@ class tb_top_scoreboard;
     foreach (names[i]) $display("  %-30s %0d", names[i], cover_hits[names[i]]);
     $display("frames accepted %0d, delivered %0d, %0d of them on m_soft_axis", accepted, delivered,
              soft_delivered);
+    $display("coefficient updates matched with the model: %0d", coef_checked);
   endfunction
 endclass
