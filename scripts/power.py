@@ -61,22 +61,29 @@ def main():
         output = handle.read()
 
     duties = []
+    adaptive = []
     for line in output.splitlines():
-        if re.match(r"^(frames|power profile|fixed run|engine \d+|decoded words|all checks)", line):
+        if re.match(r"^(frames|power profile|fixed run|adaptive power profile|engine \d+|decoded words|all checks)",
+                    line):
             print(line)
         found = re.match(r"^engine (\d+): duty ([\d.]+)%", line)
         if found:
             duties.append((int(found.group(1)), float(found.group(2))))
+        found = re.match(r"^engine (\d+): adaptive duty ([\d.]+)%", line)
+        if found:
+            adaptive.append((int(found.group(1)), float(found.group(2))))
 
     print(f"simulation {seconds:.0f} s, log {log}")
     checked = re.search(r"^all checks passed", output, re.M) is not None
-    if not duties or not checked:
+    if not duties or not adaptive or not checked:
         print("power: FAILED, the run did not complete its checks")
         return 1
     engine, worst = max(duties, key=lambda item: item[1])
     met = passed and worst <= TARGET_PCT
+    adaptive_engine, adaptive_worst = max(adaptive, key=lambda item: item[1])
     print(f"power: duty {worst:.1f}% (engine {engine}) at {args.ebn0:.2f} dB, "
           f"target {TARGET_PCT:.0f}%, {'met' if met else 'MISSED'}")
+    print(f"power: duty with ADAPT set {adaptive_worst:.1f}% (engine {adaptive_engine}), no target")
     return 0 if met else 1
 
 

@@ -88,17 +88,19 @@ class perf_env;
 
   // A profile with the reset tables and no shortening, mirrored in the model
   task program_profile(int idx, int limit, int early_term, int threshold, int code = 0,
-                       bit export_soft = 0);
+                       bit export_soft = 0, bit adapt = 0);
     bit [31:0] ctrl = 0;
     ctrl[1:0] = 2'(code);
     ctrl[10:8] = 3'(limit - 1);
     ctrl[16] = early_term[0];
     ctrl[17] = export_soft;
+    ctrl[18] = adapt;
     ctrl[29:24] = 6'(threshold);
     apb.write(`EKT_REG_PROF_BASE + idx * `EKT_REG_PROF_STRIDE + `EKT_PROF_CTRL, ctrl);
     apb.write(`EKT_REG_COMMIT, 32'(1 << idx));
     ekt_dpi_profile(idx, code, 0, 0, limit, early_term, threshold);
     ekt_dpi_profile_export(idx, export_soft);
+    ekt_dpi_profile_adapt(idx, adapt);
   endtask
 
   task wait_delivered(int frames);
@@ -200,6 +202,7 @@ module tb_perf #(
   task automatic test_throughput();
     int code;
     int export_soft;
+    int adapt;
     int warmup;
     int measure;
     int extra;
@@ -211,15 +214,17 @@ module tb_perf #(
 
     if (!$value$plusargs("code=%d", code)) code = 0;
     if (!$value$plusargs("export=%d", export_soft)) export_soft = 0;
-    if (code < 0 || code > 2 || export_soft < 0 || export_soft > 1)
-      $fatal(1, "+code must be 0 to 2 and +export 0 or 1, got %0d and %0d", code, export_soft);
+    if (!$value$plusargs("adapt=%d", adapt)) adapt = 0;
+    if (code < 0 || code > 2 || export_soft < 0 || export_soft > 1 || adapt < 0 || adapt > 1)
+      $fatal(1, "+code must be 0 to 2 and +export and +adapt 0 or 1, got %0d, %0d and %0d", code,
+             export_soft, adapt);
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 32;
     if (!$value$plusargs("measure=%d", measure)) measure = 64;
     if (!$value$plusargs("extra=%d", extra)) extra = 3 * NENG;
     total = warmup + measure + extra;
     env.max_cycles = 64'(total) * 16 * HALF_CYCLES + 20000;
 
-    env.program_profile(0, 4, 0, VMAX, code, export_soft[0]);
+    env.program_profile(0, 4, 0, VMAX, code, export_soft[0], adapt[0]);
     env.watch_window(warmup, warmup + measure);
     for (int n = 0; n < total; n++) begin
       perf_frame frame = new();
@@ -243,7 +248,7 @@ module tb_perf #(
 
     $display("frames %0d (%0d warm-up, %0d measured, %0d after), all %0d matched the C model",
              total, warmup, measure, extra, env.scoreboard.delivered);
-    $display("code %0d, %0d frames left on m_axis and %0d on m_soft_axis", code,
+    $display("code %0d, ADAPT %0d, %0d frames left on m_axis and %0d on m_soft_axis", code, adapt,
              env.scoreboard.delivered - env.scoreboard.delivered_soft,
              env.scoreboard.delivered_soft);
     for (int e = 0; e < NENG; e++) begin
@@ -313,6 +318,11 @@ module tb_perf #(
     perf_frame frames[$];
     longint length_power;
     longint length_fixed;
+    longint length_adapt;
+    longint lane_on_adapt[4];
+    int half_adapt;
+    int fail_adapt;
+    longint errors_adapt;
     longint lane_on[4];
     longint rcv_on[4];
     longint proc_on[4];
@@ -341,10 +351,11 @@ module tb_perf #(
       $fatal(1, "%s holds %0d frames, %0d needed", path, file.frames, count);
     for (int n = 0; n < count; n++) frames.push_back(file.read(n, 0));
     file.close();
-    env.max_cycles = 64'(count) * 2 * 16 * HALF_CYCLES + 20000;
+    env.max_cycles = 64'(count) * 3 * 16 * HALF_CYCLES + 20000;
 
     env.program_profile(0, 4, 1, 0);
     env.program_profile(1, 4, 0, VMAX);
+    env.program_profile(2, 4, 1, 0, 0, 0, 1);
 
     // Power profile
     power_pass(frames, 0, length_power);
@@ -372,11 +383,21 @@ module tb_perf #(
     check_skips("fixed run");
     errors_fixed = env.scoreboard.info_errors;
 
-    $display("frames %0d from %s, both passes matched the C model bit for bit", count, path);
+    // Power profile with ADAPT set, reported beside it without a target
+    power_pass(frames, 2, length_adapt);
+    check_skips("adaptive power profile");
+    for (int e = 0; e < NENG; e++) lane_on_adapt[e] = env.counters.lane_on[e];
+    half_adapt = env.scoreboard.half_total;
+    fail_adapt = env.scoreboard.failures;
+    errors_adapt = env.scoreboard.info_errors;
+
+    $display("frames %0d from %s, all three passes matched the C model bit for bit", count, path);
     $display("power profile: %0d cycles, %.2f half-iterations a frame, %0d failed, %0d bit errors",
              length_power, real'(half_power) / count, fail_power, errors_power);
     $display("fixed run:     %0d cycles, %0d bit errors, %0d idle-gate checks passed", length_fixed,
              errors_fixed, env.counters.idle_checked);
+    $display("adaptive power profile: %0d cycles, %.2f half-iterations a frame, %0d failed, %0d bit errors",
+             length_adapt, real'(half_adapt) / count, fail_adapt, errors_adapt);
     for (int e = 0; e < NENG; e++) begin
       longint whole = MPAR * length_fixed;
       $display("engine %0d: duty %.1f%% (%0d of %0d lane-cycles), target %0d%%", e,
@@ -386,6 +407,8 @@ module tb_perf #(
                pct(decoder_on[e], whole));
       $display("engine %0d: skipped row decodes %0d, column decodes %0d", e, skip_rows[e],
                skip_cols[e]);
+      $display("engine %0d: adaptive duty %.1f%% (%0d of %0d lane-cycles), no target", e,
+               pct(lane_on_adapt[e], whole), lane_on_adapt[e], whole);
       $display("engine %0d: %0d stretches of open lane gates, %.1f cycles on average, shortest %0d", e,
                runs[e], (runs[e] > 0) ? real'(lane_on[e]) / runs[e] : 0.0, shortest_run[e]);
       if (pct(lane_on[e], whole) > TARGET_DUTY_PCT) missed = 1;
@@ -408,7 +431,7 @@ module tb_perf #(
                decoded, skipped_power, real'(rcv_sum) / decoded, real'(proc_sum) / decoded,
                real'(emit_sum) / decoded, real'(any_sum) / decoded);
     end
-    $display("all checks passed: bit-exact output, skip counts and idle gates");
+    $display("all checks passed: bit-exact output, skip counts and idle gates, in all three passes");
     if (missed) $fatal(1, "seed %0d: clock-enable duty above the target of %0d%%", seed, TARGET_DUTY_PCT);
   endtask
 
