@@ -67,7 +67,6 @@ localparam integer BI_SHORT_LSB = 24;
 localparam integer BI_COEF_LSB = 30;
 localparam integer BI_ADAPT_BIT = BI_COEF_LSB + `EKT_COEF_W;
 localparam integer BI_BETA_LSB = BI_ADAPT_BIT + 1;
-localparam integer BI_ALPHA_LSB = BI_COEF_LSB;  // TEMPORARY alias until the lanes take A
 localparam integer BAND_INFO_W = BI_BETA_LSB + BETA_W;
 
 // Word check, last input word to result, owned by ekt_word_check
