@@ -876,7 +876,11 @@ class engine_env #(
         p[1].s_cols = 0;
         for (int n = 0; n < frames(8); n++) add(p[n%4], "steer");
       end
-      "eng_reset": begin
+      "eng_reset", "eng_adapt_reset": begin
+        if (name == "eng_adapt_reset") begin
+          adaptive(p[0]);
+          p[0].early_term = 0;
+        end
         add(p[0], "heavy");
         add(p[0], "random");
         add(p[0], "medium");
@@ -1006,7 +1010,7 @@ class engine_env #(
     repeat (6) @(negedge vif.clk);
     vif.rst_n = 1;
 
-    if (name == "eng_reset") run_reset();
+    if (name == "eng_reset" || name == "eng_adapt_reset") run_reset();
     else if (name == "eng_reset_take") run_reset_take(0);
     else if (name == "eng_reset_take_done") run_reset_take(1);
     else if (name == "eng_oldest_ready") run_oldest_ready();
@@ -1075,6 +1079,12 @@ class engine_env #(
     if (choices < 3) fail($sformatf("only %0d other READY slots were passed over", choices));
   endtask
 
+  function int total_writes(int slot);
+    int total = 0;
+    for (int a = 0; a < NWORDS; a++) total += writes[slot][a];
+    return total;
+  endfunction
+
   // Reset with two frames decoding, then a claim in the first cycle after it
   task run_reset();
     engine_frame late = load_queue.pop_back();
@@ -1083,7 +1093,14 @@ class engine_env #(
     while (state_of(order[0].slot) != `EKT_SLOT_DECODING ||
            state_of(order[1].slot) != `EKT_SLOT_DECODING)
       @(negedge vif.clk);
-    repeat ($urandom_range(NWORDS, 20)) @(negedge vif.clk);
+    // The adaptive variant resets inside the division that follows the
+    // first half-iteration of the oldest frame
+    if (test_name == "eng_adapt_reset") begin
+      while (total_writes(order[0].slot) < NWORDS) @(negedge vif.clk);
+      repeat ($urandom_range(14, 2)) @(negedge vif.clk);
+    end else begin
+      repeat ($urandom_range(NWORDS, 20)) @(negedge vif.clk);
+    end
     reset($urandom_range(8, 4));
 
     order.delete();
