@@ -57,8 +57,9 @@ module ekt_alpha_adapt (
   // The last lane statistics of a half-iteration leave the lanes with the
   // merge of its last word, two cycles before the decision, and land in the
   // accumulators four cycles later. The snapshot therefore waits two cycles
-  // after the decision. The first statistics of the next half-iteration come
-  // from its first band's skip decision, more than 20 cycles on.
+  // after the decision, and the bound checker asserts that nothing of the
+  // frame is in flight then. The first statistics of the next half-iteration
+  // come from its first band's skip decision, more than 20 cycles on.
   localparam integer SNAP_DELAY = 2;
 
   input wire clk;
