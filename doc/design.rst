@@ -454,10 +454,13 @@ Their continue decisions are at least one half-iteration's reads apart,
 A few cases need care.
 
 * A take and a decision result can fall in one cycle, for different
-  contexts. The take wins and the result is held for one cycle.
+  contexts. The take wins and the result is held for one cycle. The engine
+  test ``eng_adapt_take_collision`` makes it happen.
 * A result whose context has taken another frame since its decision is
   dropped, with no write and no ``coef_update``. A and the sums of the new
-  frame stay as the take set them.
+  frame stay as the take set them. The schedule never produces this, because
+  a context takes a new frame only after a stop decision, but the guard
+  costs one compare of sequence numbers.
 * A is never computed at a stop decision, because the context may take its
   next frame in the following cycle, and that frame must start with
   8 x alpha[2].

@@ -331,9 +331,6 @@ module ekt_alpha_adapt_checker #(
   c_zero_estimate :
   cover property (@(posedge clk) disable iff (!rst_n) estimate_valid && estimate == 0);
 
-  c_result_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) result_valid && !result_current);
-
   c_result_held :
   cover property (@(posedge clk) disable iff (!rst_n) held_valid);
 

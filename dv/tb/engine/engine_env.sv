@@ -17,6 +17,7 @@ class engine_env #(
   localparam int NSLOT = `EKT_NSLOT;
   localparam int IDLE_LIMIT = 16;
   localparam int REQUEST_LIMIT = 3;
+  localparam int COLLISION_OFFSETS = 8;
 
   typedef enum int {
     REQ_CLAIM,
@@ -77,6 +78,7 @@ class engine_env #(
   int zero_estimates;
   int stop_then_table;
   int adaptive_stop;
+  int coef_held;
 
   function new(virtual engine_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif);
     this.vif = vif;
@@ -549,6 +551,7 @@ class engine_env #(
     end
     check_lane_outputs();
     if (vif.coef_update) check_coef_update();
+    if (vif.coef_held) coef_held++;
     if (vif.eng_wr_en) begin
       if (vif.eng_wr_slot >= NSLOT || state_of(vif.eng_wr_slot) != `EKT_SLOT_DECODING)
         fail($sformatf("engine write to slot %0d in state %s", vif.eng_wr_slot,
@@ -961,6 +964,13 @@ class engine_env #(
         load_queue[load_queue.size()-1].sr_override = (1 << SR_W) - 1;
         load_queue[load_queue.size()-1].predict();
       end
+      "eng_adapt_take_collision": begin
+        adaptive(p[1]);
+        p[1].limit = 1;
+        p[1].early_term = 0;
+        p[2].limit = 1;
+        for (int n = 0; n < 2 * COLLISION_OFFSETS; n++) add(p[(n%2) ? 1 : 2], "light");
+      end
       "eng_adapt_random_profiles": begin
         long_drains = 1;
         for (int n = 0; n < frames(8); n++) begin
@@ -1014,6 +1024,7 @@ class engine_env #(
     else if (name == "eng_reset_take") run_reset_take(0);
     else if (name == "eng_reset_take_done") run_reset_take(1);
     else if (name == "eng_oldest_ready") run_oldest_ready();
+    else if (name == "eng_adapt_take_collision") run_take_collision();
     else
       fork
         ingress_run();
@@ -1036,6 +1047,8 @@ class engine_env #(
     if (name.substr(0, 8) == "eng_adapt" && coef_adapted == 0) fail("no adaptive A differed from the table");
     if (name == "eng_adapt_corners" && (coef_clamped == 0 || zero_estimates == 0))
       fail($sformatf("corners missed: %0d clamped A, %0d zero estimates", coef_clamped, zero_estimates));
+    if (name == "eng_adapt_take_collision" && coef_held == 0)
+      fail("no decision result waited behind a take");
     if (name == "eng_adapt_stop_then_table" && stop_then_table == 0)
       fail("no frame with ADAPT clear was taken right after an adaptive frame stopped");
     $display("W checked on %0d bands, %0d lane words", w_bands, w_words);
@@ -1077,6 +1090,31 @@ class engine_env #(
     if (takes != expected)
       fail($sformatf("engine took slots %p, expected %p (oldest READY first)", takes, expected));
     if (choices < 3) fail($sformatf("only %0d other READY slots were passed over", choices));
+  endtask
+
+  // A frame with ADAPT clear becomes READY, for a free context, close to the
+  // cycle in which the division after the first half-iteration of an
+  // adaptive frame ends, at a different offset each time, so that a take
+  // and a division result meet in one cycle
+  task run_take_collision();
+    frames_expected = 0;
+    for (int n = 0; n < COLLISION_OFFSETS; n++) begin
+      engine_frame table_frame = load_queue.pop_front();
+      engine_frame adaptive_frame = load_queue.pop_front();
+      claim(table_frame, free_slot());
+      write_words(table_frame);
+      claim(adaptive_frame, free_slot());
+      write_words(adaptive_frame);
+      mark_ready(adaptive_frame);
+      wait_state(adaptive_frame.slot, `EKT_SLOT_DECODING, REQUEST_LIMIT, "ready");
+      @(negedge vif.clk);
+      while (total_writes(adaptive_frame.slot) < NWORDS) @(negedge vif.clk);
+      repeat (10 + n) @(negedge vif.clk);
+      mark_ready(table_frame);
+      frames_expected += 2;
+      egress_run();
+    end
+    $display("%0d decision results waited behind a take", coef_held);
   endtask
 
   function int total_writes(int slot);

@@ -71,4 +71,5 @@ interface engine_if #(
   logic [`EKT_SEQ_W-1:0] coef_update_seq;
   logic [`EKT_HALF_W-1:0] coef_update_half;
   logic [`EKT_COEF_W-1:0] coef_update_value;
+  logic coef_held;
 endinterface

@@ -112,6 +112,7 @@ module tb_engine #(
   assign bus.coef_update_seq   = u_engine.coef_update_seq;
   assign bus.coef_update_half  = u_engine.coef_update_half;
   assign bus.coef_update_value = u_engine.coef_update_value;
+  assign bus.coef_held         = u_engine.u_alpha_adapt.held_valid_reg;
 
   initial begin
     engine_env #(MPAR, LLR_WIDTH) env;
