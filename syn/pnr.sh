@@ -33,6 +33,7 @@ units=(
   "ekt_receive_feed MPAR=8"
   "ekt_emit_feed MPAR=8"
   "ekt_write_back MPAR=8"
+  "ekt_alpha_adapt MPAR=8"
   "ekt_frame_store MPAR=8"
   "ekt_ingress NENG=4 MPAR=2"
   "ekt_egress NENG=4 MPAR=2"

@@ -22,7 +22,7 @@ export TMPDIR=/tmp TERM=xterm
 keep_lane="ekt_receive@ekt_lane.u_receive ekt_algebraic@ekt_lane.u_algebraic"
 keep_lane+=" ekt_select@ekt_lane.u_select ekt_emit@ekt_lane.u_emit"
 keep_engine=""
-for unit in sequencer rprime_stage lane_steer iteration_control receive_feed emit_feed write_back; do
+for unit in sequencer rprime_stage lane_steer iteration_control receive_feed emit_feed write_back alpha_adapt; do
   keep_engine+=" ekt_$unit@ekt_engine.u_$unit"
 done
 for ((lane = 0; lane < mpar; lane++)); do
