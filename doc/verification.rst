@@ -157,6 +157,10 @@ engine choice                          the scoreboard checks each frame that STA
 SKIP_ROWS, SKIP_COLS after a clear     in ``top_lenerr_stall``, between the model's skips of the
                                        frames accepted after the clear and those plus the skips of
                                        the frames outstanding at it
+effective coefficient A                every ``coef_update`` pulse of every engine against the
+                                       model's A(h) of the frame with that sequence number, and
+                                       exactly HALF pulses before the frame's TLAST beat (see
+                                       "Adaptive coefficient" below)
 watchdog                               a cycle limit in every test and a time-out on every wait
 cover points                           each test lists the cover points it must hit, and a miss
                                        fails it
@@ -276,6 +280,223 @@ The tests that step a frame to its TLAST beat and hold it
 (``wait_last_pending``, ``hold_outputs``) do so on both streams, and the
 sink whose TLAST beat waits is given by ``pending_sink``. The exit-bound test
 keeps EXPORT clear, because the bound it checks is stated for ``m_axis``.
+
+Adaptive coefficient
+--------------------
+
+The register model keeps ADAPT (PROF[p].CTRL bit 18) in the staging and
+active copy of every profile, and a commit mirrors it into the model with
+``ekt_dpi_profile_adapt``. A frame takes ADAPT with the rest of the active
+copy at its first beat. Profiles drawn by ``randomize_fields`` set ADAPT in
+``+adapt_pct`` percent of the draws, and half of those draws take the
+published alpha schedule (0, 3, 5, 8, 11, 14, 16, 16 in sixteenths, then 16)
+in place of the drawn table. ADAPT is drawn after ``randomize()`` and only
+when the percentage is above zero, so the tests that leave it at zero keep
+their random sequences and run ADAPT-clear frames only. They are the check
+that ADAPT clear gives today's bits. The exceptions are ``top_first_cycle``
+and ``top_regs``, whose CTRL words with random or all-ones spare bits now
+set ADAPT in some profiles.
+
+A wrong A often changes no output bit, so A is checked on its own in every
+top-level test. ``ekt_coef_checker`` is bound into every ``ekt_alpha_adapt``
+and hands each ``coef_update`` pulse (context, sequence number,
+half-iteration and value) to the scoreboard through the package
+``ekt_coef_pkg``. The scoreboard numbers frames as ingress does, from 0
+after every reset and modulo 2^8, and when a frame's TLAST beat is accepted
+it reads A(h) for h = 1 to HALF from the model (``ekt_dpi_frame_coef``).
+Each pulse must then name a frame in flight, come from the same engine and
+context as the frame's earlier pulses, carry the next half-iteration in
+order and equal the model's A(h). When the frame's TLAST beat leaves, it must
+have had exactly HALF pulses. A pulse that arrives before a late frame's
+TLAST beat is held until that beat. A mismatch stops the test with a short
+case in this form, followed by the sequence number, the checker instance
+and context, ADAPT, the profile and the source frame::
+
+  FAILED seed S cycle C: A check, frame N half H: expected X, got Y (...)
+
+Two checks keep the model honest at the same time. The scoreboard sums the
+magnitudes of the samples it passed to the model, the first
+(128 - s_r)(128 - s_c) of the frame, and the model's S_R must equal that sum.
+Each A(h) of the model must also follow from the rule of the algorithm
+chapter applied to the model's own S_C(h-1) and N_B(h-1) and the frame's
+profile copy. Neither needs the RTL.
+
+The checker also asserts the port contract on its own, in every build that
+contains the unit (the perf testbench included):
+
+=========================  ==================================================================
+assertion                  rule
+=========================  ==================================================================
+a_update_active            a pulse needs a frame taken by its context
+a_update_seq               a pulse names the sequence number of the frame that its context
+                           took last (DS_SEQ of the slot at the take)
+a_update_half              the pulses of a frame count 1, 2, 3 and so on from the take
+a_update_after_continue    a pulse for h of 2 or more follows a continue decision of its
+                           context and no stop
+a_update_table             h = 1 of every frame, and every h of a frame with ADAPT clear,
+                           takes 8 x alpha[a] of the slot's profile
+a_decision_count           a decision after half-iteration h comes after exactly h pulses
+a_coef_held                a context's byte of ``coef`` equals its last pulse's value in
+                           every cycle without a pulse of that context
+=========================  ==================================================================
+
+The checker publishes, for the tests, whether any context has an adaptive
+frame with a continue decision and no pulse yet (a division in progress),
+and it reports a take of an ADAPT-clear frame within 8 cycles of an
+adaptive frame's stop in the same context. Its cover properties
+c_adapt_update (a pulse for h of 2 or more of an adaptive frame),
+c_coef_clamp (an adaptive pulse of 255) and c_stop_then_table_take count
+towards ``make coverage`` like those of the other checkers.
+
+These tests cover the feature. All of them run at NENG=1 and MPAR=2 unless
+the table says otherwise, and all of them compare every output bit, soft
+byte and status word with the model as any top-level test does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - test
+     - what it does
+     - cover points it must hit
+   * - top_adapt_rand
+     - ``top_rand_profiles`` with ``+adapt_pct=50``: random profiles, half
+       of them adaptive and half of those with the published schedule, EXPORT
+       random, random lengths, gaps, backpressure, commits and bad writes.
+       Profile 7 runs L = 8 with ET off and ADAPT set. It runs at LLR_WIDTH 4
+       and 6 with 20 frames (``_q4``, ``_q6``), at NENG=2 with MPAR=4 and 24
+       frames (``_m4``), at MPAR=8 with 30 frames and limits up to 8 (``_m8``)
+       and at NENG=4 with MPAR=8 and 40 frames (``_e4``).
+     - the four of top_rand_profiles, adapt_frame, adapt_soft_frame,
+       adapt_half_16
+   * - top_adapt_alone
+     - Adaptive frames sent one at a time, each waiting for the previous one
+       to leave and then a random gap of up to a half-iteration, so one
+       context decodes alone and the first band of each half-iteration
+       follows its decision closely. Three profiles: code 0 with ET on, code
+       1 shortened at L = 2 with ET off, and a random one. Also at MPAR=8
+       with limits up to 4 (``_m8``).
+     - adapt_frame, adapt_update_context_alone, adapt_stop_early,
+       adapt_stop_limit
+   * - top_adapt_stop_table
+     - The input is saturated and the output always ready. Adaptive frames
+       that stop after two or three half-iterations (clean or lightly noisy,
+       ET on) alternate with ADAPT-clear frames, and a long frame every
+       fourth pair keeps the other context busy, so the context that stops
+       takes the waiting ADAPT-clear frame at once. Also at MPAR=8
+       (``_m8``).
+     - adapt_stop_early, adapt_stop_then_table_take,
+       c_stop_then_table_take
+   * - top_adapt_commit
+     - ADAPT of profile 3 is flipped by commits: one cycle before, on the
+       edge of and one cycle after a first beat naming it, while a frame of
+       it pauses part way in, while one waits behind another with both
+       outputs held, and while one is part way out. Then 10 frames of three
+       profiles under random traffic and 10% length errors, with a flip every
+       500 to 4,000 cycles.
+     - adapt_flip_meets_first_beat, adapt_flip_mid_input,
+       adapt_flip_frame_held, adapt_flip_mid_output, adapt_frame,
+       commit_one_before_first_beat, commit_one_after_first_beat
+   * - top_adapt_codes
+     - Five profiles alternate between frames: adaptive codes 0, 1 and 2 at
+       s_r = s_c = 48 (ET on, ET off at L = 2, ET on), an ADAPT-clear
+       profile at s_r = s_c = 48 and a random adaptive one, under random
+       traffic. Also at MPAR=8 with limits up to 4 (``_m8``).
+     - adapt_code_0, adapt_code_1, adapt_code_2, adapt_max_shortening,
+       profile_switch, adapt_stop_early, adapt_stop_limit
+   * - top_adapt_length
+     - Adaptive frames with early, late and single-beat TLAST, one at a time
+       and then back to back with 60% length errors. An early frame's S_R
+       holds only the samples that arrived.
+     - adapt_length_early, adapt_length_late, adapt_length_single
+   * - top_adapt_clamp
+     - Clean and lightly noisy frames on a profile with alpha 16 and beta 1
+       or 2, where S_R is large beside E(h) and A clamps at 255, and on a
+       profile whose alphas are all zero, so A is 0.
+     - adapt_coef_clamp, adapt_alpha_zero
+   * - top_adapt_estimate_zero
+     - Every beta is zero and the frames are clean. Code 0 at threshold 0
+       skips every word, and code 1 with no skipping decodes every word to
+       one codeword with no competitor, so both S_C and N_B x beta are zero
+       and A = 8 x alpha[a]. Two frames of random data follow, on which most
+       words have no candidate.
+     - adapt_estimate_zero, frame_failed
+   * - top_adapt_half_16
+     - Runs at MPAR=8. Medium noise on adaptive profiles at L = 8, with ET
+       off (16 half-iterations) and with ET on.
+     - adapt_half_16, adapt_stop_early
+   * - top_adapt_reset
+     - Four rounds. Three adaptive frames are sent, and once the checker
+       shows a division in progress the test waits 0 to 4 cycles and resets,
+       with a frame of the reset profile and an APB read in the first cycle
+       after the reset. The sequence numbers restart, and two adaptive
+       frames follow. Also at MPAR=8 (``_m8``).
+     - reset_mid_division, first_cycle_beat, apb_first_cycle, adapt_frame
+   * - perf_throughput_adapt
+     - ``perf_throughput`` with ADAPT set: NENG=4, MPAR=8, code 0, L = 4
+       with ET off and the output always ready. The mean interval between
+       TLAST beats over 64 measured frames must be 560 cycles or fewer, and
+       the worst single interval is printed.
+     - none
+
+These cover points are counted by the scoreboard, and the first two of the
+checker's:
+
+=============================  ==================================================================
+cover point                    hit when
+=============================  ==================================================================
+adapt_frame                    an adaptive frame is delivered
+adapt_code_N                   an adaptive frame of component code N is delivered
+adapt_soft_frame               an adaptive exported frame is delivered
+adapt_max_shortening           an adaptive frame with s_r = s_c = 48 is delivered
+adapt_half_16                  an adaptive frame is delivered with HALF = 16
+adapt_stop_early               an adaptive frame is delivered with HALF below 2L of its copy
+adapt_stop_limit               an adaptive frame is delivered with HALF = 2L
+adapt_length_early, _late,     an adaptive frame had an early, late or single-beat TLAST
+_single
+adapt_estimate_zero            the model's E(h) of a delivered adaptive frame was zero for some h
+adapt_coef_clamp               its floor(8 x alpha[a] x S_R / E(h)) was above 255 for some h
+adapt_alpha_zero               its alpha[a] was zero for some h of 2 or more
+adapt_update_context_alone     the checker saw a pulse for h of 2 or more of an adaptive frame
+                               while the other context of its engine held no frame decoding
+adapt_stop_then_table_take     the checker saw a context take an ADAPT-clear frame within 8
+                               cycles of an adaptive frame's stop there
+reset_mid_division             a reset started while a division was in progress
+adapt_flip_meets_first_beat    a commit that changes ADAPT shares an edge with a first beat
+                               naming its profile
+adapt_flip_mid_input           such a commit lands while a frame naming the profile is part way in
+adapt_flip_frame_held          such a commit lands while a frame naming the profile waits
+adapt_flip_mid_output          such a commit lands while a frame naming the profile is part way out
+=============================  ==================================================================
+
+What these tests do not check. They see A only at ``coef_update`` and in
+the output bits, and never the statistics that the lanes and the skip path
+send to ``ekt_alpha_adapt``. A wrong sum shows only through a wrong A, and a
+sum that is off by a little often gives the same A. The cycle in which emit
+and the skip path read A is not visible here either. A band scaled with the
+A of the previous half-iteration shows in the output bits only when the two
+values differ, which ``top_adapt_alone`` makes likely but cannot force.
+That rule is the engine checkers' own. A frame in which every decoded word
+has no candidate, the literal reading of E = 0, is not reached, because
+with random data some words of every pass still get a candidate. So
+``top_adapt_estimate_zero`` reaches E = 0 through zero betas instead. The
+``make power`` figure with ADAPT set has no target, and
+``perf_throughput_adapt`` compares its output with the model but not its A,
+because the perf scoreboard does not collect the updates. The checker's own
+assertions run there.
+
+With the engine, lanes, ingress and model of the feature in place, the 19
+new list lines and ``perf_throughput_adapt`` passed at seeds 1, 2 and 3 at
+their listed builds without coverage, and the whole top-level list (93
+lines) passed at seed 1 (``python3 dv/run_tests.py --area top --seed 1
+--jobs 2``). ``perf_throughput_adapt`` gave a mean interval of 513.0 cycles
+and a worst single interval of 741 cycles at each seed, the same as
+``perf_throughput``. ``make power SEED=3`` gave a duty of 37.7% with the
+power profile and 47.3% with ADAPT set on it, at 5.03 and 5.12
+half-iterations a frame. To see the A check fail, a copy of the checker that
+was not kept added 1 to each value of h = 3 that it handed over, and
+``top_adapt_alone`` at seed 1 then stopped at its first frame with
+"A check, frame 0 half 3: expected 36, got 37".
 
 Tests
 -----
@@ -1289,9 +1510,13 @@ EKT_SOFT_BEAT_POSITIONS 16u failed ``regs_header`` on the soft port width,
 the beat count of both frames and their bytes.
 
 ``perf_throughput`` is described in
-the performance chapter. ``perf_power`` needs the AWGN frames that
+the performance chapter, and ``perf_throughput_adapt`` runs it with ADAPT
+set. ``perf_power`` needs the AWGN frames that
 ``make power`` writes, so it runs from that target only and is not in the
-tests list.
+tests list. It decodes the frames three times: with the power profile
+(ET on, threshold 0), with the fixed four-iteration profile, and with the
+power profile and ADAPT set. ``make power`` prints the duty of the first
+against the 40% target and that of the third beside it, without a target.
 
 Buffer and handshake assertions
 -------------------------------
@@ -1697,6 +1922,8 @@ c_younger_done_held     a slot is DONE while a slot with an older sequence   top
                         beat is held (TVALID high, TREADY low)               top_reorder_m8
 c_gate_forced_open      test_en is high, an engine is busy and at least one  top_gates_open,
                         lane gate enable is low                              top_gates_open_m8
+c_stop_then_table_take  a context takes an ADAPT-clear frame within 8        top_adapt_stop_table,
+                        cycles of its adaptive frame's stop                  top_adapt_stop_table_m8
 ======================  ===================================================  ======================
 
 The other bound checkers hold 26 cover properties of their own, and
@@ -1852,7 +2079,8 @@ without one, so no mutant row may name it.
 
 A test takes ``+frames=N`` to change its number of frames, ``+max_limit=N``
 to raise the largest random iteration limit (3 by default, to keep MPAR=2
-runs short) and ``+max_cycles=N`` to move its watchdog. For debugging,
+runs short) and ``+max_cycles=N`` to move its watchdog. ``+adapt_pct=N``
+sets ADAPT in N percent of the randomly drawn profiles (0 by default). For debugging,
 ``+max_errors=N`` prints up to N mismatches before the test stops. The test
 still fails.
 
@@ -1903,7 +2131,7 @@ We count as follows:
 
 The target is 90% of lines and 90% of branches, every scoreboard cover point
 of the table above hit in some top-level test, every cover property of the
-bound checkers hit, the two above in each of their named tests, and every
+bound checkers hit, those above in each of their named tests, and every
 data register of the encoder within its load bound in every test that
 contains the encoder. No line is excluded today. An exclusion would be
 listed in ``scripts/coverage.py`` with its reason.

@@ -49,13 +49,20 @@ PLAN_POINTS = [
     "soft_frame", "soft_frame_failed", "soft_stop_early", "soft_stop_limit", "soft_half_16", "soft_lenerr",
     "soft_max_shortening", "hard_then_soft", "soft_then_hard", "soft_last_waits_hard_ready",
     "hard_last_waits_soft_ready", "both_ready_rise_at_last",
-] + [f"soft_code_{n}" for n in range(3)]
+] + [f"soft_code_{n}" for n in range(3)] + [
+    "adapt_frame", "adapt_soft_frame", "adapt_max_shortening", "adapt_half_16",
+    "adapt_stop_early", "adapt_stop_limit", "adapt_length_early", "adapt_length_late", "adapt_length_single",
+    "adapt_estimate_zero", "adapt_coef_clamp", "adapt_alpha_zero",
+    "adapt_update_context_alone", "adapt_stop_then_table_take", "reset_mid_division",
+    "adapt_flip_meets_first_beat", "adapt_flip_mid_input", "adapt_flip_frame_held", "adapt_flip_mid_output",
+] + [f"adapt_code_{n}" for n in range(3)]
 
 # Bound-checker cover properties that named tests must hit in their own run
 TEST_COVERS = {
     "c_younger_done_held": ["top_reorder", "top_reorder_e2", "top_reorder_m8"],
     "c_gate_forced_open": ["top_gates_open", "top_gates_open_m8"],
     "c_drain_ready": ["top_commit_first_beat", "top_first_cycle_m8"],
+    "c_stop_then_table_take": ["top_adapt_stop_table", "top_adapt_stop_table_m8"],
 }
 
 # Lines left out of the figures, with the reason for each: (file, first, last, reason)
