@@ -12,7 +12,8 @@ module ekt_follower_users (
     rcv_entry_src,
     rcv_entry_code,
     rcv_entry_short,
-    rcv_entry_alpha,
+    rcv_entry_coef,
+    rcv_entry_adapt,
     rcv_entry_beta,
     rcv_push,
     rcv_push_rp,
@@ -42,6 +43,7 @@ module ekt_follower_users (
     merge_ptr,
     merge_entry_time,
     merge_entry_ctx,
+    merge_entry_seq,
     merge_entry_slot,
     merge_entry_half,
     merge_entry_row,
@@ -63,6 +65,8 @@ module ekt_follower_users (
     merge_active,
     merge_first,
     merge_final,
+    merge_ctx,
+    merge_seq,
     merge_skip,
     merge_used,
     eng_wr_en,
@@ -91,7 +95,6 @@ module ekt_follower_users (
   localparam integer GF_W = `EKT_GF_W;
   localparam integer CODE_W = `EKT_CODE_W;
   localparam integer SHORT_W = `EKT_SHORT_W;
-  localparam integer ALPHA_W = `EKT_ALPHA_W;
   localparam integer SLOT_IDX_W = `EKT_SLOT_IDX_W;
   localparam integer HALF_W = `EKT_HALF_W;
   localparam integer LIMIT_W = `EKT_LIMIT_W;
@@ -112,7 +115,8 @@ module ekt_follower_users (
   input wire [MPAR*LANE_W-1:0] rcv_entry_src;
   input wire [CODE_W-1:0] rcv_entry_code;
   input wire [SHORT_W-1:0] rcv_entry_short;
-  input wire [ALPHA_W-1:0] rcv_entry_alpha;
+  input wire [`EKT_COEF_W-1:0] rcv_entry_coef;
+  input wire rcv_entry_adapt;
   input wire [BETA_W-1:0] rcv_entry_beta;
   input wire rcv_push;
   input wire [RP_WORD_W-1:0] rcv_push_rp;
@@ -146,6 +150,7 @@ module ekt_follower_users (
   output wire [RING_W-1:0] merge_ptr;
   input wire [TIME_W-1:0] merge_entry_time;
   input wire merge_entry_ctx;
+  input wire [`EKT_SEQ_W-1:0] merge_entry_seq;
   input wire [SLOT_IDX_W-1:0] merge_entry_slot;
   input wire [HALF_W-1:0] merge_entry_half;
   input wire merge_entry_row;
@@ -167,6 +172,8 @@ module ekt_follower_users (
   output wire merge_active;
   output wire merge_first;
   output wire merge_final;
+  output wire merge_ctx;
+  output wire [`EKT_SEQ_W-1:0] merge_seq;
   output wire [MPAR-1:0] merge_skip;
   output wire [MPAR-1:0] merge_used;
   output wire eng_wr_en;
@@ -201,7 +208,8 @@ module ekt_follower_users (
       .entry_src     (rcv_entry_src),
       .entry_code    (rcv_entry_code),
       .entry_short   (rcv_entry_short),
-      .entry_alpha   (rcv_entry_alpha),
+      .entry_coef    (rcv_entry_coef),
+      .entry_adapt   (rcv_entry_adapt),
       .entry_beta    (rcv_entry_beta),
       .push          (rcv_push),
       .push_rp       (rcv_push_rp),
@@ -254,6 +262,7 @@ module ekt_follower_users (
       .merge_ptr        (merge_ptr),
       .entry_time       (merge_entry_time),
       .entry_ctx        (merge_entry_ctx),
+      .entry_seq        (merge_entry_seq),
       .entry_slot       (merge_entry_slot),
       .entry_half       (merge_entry_half),
       .entry_row        (merge_entry_row),
@@ -275,6 +284,8 @@ module ekt_follower_users (
       .merge_active     (merge_active),
       .merge_first      (merge_first),
       .merge_final      (merge_final),
+      .merge_ctx        (merge_ctx),
+      .merge_seq        (merge_seq),
       .merge_skip       (merge_skip),
       .merge_used       (merge_used),
       .eng_wr_en        (eng_wr_en),
