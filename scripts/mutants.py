@@ -72,6 +72,8 @@ UNITS = {
     "ekt_emit_feed": ("engine", "eng_two_contexts_m8"),
     "ekt_write_back": ("engine", "eng_two_contexts_m8"),
     "ekt_iteration_control": ("iteration_control", "eng_two_contexts_m8"),
+    "ekt_alpha_adapt": ("alpha_adapt", "eng_adapt_random_profiles_m8"),
+    "ekt_coef_divide": ("alpha_adapt", "eng_adapt_random_profiles_m8"),
     "ekt_ingress": ("ingress", "top_rand_profiles"),
     "ekt_gearbox": ("ingress", "top_rand_profiles"),
     "ekt_band_buffer": ("ingress", "top_rand_profiles"),
