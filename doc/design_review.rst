@@ -8,8 +8,10 @@ the test or run that covers it. Test names are those of
 ``dv/tb/*/tests.list``, and assertion names are those of the bound checkers
 in ``dv/sva``. Rows 10 to 12 come from the second review, rows 13 and
 14 from the review of the lane steering, which moves every band's decoded
-words onto the lowest lanes, and rows S1 to S5 from the review of the soft
-output stream, made on the plan before any of its RTL was written.
+words onto the lowest lanes, rows S1 to S5 from the review of the soft
+output stream, and rows A1 to A3 from the review of the adaptive
+coefficient. The last two reviews were made on the plan before any of the
+feature's RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -207,3 +209,54 @@ output stream, made on the plan before any of its RTL was written.
        measured for all three codes, hard and exported.
      - perf_throughput, perf_throughput_code1, perf_throughput_code2 and
        the three soft ones; egress_drain proof over both streams
+   * - A1
+     - Q = 5 with the published schedule, S_R = 131,072, and half-iterations
+       4 and 5 skipping every word. Scaling half-iteration 5 by the whole
+       |W| sum of half-iteration 4 (16,384 x 18) gives A = 49 where its own
+       statistics give 40, so skipped words write V = 8 instead of 7.
+       Because most positions carry beta, a lagged sum multiplies the
+       schedule by beta[h] / beta[h-1], so the normalized schedule depends
+       on the beta table. A floating-point model with the same lag cannot
+       show it.
+     - BER loss, the feature's claim false
+     - The estimate splits the previous pass into the competitor sum S_C and
+       the count of beta positions N_B, and uses
+       E(h) = S_C(h-1) + N_B(h-1) x beta[h]. The floating-point model has an
+       ideal mode that scales each pass by its own W, and ``make ber``
+       prints its 1e-5 point.
+     - ``make ber SWEEP=1 FRAMES=3000 ADAPT=1 SCHEDULE=published`` for each
+       code (fixed against floating point, and the ideal point beside them,
+       in the reference model chapter): at code 0 the adaptive fixed point
+       is 0.03 dB from the floating-point one, and the ideal point is within
+       0.01 dB of the lagged estimate at every code
+   * - A2
+     - One context active at m = 8. The last write of h-1 is at cycle w, the
+       decision at w+1, and band 0 of h is issued at w+3, where the band's
+       alpha used to be taken. The division ends at w+11 or later, so band 0
+       of every half-iteration would be scaled with A(h-1), and an assertion
+       at the first write would pass anyway. Moving the scaling into the
+       ungated write-back would also clock 64 multipliers for every frame.
+     - data corruption at NENG = 1 and in any pass with one context, power
+     - The scaling stays in the gated emit stage and the skip magnitude in
+       iteration control. Both read A by context where they took their band
+       fields, about 22 to 25 cycles after the band's first read at m = 8,
+       and an assertion checks that A(h) is final at every such read.
+     - eng_adapt_one_context_m2 and _m8, top_adapt_alone and
+       top_adapt_alone_m8; the A check of every half-iteration in every
+       engine and top-level test; a_rcv_coef_final and a_check_coef_final in
+       the engine checker
+   * - A3
+     - NENG = 1, both contexts busy, and a frame F2 with ADAPT clear waiting
+       READY. Adaptive frame F1 stops at h = 4, its context takes F2 at w+2
+       with A = 32, and a division started at F1's boundary ends near w+11
+       and writes A = 49 into the same context. F2's first pass writes V = 8
+       for W = 20 where the table rule gives 5. F1's last pipelined sums can
+       also land in F2's cleared accumulators.
+     - data corruption of a frame with ADAPT clear
+     - A is computed only after a continue decision. Pending sums and a
+       division carry the frame's sequence number, and a take or a reset
+       discards them. An assertion checks that h = 1 uses 8 x alpha[2].
+     - eng_adapt_stop_then_table_m2 and _m8, eng_adapt_reset_m2 and _m8,
+       top_adapt_stop_table, top_adapt_stop_table_m8, top_adapt_reset and
+       top_adapt_reset_m8; the A check of every half-iteration; a_first_coef,
+       a_update_current and a_snapshot_sums in the alpha adapt checker
