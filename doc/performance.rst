@@ -196,31 +196,40 @@ budgets taken from the assembled top and the clock on the lane stages'
 ``clk_gated`` port matter only to the layout of units (see the layout
 section).
 
-================================  ===============  ===============
-figure                            release 1.0      with soft export
-================================  ===============  ===============
-cells, macros included            2,179,680        2,294,594
-fakeregfile_128x64 macros         360              360
-registers (OpenSTA count)         253,512          271,450
-area (um^2, macros included)      373,401          388,442
-worst setup slack                 +277 ps          +277 ps
-total negative slack              0                0
-lane part, wall time and peak     1 min 44 s,      1 min 10 s,
-                                  0.2 GB           0.2 GB
-engine part, wall time and peak   3 min 48 s,      3 min 00 s,
-                                  2.9 GB           2.9 GB
-top part, wall time and peak      9 min 05 s,      11 min 02 s,
-                                  4.7 GB           5.1 GB
-linked timing, wall time, peak    4 min 08 s,      3 min 44 s,
-                                  7.6 GB           8.0 GB
-================================  ===============  ===============
+================================  ===============  ===============  ===============
+figure                            release 1.0      with soft export with adaptive A
+================================  ===============  ===============  ===============
+cells, macros included            2,179,680        2,294,594        2,384,294
+fakeregfile_128x64 macros         360              360              360
+registers (OpenSTA count)         253,512          271,450          278,909
+area (um^2, macros included)      373,401          388,442          400,374
+worst setup slack                 +277 ps          +277 ps          +298 ps
+total negative slack              0                0                0
+lane part, wall time and peak     1 min 44 s,      1 min 10 s,      1 min 13 s,
+                                  0.2 GB           0.2 GB           0.2 GB
+engine part, wall time and peak   3 min 48 s,      3 min 00 s,      2 min 51 s,
+                                  2.9 GB           2.9 GB           2.9 GB
+top part, wall time and peak      9 min 05 s,      11 min 02 s,     9 min 31 s,
+                                  4.7 GB           5.1 GB           5.0 GB
+linked timing, wall time, peak    4 min 08 s,      3 min 44 s,      3 min 32 s,
+                                  7.6 GB           8.0 GB           8.3 GB
+================================  ===============  ===============  ===============
 
-Both columns are ``make synth`` at NENG = 4, MPAR = 8. The first was
+Every column is ``make synth`` at NENG = 4, MPAR = 8. The first was
 measured at the RTL of release 1.0 on an 8-core machine that a layout and a
 CI run also used. The second was measured with the soft output stream, with
 no layout or other synthesis on the machine (the mutant runs of two small
-top-level tests shared it), and the whole target took 15 minutes. The part
-times are Yosys's own, and the three parts ran side by side.
+top-level tests shared it), and the whole target took 15 minutes. The third
+was measured with the adaptive coefficient, with no layout or other
+synthesis on the machine, and took 17 minutes. The part times are Yosys's own, and the three parts ran side by
+side.
+
+The adaptive coefficient adds 89,700 cells, 7,459 registers and
+11,932 um^2. Most of it is in the lanes, whose 64 multipliers per engine
+now take the 8-bit A in place of the 5-bit alpha, with the word statistics
+beside them. Each engine's ``ekt_alpha_adapt`` with its divider and the
+ingress S_R tree are small beside that. The worst slack of the new units is
++1,199 ps (``ekt_alpha_adapt``) and +1,304 ps (``ekt_coef_divide``).
 
 The soft output stream adds 17,938 registers and 15,041 um^2. Egress,
 synthesized flat with its soft unit, is now 132,227 cells and 17,553 um^2,
@@ -240,25 +249,28 @@ quarter of the cycle.
 =======================================  ========
 unit (worst register or output)          slack
 =======================================  ========
-PENABLE to PSLVERR, input to output      +277
+PENABLE to PSLVERR, input to output      +298
 encoder, from TUSER to its frame fields  +625
-lane clock-gate enables                  +711
-register block                           +729
-ingress                                  +736
-ingress gearbox                          +777
-algebraic, with its inverse and tables   +827
+ingress                                  +693
+lane clock-gate enables                  +706
+ingress gearbox                          +745
+register block                           +754
+algebraic, with its inverse and tables   +809
 egress                                   +1090
-egress soft unit                         +1194
-emit                                     +1345
-frame store                              +1361
-write-back                               +1380
-select                                   +1393
-iteration control                        +1459
-receive                                  +1481
-sequencer                                +1542
+emit                                     +1155
+adaptive coefficient unit                +1199
+egress soft unit                         +1212
+divider of the adaptive coefficient      +1304
+frame store                              +1320
+write-back                               +1357
+iteration control                        +1403
+select                                   +1405
+receive feed                             +1421
+sequencer                                +1483
+receive                                  +1523
 =======================================  ========
 
-Slacks are in ps, from the run with the soft output stream. A unit's figure is that of its worst endpoint, named by the
+Slacks are in ps, from the run with the adaptive coefficient. A unit's figure is that of its worst endpoint, named by the
 innermost instance on the path, so a path is counted in the unit that it
 ends in. The fan-out of the profile and engine-mask registers is therefore
 counted in the units that read them.
