@@ -498,6 +498,14 @@ was not kept added 1 to each value of h = 3 that it handed over, and
 ``top_adapt_alone`` at seed 1 then stopped at its first frame with
 "A check, frame 0 half 3: expected 36, got 37".
 
+``make coverage`` was run at seed 11 with two jobs in a separate clone at
+the commit that added the adaptive coefficient unit to ``make synth``, and
+its analysis again with the cover points of this section. All 177 tests
+passed, and it gave lines 2,994 of 3,055 (98.0%), branches 1,654 of 1,675
+(98.7%), scoreboard cover points 146 of 146 and cover properties 44 of 44,
+with c_stop_then_table_take hit 5 times in ``top_adapt_stop_table`` and 3
+times in ``top_adapt_stop_table_m8``.
+
 Tests
 -----
 
