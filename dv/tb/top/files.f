@@ -2,6 +2,7 @@
 ../../models/fakeregfile_128x64.v
 ../../sva/ekt_check_pkg.sv
 ../../sva/ekt_coef_checker.sv
+../../sva/ekt_alpha_adapt_checker.sv
 ../../sva/ekt_top_checker.sv
 ../../sva/ekt_frame_store_checker.sv
 ../../sva/ekt_engine_checker.sv
