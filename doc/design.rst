@@ -141,6 +141,17 @@ on the whole previous frame. The slot passes to its engine as READY only
 after its TLAST beat has been accepted and its last word written, so the
 flag is settled before decoding starts.
 
+Beside the gearbox, ingress sums the frame's S_R. Each accepted beat's 32
+magnitudes are masked to the expected length, so the unused samples of beat
+E count nothing and dropped beats never enter, and they are added in three
+stages (sums of 4, sums of 16, then the frame's accumulator of Q + 13
+bits). Each beat carries the index of its frame's record through the
+stages, because the next frame's first beat can follow at once. The total
+goes to the frame store with the ready event and is written into the
+descriptor when the slot becomes READY. The ingress checker asserts that
+no beat of the frame is still in the stages at that point, and compares
+S_R with its own sum of the accepted beats.
+
 Engine
 ------
 
