@@ -120,18 +120,14 @@ carries it today.
        engine's reads and writes.
    * - CI over an hour on two cores
      - A clean-clone run of ``.ci/run`` pinned to two cores passed in 65
-       minutes (118 CPU-minutes), at the code before the last scoreboard
-       change, while other test runs of two jobs shared the machine's other
-       cores. The test stage took 2,322 s of it and the mutants 1,071 s. An
-       earlier run with 106 tests took 41 minutes. Since then the list has
-       grown to 118 tests, three of them new builds of the whole top for the
-       register header, and every top-level build carries more checkers. The
-       run was not repeated on an idle machine, so the share of the load in
-       the 65 minutes is not known, and the CPU time alone is close to an
-       hour on two cores. With the soft output stream the list holds 138
-       tests and 42 mutant rows, and an eight-core run on an idle machine
-       took 106 CPU-minutes (21 minutes of wall time), so a two-core run
-       would likely take close to an hour. It has not been measured.
+       minutes (118 CPU-minutes), at the code of the release with 118
+       tests, while other test runs of two jobs shared the machine's other
+       cores. The run was not repeated on an idle machine, so the share of
+       the load in the 65 minutes is not known. With the adaptive
+       coefficient the list holds 177 tests and CI runs 47 mutant rows, and
+       an eight-core run took 30 minutes while unit layouts shared the
+       machine, so a two-core run would likely take well over an hour. The
+       two-core time has not been measured since the release.
    * - one RC corner in layout timing
      - The platform gives one OpenRCX rules file, so the WC and BC timing of
        a layout use the same extracted parasitics.

@@ -660,3 +660,32 @@ buffers for that in the lane layout), so this skew comes from laying out a
 gated stage on its own. The two stages are therefore laid out only inside
 the lane at MPAR = 4, and their MPAR = 8 width is timed only by ``make
 synth``, without wires.
+
+Layouts with the adaptive coefficient
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The adaptive coefficient changed the RTL of ``ekt_emit``, ``ekt_lane``,
+``ekt_sequencer``, ``ekt_receive_feed``, ``ekt_iteration_control``,
+``ekt_write_back``, ``ekt_ingress``, ``ekt_frame_store`` and ``ekt_csr``,
+and added ``ekt_alpha_adapt``, which joins the list at MPAR = 8 (6,075
+cells at the flow's floorplan step). The units below were laid out again
+from the same ``syn/config.mk`` and SDC, each with two cores on an 8-core
+machine shared with other layouts, test runs and, for the last two, a CI
+run. Run time here is the wall-clock time of ``make pnr``.
+
+=========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
+unit                       cells   area  DRC   WC setup  WC hold  BC setup  BC hold  run time  memory
+=========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
+``ekt_emit``               11,408  1341  0     +204.2    +86.4    +306.6    +16.7    18 min    5.7 GB
+``ekt_alpha_adapt``        7,497   946   0     +298.9    +81.3    +810.0    +15.2    11 min    2.5 GB
+``ekt_csr``                24,022  3322  0     +104.1    +66.4    +260.4    +16.2    42 min    7.2 GB
+``ekt_sequencer``          1,844   200   0     +493.2    +90.1    +571.1    +19.9    5 min     1.3 GB
+=========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
+
+Every row routes every net with no router DRC violation and positive slack
+at WC and BC, at the first attempt. The emit stage grew from 9,533 to
+11,408 cells with the 8-bit coefficient and the word statistics. These
+layouts replace the
+earlier rows of the same units in the table above, which are kept as the
+figures before the feature.
+

@@ -2238,11 +2238,33 @@ first CI run after the change and left the table, and its fault came back
 as row 54 on the ``acc_clear`` line, where ``flush_push && pack_last``
 likewise keeps the flush push from ending the frame.
 
+The adaptive coefficient removed the line of row 15, which read the band's
+alpha out of the descriptor in the sequencer. Alpha is now read by
+``ekt_alpha_adapt`` at each continue decision, so row 15 left the table and
+its fault (``DS_PROFILE_LSB-PF_ALPHA_LSB``) came back as row 55 on the line
+of ``dec_alpha``. Rows 56 to 61 were then drawn with ``scripts/mutants.py
+draw --count 6 --since`` on the lines that the feature added or changed, and
+the table was committed before any of them ran. The tests of rows on the
+new unit's lines are ``eng_adapt_random_profiles_m8``, which decodes
+adaptive profiles against the model and checks A of every half-iteration.
+Rows 55, 56, 58, 59 and 60 are killed by their tests. Row 57 loads the
+held result registers at every take or result rather than only when the
+two meet, and they are read only in the cycle after both met, when both
+versions loaded them alike. Its own eqy script (``dv/mutants/eqy/57.eqy``)
+leaves the held registers unmatched and proves the coefficient registers
+by PDR from their initial state and the rest by induction. The same script
+fails on a copy that loads them only at a take without a result. Row 61
+leaves a context's active flag set after its stop. It survives its test,
+because iteration control never decides for a stopped context and the
+flag's other reader is a guard that cannot fire. A proof of the unit alone
+fails on its free decision inputs, so the row is listed in the known issues
+and stays out of CI.
+
 Results
 -------
 
-The clean-clone run of ``.ci/run`` described under CI time passed every
-stage with these figures.
+The clean-clone run of ``.ci/run`` described under CI time, made with the
+adaptive coefficient, passed every stage with these figures.
 
 =====================================  ===================================================
 target                                 result
@@ -2250,17 +2272,18 @@ target                                 result
 ``make lint``                          seven builds clean in Verilator and slang
 ``make elab``                          default size clean
 ``make galois``                        44,241 passed, 0 failed
-``make test SEED=11``                  138 of 138 passed
-``make power SEED=3``                  duty 37.7%, every check passed
-``make coverage``                      lines 2,714 of 2,774 (97.8%), branches 1,561 of
-                                       1,582 (98.7%), scoreboard cover points 124 of 124,
-                                       cover properties 33 of 33, encoder register loads
+``make test SEED=11``                  177 of 177 passed
+``make power SEED=3``                  duty 37.7%, every check passed, 47.3% with
+                                       ADAPT set (no target)
+``make coverage``                      lines 2,994 of 3,055 (98.0%), branches 1,654 of
+                                       1,675 (98.7%), scoreboard cover points 146 of 146,
+                                       cover properties 44 of 44, encoder register loads
                                        within their bound in every test
-``make formal``                        5 of 5 PASS
-``make mutants``                       42 rows: 35 killed by their test, 5 proved
-                                       equivalent by eqy (rows 7, 22, 24, 47 and 51), 2
-                                       waived (rows 18 and 38, each a loop that hangs the
-                                       simulator inside one evaluation)
+``make formal``                        6 of 6 PASS
+``make mutants``                       47 rows: 39 killed by their test, 6 proved
+                                       equivalent by eqy (rows 7, 22, 24, 47, 51 and 57),
+                                       2 waived (rows 18 and 38, each a loop that hangs
+                                       the simulator inside one evaluation)
 =====================================  ===================================================
 
 The six lines and four branch arms of the ``EKT_ASAP7_MACROS`` branch are in
@@ -2465,34 +2488,35 @@ CI time
 -------
 
 These are the stage times that ``.ci/run`` printed in clean clones of main
-with an empty HOME. The eight-core run was made with the soft output
-stream, on a machine that nothing else used but editing, and took 21
-minutes 12 seconds of wall time and 106 minutes of user and system CPU time.
-A run of the same code but one mutant row, made while an eqy proof shared
-the machine for its first ten minutes, took 21 minutes 24 seconds. The
-release's eight-core run, with another test run of two jobs beside it, had
-taken 34 minutes 18 seconds and 137 CPU-minutes. The two-core run, pinned with ``taskset -c 6,7``, was made at the code before
-the last scoreboard change (the check of ``irq`` during reset and the engine
-bits' lag after a TLAST beat) with the same kind of load on the other cores,
-and took 65 minutes 2 seconds and 118 CPU-minutes at the release's 118
-tests. It has not been repeated since the soft output stream was added. An
-earlier run at code with 106 tests, pinned to
+with an empty HOME. The latest eight-core run was made with the adaptive
+coefficient while unit layouts of two cores each ran beside it (three
+detailed routers during the test stage, two after), and took 29 minutes 44
+seconds of wall time. The run with the soft output stream was made on a
+machine that nothing else used but editing, and took 21 minutes 12 seconds
+and 106 minutes of user and system CPU time. The release's eight-core run,
+with another test run of two jobs beside it, had taken 34 minutes 18
+seconds and 137 CPU-minutes. The two-core run, pinned with ``taskset -c
+6,7``, was made at the code before the last scoreboard change of the
+release (the check of ``irq`` during reset and the engine bits' lag after a
+TLAST beat) with the same kind of load on the other cores, and took 65
+minutes 2 seconds and 118 CPU-minutes at the release's 118 tests. It has
+not been repeated since. An earlier run at code with 106 tests, pinned to
 two cores, took 41 minutes and 76 CPU-minutes.
 
-=================================  ======================  ============  ======================
-stage                              two cores, release      eight cores,  eight cores, soft
-                                   (118 tests, 36 rows)    release       stream (138 tests,
-                                                                         42 rows)
-=================================  ======================  ============  ======================
-``make lint`` (seven builds)       78 s                    89 s          50 s
-``make elab`` (default size only)  177 s                   150 s         72 s
-``make galois``                    78 s                    50 s          33 s
-``make test SEED=11`` (coverage)   2322 s                  962 s         445 s
-``make power SEED=3``              62 s                    54 s          37 s
-``make coverage``                  9 s                     12 s          12 s
-``make formal`` (five proofs)      89 s                    118 s         87 s
-``make mutants``                   1071 s                  621 s         534 s
-=================================  ======================  ============  ======================
+=================================  ===================  ============  ===================  ===================
+stage                              two cores, release   eight cores,  eight cores, soft    eight cores,
+                                   (118 tests, 36       release       stream (138 tests,   adaptive (177
+                                   rows)                              42 rows)             tests, 47 rows)
+=================================  ===================  ============  ===================  ===================
+``make lint`` (seven builds)       78 s                 89 s          50 s                 61 s
+``make elab`` (default size only)  177 s                150 s         72 s                 75 s
+``make galois``                    78 s                 50 s          33 s                 40 s
+``make test SEED=11`` (coverage)   2322 s               962 s         445 s                757 s
+``make power SEED=3``              62 s                 54 s          37 s                 49 s
+``make coverage``                  9 s                  12 s          12 s                 12 s
+``make formal``                    89 s                 118 s         87 s                 104 s
+``make mutants``                   1071 s               621 s         534 s                682 s
+=================================  ===================  ============  ===================  ===================
 
 Most of the test time is gcc on the coverage-instrumented models, and the
 runner keeps every core busy. A simulated mutant row compiles only the
@@ -2500,7 +2524,7 @@ files that its fault changes, so the five eqy proofs and the builds of the
 unmodified copy take most of the mutant stage. Lint, elab and formal run
 one job at a time and gain nothing from more cores.
 
-Of the 59 lines that the CI run missed, 40 are in the encoder's constant
+Of the 59 lines that the soft stream's CI run missed, 40 are in the encoder's constant
 functions (``rtl/include/ekt_enc_code.vh``), which run only at elaboration
 and so are never counted as executed, 13 are in the register block, one is
 in the frame store and five are the default arms of the generated GF tables.

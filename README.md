@@ -46,6 +46,12 @@ Verilog-2005 for one 450 MHz clock on ASAP7.
   a-posteriori value sat(R + V). Both output streams share one queue, so
   frames leave in acceptance order over the two together, and both run at
   the same frame interval.
+- Adaptive feedback coefficient. A profile with ADAPT set scales each
+  half-iteration's extrinsic values by the measured ratio of the channel's
+  mean reliability to the extrinsic's, estimated from the previous
+  half-iteration, so its alpha table is read in normalized units and one
+  schedule serves every code and Eb/N0. Frames with ADAPT clear decode
+  exactly as before.
 - An encoder on its own pair of 32-bit streams, with the same profiles: rows
   encoded at one beat a cycle, column checks accumulated as the rows pass,
   and parity rows sent while the next frame is encoded, so back-to-back
@@ -69,8 +75,9 @@ the ports and registers. The register header for software is
 | `make mutants` | the planted-fault rows that have joined CI |
 | `make ber EBN0=3.0 FRAMES=20000` | BER, FER and iterations of the C and floating-point models |
 | `make ber SWEEP=1 FRAMES=3000` | the Eb/N0 sweep for the 1e-5 points of both models (`BER_ARGS` passes further options to `dv/py/ber.py`) |
+| `make ber SWEEP=1 FRAMES=3000 ADAPT=1 SCHEDULE=published CODE=0` | the same in adaptive mode with the published alpha schedule, with the ideal floating-point point beside it (`CODE` picks the component code, `IDEAL=0` leaves the ideal mode out) |
 | `make power SEED=3` | 64 frames on one engine: clock-enable duty and skipped decodes |
-| `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound, the egress drain time and the GF(2^7) inverse |
+| `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound, the egress drain time, the GF(2^7) inverse and the divider of the adaptive coefficient |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 | `make synth` | OpenROAD flow synthesis of the lane, the engine and the top, linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given, about 15 minutes) |
 | `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 15 minutes) |
@@ -80,11 +87,12 @@ the ports and registers. The register header for software is
 CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python packages and
 runs lint, elab, galois, `make test SEED=11`, `make power SEED=3`, coverage,
 formal and the mutants, and prints the time of each stage. In a clean clone
-of main with an empty HOME on an otherwise idle 8-core machine, it passed in
-21 minutes (106 CPU-minutes) with the soft output stream. Pinned to two
-cores, at the code of version 1.0 and with other test runs on the other
-cores, it passed in 65 minutes (118 CPU-minutes), which is not within the
-hour (see the known issues).
+of main with an empty HOME on an 8-core machine, it passed in 30 minutes
+with the adaptive coefficient, while two or three unit layouts of two cores
+each ran beside it (21 minutes with the soft output stream on an otherwise
+idle machine). Pinned to two cores, at the code of version 1.0 and with
+other test runs on the other cores, it passed in 65 minutes (118
+CPU-minutes), which is not within the hour (see the known issues).
 `make synth`, `make gates` and `make pnr` run outside CI.
 
 ## Results
@@ -97,21 +105,25 @@ cycles, because wall-clock timings on the development machines are noisy.
 | frame interval, NENG=4, MPAR=8, four iterations, early termination off, (128,106) hard | mean 513.0 cycles, worst 741 | 560 or fewer (mean) | `make test TEST=perf_throughput SEED=1` |
 | the same, (128,113) and (128,120) hard | mean 513.0 and 513.0, worst 657 and 549 | 560 or fewer (mean) | `make test TEST=perf_throughput_code1 SEED=1` (and `_code2`) |
 | the same, every frame exported on `m_soft_axis`, (128,106), (128,113) and (128,120) | mean 513.0, 513.0 and 513.0, worst 741, 657 and 549 | 560 or fewer (mean) | `make test TEST=perf_throughput_soft SEED=1` (and `_soft_code1`, `_soft_code2`) |
+| the same, every frame adaptive, (128,106) | mean 513.0 cycles, worst 741 | 560 or fewer (mean) | `make test TEST=perf_throughput_adapt SEED=1` |
 | Eb/N0 for BER 1e-5 after four iterations | float 3.41 dB, fixed 3.49 dB, distance 0.09 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000` |
+| the same in adaptive mode with the published alpha schedule, (128,106) | float 3.27 dB, fixed 3.31 dB, distance 0.03 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000 ADAPT=1 SCHEDULE=published BER_ARGS="--start 3.1 --stop 3.8 --step 0.05"` |
+| fixed-point 1e-5 point of the tuned reset table, of the adaptive mode with the published schedule, and of the ideal floating-point mode, for (128,106), (128,113) and (128,120) | 3.43, 3.31 and 3.28 dB; 3.56, 3.45 and 3.41 dB; 4.19, 4.28 and 4.24 dB | none | `make ber SWEEP=1 FRAMES=3000 CODE=0` (and `ADAPT=1 SCHEDULE=published`, `CODE=1`, `CODE=2`, ranges in the reference model chapter) |
 | BER, FER and iterations at 3.0 dB, 20,000 frames | fixed 4.66e-2, 0.957, 4.00; float 4.32e-2, 0.913, 4.00 | none | `make ber EBN0=3.0 FRAMES=20000` |
 | encoder frame interval, back-to-back largest frames, output always ready | 512 cycles, no idle cycle between frames | none (the interface chapter allows 516) | `make test TEST=enc_rate SEED=1` |
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
+| lane clock-enable duty of the same frames with ADAPT set on the power profile | 47.3% at seed 3 | none | `make power SEED=3` |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 138 passed, 0 failed | all pass | `make test SEED=11` |
-| line and branch coverage of `rtl/` | lines 97.8% (2,714 of 2,774), branches 98.7% (1,561 of 1,582) | 90% each | `make coverage` |
-| test plan cover points and checker cover properties | 124 of 124 and 33 of 33 hit | all hit | `make coverage` |
+| unit and top-level tests | 177 passed, 0 failed | all pass | `make test SEED=11` |
+| line and branch coverage of `rtl/` | lines 98.0% (2,994 of 3,055), branches 98.7% (1,654 of 1,675) | 90% each | `make coverage` |
+| test plan cover points and checker cover properties | 146 of 146 and 44 of 44 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
-| formal proofs (k-induction, unbounded) | 5 of 5 PASS: slot_owner, frame_order and egress_drain (both over both output streams), exit_bound, gf_inv | all PASS | `make formal` |
-| worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +277 ps, 2,294,594 cells, 388,442 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2) | 0 or more | `make synth` |
+| formal proofs (k-induction, unbounded) | 6 of 6 PASS: slot_owner, frame_order and egress_drain (both over both output streams), exit_bound, gf_inv, and coef_divide (the adaptive coefficient's divider at reduced widths) | all PASS | `make formal` |
+| worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +298 ps, 2,384,294 cells, 400,374 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
 | layout at WC and BC, unit by unit | all 16 layouts of the list pass (`ekt_lane` at MPAR=4 with its clock gates, `ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_write_back`, `ekt_iteration_control` at MPAR=4, `ekt_csr`, `ekt_ingress` at MPAR=2, `ekt_encoder`, `ekt_emit_feed` with WC +577.7/+65.5 ps, BC +885.6/+2.6 ps, 11.4 GB, and `ekt_frame_store` with its scripted macro placement, WC +157.7/+73.8 ps, BC +650.0/+18.8 ps, 22.4 GB, and `ekt_egress` with its soft path at MPAR=2, WC +155.6/+61.7 ps, BC +281.3/+8.4 ps, 19.0 GB; worst slack 0.0 ps setup on a latch that borrows, +2.6 ps hold) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 12 control outputs known after reset from X (3,696 checks) | pass | `make gates JOBS=2` |
-| planted faults (42 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder and 7 on the soft output stream's lines) | 35 killed by their test, 5 proved equivalent by eqy, 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
+| planted faults (48 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder, 7 on the soft output stream's lines and 7 on the adaptive coefficient's) | of the 47 rows in CI, 39 killed by their test, 6 proved equivalent by eqy, 2 waived with reasons; row 61 survives and is out of CI (see the known issues) | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
