@@ -48,7 +48,11 @@ yosys -q -l "$out/flatten.log" -p "
 
 # top_smoke against the flattened netlist. The C++ of a flat netlist takes
 # hours to compile with optimization, and the test is short, so we build at -O0.
-sources=$(sed -n 's|^\.\./\.\./\.\./||p; /^[a-z_]*\.sv$/p' "$root/dv/tb/top/files.f" | grep -v '^rtl/' | grep -v '\.f$' | sed "s|^|$root/dv/tb/top/|")
+# The netlist is flattened, so no checker binds into it. The scoreboard
+# still needs the package that the coefficient checker fills, and leaves out
+# its count of A updates in this build (EKT_NETLIST_NENG).
+sources="$root/dv/sva/ekt_coef_pkg.sv"
+sources+=" "$(sed -n 's|^\.\./\.\./\.\./||p; /^[a-z_]*\.sv$/p' "$root/dv/tb/top/files.f" | grep -v '^rtl/' | grep -v '\.f$' | sed "s|^|$root/dv/tb/top/|")
 model=$(ls "$root"/dv/model/*.c | grep -v '_main\.c$')
 verilator --binary --timing --assert -j "$jobs" -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN \
   --x-assign unique --x-initial unique $defines \

@@ -1,5 +1,6 @@
 -F ../../../rtl/ekt_top.f
 ../../sva/ekt_check_pkg.sv
+../../sva/ekt_coef_pkg.sv
 ../../sva/ekt_coef_checker.sv
 ../../sva/ekt_alpha_adapt_checker.sv
 ../../sva/ekt_frame_store_checker.sv

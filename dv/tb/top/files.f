@@ -1,6 +1,7 @@
 -F ../../../rtl/ekt_top.f
 ../../models/fakeregfile_128x64.v
 ../../sva/ekt_check_pkg.sv
+../../sva/ekt_coef_pkg.sv
 ../../sva/ekt_coef_checker.sv
 ../../sva/ekt_alpha_adapt_checker.sv
 ../../sva/ekt_top_checker.sv

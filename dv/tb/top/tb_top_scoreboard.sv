@@ -882,9 +882,11 @@ class tb_top_scoreboard;
     out_beat++;
     if (!last_expected) return;
 
+`ifndef EKT_NETLIST_NENG
     if (exp.coef_updates != exp.half())
       fail($sformatf("A check, frame %0d: %0d updates of A before its TLAST beat, HALF %0d (sequence number %0d)",
                      exp.number, exp.coef_updates, exp.half(), exp.seq));
+`endif
     foreach (exp.covers[i]) hit(exp.covers[i]);
     void'(expected.pop_front());
     status_reads.delete();
