@@ -488,6 +488,7 @@ unit                       size                cells (macros)  in list
 ``ekt_receive_feed``       MPAR = 8            11,860 (6)      yes
 ``ekt_emit_feed``          MPAR = 8            22,040 (12)     yes
 ``ekt_write_back``         MPAR = 8            14,599          yes
+``ekt_alpha_adapt``        MPAR = 8            6,075           yes
 ``ekt_frame_store``        MPAR = 8            33,521 (72)     yes
 ``ekt_ingress``            NENG = 4, MPAR = 2  25,481          yes
 ``ekt_ingress``            NENG = 4, MPAR = 4  41,226          no
@@ -680,12 +681,23 @@ unit                       cells   area  DRC   WC setup  WC hold  BC setup  BC h
 ``ekt_alpha_adapt``        7,497   946   0     +298.9    +81.3    +810.0    +15.2    11 min    2.5 GB
 ``ekt_csr``                24,022  3322  0     +104.1    +66.4    +260.4    +16.2    42 min    7.2 GB
 ``ekt_sequencer``          1,844   200   0     +493.2    +90.1    +571.1    +19.9    5 min     1.3 GB
+``ekt_iteration_control``  14,055  1622  0     +25.1     +49.8    +219.4    +19.2    50 min    4.7 GB
 =========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
 
 Every row routes every net with no router DRC violation and positive slack
 at WC and BC, at the first attempt. The emit stage grew from 9,533 to
-11,408 cells with the 8-bit coefficient and the word statistics. These
-layouts replace the
+11,408 cells with the 8-bit coefficient and the word statistics. The
+iteration control (MPAR = 4, with the skip statistics and the skip
+magnitude now registered a cycle after the mask) passes at WC setup with
++25.1 ps, where its earlier layout had +39.0 ps. These layouts replace the
 earlier rows of the same units in the table above, which are kept as the
 figures before the feature.
 
+The receive feed's layout was started and stopped in its detailed router
+to leave memory to a CI run, and has no result. ``ekt_lane`` (MPAR = 4),
+``ekt_receive_feed``, ``ekt_write_back`` and ``ekt_frame_store`` have not
+been laid out with the adaptive coefficient, so their rows above are of
+the RTL before it. In the lane and the receive feed the change is the wider
+band field and, in emit, the 8-bit multiply and the word statistics. In
+write-back it is the merging band's tag, and in the frame store the S_R
+field of the descriptor.
