@@ -77,14 +77,19 @@ carries it today.
        code 0 and 657 for code 1, on either stream (549 for code 2), so a
        reading of the target that bounds every single interval is not
        met.
-   * - two layouts need the machine to themselves
-     - All 16 layouts of ``make pnr`` pass, but the detailed routers of
-       ``ekt_frame_store`` (22.4 GB) and of ``ekt_egress`` at MPAR = 2 with
-       its soft band buffer and packer (19.0 GB) each take nearly all of a
-       24 GB machine, so each runs with no other layout, synthesis or
-       large build beside it. Egress with its soft path is laid out at
-       MPAR = 2 only: at MPAR = 4 it is 82,618 cells. The figures are in the
-       layout section of the performance chapter.
+   * - layouts not yet made with the adaptive coefficient
+     - The adaptive coefficient changed the RTL of nine listed units and
+       added ``ekt_alpha_adapt``. Emit, the new unit, the register block,
+       the sequencer, the iteration control and ingress were laid out again
+       and pass (see the layout section of the performance chapter).
+       ``ekt_lane``, ``ekt_receive_feed``, ``ekt_write_back`` and
+       ``ekt_frame_store`` pass only at the RTL before the feature: the
+       receive feed's layout was stopped in its detailed router to leave
+       memory to a CI run, and the other three were not started. The
+       frame store (22.4 GB) and egress at MPAR = 2 with its soft path
+       (19.0 GB) each need a 24 GB machine with no other layout, synthesis
+       or large build beside them. Egress with its soft path is laid out at
+       MPAR = 2 only: at MPAR = 4 it is 82,618 cells.
    * - select and receive stages laid out only inside the lane
      - A lane stage laid out on its own gets separate trees for ``clk`` and
        ``clk_gated``, which the flow does not balance, so paths from its few

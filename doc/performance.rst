@@ -284,7 +284,8 @@ every ASAP7 cell from its Liberty function and flattens the netlist, because
 Verilator cannot run the sequential primitives of the cell models, and our
 own ``fakeregfile_128x64`` model stands in for the macro. A small shell named
 ``ekt_top`` gives the netlist the parameters that the testbench sets, and the
-bound checkers are left out because their signals no longer exist. The second
+bound checkers are left out because their signals no longer exist, so the
+scoreboard does not count the A updates of each frame in this build. The second
 test runs the netlist in Icarus with the ASAP7 cell models, starting from X
 in every register. It holds reset for eight cycles and then checks for 300
 cycles that every control output is 0 or 1, that TREADY, TVALID and PREADY
@@ -304,9 +305,12 @@ netlist flattening, Verilator build, run   7 min
 Icarus build and run                       1 min
 =========================================  ==========
 
-The times are wall-clock times that ``make gates`` printed with the soft
-output stream, on an 8-core machine that nothing else used but editing, and
-the whole target took 13 minutes and 5.8 GB. At the RTL of release 1.0, with 10 outputs
+The table's times are wall-clock times that ``make gates`` printed with the
+soft output stream, on an 8-core machine that nothing else used but editing,
+and the whole target took 13 minutes and 5.8 GB. With the adaptive
+coefficient both tests passed again, with the same 3,696 checks, and the
+steps took 4, 11 and 1 minutes on a machine that a layout and a CI run
+shared. At the RTL of release 1.0, with 10 outputs
 and 3,080 checks, it had taken 14 minutes and 4.7 GB on a shared machine. The netlist is the linked netlist of ``make synth`` (lane,
 engine and top joined).
 
@@ -682,6 +686,7 @@ unit                       cells   area  DRC   WC setup  WC hold  BC setup  BC h
 ``ekt_csr``                24,022  3322  0     +104.1    +66.4    +260.4    +16.2    42 min    7.2 GB
 ``ekt_sequencer``          1,844   200   0     +493.2    +90.1    +571.1    +19.9    5 min     1.3 GB
 ``ekt_iteration_control``  14,055  1622  0     +25.1     +49.8    +219.4    +19.2    50 min    4.7 GB
+``ekt_ingress``            31,154  4089  0     +16.9     +67.2    +213.1    +8.4     77 min    9.1 GB
 =========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
 
 Every row routes every net with no router DRC violation and positive slack
@@ -689,7 +694,9 @@ at WC and BC, at the first attempt. The emit stage grew from 9,533 to
 11,408 cells with the 8-bit coefficient and the word statistics. The
 iteration control (MPAR = 4, with the skip statistics and the skip
 magnitude now registered a cycle after the mask) passes at WC setup with
-+25.1 ps, where its earlier layout had +39.0 ps. These layouts replace the
++25.1 ps, where its earlier layout had +39.0 ps. Ingress (NENG = 4,
+MPAR = 2) with its S_R stages grew from 28,947 to 31,154 cells and passes
+with +16.9 ps at WC setup (+26.7 ps before). These layouts replace the
 earlier rows of the same units in the table above, which are kept as the
 figures before the feature.
 

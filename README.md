@@ -121,8 +121,8 @@ cycles, because wall-clock timings on the development machines are noisy.
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 6 of 6 PASS: slot_owner, frame_order and egress_drain (both over both output streams), exit_bound, gf_inv, and coef_divide (the adaptive coefficient's divider at reduced widths) | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +298 ps, 2,384,294 cells, 400,374 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
-| layout at WC and BC, unit by unit | all 16 layouts of the list pass (`ekt_lane` at MPAR=4 with its clock gates, `ekt_sequencer`, `ekt_algebraic`, `ekt_emit`, `ekt_word_check`, `ekt_receive_feed`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_write_back`, `ekt_iteration_control` at MPAR=4, `ekt_csr`, `ekt_ingress` at MPAR=2, `ekt_encoder`, `ekt_emit_feed` with WC +577.7/+65.5 ps, BC +885.6/+2.6 ps, 11.4 GB, and `ekt_frame_store` with its scripted macro placement, WC +157.7/+73.8 ps, BC +650.0/+18.8 ps, 22.4 GB, and `ekt_egress` with its soft path at MPAR=2, WC +155.6/+61.7 ps, BC +281.3/+8.4 ps, 19.0 GB; worst slack 0.0 ps setup on a latch that borrows, +2.6 ps hold) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
-| netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 12 control outputs known after reset from X (3,696 checks) | pass | `make gates JOBS=2` |
+| layout at WC and BC, unit by unit | 17 layouts in the list; with the adaptive coefficient `ekt_emit`, the new `ekt_alpha_adapt`, `ekt_csr`, `ekt_sequencer`, `ekt_iteration_control` at MPAR=4 and `ekt_ingress` at MPAR=2 pass again (worst WC setup +16.9 ps, worst BC hold +8.4 ps, both in ingress); `ekt_lane`, `ekt_receive_feed`, `ekt_write_back` and `ekt_frame_store`, whose RTL also changed, pass only at the RTL before it; the other units pass unchanged (`ekt_algebraic`, `ekt_word_check`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_encoder`, `ekt_emit_feed` and `ekt_egress` with its soft path at MPAR=2, 19.0 GB) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
+| netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 12 control outputs known after reset from X (3,696 checks), with the adaptive coefficient | pass | `make gates JOBS=2` |
 | planted faults (48 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder, 7 on the soft output stream's lines and 7 on the adaptive coefficient's) | of the 47 rows in CI, 39 killed by their test, 6 proved equivalent by eqy, 2 waived with reasons; row 61 survives and is out of CI (see the known issues) | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
@@ -161,19 +161,23 @@ models, the proofs and the flow scripts, at commit 3ffad09. Every target of
 the requirements was measured there, and the known issues listed no data
 corruption and no hang.
 
-Main has since gained the soft-value export, which is in the RTL, the model,
-the proofs and the top-level tests, and whose frame interval is measured for
-every code, and whose layout of egress with the soft path passes. It has no
-release number yet.
+Main has since gained the soft-value export and the adaptive feedback
+coefficient. Both are in the RTL, the models, the proofs and the top-level
+tests, and the frame interval is measured with them. Main has no release
+number yet.
 
 What did not pass or was not run:
 
-- `make pnr` passes for all 16 of its layouts, but the logic of the engine
-  and the top themselves (the lane feeds' muxes, the band ring, the order
-  FIFO) is in no layout, and the frame store and egress layouts each need a
-  24 GB machine to themselves.
+- With the adaptive coefficient, `make pnr` has not been run again for
+  `ekt_lane`, `ekt_receive_feed`, `ekt_write_back` and `ekt_frame_store`,
+  whose RTL changed. The logic of the engine and the top themselves (the
+  lane feeds' muxes, the band ring, the order FIFO) is in no layout, and the
+  frame store and egress layouts each need a 24 GB machine to themselves.
+- Planted-fault row 61 on the adaptive coefficient unit survives its test
+  and is neither killed nor proved (see the known issues).
 - The frame interval target is met on the mean for every code, hard and
-  exported. Single intervals reach 741 cycles.
+  exported, and with every frame adaptive. Single intervals reach 741
+  cycles.
 - `.ci/run` pinned to two cores took 65 minutes at the code of version 1.0
   with other runs on the machine, more than the hour it should stay well
   inside. It has not been measured on two cores since.
