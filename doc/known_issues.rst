@@ -130,8 +130,9 @@ carries it today.
        cores. The run was not repeated on an idle machine, so the share of
        the load in the 65 minutes is not known. With the adaptive
        coefficient the list holds 177 tests and CI runs 47 mutant rows, and
-       an eight-core run took 30 minutes while unit layouts shared the
-       machine, so a two-core run would likely take well over an hour. The
+       an eight-core run took 23 minutes while a layout and ``make gates``
+       shared the machine, so a two-core run would likely take over an
+       hour. The
        two-core time has not been measured since the release.
    * - one RC corner in layout timing
      - The platform gives one OpenRCX rules file, so the WC and BC timing of

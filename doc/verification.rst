@@ -2489,9 +2489,11 @@ CI time
 
 These are the stage times that ``.ci/run`` printed in clean clones of main
 with an empty HOME. The latest eight-core run was made with the adaptive
-coefficient while unit layouts of two cores each ran beside it (three
-detailed routers during the test stage, two after), and took 29 minutes 44
-seconds of wall time. The run with the soft output stream was made on a
+coefficient at its last change of code, while one unit layout of two cores
+and ``make gates`` of two jobs ran beside it for its first 18 minutes, and
+took 22 minutes 42 seconds of wall time. An earlier run at the code before
+the coefficient package moved into a file of its own, beside two or three
+layouts, took 29 minutes 44 seconds. The run with the soft output stream was made on a
 machine that nothing else used but editing, and took 21 minutes 12 seconds
 and 106 minutes of user and system CPU time. The release's eight-core run,
 with another test run of two jobs beside it, had taken 34 minutes 18
@@ -2508,14 +2510,14 @@ stage                              two cores, release   eight cores,  eight core
                                    (118 tests, 36       release       stream (138 tests,   adaptive (177
                                    rows)                              42 rows)             tests, 47 rows)
 =================================  ===================  ============  ===================  ===================
-``make lint`` (seven builds)       78 s                 89 s          50 s                 61 s
-``make elab`` (default size only)  177 s                150 s         72 s                 75 s
-``make galois``                    78 s                 50 s          33 s                 40 s
-``make test SEED=11`` (coverage)   2322 s               962 s         445 s                757 s
-``make power SEED=3``              62 s                 54 s          37 s                 49 s
+``make lint`` (seven builds)       78 s                 89 s          50 s                 57 s
+``make elab`` (default size only)  177 s                150 s         72 s                 74 s
+``make galois``                    78 s                 50 s          33 s                 36 s
+``make test SEED=11`` (coverage)   2322 s               962 s         445 s                620 s
+``make power SEED=3``              62 s                 54 s          37 s                 34 s
 ``make coverage``                  9 s                  12 s          12 s                 12 s
-``make formal``                    89 s                 118 s         87 s                 104 s
-``make mutants``                   1071 s               621 s         534 s                682 s
+``make formal``                    89 s                 118 s         87 s                 76 s
+``make mutants``                   1071 s               621 s         534 s                452 s
 =================================  ===================  ============  ===================  ===================
 
 Most of the test time is gcc on the coverage-instrumented models, and the

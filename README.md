@@ -87,10 +87,10 @@ the ports and registers. The register header for software is
 CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python packages and
 runs lint, elab, galois, `make test SEED=11`, `make power SEED=3`, coverage,
 formal and the mutants, and prints the time of each stage. In a clean clone
-of main with an empty HOME on an 8-core machine, it passed in 30 minutes
-with the adaptive coefficient, while two or three unit layouts of two cores
-each ran beside it (21 minutes with the soft output stream on an otherwise
-idle machine). Pinned to two cores, at the code of version 1.0 and with
+of main with an empty HOME on an 8-core machine, it passed in 23 minutes
+with the adaptive coefficient, while a unit layout and `make gates` shared
+the machine for most of the run (21 minutes with the soft output stream on
+an otherwise idle machine). Pinned to two cores, at the code of version 1.0 and with
 other test runs on the other cores, it passed in 65 minutes (118
 CPU-minutes), which is not within the hour (see the known issues).
 `make synth`, `make gates` and `make pnr` run outside CI.
