@@ -441,14 +441,7 @@ function automatic tb_top_test tb_top_select_adapt_test(tb_top_env env, string n
   tb_top_test_adapt_estimate_zero estimate_zero;
   tb_top_test_adapt_half_16 half_16;
   tb_top_test_adapt_reset adapt_reset;
-  string base = name;
-
-  // Variants such as top_adapt_codes_m8 share their base test
-  if (base.len() > 3 && base[base.len()-3] == "_" && (base[base.len()-2] == "m" ||
-                                                      base[base.len()-2] == "e" ||
-                                                      base[base.len()-2] == "q") &&
-      base[base.len()-1] >= "0" && base[base.len()-1] <= "9")
-    base = base.substr(0, base.len() - 4);
+  string base = tb_top_variant_base(name);
 
   case (base)
     "top_adapt_alone": begin

@@ -957,14 +957,7 @@ function automatic tb_top_test tb_top_select_soft_test(tb_top_env env, string na
   tb_top_test_soft_reset soft_reset;
   tb_top_test_soft_codes codes;
   tb_top_test_soft_zero_tail zero_tail;
-  string base = name;
-
-  // Variants such as top_soft_codes_q4 share their base test
-  if (base.len() > 3 && base[base.len()-3] == "_" && (base[base.len()-2] == "m" ||
-                                                      base[base.len()-2] == "e" ||
-                                                      base[base.len()-2] == "q") &&
-      base[base.len()-1] >= "0" && base[base.len()-1] <= "9")
-    base = base.substr(0, base.len() - 4);
+  string base = tb_top_variant_base(name);
 
   case (base)
     "top_soft_stall_last": begin

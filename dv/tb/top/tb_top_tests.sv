@@ -1233,6 +1233,17 @@ class tb_top_test_soft_mixed extends tb_top_test;
   endtask
 endclass
 
+// A variant of a test at another size (a name ending in _mN, _eN or _qN, such
+// as top_soft_codes_q4) runs its base test
+function automatic string tb_top_variant_base(string name);
+  if (name.len() > 3 && name[name.len()-3] == "_" && (name[name.len()-2] == "m" ||
+                                                      name[name.len()-2] == "e" ||
+                                                      name[name.len()-2] == "q") &&
+      name[name.len()-1] >= "0" && name[name.len()-1] <= "9")
+    return name.substr(0, name.len() - 4);
+  return name;
+endfunction
+
 function automatic tb_top_test tb_top_select_test(tb_top_env env, string name);
   tb_top_test_smoke smoke;
   tb_top_test_rand_profiles rand_profiles;
