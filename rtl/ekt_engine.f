@@ -2,6 +2,7 @@
 -F ekt_lane.f
 ekt_ram_1r1w.v
 ekt_band_delay.v
+ekt_band_addr.v
 ekt_sequencer.v
 ekt_stage_follower.v
 ekt_rprime_stage.v

@@ -18,6 +18,30 @@
 `define EKT_CODE_T3 2'd0
 `define EKT_CODE_T2 2'd1
 `define EKT_CODE_T1 2'd2
+`define EKT_CODE_3D 2'd3
+
+// Three-dimensional code: X and Y lines of 32 over GF(2^5), Z lines of 16
+// over GF(2^4), every component with t = 1
+`define EKT_N3 32
+`define EKT_NZ 16
+`define EKT_GF3_W 5
+`define EKT_GFZ_W 4
+`define EKT_SMAX3 12
+`define EKT_LIMIT3_MAX 5
+
+// Component of a band. A square band's component equals its code.
+`define EKT_COMP_W 3
+`define EKT_COMP_T3 3'd0
+`define EKT_COMP_T2 3'd1
+`define EKT_COMP_T1 3'd2
+`define EKT_COMP_X 3'd3
+`define EKT_COMP_Z 3'd4
+
+// Pass of a band: rows and 3D X lines, columns and 3D Y lines, 3D Z lines
+`define EKT_PASS_W 2
+`define EKT_PASS_ROW 2'd0
+`define EKT_PASS_COL 2'd1
+`define EKT_PASS_Z 2'd2
 
 // Profiles and half-iterations
 `define EKT_NPROF 8

@@ -24,6 +24,14 @@ localparam integer WORD_W = MPAR * MPAR * SAMPLE_W;
 localparam integer BAND_CYCLES = (TILES > 16) ? TILES : 16;
 localparam integer IN_DATA_W = `EKT_IN_SAMPLES * Q;
 
+// Three-dimensional code: tile words across a plane, band index up to the
+// 1,024/m Z bands of a pass, and the bands of each pass
+localparam integer TILES3 = `EKT_N3 / MPAR;
+localparam integer TILE3_W = $clog2(TILES3);
+localparam integer BAND_W = $clog2(1024 / MPAR);
+localparam integer BANDS_XY = 512 / MPAR;
+localparam integer BANDS_Z = 1024 / MPAR;
+
 // Adaptive coefficient statistics: S_R of a frame, and per half-iteration
 // the |W| sum S_C, the beta position count N_B and the estimate E
 localparam integer SR_W = Q + 13;
