@@ -87,6 +87,50 @@ word, positions mI to mI+m-1. A transpose multiplexer at the engine's memory
 port selects between the two, so one word serves both passes. A half-iteration
 reads (128/m)^2 words, one a cycle: 256 cycles at m = 8.
 
+The three-dimensional code
+--------------------------
+
+A 3D frame (CODE = 3) fills the same slot. Its cube of 32 x 32 x 16 samples
+is kept as a matrix of 512 rows by 32 columns, where row 32z + y holds the
+X-line at (y, z) and column x is the position along it. The tiles are the
+same m x m words, at address (row div m) x (32/m) + (x div m), so a tile
+never spans two planes. At m = 8, for example, sample (x, y, z) = (13, 9, 2)
+is in row 73 and column 13, which is tile (9, 1) at address 37, sample (1, 5)
+of the word. ``ekt_band_addr`` turns a band's index and read count into this
+address, and both the sequencer's reads and write-back's writes use it, so
+the two cannot disagree.
+
+A 3D iteration has three passes, X, Y and Z, in that order, and each band of
+a pass covers m lines. The three band kinds differ in what they read and how
+a lane gets its samples.
+
+======  ========================  ===========  ====================  ===============
+pass    band index                reads        lane i gets           bands a pass
+======  ========================  ===========  ====================  ===============
+X       row tile (32z + y) div m  32/m words   tile row i            512/m
+Y       {z, J}                    32/m words   tile column i         512/m
+Z       {r, J, I}                 16 words     sample (r, i) of      1,024/m
+                                  (z = 0..15)  each word
+======  ========================  ===========  ====================  ===============
+
+An X band therefore reads one tile row of a plane and a Y band one tile
+column of a plane, transposed, exactly as a row or column band of the square
+code reads 128/m words. A Z band reads tile (I, J) of every plane, and each
+word gives each lane a single sample, so a lane takes one sample a cycle for
+16 cycles. Every band keeps the square code's period, ``BAND_CYCLES`` =
+max(128/m, 16), and its reads take the first cycles of it, so the lanes and
+the receive, emit and write-back stages keep their fixed offsets and only
+walk fewer words. At m = 8 an iteration is 64 + 64 + 128 bands of 16 cycles,
+4,096 cycles, and four iterations take an engine 16,384 cycles. At m = 2 the
+same iteration is 256 + 256 + 512 bands of 64 cycles, 65,536 cycles.
+
+A Z band rewrites whole words of which it decodes only tile row r, so no
+band may read a word between a Z band's read of it and that band's write.
+The Z pass orders its bands by r, then J, then I, so word (I, J, z) is read
+again (32/m)^2 bands later, 256 cycles at m = 8, against a read-to-write
+latency of about 76 cycles. An X or Y pass reads each word once, and a
+context's next pass starts only after its last write.
+
 Slots and ownership
 -------------------
 
