@@ -23,10 +23,13 @@ static void usage(void)
 {
     fprintf(stderr,
             "usage: ekt_cli decode|ber FILE [options]\n"
+            "       ekt_cli encode CODE S_ROWS S_COLS\n"
             "  decode      print each frame's status and output words (fixed-point model)\n"
             "  ber         print one line of errors and statistics a frame for both models\n"
+            "  encode      read information bits as 0 and 1 characters in output order and\n"
+            "              print the coded bits in input order (code 3: S_ROWS = s_y, S_COLS = s_x)\n"
             "options:\n"
-            "  --iter L          iteration limit, 1 to 8 (default 4)\n"
+            "  --iter L          iteration limit, 1 to 8, 1 to 5 for code 3 (default 4)\n"
             "  --et 0|1          early termination (default 1)\n"
             "  --thr N           skip threshold (default VMAX, no skipping)\n"
             "  --alpha a1,..     alpha[1] onwards, 1/16 units\n"
@@ -82,9 +85,46 @@ static int read_header(FILE *file, file_header_t *header)
     header->info_bits = fields[5];
     header->coded_count = fields[6];
     header->reserved = fields[7];
-    return header->q >= 4 && header->q <= 6 && header->code >= 0 && header->code <= 2 &&
+    return header->q >= 4 && header->q <= 6 && header->code >= 0 && header->code <= EKT_CODE_3D &&
            header->info_bits == ekt_info_count(header->code, header->s_rows, header->s_cols) &&
-           header->coded_count == ekt_coded_count(header->s_rows, header->s_cols);
+           header->coded_count == ekt_coded_count(header->code, header->s_rows, header->s_cols);
+}
+
+static int encode_main(int argc, char **argv)
+{
+    if (argc != 5) {
+        usage();
+    }
+    int code = atoi(argv[2]);
+    int s_rows = atoi(argv[3]);
+    int s_cols = atoi(argv[4]);
+    int smax = code == EKT_CODE_3D ? EKT_SMAX_3D : EKT_SMAX;
+    if (code < 0 || code > EKT_CODE_3D || s_rows < 0 || s_rows > smax || s_cols < 0 || s_cols > smax) {
+        usage();
+    }
+
+    static uint8_t info[EKT_SAMPLES];
+    static uint8_t coded[EKT_SAMPLES];
+    long total = ekt_info_count(code, s_rows, s_cols);
+    long count = 0;
+    int c;
+    while (count < total && (c = getchar()) != EOF) {
+        if (c == '0' || c == '1') {
+            info[count++] = (uint8_t)(c - '0');
+        }
+    }
+    if (count != total) {
+        fprintf(stderr, "%ld information bits of %ld\n", count, total);
+        return 1;
+    }
+
+    ekt_encode_frame(code, s_rows, s_cols, info, total, coded);
+    long coded_count = ekt_coded_count(code, s_rows, s_cols);
+    for (long n = 0; n < coded_count; n++) {
+        putchar('0' + coded[n]);
+    }
+    putchar('\n');
+    return 0;
 }
 
 int main(int argc, char **argv)
@@ -108,6 +148,9 @@ int main(int argc, char **argv)
     int mpar = 8;
     int span = -1;
 
+    if (argc >= 2 && strcmp(argv[1], "encode") == 0) {
+        return encode_main(argc, argv);
+    }
     if (argc < 3) {
         usage();
     }
@@ -217,10 +260,10 @@ int main(int argc, char **argv)
     uint8_t *codes = (uint8_t *)malloc((size_t)coded);
     float *soft = (float *)malloc((size_t)coded * sizeof(float));
     int *samples = (int *)malloc((size_t)coded * sizeof(int));
-    double *r_float = (double *)malloc(EKT_N * EKT_N * sizeof(double));
+    double *r_float = (double *)malloc(EKT_SAMPLES * sizeof(double));
     static ekt_frame_t frame;
     static uint8_t d_float[EKT_N][EKT_N];
-    int width = ekt_code_k(header.code) - header.s_cols;
+    const uint8_t *d_flat = &d_float[0][0];
     if (!info || !codes || !soft || !samples || !r_float) {
         fprintf(stderr, "out of memory\n");
         return 1;
@@ -276,12 +319,11 @@ int main(int argc, char **argv)
         }
 
         /* floating point on the unquantized values */
-        long i = 0;
-        for (int row = 0; row < EKT_N; row++) {
-            for (int col = 0; col < EKT_N; col++) {
-                int shortened = row < header.s_rows || col < header.s_cols;
-                r_float[row * EKT_N + col] = shortened ? 0.0 : soft[i++];
-            }
+        for (int flat = 0; flat < EKT_SAMPLES; flat++) {
+            r_float[flat] = 0.0;
+        }
+        for (long i = 0; i < coded; i++) {
+            r_float[ekt_coded_flat(header.code, header.s_rows, header.s_cols, (int)i)] = soft[i];
         }
         long float_errors = -1;
         ekt_float_result_t float_result;
@@ -290,7 +332,7 @@ int main(int argc, char **argv)
             ekt_float_decode(&prof, EKT_FLOAT_PROFILE, r_float, d_float, &float_result);
             float_errors = 0;
             for (long b = 0; b < info_bits; b++) {
-                float_errors += d_float[header.s_rows + b / width][header.s_cols + b % width] != info[b];
+                float_errors += d_flat[ekt_info_flat(&prof, (int)b)] != info[b];
             }
         }
         long ideal_errors = -1;
@@ -300,7 +342,7 @@ int main(int argc, char **argv)
             ekt_float_decode(&prof, EKT_FLOAT_IDEAL, r_float, d_float, &ideal_result);
             ideal_errors = 0;
             for (long b = 0; b < info_bits; b++) {
-                ideal_errors += d_float[header.s_rows + b / width][header.s_cols + b % width] != info[b];
+                ideal_errors += d_flat[ekt_info_flat(&prof, (int)b)] != info[b];
             }
         }
 
@@ -309,7 +351,7 @@ int main(int argc, char **argv)
         for (int h = 1; h <= EKT_NHALF; h++) {
             printf(" %d", h <= frame.half ? frame.skipped[h] : -1);
         }
-        printf(" %ld %ld", ekt_frame_lane_cycles(&frame, mpar, span), ekt_frame_reference_cycles(limit, mpar) * mpar);
+        printf(" %ld %ld", ekt_frame_lane_cycles(&frame, mpar, span), ekt_frame_reference_cycles(&prof, mpar) * mpar);
         printf(" %ld %d %d\n", ideal_errors, ideal_result.half, ideal_result.failure);
     }
 

@@ -10,7 +10,7 @@
 extern "C" {
 #endif
 
-#define MAX_SAMPLES (EKT_N * EKT_N)
+#define MAX_SAMPLES EKT_SAMPLES
 
 static ekt_profile_t profiles[EKT_NPROF];
 static int profiles_ready;
@@ -28,13 +28,24 @@ static int alg_err[EKT_NPAT][EKT_MAX_ERR];
 static int enc_code;
 static int enc_s_rows;
 static int enc_s_cols;
-static uint8_t enc_info[EKT_N * EKT_N];
+static uint8_t enc_info[EKT_SAMPLES];
 static long enc_count;
-static uint8_t enc_coded[EKT_N * EKT_N];
+static uint8_t enc_coded[EKT_SAMPLES];
 
 static int clamp(int value, int low, int high)
 {
     return value < low ? low : value > high ? high : value;
+}
+
+/* the cube's limits, which the registers enforce with PSLVERR */
+static int shortening_limit(int code)
+{
+    return code == EKT_CODE_3D ? EKT_SMAX_3D : EKT_SMAX;
+}
+
+static int limit_limit(int code)
+{
+    return code == EKT_CODE_3D ? EKT_LIMIT_3D : 8;
 }
 
 static void profiles_init(int q)
@@ -59,10 +70,10 @@ void ekt_dpi_profile(int idx, int code, int s_rows, int s_cols, int iter_limit, 
         profiles_init(5);
     }
     ekt_profile_t *prof = &profiles[idx & (EKT_NPROF - 1)];
-    prof->code = clamp(code, 0, 2);
-    prof->s_rows = clamp(s_rows, 0, EKT_SMAX);
-    prof->s_cols = clamp(s_cols, 0, EKT_SMAX);
-    prof->limit = clamp(iter_limit, 1, 8);
+    prof->code = clamp(code, 0, EKT_CODE_3D);
+    prof->s_rows = clamp(s_rows, 0, shortening_limit(prof->code));
+    prof->s_cols = clamp(s_cols, 0, shortening_limit(prof->code));
+    prof->limit = clamp(iter_limit, 1, limit_limit(prof->code));
     prof->early_term = early_term != 0;
     prof->threshold = skip_threshold;
 }
@@ -159,7 +170,7 @@ int ekt_dpi_soft_value(int n)
     return ekt_frame_soft_value(&frame, n);
 }
 
-/* Frame from a loaded matrix */
+/* Frame from a loaded matrix or cube */
 
 void ekt_dpi_matrix_begin(int q, int profile_idx)
 {
@@ -182,6 +193,26 @@ void ekt_dpi_matrix_sr(int sr)
 void ekt_dpi_matrix_decode(void)
 {
     ekt_frame_decode(&frame);
+}
+
+void ekt_dpi_cube_r(int x, int y, int z, int r_value)
+{
+    ekt_frame_set_cube_r(&frame, x, y, z, r_value);
+}
+
+int ekt_dpi_cube_d(int x, int y, int z)
+{
+    return (&frame.d[0][0])[ekt_cube_index(x & 31, y & 31, z & 15)];
+}
+
+int ekt_dpi_cube_v(int x, int y, int z)
+{
+    return (&frame.v[0][0])[ekt_cube_index(x & 31, y & 31, z & 15)];
+}
+
+int ekt_dpi_cube_r_value(int x, int y, int z)
+{
+    return (&frame.r[0][0])[ekt_cube_index(x & 31, y & 31, z & 15)];
 }
 
 int ekt_dpi_matrix_d(int row, int col)
@@ -247,20 +278,40 @@ int ekt_dpi_frame_sc(int h)
     return (int)frame.sc[h];
 }
 
+/* Word index of a pass: row or column, 32 z + y (X), 32 z + x (Y) or 32 y + x (Z) */
 int ekt_dpi_frame_word_skipped(int h, int index)
 {
+    ekt_pass_t pass;
     if (h < 1 || h > EKT_NHALF) {
         return 1;
     }
-    return frame.word_skipped[h][index & (EKT_N - 1)];
+    ekt_pass(&frame.prof, h, &pass);
+    return frame.word_skipped[h][index & (pass.words - 1)];
 }
 
 int ekt_dpi_frame_word_w(int h, int index, int pos)
 {
+    ekt_pass_t pass;
     if (h < 1 || h > EKT_NHALF) {
         return 0;
     }
-    return frame.word_w[h][index & (EKT_N - 1)][pos & (EKT_N - 1)];
+    ekt_pass(&frame.prof, h, &pass);
+    return frame.word_w[h][(index & (pass.words - 1)) * pass.length + (pos & (pass.length - 1))];
+}
+
+int ekt_dpi_frame_words(int h)
+{
+    ekt_pass_t pass;
+    ekt_pass(&frame.prof, h, &pass);
+    return pass.words;
+}
+
+/* 0 rows, 1 columns, 2 X, 3 Y, 4 Z */
+int ekt_dpi_frame_direction(int h)
+{
+    ekt_pass_t pass;
+    ekt_pass(&frame.prof, h, &pass);
+    return pass.dir;
 }
 
 /* One word */
@@ -275,19 +326,41 @@ void ekt_dpi_word_dold(int pos, int bit_value)
     word.dold[pos & (EKT_N - 1)] = bit_value & 1;
 }
 
-void ekt_dpi_word_decode_coef(int q, int code, int shortening, int beta, int coef)
+/* length 128 for codes 0 to 2; 32 (X, Y) or 16 (Z) for code 3 */
+void ekt_dpi_word_decode_len(int q, int code, int length, int shortening, int beta, int coef)
 {
     word.q = q;
-    word.code = clamp(code, 0, 2);
-    word.shortening = clamp(shortening, 0, EKT_SMAX);
+    word.code = clamp(code, 0, EKT_CODE_3D);
+    word.length = word.code != EKT_CODE_3D ? EKT_N : length == EKT_N_Z ? EKT_N_Z : EKT_N_XY;
+    word.shortening = clamp(shortening, 0, word.length == EKT_N_Z ? 0 : shortening_limit(word.code));
     word.beta = beta;
     word.coef = clamp(coef, 0, 255);
     ekt_word_decode(&word);
 }
 
+void ekt_dpi_word_decode_coef(int q, int code, int shortening, int beta, int coef)
+{
+    ekt_dpi_word_decode_len(q, clamp(code, 0, 2), EKT_N, shortening, beta, coef);
+}
+
 void ekt_dpi_word_decode(int q, int code, int shortening, int beta, int alpha)
 {
     ekt_dpi_word_decode_coef(q, code, shortening, beta, 8 * alpha);
+}
+
+int ekt_dpi_word_syndrome(int power)
+{
+    return power == 1 ? word.s1 : power == 3 ? word.s3 : power == 5 ? word.s5 : 0;
+}
+
+int ekt_dpi_word_parity(void)
+{
+    return word.parity;
+}
+
+int ekt_dpi_word_minmag(void)
+{
+    return word.minmag;
 }
 
 int ekt_dpi_word_least(int i)
@@ -375,6 +448,14 @@ void ekt_dpi_alg(int code, int shortening, int s1, int s3, int s5, int p0, int p
                      alg_err);
 }
 
+void ekt_dpi_alg_len(int code, int length, int shortening, int s1, int s3, int s5, int p0, int p1, int p2, int p3,
+                     int p4)
+{
+    int least[EKT_NLEAST] = {p0, p1, p2, p3, p4};
+    ekt_alg_patterns_len(clamp(code, 0, EKT_CODE_3D), code == EKT_CODE_3D ? length : EKT_N, shortening, s1 & 0x7F,
+                         s3 & 0x7F, s5 & 0x7F, least, alg_ok, alg_nerr, alg_err);
+}
+
 int ekt_dpi_alg_ok(int pattern)
 {
     return alg_ok[pattern & (EKT_NPAT - 1)];
@@ -411,13 +492,32 @@ int ekt_dpi_pos_syndrome(int pos, int power)
     return ekt_pos_syndrome(pos, power);
 }
 
-/* Encoder */
+/* GF(2^5) or GF(2^4), by the line length 32 or 16 */
+int ekt_dpi_gf_mul_len(int length, int a, int b)
+{
+    ekt_gf_init();
+    return length == EKT_N ? ekt_gf_mul(a & 0x7F, b & 0x7F) : ekt_small_mul(length, a, b);
+}
+
+int ekt_dpi_gf_inv_len(int length, int a)
+{
+    ekt_gf_init();
+    return length == EKT_N ? ekt_gf_inv(a & 0x7F) : ekt_small_inv(length, a);
+}
+
+int ekt_dpi_pos_syndrome_len(int length, int pos, int power)
+{
+    ekt_gf_init();
+    return ekt_line_syndrome(length, pos, power);
+}
+
+/* Encoder; code 3 takes s_rows = s_y and s_cols = s_x */
 
 void ekt_dpi_enc_begin(int code, int s_rows, int s_cols)
 {
-    enc_code = clamp(code, 0, 2);
-    enc_s_rows = clamp(s_rows, 0, EKT_SMAX);
-    enc_s_cols = clamp(s_cols, 0, EKT_SMAX);
+    enc_code = clamp(code, 0, EKT_CODE_3D);
+    enc_s_rows = clamp(s_rows, 0, shortening_limit(enc_code));
+    enc_s_cols = clamp(s_cols, 0, shortening_limit(enc_code));
     enc_count = 0;
     memset(enc_info, 0, sizeof(enc_info));
 }
@@ -445,12 +545,12 @@ int ekt_dpi_enc_user(void)
 
 int ekt_dpi_enc_beats(void)
 {
-    return (ekt_coded_count(enc_s_rows, enc_s_cols) + 31) / 32;
+    return (ekt_coded_count(enc_code, enc_s_rows, enc_s_cols) + 31) / 32;
 }
 
 int ekt_dpi_enc_data(int beat)
 {
-    int total = ekt_coded_count(enc_s_rows, enc_s_cols);
+    int total = ekt_coded_count(enc_code, enc_s_rows, enc_s_cols);
     uint32_t data = 0;
     for (int b = 0; b < 32; b++) {
         int n = beat * 32 + b;
@@ -459,6 +559,15 @@ int ekt_dpi_enc_data(int beat)
         }
     }
     return (int)data;
+}
+
+/* Coded bit n of the last encoded frame, in input order */
+int ekt_dpi_enc_coded(int n)
+{
+    if (n < 0 || n >= ekt_coded_count(enc_code, enc_s_rows, enc_s_cols)) {
+        return 0;
+    }
+    return enc_coded[n];
 }
 
 #ifdef __cplusplus

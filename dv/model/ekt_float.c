@@ -11,6 +11,7 @@
 typedef struct {
     int shortening;
     int code;
+    int length;
     double alpha;
     double beta;
     double rprime[EKT_N];
@@ -53,10 +54,10 @@ static uint32_t float_check(float_word_t *word, int *parity, double *minmag)
     uint32_t syn = 0;
     *parity = 0;
     *minmag = KNOWN_ZERO;
-    for (int j = 0; j < EKT_N; j++) {
+    for (int j = 0; j < word->length; j++) {
         word->y[j] = word->rprime[j] < 0.0;
         if (word->y[j]) {
-            syn ^= float_syndrome[j];
+            syn ^= word->length == EKT_N ? float_syndrome[j] : (uint32_t)ekt_line_syndrome(word->length, j, 1);
             *parity ^= 1;
         }
         if (fabs(word->rprime[j]) < *minmag) {
@@ -68,12 +69,12 @@ static uint32_t float_check(float_word_t *word, int *parity, double *minmag)
 
 static void float_skip(float_word_t *word)
 {
-    for (int j = 0; j < EKT_N; j++) {
+    for (int j = 0; j < word->length; j++) {
         word->d[j] = word->y[j];
         word->w[j] = word->y[j] ? -word->beta : word->beta;
     }
     word->wsum = 0.0;
-    word->bcount = EKT_N - word->shortening;
+    word->bcount = word->length - word->shortening;
     word->codeword = 1;
 }
 
@@ -89,12 +90,13 @@ static void float_decode(float_word_t *word, uint32_t syn)
     double metric[EKT_NPAT];
     int order[EKT_NPAT];
     int ncand = 0;
+    int length = word->length;
 
     word->wsum = 0.0;
     word->bcount = 0;
 
     /* five least reliable, lower position first on a tie */
-    for (int j = word->shortening; j < EKT_N; j++) {
+    for (int j = word->shortening; j < length; j++) {
         double mag = fabs(word->rprime[j]);
         if (count == EKT_NLEAST && mag >= least_mag[EKT_NLEAST - 1]) {
             continue;
@@ -109,11 +111,11 @@ static void float_decode(float_word_t *word, uint32_t syn)
         least[i] = j;
     }
 
-    ekt_alg_patterns(word->code, word->shortening, (int)(syn & 0x7F), (int)((syn >> 7) & 0x7F),
-                     (int)((syn >> 14) & 0x7F), least, ok, nerr, err);
+    ekt_alg_patterns_len(word->code, length, word->shortening, (int)(syn & 0x7F), (int)((syn >> 7) & 0x7F),
+                         (int)((syn >> 14) & 0x7F), least, ok, nerr, err);
 
     uint64_t y_bits[2] = {0, 0};
-    for (int j = 0; j < EKT_N; j++) {
+    for (int j = 0; j < length; j++) {
         y_bits[j >> 6] |= (uint64_t)word->y[j] << (j & 63);
     }
 
@@ -127,15 +129,19 @@ static void float_decode(float_word_t *word, uint32_t syn)
         c[0] = y_bits[0];
         c[1] = y_bits[1];
         for (int i = 0; i < EKT_NLEAST; i++) {
-            if (((mask >> i) & 1) && least[i] < 127) {
+            if (((mask >> i) & 1) && least[i] < length - 1) {
                 c[least[i] >> 6] ^= 1ull << (least[i] & 63);
             }
         }
         for (int i = 0; i < nerr[n]; i++) {
             c[err[n][i] >> 6] ^= 1ull << (err[n][i] & 63);
         }
-        int parity = __builtin_popcountll(c[0]) + __builtin_popcountll(c[1] & ~(1ull << 63));
-        c[1] = (c[1] & ~(1ull << 63)) | ((uint64_t)(parity & 1) << 63);
+        uint64_t last = 1ull << ((length - 1) & 63);
+        int high = (length - 1) >> 6;
+        c[high] &= ~last;
+        if ((__builtin_popcountll(c[0]) + __builtin_popcountll(c[1])) & 1) {
+            c[high] |= last;
+        }
 
         double m = 0.0;
         for (int half = 0; half < 2; half++) {
@@ -172,7 +178,7 @@ static void float_decode(float_word_t *word, uint32_t syn)
     }
 
     if (nchosen == 0) {
-        for (int j = 0; j < EKT_N; j++) {
+        for (int j = 0; j < length; j++) {
             word->d[j] = word->y[j];
             word->w[j] = 0.0;
         }
@@ -183,7 +189,7 @@ static void float_decode(float_word_t *word, uint32_t syn)
     /* soft output, later competitors first so that the first one to differ wins */
     const uint64_t *dec = cand[chosen[0]];
     uint64_t from_comp[2] = {0, 0};
-    for (int j = 0; j < EKT_N; j++) {
+    for (int j = 0; j < length; j++) {
         word->d[j] = (int)((dec[j >> 6] >> (j & 63)) & 1u);
         word->w[j] = word->d[j] ? -word->beta : word->beta;
     }
@@ -200,7 +206,7 @@ static void float_decode(float_word_t *word, uint32_t syn)
         }
     }
 
-    for (int j = word->shortening; j < EKT_N; j++) {
+    for (int j = word->shortening; j < length; j++) {
         if ((from_comp[j >> 6] >> (j & 63)) & 1u) {
             word->wsum += fabs(word->w[j]);
         } else {
@@ -221,50 +227,55 @@ static double float_scale(const ekt_profile_t *prof, int h, double sr, double sc
 void ekt_float_decode(const ekt_profile_t *prof, int mode, const double *r_in, uint8_t d_out[EKT_N][EKT_N],
                       ekt_float_result_t *result)
 {
-    static double v[EKT_N][EKT_N];
-    static double w[EKT_N][EKT_N];
-    static uint8_t d[EKT_N][EKT_N];
+    static double v[EKT_SAMPLES];
+    static double w[EKT_SAMPLES];
+    static uint8_t d[EKT_SAMPLES];
     int cw[EKT_NHALF + 1];
     int chg[EKT_NHALF + 1];
+    int passes = ekt_passes(prof);
+    int window = prof->code == EKT_CODE_3D ? 3 : 2;
+    ekt_pass_t pass;
     float_word_t word;
     int h;
 
     float_init();
     memset(result, 0, sizeof(*result));
-    for (int i = 0; i < EKT_N; i++) {
-        for (int j = 0; j < EKT_N; j++) {
-            int shortened = i < prof->s_rows || j < prof->s_cols;
-            v[i][j] = 0.0;
-            w[i][j] = 0.0;
-            d[i][j] = (uint8_t)(!shortened && r_in[i * EKT_N + j] < 0.0);
-            if (!shortened) {
-                result->sr += fabs(r_in[i * EKT_N + j]);
-            }
+    for (int flat = 0; flat < EKT_SAMPLES; flat++) {
+        int shortened = ekt_flat_shortened(prof, flat);
+        v[flat] = 0.0;
+        w[flat] = 0.0;
+        d[flat] = (uint8_t)(!shortened && r_in[flat] < 0.0);
+        if (!shortened) {
+            result->sr += fabs(r_in[flat]);
         }
     }
 
     word.code = prof->code;
-    for (h = 1; h <= 2 * prof->limit; h++) {
-        int rows = h & 1;
-        int whole = rows ? prof->s_rows : prof->s_cols;
+    for (h = 1; h <= passes; h++) {
         int all_codewords = 1;
         int any_changed = 0;
 
-        word.shortening = rows ? prof->s_cols : prof->s_rows;
+        ekt_pass(prof, h, &pass);
+        int stride = ekt_word_stride(&pass);
+        word.length = pass.length;
+        word.shortening = pass.shortening;
         word.beta = prof->beta[h];
         if (mode == EKT_FLOAT_PROFILE && prof->adapt && h >= 2) {
             word.alpha = float_scale(prof, h, result->sr, result->sc[h - 1], result->nb[h - 1]);
         } else {
             word.alpha = prof->alpha[h == EKT_NHALF ? EKT_NHALF : h + 1] / 16.0;
         }
-        result->skipped[h] = whole;
 
-        for (int index = whole; index < EKT_N; index++) {
-            for (int j = 0; j < EKT_N; j++) {
-                int row = rows ? index : j;
-                int col = rows ? j : index;
-                word.rprime[j] = j < word.shortening ? KNOWN_ZERO : r_in[row * EKT_N + col] + v[row][col];
-                word.dold[j] = d[row][col];
+        for (int index = 0; index < pass.words; index++) {
+            if (ekt_word_whole(prof, &pass, index)) {
+                result->skipped[h]++;
+                continue;
+            }
+            int base = ekt_word_base(&pass, index);
+            for (int j = 0; j < pass.length; j++) {
+                int flat = base + j * stride;
+                word.rprime[j] = j < word.shortening ? KNOWN_ZERO : r_in[flat] + v[flat];
+                word.dold[j] = d[flat];
             }
 
             int parity;
@@ -278,9 +289,8 @@ void ekt_float_decode(const ekt_profile_t *prof, int mode, const double *r_in, u
             }
 
             word.changed = 0;
-            for (int j = 0; j < EKT_N; j++) {
-                int row = rows ? index : j;
-                int col = rows ? j : index;
+            for (int j = 0; j < pass.length; j++) {
+                int flat = base + j * stride;
                 double value = word.w[j];
                 int bit = word.d[j];
                 if (j < word.shortening) {
@@ -290,8 +300,8 @@ void ekt_float_decode(const ekt_profile_t *prof, int mode, const double *r_in, u
                 if (bit != word.dold[j]) {
                     word.changed = 1;
                 }
-                w[row][col] = value;
-                d[row][col] = (uint8_t)bit;
+                w[flat] = value;
+                d[flat] = (uint8_t)bit;
             }
             result->nb[h] += word.bcount;
             result->sc[h] += word.wsum;
@@ -306,25 +316,38 @@ void ekt_float_decode(const ekt_profile_t *prof, int mode, const double *r_in, u
             word.alpha = float_scale(prof, h, result->sr, result->sc[h], result->nb[h]);
         }
         result->coef[h] = word.alpha;
-        for (int index = whole; index < EKT_N; index++) {
-            for (int j = 0; j < EKT_N; j++) {
-                int row = rows ? index : j;
-                int col = rows ? j : index;
-                v[row][col] = word.alpha * w[row][col];
+        for (int index = 0; index < pass.words; index++) {
+            if (ekt_word_whole(prof, &pass, index)) {
+                continue;
+            }
+            int base = ekt_word_base(&pass, index);
+            for (int j = 0; j < pass.length; j++) {
+                v[base + j * stride] = word.alpha * w[base + j * stride];
             }
         }
 
         cw[h] = all_codewords;
         chg[h] = any_changed;
-        if (h >= 2 && prof->early_term && cw[h - 1] && cw[h] && !chg[h - 1] && !chg[h]) {
-            break;
+        if (h >= window && prof->early_term) {
+            int quiet = 1;
+            for (int i = 0; i < window; i++) {
+                quiet &= cw[h - i] && !chg[h - i];
+            }
+            if (quiet) {
+                break;
+            }
         }
     }
-    if (h > 2 * prof->limit) {
-        h = 2 * prof->limit;
+    if (h > passes) {
+        h = passes;
     }
 
     result->half = h;
-    result->failure = !(cw[h - 1] && cw[h] && !chg[h]);
+    result->failure = 0;
+    for (int i = 0; i < window; i++) {
+        if (h - i < 1 || !cw[h - i] || (i < window - 1 && chg[h - i])) {
+            result->failure = 1;
+        }
+    }
     memcpy(d_out, d, sizeof(d));
 }

@@ -24,6 +24,19 @@ static int cubic_root[GF_SIZE][3];
 static uint32_t generator_low[3];
 static int generator_degree[3];
 
+/* GF(2^5) and GF(2^4), with S1 of a one at each position of a line */
+typedef struct {
+    int size;
+    int order;
+    int poly;
+    int exp[2 * (EKT_N_XY - 1)];
+    int log[EKT_N_XY];
+    int syndrome[EKT_N_XY];
+} small_field_t;
+
+static small_field_t field_xy;
+static small_field_t field_z;
+
 static const int pattern_masks[EKT_NPAT] = {
     0x00, 0x01, 0x02, 0x04, 0x08, 0x10, 0x03, 0x05, 0x09, 0x11, 0x06, 0x0A, 0x12, 0x0C, 0x14, 0x18,
 };
@@ -89,6 +102,85 @@ int ekt_pos_syndrome(int pos, int power)
     return ekt_gf_exp(power * (126 - pos));
 }
 
+/* GF(2^5) and GF(2^4) */
+
+static void small_field_init(small_field_t *field, int size, int poly)
+{
+    int x = 1;
+
+    field->size = size;
+    field->order = size - 1;
+    field->poly = poly;
+    for (int e = 0; e < field->order; e++) {
+        field->exp[e] = x;
+        field->exp[e + field->order] = x;
+        field->log[x] = e;
+        x <<= 1;
+        if (x & size) {
+            x ^= poly;
+        }
+    }
+    field->log[0] = 0;
+
+    /* a line is as long as the field, its last position the parity */
+    for (int j = 0; j < size; j++) {
+        field->syndrome[j] = j < size - 1 ? field->exp[size - 2 - j] : 0;
+    }
+}
+
+static const small_field_t *small_field(int length)
+{
+    return length == EKT_N_Z ? &field_z : &field_xy;
+}
+
+int ekt_small_mul(int length, int a, int b)
+{
+    const small_field_t *field = small_field(length);
+    a &= field->order;
+    b &= field->order;
+    if (a == 0 || b == 0) {
+        return 0;
+    }
+    return field->exp[field->log[a] + field->log[b]];
+}
+
+int ekt_small_inv(int length, int a)
+{
+    const small_field_t *field = small_field(length);
+    a &= field->order;
+    if (a == 0) {
+        return 0;
+    }
+    return field->exp[(field->order - field->log[a]) % field->order];
+}
+
+int ekt_small_log(int length, int a)
+{
+    const small_field_t *field = small_field(length);
+    return field->log[a & field->order];
+}
+
+int ekt_small_exp(int length, int e)
+{
+    const small_field_t *field = small_field(length);
+    e %= field->order;
+    if (e < 0) {
+        e += field->order;
+    }
+    return field->exp[e];
+}
+
+int ekt_line_syndrome(int length, int pos, int power)
+{
+    if (length != EKT_N_XY && length != EKT_N_Z) {
+        return ekt_pos_syndrome(pos, power);
+    }
+    if (power != 1 || pos < 0 || pos >= length) {
+        return 0;
+    }
+    return small_field(length)->syndrome[pos];
+}
+
 /* binary polynomial product, bit i = coefficient of x^i */
 static uint32_t binary_poly_mul(uint32_t a, uint32_t b)
 {
@@ -151,6 +243,9 @@ void ekt_gf_init(void)
         }
     }
 
+    small_field_init(&field_xy, EKT_N_XY, 0x25);
+    small_field_init(&field_z, EKT_N_Z, 0x13);
+
     /* root tables */
     memset(quad_count, 0, sizeof(quad_count));
     memset(cubic_count, 0, sizeof(cubic_count));
@@ -189,12 +284,17 @@ void ekt_gf_init(void)
 
 int ekt_code_k(int code)
 {
-    return code == 0 ? 106 : code == 1 ? 113 : 120;
+    return code == 0 ? 106 : code == 1 ? 113 : code == 2 ? 120 : EKT_K_XY;
 }
 
 int ekt_code_t(int code)
 {
     return code == 0 ? 3 : code == 1 ? 2 : 1;
+}
+
+int ekt_line_k(int code, int length)
+{
+    return length == EKT_N_XY ? EKT_K_XY : length == EKT_N_Z ? EKT_K_Z : ekt_code_k(code);
 }
 
 int ekt_rmax(int q)
@@ -240,7 +340,11 @@ void ekt_profile_reset(ekt_profile_t *prof, int q)
 
 int ekt_profile_valid(const ekt_profile_t *prof, int q)
 {
-    if (prof->code < 0 || prof->code > 2) {
+    if (prof->code < 0 || prof->code > EKT_CODE_3D) {
+        return 0;
+    }
+    if (prof->code == EKT_CODE_3D &&
+        (prof->s_rows > EKT_SMAX_3D || prof->s_cols > EKT_SMAX_3D || prof->limit > EKT_LIMIT_3D)) {
         return 0;
     }
     if (prof->s_rows < 0 || prof->s_rows > EKT_SMAX || prof->s_cols < 0 || prof->s_cols > EKT_SMAX) {
@@ -381,6 +485,51 @@ int ekt_alg_decode(int code, int shortening, int s1, int s3, int s5, int err[EKT
     return 1;
 }
 
+/* t = 1 in GF(2^5) or GF(2^4): S1 names the error position directly */
+int ekt_alg_decode_len(int code, int length, int shortening, int s1, int s3, int s5, int err[EKT_MAX_ERR],
+                       int *nerr)
+{
+    if (length != EKT_N_XY && length != EKT_N_Z) {
+        return ekt_alg_decode(code, shortening, s1, s3, s5, err, nerr);
+    }
+    *nerr = 0;
+    s1 &= length - 1;
+    if (s1 == 0) {
+        return 1;
+    }
+    err[0] = length - 2 - small_field(length)->log[s1];
+    if (err[0] < shortening) {
+        return 0;
+    }
+    *nerr = 1;
+    return 1;
+}
+
+void ekt_alg_patterns_len(int code, int length, int shortening, int s1, int s3, int s5,
+                          const int least[EKT_NLEAST], int ok[EKT_NPAT], int nerr[EKT_NPAT],
+                          int err[EKT_NPAT][EKT_MAX_ERR])
+{
+    ekt_gf_init();
+    if (length != EKT_N_XY && length != EKT_N_Z) {
+        ekt_alg_patterns(code, shortening, s1, s3, s5, least, ok, nerr, err);
+        return;
+    }
+    const small_field_t *field = small_field(length);
+    for (int n = 0; n < EKT_NPAT; n++) {
+        int syn = s1 & field->order;
+        int mask = pattern_masks[n];
+        for (int i = 0; i < EKT_NLEAST; i++) {
+            if (((mask >> i) & 1) && least[i] >= 0 && least[i] < length - 1) {
+                syn ^= field->syndrome[least[i]];
+            }
+        }
+        ok[n] = ekt_alg_decode_len(code, length, shortening, syn, 0, 0, err[n], &nerr[n]);
+        if (!ok[n]) {
+            nerr[n] = 0;
+        }
+    }
+}
+
 void ekt_alg_patterns(int code, int shortening, int s1, int s3, int s5, const int least[EKT_NLEAST],
                       int ok[EKT_NPAT], int nerr[EKT_NPAT], int err[EKT_NPAT][EKT_MAX_ERR])
 {
@@ -421,15 +570,36 @@ static int bits_get(const bits128_t *bits, int pos)
     return pos < 64 ? (int)((bits->lo >> pos) & 1u) : (int)((bits->hi >> (pos - 64)) & 1u);
 }
 
+/* sets the last position of a length-n word for even parity */
+static void bits_even(bits128_t *bits, int n)
+{
+    int parity = (__builtin_popcountll(bits->lo) + __builtin_popcountll(bits->hi) - bits_get(bits, n - 1)) & 1;
+    if (bits_get(bits, n - 1) != parity) {
+        bits_flip(bits, n - 1);
+    }
+}
+
+/* a word that does not name a cube line length is a square word */
+static int word_length(const ekt_word_t *word)
+{
+    return word->length == EKT_N_XY || word->length == EKT_N_Z ? word->length : EKT_N;
+}
+
 void ekt_word_check(ekt_word_t *word)
 {
     int vmax = ekt_vmax(word->q);
+    int n = word_length(word);
+    const int *small_syndrome = n == EKT_N ? NULL : small_field(n)->syndrome;
     uint32_t syn = 0;
     int parity = 0;
     int minmag = vmax;
 
     ekt_gf_init();
     for (int j = 0; j < EKT_N; j++) {
+        if (j >= n) {
+            word->y[j] = 0;
+            continue;
+        }
         if (j < word->shortening) {
             word->rprime[j] = vmax;
         }
@@ -437,7 +607,7 @@ void ekt_word_check(ekt_word_t *word)
         int mag = abs_int(rp);
         word->y[j] = rp < 0;
         if (word->y[j]) {
-            syn ^= pos_syndrome_table[j];
+            syn ^= small_syndrome ? (uint32_t)small_syndrome[j] : pos_syndrome_table[j];
             parity ^= 1;
         }
         if (mag < minmag) {
@@ -455,9 +625,10 @@ static void find_least(ekt_word_t *word)
 {
     int mags[EKT_NLEAST];
     int count = 0;
+    int n = word_length(word);
 
     /* positions arrive in ascending order, so an equal magnitude never displaces */
-    for (int j = word->shortening; j < EKT_N; j++) {
+    for (int j = word->shortening; j < n; j++) {
         int mag = abs_int(word->rprime[j]);
         if (count == EKT_NLEAST && mag >= mags[EKT_NLEAST - 1]) {
             continue;
@@ -488,8 +659,15 @@ static int soft_scale(int w, int coef, int vmax)
 static void word_finish(ekt_word_t *word)
 {
     int vmax = ekt_vmax(word->q);
+    int n = word_length(word);
     word->changed = 0;
     for (int j = 0; j < EKT_N; j++) {
+        if (j >= n) {
+            word->w[j] = 0;
+            word->v[j] = 0;
+            word->d[j] = 0;
+            continue;
+        }
         word->v[j] = soft_scale(word->w[j], word->coef, vmax);
         if (j < word->shortening) {
             word->v[j] = 0;
@@ -518,15 +696,17 @@ static void word_clear_patterns(ekt_word_t *word)
 
 static void word_skip_checked(ekt_word_t *word)
 {
+    int n = word_length(word);
+
     word_clear_patterns(word);
     for (int i = 0; i < EKT_NLEAST; i++) {
         word->least[i] = -1;
     }
-    for (int j = 0; j < EKT_N; j++) {
+    for (int j = 0; j < n; j++) {
         word->d[j] = word->y[j];
         word->w[j] = word->y[j] ? -word->beta : word->beta;
     }
-    word->bcount = EKT_N - word->shortening;
+    word->bcount = n - word->shortening;
     word->codeword = 1;
     word_finish(word);
 }
@@ -543,13 +723,14 @@ static void word_decode_checked(ekt_word_t *word)
     bits128_t cand[EKT_NPAT];
     int order[EKT_NPAT];
     int ncand = 0;
+    int n_len = word_length(word);
 
     word_clear_patterns(word);
     find_least(word);
-    ekt_alg_patterns(word->code, word->shortening, word->s1, word->s3, word->s5, word->least, word->cand_ok,
-                     word->cand_nerr, word->cand_err);
+    ekt_alg_patterns_len(word->code, n_len, word->shortening, word->s1, word->s3, word->s5, word->least,
+                         word->cand_ok, word->cand_nerr, word->cand_err);
 
-    for (int j = 0; j < EKT_N; j++) {
+    for (int j = 0; j < n_len; j++) {
         if (word->y[j]) {
             bits_flip(&y_bits, j);
         }
@@ -563,15 +744,14 @@ static void word_decode_checked(ekt_word_t *word)
         bits128_t c = y_bits;
         int mask = pattern_masks[n];
         for (int i = 0; i < EKT_NLEAST; i++) {
-            if (((mask >> i) & 1) && word->least[i] >= 0 && word->least[i] < 127) {
+            if (((mask >> i) & 1) && word->least[i] >= 0 && word->least[i] < n_len - 1) {
                 bits_flip(&c, word->least[i]);
             }
         }
         for (int i = 0; i < word->cand_nerr[n]; i++) {
             bits_flip(&c, word->cand_err[n][i]);
         }
-        int parity = __builtin_popcountll(c.lo) + __builtin_popcountll(c.hi & ~(1ull << 63));
-        c.hi = (c.hi & ~(1ull << 63)) | ((uint64_t)(parity & 1) << 63);
+        bits_even(&c, n_len);
 
         uint64_t diff_lo = c.lo ^ y_bits.lo;
         uint64_t diff_hi = c.hi ^ y_bits.hi;
@@ -614,7 +794,7 @@ static void word_decode_checked(ekt_word_t *word)
     }
 
     if (nchosen == 0) {
-        for (int j = 0; j < EKT_N; j++) {
+        for (int j = 0; j < n_len; j++) {
             word->d[j] = word->y[j];
             word->w[j] = 0;
         }
@@ -633,7 +813,7 @@ static void word_decode_checked(ekt_word_t *word)
     const bits128_t *dec = &cand[chosen[0]];
     int metric_d = word->cand_metric[chosen[0]];
     bits128_t from_comp = {0, 0};
-    for (int j = 0; j < EKT_N; j++) {
+    for (int j = 0; j < n_len; j++) {
         int d = bits_get(dec, j);
         word->d[j] = d;
         word->w[j] = d ? -word->beta : word->beta;
@@ -653,7 +833,7 @@ static void word_decode_checked(ekt_word_t *word)
     }
 
     /* adaptive statistics */
-    for (int j = word->shortening; j < EKT_N; j++) {
+    for (int j = word->shortening; j < n_len; j++) {
         if (bits_get(&from_comp, j)) {
             word->wsum += abs_int(word->w[j]);
         } else {
@@ -678,6 +858,101 @@ int ekt_sample_to_r(int sample_code, int q)
     return ((sample_code >> (q - 1)) & 1) ? -mag : mag;
 }
 
+int ekt_cube_index(int x, int y, int z)
+{
+    return (EKT_N_XY * z + y) * EKT_N_XY + x;
+}
+
+int ekt_passes(const ekt_profile_t *prof)
+{
+    return (prof->code == EKT_CODE_3D ? 3 : 2) * prof->limit;
+}
+
+/* rows on odd half-iterations; X, Y and Z in turn in the cube */
+void ekt_pass(const ekt_profile_t *prof, int h, ekt_pass_t *pass)
+{
+    if (prof->code != EKT_CODE_3D) {
+        pass->dir = (h & 1) ? EKT_DIR_ROW : EKT_DIR_COL;
+        pass->words = EKT_N;
+        pass->length = EKT_N;
+        pass->shortening = (h & 1) ? prof->s_cols : prof->s_rows;
+        return;
+    }
+    switch (h % 3) {
+    case 1:
+        pass->dir = EKT_DIR_X;
+        pass->words = EKT_N_XY * EKT_N_Z;
+        pass->length = EKT_N_XY;
+        pass->shortening = prof->s_cols;
+        break;
+    case 2:
+        pass->dir = EKT_DIR_Y;
+        pass->words = EKT_N_XY * EKT_N_Z;
+        pass->length = EKT_N_XY;
+        pass->shortening = prof->s_rows;
+        break;
+    default:
+        pass->dir = EKT_DIR_Z;
+        pass->words = EKT_N_XY * EKT_N_XY;
+        pass->length = EKT_N_Z;
+        pass->shortening = 0;
+        break;
+    }
+}
+
+int ekt_word_whole(const ekt_profile_t *prof, const ekt_pass_t *pass, int index)
+{
+    switch (pass->dir) {
+    case EKT_DIR_ROW:
+        return index < prof->s_rows;
+    case EKT_DIR_COL:
+        return index < prof->s_cols;
+    case EKT_DIR_X:
+        return (index & 31) < prof->s_rows;
+    case EKT_DIR_Y:
+        return (index & 31) < prof->s_cols;
+    default:
+        return (index & 31) < prof->s_cols || (index >> 5) < prof->s_rows;
+    }
+}
+
+int ekt_word_base(const ekt_pass_t *pass, int index)
+{
+    switch (pass->dir) {
+    case EKT_DIR_ROW:
+        return index * EKT_N;
+    case EKT_DIR_X:
+        return index * EKT_N_XY;
+    case EKT_DIR_Y:
+        return (index >> 5) * EKT_N_XY * EKT_N_XY + (index & 31);
+    default:
+        return index;
+    }
+}
+
+int ekt_word_stride(const ekt_pass_t *pass)
+{
+    switch (pass->dir) {
+    case EKT_DIR_ROW:
+    case EKT_DIR_X:
+        return 1;
+    case EKT_DIR_COL:
+        return EKT_N;
+    case EKT_DIR_Y:
+        return EKT_N_XY;
+    default:
+        return EKT_N_XY * EKT_N_XY;
+    }
+}
+
+int ekt_flat_shortened(const ekt_profile_t *prof, int flat)
+{
+    if (prof->code == EKT_CODE_3D) {
+        return (flat & 31) < prof->s_cols || ((flat >> 5) & 31) < prof->s_rows;
+    }
+    return (flat >> 7) < prof->s_rows || (flat & (EKT_N - 1)) < prof->s_cols;
+}
+
 void ekt_frame_init(ekt_frame_t *frame, int q, const ekt_profile_t *prof, int profile_idx)
 {
     int rmax = ekt_rmax(q);
@@ -687,40 +962,53 @@ void ekt_frame_init(ekt_frame_t *frame, int q, const ekt_profile_t *prof, int pr
     frame->q = q;
     frame->prof = *prof;
     frame->profile_idx = profile_idx;
-    for (int i = 0; i < EKT_N; i++) {
-        for (int j = 0; j < EKT_N; j++) {
-            if (i < prof->s_rows || j < prof->s_cols) {
-                frame->r[i][j] = (int8_t)rmax;
-            }
+    int8_t *r = &frame->r[0][0];
+    for (int flat = 0; flat < EKT_SAMPLES; flat++) {
+        if (ekt_flat_shortened(prof, flat)) {
+            r[flat] = (int8_t)rmax;
         }
     }
 }
 
-void ekt_frame_set_r(ekt_frame_t *frame, int row, int col, int r_value)
+static void frame_set_flat(ekt_frame_t *frame, int flat, int r_value)
 {
-    if (row < frame->prof.s_rows || col < frame->prof.s_cols || row >= EKT_N || col >= EKT_N) {
+    if (flat < 0 || flat >= EKT_SAMPLES || ekt_flat_shortened(&frame->prof, flat)) {
         return;
     }
     int rmax = ekt_rmax(frame->q);
-    frame->r[row][col] = (int8_t)sat(r_value, rmax);
-    frame->v[row][col] = 0;
-    frame->d[row][col] = r_value < 0;
+    (&frame->r[0][0])[flat] = (int8_t)sat(r_value, rmax);
+    (&frame->v[0][0])[flat] = 0;
+    (&frame->d[0][0])[flat] = r_value < 0;
+}
+
+void ekt_frame_set_r(ekt_frame_t *frame, int row, int col, int r_value)
+{
+    if (row < 0 || col < 0 || row >= EKT_N || col >= EKT_N) {
+        return;
+    }
+    frame_set_flat(frame, row * EKT_N + col, r_value);
+}
+
+void ekt_frame_set_cube_r(ekt_frame_t *frame, int x, int y, int z, int r_value)
+{
+    if (x < 0 || y < 0 || z < 0 || x >= EKT_N_XY || y >= EKT_N_XY || z >= EKT_N_Z) {
+        return;
+    }
+    frame_set_flat(frame, ekt_cube_index(x, y, z), r_value);
 }
 
 void ekt_frame_load_samples(ekt_frame_t *frame, const int *samples, long count)
 {
-    int width = EKT_N - frame->prof.s_cols;
-    long expected = (long)(EKT_N - frame->prof.s_rows) * width;
+    const ekt_profile_t *prof = &frame->prof;
+    long expected = ekt_coded_count(prof->code, prof->s_rows, prof->s_cols);
     long expected_beats = (expected + 31) / 32;
     long beats = (count + 31) / 32;
     long used = count < expected ? count : expected;
 
     int64_t sr = 0;
     for (long n = 0; n < used; n++) {
-        int row = frame->prof.s_rows + (int)(n / width);
-        int col = frame->prof.s_cols + (int)(n % width);
         int r_value = ekt_sample_to_r(samples[n], frame->q);
-        ekt_frame_set_r(frame, row, col, r_value);
+        frame_set_flat(frame, ekt_coded_flat(prof->code, prof->s_rows, prof->s_cols, (int)n), r_value);
         sr += abs_int(r_value);
     }
     ekt_frame_set_sr(frame, sr);
@@ -755,20 +1043,34 @@ int ekt_coef_adaptive(const ekt_profile_t *prof, int h, int64_t sr, int64_t sc_p
 
 static int64_t frame_sum_r(const ekt_frame_t *frame)
 {
+    const int8_t *r = &frame->r[0][0];
     int64_t sum = 0;
-    for (int i = frame->prof.s_rows; i < EKT_N; i++) {
-        for (int j = frame->prof.s_cols; j < EKT_N; j++) {
-            sum += abs_int(frame->r[i][j]);
+    for (int flat = 0; flat < EKT_SAMPLES; flat++) {
+        if (!ekt_flat_shortened(&frame->prof, flat)) {
+            sum += abs_int(r[flat]);
         }
     }
     return sum;
+}
+
+/* The square code stops after one row and one column pass without a change,
+   the cube after one X, Y and Z pass, so every direction's lines are codewords. */
+static int frame_window(const ekt_profile_t *prof)
+{
+    return prof->code == EKT_CODE_3D ? 3 : 2;
 }
 
 void ekt_frame_decode(ekt_frame_t *frame)
 {
     const ekt_profile_t *prof = &frame->prof;
     int vmax = ekt_vmax(frame->q);
+    int passes = ekt_passes(prof);
+    int window = frame_window(prof);
+    int8_t *r = &frame->r[0][0];
+    int8_t *v = &frame->v[0][0];
+    uint8_t *d = &frame->d[0][0];
     int h;
+    ekt_pass_t pass;
     ekt_word_t word;
 
     ekt_gf_init();
@@ -787,44 +1089,44 @@ void ekt_frame_decode(ekt_frame_t *frame)
 
     word.q = frame->q;
     word.code = prof->code;
-    for (h = 1; h <= 2 * prof->limit; h++) {
-        int rows = h & 1;
-        int shortening = rows ? prof->s_cols : prof->s_rows;
-        int whole = rows ? prof->s_rows : prof->s_cols;
+    for (h = 1; h <= passes; h++) {
         int all_codewords = 1;
         int any_changed = 0;
 
+        ekt_pass(prof, h, &pass);
+        int stride = ekt_word_stride(&pass);
         if (prof->adapt && h >= 2) {
             frame->coef[h] = ekt_coef_adaptive(prof, h, frame->sr, frame->sc[h - 1], frame->nb[h - 1]);
         } else {
             frame->coef[h] = ekt_coef_table(prof, h);
         }
-        word.shortening = shortening;
+        word.length = pass.length;
+        word.shortening = pass.shortening;
         word.coef = frame->coef[h];
         word.beta = prof->beta[h];
 
-        for (int index = 0; index < EKT_N; index++) {
+        for (int index = 0; index < pass.words; index++) {
+            int base = ekt_word_base(&pass, index);
+
             /* wholly shortened words hold zeros and are always skipped */
-            if (index < whole) {
-                for (int j = 0; j < EKT_N; j++) {
-                    uint8_t *d = rows ? &frame->d[index][j] : &frame->d[j][index];
-                    int8_t *v = rows ? &frame->v[index][j] : &frame->v[j][index];
-                    if (*d) {
+            if (ekt_word_whole(prof, &pass, index)) {
+                for (int j = 0; j < pass.length; j++) {
+                    int flat = base + j * stride;
+                    if (d[flat]) {
                         any_changed = 1;
                     }
-                    *d = 0;
-                    *v = 0;
+                    d[flat] = 0;
+                    v[flat] = 0;
                 }
                 frame->skipped[h]++;
                 frame->word_skipped[h][index] = 1;
                 continue;
             }
 
-            for (int j = 0; j < EKT_N; j++) {
-                int r = rows ? frame->r[index][j] : frame->r[j][index];
-                int v = rows ? frame->v[index][j] : frame->v[j][index];
-                word.rprime[j] = sat(r + v, vmax);
-                word.dold[j] = rows ? frame->d[index][j] : frame->d[j][index];
+            for (int j = 0; j < pass.length; j++) {
+                int flat = base + j * stride;
+                word.rprime[j] = sat(r[flat] + v[flat], vmax);
+                word.dold[j] = d[flat];
             }
 
             ekt_word_check(&word);
@@ -836,19 +1138,15 @@ void ekt_frame_decode(ekt_frame_t *frame)
             } else {
                 word_decode_checked(&word);
                 frame->decoded[h]++;
-                for (int j = 0; j < EKT_N; j++) {
-                    frame->word_w[h][index][j] = (int16_t)word.w[j];
+                for (int j = 0; j < pass.length; j++) {
+                    frame->word_w[h][index * pass.length + j] = (int16_t)word.w[j];
                 }
             }
 
-            for (int j = 0; j < EKT_N; j++) {
-                if (rows) {
-                    frame->d[index][j] = (uint8_t)word.d[j];
-                    frame->v[index][j] = (int8_t)word.v[j];
-                } else {
-                    frame->d[j][index] = (uint8_t)word.d[j];
-                    frame->v[j][index] = (int8_t)word.v[j];
-                }
+            for (int j = 0; j < pass.length; j++) {
+                int flat = base + j * stride;
+                d[flat] = (uint8_t)word.d[j];
+                v[flat] = (int8_t)word.v[j];
             }
             frame->nb[h] += word.bcount;
             frame->sc[h] += word.wsum;
@@ -858,24 +1156,37 @@ void ekt_frame_decode(ekt_frame_t *frame)
 
         frame->cw[h] = all_codewords;
         frame->chg[h] = any_changed;
-        if (h >= 2 && frame->cw[h - 1] && frame->cw[h] && !frame->chg[h - 1] && !frame->chg[h]) {
-            frame->converged = 1;
-            if (prof->early_term) {
-                break;
+        if (h >= window) {
+            int quiet = 1;
+            for (int i = 0; i < window; i++) {
+                quiet &= frame->cw[h - i] && !frame->chg[h - i];
+            }
+            if (quiet) {
+                frame->converged = 1;
+                if (prof->early_term) {
+                    break;
+                }
             }
         }
     }
-    if (h > 2 * prof->limit) {
-        h = 2 * prof->limit;
+    if (h > passes) {
+        h = passes;
     }
 
+    /* Clear only when the whole window decoded to codewords and its last passes
+       kept D. In the cube two passes are not enough, because a Y pass can move a
+       grid of bits that is a Y codeword by a Z codeword, which leaves every Y-line
+       and Z-line a codeword and 16 X-lines with odd parity. */
     frame->half = h;
-    frame->failure = !(frame->cw[h - 1] && frame->cw[h] && !frame->chg[h]);
-    frame->corrected = 0;
-    for (int i = 0; i < EKT_N; i++) {
-        for (int j = 0; j < EKT_N; j++) {
-            frame->corrected += frame->d[i][j] != (frame->r[i][j] < 0);
+    frame->failure = 0;
+    for (int i = 0; i < window; i++) {
+        if (h - i < 1 || !frame->cw[h - i] || (i < window - 1 && frame->chg[h - i])) {
+            frame->failure = 1;
         }
+    }
+    frame->corrected = 0;
+    for (int flat = 0; flat < EKT_SAMPLES; flat++) {
+        frame->corrected += d[flat] != (r[flat] < 0);
     }
 }
 
@@ -888,13 +1199,42 @@ int ekt_frame_status(const ekt_frame_t *frame)
 
 int ekt_info_count(int code, int s_rows, int s_cols)
 {
+    if (code == EKT_CODE_3D) {
+        return (EKT_K_XY - s_rows) * (EKT_K_XY - s_cols) * EKT_K_Z;
+    }
     int k = ekt_code_k(code);
     return (k - s_rows) * (k - s_cols);
 }
 
-int ekt_coded_count(int s_rows, int s_cols)
+int ekt_coded_count(int code, int s_rows, int s_cols)
 {
+    if (code == EKT_CODE_3D) {
+        return (EKT_N_XY - s_rows) * (EKT_N_XY - s_cols) * EKT_N_Z;
+    }
     return (EKT_N - s_rows) * (EKT_N - s_cols);
+}
+
+/* flat index of sample n of a region of planes, each a rows x width rectangle at (s_rows, s_cols) */
+static int region_flat(int code, int s_rows, int s_cols, int rows, int width, int n)
+{
+    if (code == EKT_CODE_3D) {
+        int plane = n / (rows * width);
+        int rest = n % (rows * width);
+        return ekt_cube_index(s_cols + rest % width, s_rows + rest / width, plane);
+    }
+    return (s_rows + n / width) * EKT_N + s_cols + n % width;
+}
+
+int ekt_coded_flat(int code, int s_rows, int s_cols, int n)
+{
+    int size = code == EKT_CODE_3D ? EKT_N_XY : EKT_N;
+    return region_flat(code, s_rows, s_cols, size - s_rows, size - s_cols, n);
+}
+
+int ekt_info_flat(const ekt_profile_t *prof, int n)
+{
+    int k = ekt_code_k(prof->code);
+    return region_flat(prof->code, prof->s_rows, prof->s_cols, k - prof->s_rows, k - prof->s_cols, n);
 }
 
 int ekt_frame_info_bits(const ekt_frame_t *frame)
@@ -904,8 +1244,7 @@ int ekt_frame_info_bits(const ekt_frame_t *frame)
 
 int ekt_frame_info_bit(const ekt_frame_t *frame, int n)
 {
-    int width = ekt_code_k(frame->prof.code) - frame->prof.s_cols;
-    return frame->d[frame->prof.s_rows + n / width][frame->prof.s_cols + n % width];
+    return (&frame->d[0][0])[ekt_info_flat(&frame->prof, n)];
 }
 
 int ekt_frame_out_beats(const ekt_frame_t *frame)
@@ -927,13 +1266,11 @@ uint32_t ekt_frame_out_word(const ekt_frame_t *frame, int beat)
 }
 
 /* Soft output of an exported frame. R and V are what the frame holds after its
-   last half-iteration, so R'_out is the R' that the next one would have read. */
+   last pass, so R'_out is the R' that the next one would have read. */
 int ekt_frame_soft_value(const ekt_frame_t *frame, int n)
 {
-    int width = ekt_code_k(frame->prof.code) - frame->prof.s_cols;
-    int row = frame->prof.s_rows + n / width;
-    int col = frame->prof.s_cols + n % width;
-    return sat(frame->r[row][col] + frame->v[row][col], ekt_vmax(frame->q));
+    int flat = ekt_info_flat(&frame->prof, n);
+    return sat((&frame->r[0][0])[flat] + (&frame->v[0][0])[flat], ekt_vmax(frame->q));
 }
 
 int ekt_frame_soft_byte(const ekt_frame_t *frame, int n)
@@ -993,70 +1330,139 @@ void ekt_encode_word(int code, uint8_t word[EKT_N])
     word[127] = (uint8_t)parity;
 }
 
-void ekt_encode_frame(int code, int s_rows, int s_cols, const uint8_t *info, long info_count, uint8_t *coded)
+/* The generator of a cube line is the field polynomial, the minimal polynomial of alpha. */
+void ekt_encode_line(int length, uint8_t *word)
 {
-    static uint8_t matrix[EKT_N][EKT_N];
-    uint8_t column[EKT_N];
-    int k = ekt_code_k(code);
-    int width = k - s_cols;
-    long total = (long)(k - s_rows) * width;
+    ekt_gf_init();
+    const small_field_t *field = small_field(length);
+    int degree = length == EKT_N_Z ? 4 : 5;
+    int k = length - 1 - degree;
+    uint32_t low = (uint32_t)field->poly & (uint32_t)field->order;
+    uint32_t rem = 0;
+    int parity = 0;
 
-    memset(matrix, 0, sizeof(matrix));
-    for (long n = 0; n < total && n < info_count; n++) {
-        matrix[s_rows + n / width][s_cols + n % width] = info[n] & 1;
-    }
-
-    /* information rows */
-    for (int i = 0; i < k; i++) {
-        ekt_encode_word(code, matrix[i]);
-    }
-
-    /* checks of the information columns */
     for (int j = 0; j < k; j++) {
-        for (int i = 0; i < k; i++) {
-            column[i] = matrix[i][j];
+        uint32_t feedback = (uint32_t)(word[j] & 1) ^ ((rem >> (degree - 1)) & 1u);
+        rem = (rem << 1) & (uint32_t)field->order;
+        if (feedback) {
+            rem ^= low;
         }
-        ekt_encode_word(code, column);
-        for (int i = k; i < EKT_N; i++) {
-            matrix[i][j] = column[i];
-        }
+        parity ^= word[j] & 1;
     }
-
-    /* The checks on checks come from the parity rows, encoded as rows. The RTL
-       takes them from its column registers, so the two paths check each other. */
-    for (int i = k; i < EKT_N; i++) {
-        ekt_encode_word(code, matrix[i]);
+    for (int j = k; j < length - 1; j++) {
+        word[j] = (uint8_t)((rem >> (length - 2 - j)) & 1u);
+        parity ^= word[j];
     }
+    word[length - 1] = (uint8_t)parity;
+}
 
-    long n = 0;
-    for (int i = s_rows; i < EKT_N; i++) {
-        for (int j = s_cols; j < EKT_N; j++) {
-            coded[n++] = matrix[i][j];
+/* X-lines of the information planes, then Y-lines of those planes, then every Z-line */
+static void encode_cube(uint8_t *cube)
+{
+    uint8_t line[EKT_N_XY];
+    static const int dirs[3] = {EKT_DIR_X, EKT_DIR_Y, EKT_DIR_Z};
+
+    for (int i = 0; i < 3; i++) {
+        ekt_pass_t pass = {dirs[i], i == 2 ? EKT_N_XY * EKT_N_XY : EKT_N_XY * EKT_N_Z, i == 2 ? EKT_N_Z : EKT_N_XY,
+                           0};
+        int stride = ekt_word_stride(&pass);
+        for (int index = 0; index < pass.words; index++) {
+            int first = index & 31;
+            int second = index >> 5;
+            if ((i == 0 && (first >= EKT_K_XY || second >= EKT_K_Z)) || (i == 1 && second >= EKT_K_Z)) {
+                continue;
+            }
+            int base = ekt_word_base(&pass, index);
+            for (int j = 0; j < pass.length; j++) {
+                line[j] = cube[base + j * stride];
+            }
+            ekt_encode_line(pass.length, line);
+            for (int j = 0; j < pass.length; j++) {
+                cube[base + j * stride] = line[j];
+            }
         }
     }
 }
 
-/* Lane clock-enable prediction. Word i of a band is tile row or column i, and
- * the decoded words of a band go to lanes 0, 1, ... in order of i. A lane that
- * takes a band keeps a gate open from the band's first receive word to its last
- * emit output, span cycles, and bands start every max(128/m, 16) cycles. The
- * frame's half-iterations follow each other with no gap, as they do when the
- * other context's half-iterations fill the gaps between them. */
+void ekt_encode_frame(int code, int s_rows, int s_cols, const uint8_t *info, long info_count, uint8_t *coded)
+{
+    static uint8_t matrix[EKT_N][EKT_N];
+    uint8_t *flat = &matrix[0][0];
+    uint8_t column[EKT_N];
+    ekt_profile_t prof;
+    int k = ekt_code_k(code);
+    long total = ekt_info_count(code, s_rows, s_cols);
+
+    memset(&prof, 0, sizeof(prof));
+    prof.code = code;
+    prof.s_rows = s_rows;
+    prof.s_cols = s_cols;
+    memset(matrix, 0, sizeof(matrix));
+    for (long n = 0; n < total && n < info_count; n++) {
+        flat[ekt_info_flat(&prof, (int)n)] = info[n] & 1;
+    }
+
+    if (code == EKT_CODE_3D) {
+        encode_cube(flat);
+    } else {
+        /* information rows */
+        for (int i = 0; i < k; i++) {
+            ekt_encode_word(code, matrix[i]);
+        }
+
+        /* checks of the information columns */
+        for (int j = 0; j < k; j++) {
+            for (int i = 0; i < k; i++) {
+                column[i] = matrix[i][j];
+            }
+            ekt_encode_word(code, column);
+            for (int i = k; i < EKT_N; i++) {
+                matrix[i][j] = column[i];
+            }
+        }
+
+        /* The checks on checks come from the parity rows, encoded as rows. The RTL
+           takes them from its column registers, so the two paths check each other. */
+        for (int i = k; i < EKT_N; i++) {
+            ekt_encode_word(code, matrix[i]);
+        }
+    }
+
+    long count = ekt_coded_count(code, s_rows, s_cols);
+    for (long n = 0; n < count; n++) {
+        coded[n] = flat[ekt_coded_flat(code, s_rows, s_cols, (int)n)];
+    }
+}
+
+/* Lane clock-enable prediction. Word i of a band is word mi + j of the pass,
+ * and the decoded words of a band go to lanes 0, 1, ... in order of j. A lane
+ * that takes a band keeps a gate open from the band's first receive word to its
+ * last emit output, span cycles, and bands start every max(128/m, 16) cycles.
+ * The frame's passes follow each other with no gap, as they do when the other
+ * context's passes fill the gaps between them. Cube bands take the same span. */
 int ekt_lane_span(int mpar, int alg_lat)
 {
     return 2 * (EKT_N / mpar) + alg_lat + 25;
 }
 
-long ekt_frame_lane_cycles(const ekt_frame_t *frame, int mpar, int span)
+static int band_cycles(int mpar)
 {
     int tiles = EKT_N / mpar;
-    int band_cycles = tiles > 16 ? tiles : 16;
+    return tiles > 16 ? tiles : 16;
+}
+
+long ekt_frame_lane_cycles(const ekt_frame_t *frame, int mpar, int span)
+{
     long total = 0;
+    ekt_pass_t pass;
 
     for (int lane = 0; lane < mpar; lane++) {
         long open_until = -1;
+        long pass_start = 0;
         for (int h = 1; h <= frame->half; h++) {
-            for (int band = 0; band < tiles; band++) {
+            ekt_pass(&frame->prof, h, &pass);
+            int bands = pass.words / mpar;
+            for (int band = 0; band < bands; band++) {
                 int decoded = 0;
                 for (int i = 0; i < mpar; i++) {
                     decoded += !frame->word_skipped[h][band * mpar + i];
@@ -1064,19 +1470,24 @@ long ekt_frame_lane_cycles(const ekt_frame_t *frame, int mpar, int span)
                 if (lane >= decoded) {
                     continue;
                 }
-                long start = ((long)(h - 1) * tiles + band) * band_cycles;
+                long start = pass_start + (long)band * band_cycles(mpar);
                 long end = start + span;
                 total += end - (start > open_until ? start : open_until);
                 open_until = end;
             }
+            pass_start += (long)bands * band_cycles(mpar);
         }
     }
     return total;
 }
 
-long ekt_frame_reference_cycles(int limit, int mpar)
+long ekt_frame_reference_cycles(const ekt_profile_t *prof, int mpar)
 {
-    int tiles = EKT_N / mpar;
-    int band_cycles = tiles > 16 ? tiles : 16;
-    return 2L * limit * tiles * band_cycles;
+    long total = 0;
+    ekt_pass_t pass;
+    for (int h = 1; h <= ekt_passes(prof); h++) {
+        ekt_pass(prof, h, &pass);
+        total += (long)(pass.words / mpar) * band_cycles(mpar);
+    }
+    return total;
 }
