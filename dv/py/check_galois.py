@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check the C model's field, encoder and algebraic decoder against galois."""
+"""Check the C model's fields, encoders and algebraic decoders against galois."""
 
 import argparse
 import ctypes
@@ -19,6 +19,12 @@ CODE_K = {0: 106, 1: 113, 2: 120}
 CODE_T = {0: 3, 1: 2, 2: 1}
 PATTERNS = [(), (0,), (1,), (2,), (3,), (4,), (0, 1), (0, 2), (0, 3), (0, 4),
             (1, 2), (1, 3), (1, 4), (2, 3), (2, 4), (3, 4)]
+
+# cube lines: length n, k, the largest shortening and the field; galois's default
+# fields GF(2^5) and GF(2^4) are built on x^5 + x^2 + 1 and x^4 + x + 1
+CODE_3D = 3
+LINES = {32: (26, 12, "x^5 + x^2 + 1"), 16: (11, 0, "x^4 + x + 1")}
+CUBE_K = (26, 26, 11)
 
 
 def build_library(build_dir):
@@ -325,6 +331,178 @@ def singular_cases(field, bch, code, rng, count):
     return cases
 
 
+def line_field_checks(lib, length, field, tally):
+    order = length - 1
+    a = np.arange(length)
+    products = np.asarray(field(a)[:, None] * field(a)[None, :])
+    got = np.array([[lib.ekt_dpi_gf_mul_len(length, int(x), int(y)) for y in a] for x in a])
+    tally.check(np.array_equal(got, products), f"gf_mul_len({length}) table")
+    for x in range(length):
+        expected = 0 if x == 0 else int(field(x) ** -1)
+        got = lib.ekt_dpi_gf_inv_len(length, x)
+        tally.check(got == expected, f"gf_inv_len({length}, {x}) expected {expected} got {got}")
+    alpha = field.primitive_element
+    for pos in range(length):
+        expected = int(alpha ** (order - 1 - pos)) if pos < order else 0
+        got = lib.ekt_dpi_pos_syndrome_len(length, pos, 1)
+        tally.check(got == expected, f"pos_syndrome_len({length}, {pos}) expected {expected} got {got}")
+
+
+def extend(words):
+    words = np.asarray(words)
+    return np.concatenate([words, words.sum(axis=-1, keepdims=True) % 2], axis=-1)
+
+
+def line_encoder_checks(lib, length, bch, rng, tally, words):
+    k = LINES[length][0]
+    buffer = (ctypes.c_uint8 * length)()
+    messages = rng.integers(0, 2, size=(words, k))
+    messages[0] = 0
+    messages[1] = 1
+    expected = extend(bch.encode(galois.GF2(messages)))
+    for message, codeword in zip(messages, expected):
+        for j in range(length):
+            buffer[j] = int(message[j]) if j < k else 0
+        lib.ekt_encode_line(length, buffer)
+        got = np.array(buffer[:])
+        tally.check(np.array_equal(got, codeword),
+                    f"encode line {length}: expected {''.join(map(str, codeword))} got {''.join(map(str, got))}")
+
+
+def line_syndromes(field, words):
+    order = words.shape[1] - 1
+    column = field.primitive_element ** (order - 1 - np.arange(order))
+    return np.asarray(field(words[:, :order]) @ column).astype(int)
+
+
+def run_line_algebraic(lib, length, bch, field, cases, tally):
+    """cases: list of (shortening, y, [p0..p4], label); galois decodes every pattern."""
+    order = length - 1
+    ys = np.array([case[1] for case in cases], dtype=np.int64)
+    syn_y = line_syndromes(field, ys)
+    tests = []
+    for shortening, y, least, _ in cases:
+        for flips in PATTERNS:
+            z = y[:order].copy()
+            for i in flips:
+                if least[i] < order:
+                    z[least[i]] ^= 1
+            tests.append(z)
+    tests = np.array(tests, dtype=np.int64)
+    decoded, nerrs = bch.decode(galois.GF2(tests), output="codeword", errors=True)
+    decoded = np.asarray(decoded)
+    nerrs = np.asarray(nerrs)
+
+    for index, (shortening, y, least, label) in enumerate(cases):
+        s1 = int(syn_y[index])
+        lib.ekt_dpi_alg_len(CODE_3D, length, shortening, s1, 0, 0, *least)
+        for n in range(16):
+            row = index * 16 + n
+            expected_err = [int(p) for p in np.nonzero(decoded[row] != tests[row])[0]]
+            expected_ok = int(nerrs[row] >= 0 and all(p >= shortening for p in expected_err))
+            if not expected_ok:
+                expected_err = []
+            got_ok = lib.ekt_dpi_alg_ok(n)
+            got_err = [lib.ekt_dpi_alg_err(n, i) for i in range(lib.ekt_dpi_alg_nerr(n))] if got_ok else []
+            tally.check(got_ok == expected_ok and got_err == expected_err,
+                        f"alg {label} length {length} s={shortening} S1={s1} p={least} pattern {n}: "
+                        f"expected ok={expected_ok} err={expected_err}, got ok={got_ok} err={got_err}")
+
+
+def line_cases(length, bch, rng, count_per_weight):
+    k, smax, _ = LINES[length]
+    cases = []
+    for weight in range(4):
+        for _ in range(count_per_weight):
+            shortening = 0 if smax == 0 or rng.random() < 0.5 else int(rng.integers(1, smax + 1))
+            message = rng.integers(0, 2, size=k)
+            message[:shortening] = 0
+            y = extend(bch.encode(galois.GF2(message))).astype(np.int64)
+            errors = [int(p) for p in rng.choice(np.arange(shortening, length), size=weight, replace=False)]
+            for p in errors:
+                y[p] ^= 1
+            least = []
+            hint = list(errors)
+            rng.shuffle(hint)
+            least = hint[:int(rng.integers(0, len(hint) + 1))]
+            while len(least) < 5:
+                pos = int(rng.integers(shortening, length))
+                if pos not in least:
+                    least.append(pos)
+            rng.shuffle(least)
+            cases.append((shortening, y, least, f"random {weight} errors"))
+    return cases
+
+
+def galois_cube(bch_xy, bch_z, s_rows, s_cols, info):
+    """Coded cube [z, y, x] from galois in two orders (X, Y, Z and Z, Y, X), which must agree."""
+    kx, ky, kz = CUBE_K
+    message = np.zeros((kz, ky, kx), dtype=int)
+    message[:, s_rows:, s_cols:] = np.asarray(info).reshape(kz, ky - s_rows, kx - s_cols)
+
+    def encode(bch, lines):
+        shape = lines.shape
+        flat = lines.reshape(-1, shape[-1])
+        return extend(bch.encode(galois.GF2(flat))).reshape(shape[:-1] + (-1,))
+
+    by_x = encode(bch_xy, message)
+    by_y = encode(bch_xy, by_x.transpose(0, 2, 1)).transpose(0, 2, 1)
+    cube = encode(bch_z, by_y.transpose(1, 2, 0)).transpose(2, 0, 1)
+    by_z = encode(bch_z, message.transpose(1, 2, 0)).transpose(2, 0, 1)
+    by_zy = encode(bch_xy, by_z.transpose(0, 2, 1)).transpose(0, 2, 1)
+    other = encode(bch_xy, by_zy)
+    return cube, np.array_equal(cube, other)
+
+
+def cube_encoder_case(lib, bch_xy, bch_z, s_rows, s_cols, rng, tally, length):
+    count = (CUBE_K[1] - s_rows) * (CUBE_K[0] - s_cols) * CUBE_K[2]
+    info_beats = (count + 31) // 32
+    beats = {"exact": info_beats, "single": 1,
+             "early": int(rng.integers(1, info_beats)),
+             "late": info_beats + int(rng.integers(1, 6))}[length]
+    stream_bits = rng.integers(0, 2, size=32 * beats)
+    info = np.zeros(count, dtype=int)
+    used = min(count, 32 * beats)
+    info[:used] = stream_bits[:used]
+
+    expected, orders_agree = galois_cube(bch_xy, bch_z, s_rows, s_cols, info)
+    what = f"code 3 s=({s_rows},{s_cols}) {length} {beats} of {info_beats} beats"
+    tally.check(orders_agree, f"galois X-first and Z-first cubes disagree, {what}")
+
+    coded = (32 - s_rows) * (32 - s_cols) * 16
+    stream, got_beats, past_end, lenerr = model_frame(lib, CODE_3D, s_rows, s_cols, stream_bits)
+    tally.check(got_beats == (coded + 31) // 32, f"enc_beats {got_beats}, {what}")
+    tally.check(not any(stream[coded:]) and not any(past_end), f"enc_data bits past the end, {what}")
+    got = np.array(stream[:coded]).reshape(16, 32 - s_rows, 32 - s_cols)
+    want = expected[:, s_rows:, s_cols:]
+    if not np.array_equal(got, want):
+        z, y, x = np.nonzero(got != want)
+        tally.check(False, f"coded cube, {what}: {len(z)} bits differ, first at x {x[0] + s_cols} "
+                           f"y {y[0] + s_rows} z {z[0]}")
+    else:
+        tally.passed += 1
+    tally.check(lenerr == int(beats != info_beats), f"enc_user {lenerr}, {what}")
+
+
+def cube_checks(lib, rng, tally, words):
+    bch = {}
+    for length, (k, _, poly) in LINES.items():
+        field = galois.GF(length, irreducible_poly=poly)
+        bch[length] = galois.BCH(length - 1, k, extension_field=field)
+        line_field_checks(lib, length, field, tally)
+        line_encoder_checks(lib, length, bch[length], rng, tally, 100)
+        run_line_algebraic(lib, length, bch[length], field, line_cases(length, bch[length], rng, words), tally)
+        print(f"line ({length},{k}): {tally.passed} passed, {tally.failed} failed so far", flush=True)
+
+    shortenings = [(0, 0), (12, 12), (0, 12), (12, 0), (int(rng.integers(1, 12)), int(rng.integers(1, 12)))]
+    for s_rows, s_cols in shortenings:
+        cube_encoder_case(lib, bch[32], bch[16], s_rows, s_cols, rng, tally, "exact")
+    for length in ("early", "single", "late"):
+        cube_encoder_case(lib, bch[32], bch[16], int(rng.integers(0, 13)), int(rng.integers(0, 13)), rng, tally,
+                          length)
+    print(f"code 3 cube: {tally.passed} passed, {tally.failed} failed so far", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "model"))
@@ -344,6 +522,7 @@ def main():
         cases = random_cases(bch, code, rng, args.words) + singular_cases(field, bch, code, rng, args.words // 4)
         run_algebraic(lib, bch, field, code, cases, tally)
         print(f"code {code} (128,{CODE_K[code]}): {tally.passed} passed, {tally.failed} failed so far", flush=True)
+    cube_checks(lib, rng, tally, args.words)
 
     print(f"{tally.passed} passed, {tally.failed} failed")
     return 1 if tally.failed else 0
