@@ -29,6 +29,7 @@ module ekt_csr #(
     frame_lenerr,
     skip_row_inc,
     skip_col_inc,
+    skip_z_inc,
     engine_busy,
     ingress_busy,
     egress_busy,
@@ -60,6 +61,7 @@ module ekt_csr #(
 
   input wire [4*NENG-1:0] skip_row_inc;
   input wire [4*NENG-1:0] skip_col_inc;
+  input wire [4*NENG-1:0] skip_z_inc;
 
   input wire [NENG-1:0] engine_busy;
   input wire ingress_busy;
@@ -72,6 +74,8 @@ module ekt_csr #(
   localparam integer ALPHA_W = `EKT_ALPHA_W;
   localparam integer SKIP_SUM_W = 7;
   localparam integer COUNT_W = 32;
+  localparam [`EKT_SHORT_W-1:0] SMAX3 = `EKT_SMAX3;
+  localparam [`EKT_LIMIT_W-1:0] LIMIT3_FIELD_MAX = `EKT_LIMIT3_MAX - 1;
 
   // Register index of the setup-phase decode
   localparam [4:0] RI_NONE = 5'd0;
@@ -93,6 +97,7 @@ module ekt_csr #(
   localparam [4:0] RI_PROF_SHORT = 5'd16;
   localparam [4:0] RI_PROF_ALPHA = 5'd17;
   localparam [4:0] RI_PROF_BETA = 5'd18;
+  localparam [4:0] RI_SKIP_Z = 5'd19;
 
   // Address fields of the profile and histogram windows
   localparam [11:0] HIST_BASE = `EKT_REG_HIST_BASE;
@@ -184,9 +189,11 @@ module ekt_csr #(
   reg [COUNT_W-1:0] lenerrs_reg;
   reg [COUNT_W-1:0] skip_rows_reg;
   reg [COUNT_W-1:0] skip_cols_reg;
+  reg [COUNT_W-1:0] skip_z_reg;
   reg [COUNT_W-1:0] hist_reg[0:NHIST-1];
   reg [SKIP_SUM_W-1:0] skip_row_sum_reg;
   reg [SKIP_SUM_W-1:0] skip_col_sum_reg;
+  reg [SKIP_SUM_W-1:0] skip_z_sum_reg;
 
   // Setup-phase decode
   reg setup_valid_reg;
@@ -233,6 +240,7 @@ module ekt_csr #(
       `EKT_REG_LENERRS: decode_index = RI_LENERRS;
       `EKT_REG_SKIP_ROWS: decode_index = RI_SKIP_ROWS;
       `EKT_REG_SKIP_COLS: decode_index = RI_SKIP_COLS;
+      `EKT_REG_SKIP_Z: decode_index = RI_SKIP_Z;
       default: begin
         if (s_apb_paddr[11:6] == HIST_PAGE) begin
           decode_index = RI_HIST;
@@ -252,19 +260,35 @@ module ekt_csr #(
     endcase
     case (decode_index)
       RI_ID, RI_CONFIG, RI_STATUS, RI_FRAMES, RI_FAILURES, RI_LENERRS, RI_SKIP_ROWS, RI_SKIP_COLS,
-      RI_HIST:
+      RI_SKIP_Z, RI_HIST:
       decode_ro = 1'b1;
       default: decode_ro = 1'b0;
     endcase
   end
 
-  // Profile value range checks
+  // Staged values that the 3D cross-checks read
+  reg [NPROF-1:0] staged_cube;
+  reg [NPROF-1:0] staged_short_fits;
+  integer check_prof;
+  always @(*) begin
+    for (check_prof = 0; check_prof < NPROF; check_prof = check_prof + 1) begin
+      staged_cube[check_prof] = staging_reg[check_prof][PF_CODE_LSB+:`EKT_CODE_W] == `EKT_CODE_3D;
+      staged_short_fits[check_prof] =
+          staging_reg[check_prof][PF_SROW_LSB+:`EKT_SHORT_W] <= SMAX3 &&
+          staging_reg[check_prof][PF_SCOL_LSB+:`EKT_SHORT_W] <= SMAX3;
+    end
+  end
+
+  // Profile value range checks. A 3D profile is checked against the staged
+  // copy of the other register, so software that turns a square profile with
+  // long shortening into a 3D one must write SHORT before CTRL.
   always @(*) begin : value_check
     integer field;
     decode_value_ok = 1'b1;
     case (decode_index)
       RI_PROF_CTRL: begin
-        if (s_apb_pwdata[1:0] == 2'd3) begin
+        if (s_apb_pwdata[1:0] == `EKT_CODE_3D &&
+            (s_apb_pwdata[10:8] > LIMIT3_FIELD_MAX || !staged_short_fits[decode_prof])) begin
           decode_value_ok = 1'b0;
         end
         if ({26'd0, s_apb_pwdata[29:24]} > VMAX_VALUE) begin
@@ -273,6 +297,10 @@ module ekt_csr #(
       end
       RI_PROF_SHORT: begin
         if (s_apb_pwdata[5:0] > `EKT_SMAX || s_apb_pwdata[21:16] > `EKT_SMAX) begin
+          decode_value_ok = 1'b0;
+        end
+        if (staged_cube[decode_prof] &&
+            (s_apb_pwdata[5:0] > SMAX3 || s_apb_pwdata[21:16] > SMAX3)) begin
           decode_value_ok = 1'b0;
         end
       end
@@ -319,6 +347,7 @@ module ekt_csr #(
       RI_LENERRS: read_value = lenerrs_reg;
       RI_SKIP_ROWS: read_value = skip_rows_reg;
       RI_SKIP_COLS: read_value = skip_cols_reg;
+      RI_SKIP_Z: read_value = skip_z_reg;
       RI_HIST: read_value = hist_reg[setup_hist_reg];
       RI_PROF_CTRL: begin
         read_value[1:0] = read_staging[PF_CODE_LSB+:`EKT_CODE_W];
@@ -465,13 +494,16 @@ module ekt_csr #(
   // Skip sums, one cycle ahead of the counters
   reg [SKIP_SUM_W-1:0] row_sum;
   reg [SKIP_SUM_W-1:0] col_sum;
+  reg [SKIP_SUM_W-1:0] z_sum;
   integer engine;
   always @(*) begin
     row_sum = {SKIP_SUM_W{1'b0}};
     col_sum = {SKIP_SUM_W{1'b0}};
+    z_sum   = {SKIP_SUM_W{1'b0}};
     for (engine = 0; engine < NENG; engine = engine + 1) begin
       row_sum = row_sum + {3'd0, skip_row_inc[engine*4+:4]};
       col_sum = col_sum + {3'd0, skip_col_inc[engine*4+:4]};
+      z_sum   = z_sum + {3'd0, skip_z_inc[engine*4+:4]};
     end
   end
 
@@ -479,9 +511,11 @@ module ekt_csr #(
     if (!rst_n) begin
       skip_row_sum_reg <= {SKIP_SUM_W{1'b0}};
       skip_col_sum_reg <= {SKIP_SUM_W{1'b0}};
+      skip_z_sum_reg   <= {SKIP_SUM_W{1'b0}};
     end else begin
       skip_row_sum_reg <= row_sum;
       skip_col_sum_reg <= col_sum;
+      skip_z_sum_reg   <= z_sum;
     end
   end
 
@@ -514,6 +548,7 @@ module ekt_csr #(
       lenerrs_reg   <= {COUNT_W{1'b0}};
       skip_rows_reg <= {COUNT_W{1'b0}};
       skip_cols_reg <= {COUNT_W{1'b0}};
+      skip_z_reg    <= {COUNT_W{1'b0}};
       for (bin = 0; bin < NHIST; bin = bin + 1) begin
         hist_reg[bin] <= {COUNT_W{1'b0}};
       end
@@ -523,6 +558,7 @@ module ekt_csr #(
       lenerrs_reg   <= sat_inc(lenerrs_reg, frame_event && frame_lenerr);
       skip_rows_reg <= sat_add(skip_rows_reg, skip_row_sum_reg);
       skip_cols_reg <= sat_add(skip_cols_reg, skip_col_sum_reg);
+      skip_z_reg    <= sat_add(skip_z_reg, skip_z_sum_reg);
       for (bin = 0; bin < NHIST; bin = bin + 1) begin
         hist_reg[bin] <= sat_inc(hist_reg[bin], frame_event && hist_bin == bin[`EKT_HALF_W-1:0]);
       end

@@ -72,6 +72,7 @@ module ekt_top #(
   wire [NENG-1:0] engine_busy;
   wire [4*NENG-1:0] skip_row_inc;
   wire [4*NENG-1:0] skip_col_inc;
+  wire [4*NENG-1:0] skip_z_inc;
   wire ingress_busy;
   wire egress_busy;
   wire frame_event;
@@ -103,11 +104,15 @@ module ekt_top #(
       .frame_lenerr(frame_lenerr),
       .skip_row_inc(skip_row_inc),
       .skip_col_inc(skip_col_inc),
+      .skip_z_inc(skip_z_inc),
       .engine_busy(engine_busy),
       .ingress_busy(ingress_busy),
       .egress_busy(egress_busy),
       .irq(irq)
   );
+
+  // Tied low until the engines drive their Z skip counts
+  assign skip_z_inc = {4 * NENG{1'b0}};
 
   // Slot state of every engine
   wire [NENG*3*SLOT_W-1:0] slot_state;

@@ -1,4 +1,4 @@
-// Register block testbench: counter saturation and the profile registers
+// Register block testbench: counter saturation, the profile registers and the 3D profile rules
 `include "ekt_defs.vh"
 
 module tb_csr #(
@@ -9,7 +9,7 @@ module tb_csr #(
   `include "ekt_params.vh"
 
   localparam integer NHIST = `EKT_NHALF;
-  localparam integer NCOUNT = 5 + NHIST;
+  localparam integer NCOUNT = 6 + NHIST;
   localparam integer SKIP_MAX = 15;
   localparam longint unsigned FULL = 64'hFFFF_FFFF;
 
@@ -19,7 +19,8 @@ module tb_csr #(
   localparam integer C_LENERRS = 2;
   localparam integer C_SKIP_ROWS = 3;
   localparam integer C_SKIP_COLS = 4;
-  localparam integer C_HIST = 5;
+  localparam integer C_SKIP_Z = 5;
+  localparam integer C_HIST = 6;
 
   logic clk;
 
@@ -42,6 +43,7 @@ module tb_csr #(
   logic frame_lenerr;
   logic [4*NENG-1:0] skip_row_inc;
   logic [4*NENG-1:0] skip_col_inc;
+  logic [4*NENG-1:0] skip_z_inc;
   logic [`EKT_NPROF*PROFILE_W-1:0] profiles;
 
   ekt_csr #(
@@ -68,6 +70,7 @@ module tb_csr #(
       .frame_lenerr(frame_lenerr),
       .skip_row_inc(skip_row_inc),
       .skip_col_inc(skip_col_inc),
+      .skip_z_inc(skip_z_inc),
       .engine_busy({NENG{1'b0}}),
       .ingress_busy(1'b0),
       .egress_busy(1'b0),
@@ -100,6 +103,7 @@ module tb_csr #(
       C_LENERRS: return "LENERRS";
       C_SKIP_ROWS: return "SKIP_ROWS";
       C_SKIP_COLS: return "SKIP_COLS";
+      C_SKIP_Z: return "SKIP_Z";
       default: return $sformatf("HIST[%0d]", index - C_HIST);
     endcase
   endfunction
@@ -111,6 +115,7 @@ module tb_csr #(
       C_LENERRS: return `EKT_REG_LENERRS;
       C_SKIP_ROWS: return `EKT_REG_SKIP_ROWS;
       C_SKIP_COLS: return `EKT_REG_SKIP_COLS;
+      C_SKIP_Z: return `EKT_REG_SKIP_Z;
       default: return `EKT_REG_HIST_BASE + 12'(4 * (index - C_HIST));
     endcase
   endfunction
@@ -134,6 +139,7 @@ module tb_csr #(
       C_LENERRS: dut.lenerrs_reg = value;
       C_SKIP_ROWS: dut.skip_rows_reg = value;
       C_SKIP_COLS: dut.skip_cols_reg = value;
+      C_SKIP_Z: dut.skip_z_reg = value;
       default: dut.hist_reg[index-C_HIST] = value;
     endcase
     expected[index] = value;
@@ -144,8 +150,10 @@ module tb_csr #(
   task automatic drive(bit event_valid, int half, bit skips);
     int rows;
     int cols;
+    int lines;
     logic [4*NENG-1:0] row_inc;
     logic [4*NENG-1:0] col_inc;
+    logic [4*NENG-1:0] z_inc;
     bit fail;
     bit lenerr;
 
@@ -154,11 +162,14 @@ module tb_csr #(
     lenerr = 1'($urandom_range(1, 0));
     rows   = 0;
     cols   = 0;
+    lines  = 0;
     for (int engine = 0; engine < NENG; engine++) begin
       row_inc[engine*4+:4] = (skips && $urandom_range(99, 0) < 70) ? 4'($urandom_range(SKIP_MAX, 1)) : 4'd0;
       col_inc[engine*4+:4] = (skips && $urandom_range(99, 0) < 70) ? 4'($urandom_range(SKIP_MAX, 1)) : 4'd0;
+      z_inc[engine*4+:4]   = (skips && $urandom_range(99, 0) < 70) ? 4'($urandom_range(SKIP_MAX, 1)) : 4'd0;
       rows += row_inc[engine*4+:4];
       cols += col_inc[engine*4+:4];
+      lines += z_inc[engine*4+:4];
     end
     frame_event  <= event_valid;
     frame_half   <= event_valid ? `EKT_HALF_W'(half) : `EKT_HALF_W'($urandom);
@@ -166,6 +177,7 @@ module tb_csr #(
     frame_lenerr <= lenerr;
     skip_row_inc <= row_inc;
     skip_col_inc <= col_inc;
+    skip_z_inc   <= z_inc;
 
     if (event_valid) begin
       count(C_FRAMES, 1);
@@ -175,6 +187,7 @@ module tb_csr #(
     end
     count(C_SKIP_ROWS, rows);
     count(C_SKIP_COLS, cols);
+    count(C_SKIP_Z, lines);
   endtask
 
   task automatic quiet(int cycles);
@@ -248,7 +261,7 @@ module tb_csr #(
     if (full) return 0;
     case (index)
       C_FRAMES, C_FAILURES, C_LENERRS: return $urandom_range(40, 0);
-      C_SKIP_ROWS, C_SKIP_COLS: return $urandom_range(60 * NENG * 8, 0);
+      C_SKIP_ROWS, C_SKIP_COLS, C_SKIP_Z: return $urandom_range(60 * NENG * 8, 0);
       default: return $urandom_range(3, 0);
     endcase
   endfunction
@@ -262,9 +275,9 @@ module tb_csr #(
         missed++;
       end
     end
-    if (jumps_over[C_SKIP_ROWS] == 0 || jumps_over[C_SKIP_COLS] == 0) begin
-      $display("no skip increment went past 2^32 - 1 from below (rows %0d, columns %0d)", jumps_over[C_SKIP_ROWS],
-               jumps_over[C_SKIP_COLS]);
+    if (jumps_over[C_SKIP_ROWS] == 0 || jumps_over[C_SKIP_COLS] == 0 || jumps_over[C_SKIP_Z] == 0) begin
+      $display("no skip increment went past 2^32 - 1 from below (rows %0d, columns %0d, Z-lines %0d)",
+               jumps_over[C_SKIP_ROWS], jumps_over[C_SKIP_COLS], jumps_over[C_SKIP_Z]);
       missed++;
     end
     return missed;
@@ -351,10 +364,21 @@ module tb_csr #(
     return BETA_MASK;
   endfunction
 
-  function automatic bit value_allowed(int index, logic [31:0] value);
+  // A staging copy with the 3D code must keep L at 1 to 5 and both
+  // shortenings at 12 or less
+  localparam int CUBE_CODE = 3;
+  localparam int CUBE_LIMIT_MAX = 5;
+  localparam int CUBE_SHORT_MAX = 12;
+
+  function automatic bit cube_fits(logic [31:0] ctrl, logic [31:0] short_word);
+    if (ctrl[1:0] != CUBE_CODE) return 1;
+    return ctrl[10:8] + 1 <= CUBE_LIMIT_MAX && short_word[5:0] <= CUBE_SHORT_MAX && short_word[21:16] <= CUBE_SHORT_MAX;
+  endfunction
+
+  function automatic bit value_allowed(int p, int index, logic [31:0] value);
     case (index)
-      REG_CTRL:  return value[1:0] != 2'd3 && value[29:24] <= VMAX;
-      REG_SHORT: return value[5:0] <= `EKT_SMAX && value[21:16] <= `EKT_SMAX;
+      REG_CTRL:  return value[29:24] <= VMAX && cube_fits(value, staged[p][REG_SHORT]);
+      REG_SHORT: return value[5:0] <= `EKT_SMAX && value[21:16] <= `EKT_SMAX && cube_fits(staged[p][REG_CTRL], value);
       default: begin
         for (int field = 0; field < 4; field++) begin
           if (index < REG_BETA && value[field*8+:5] > `EKT_ALPHA_MAX) return 0;
@@ -445,7 +469,8 @@ module tb_csr #(
   // The reference is updated in the cycle after the access phase, the first
   // cycle in which the write is seen.
   task automatic write_profile(int p, int index, logic [31:0] value);
-    bit allowed = value_allowed(index, value);
+    bit allowed = value_allowed(p, index, value);
+    cube_case(p, index, value, allowed);
     write(profile_address(p, index), value, !allowed, $sformatf("write of profile %0d register %0d", p, index));
     if (index == REG_CTRL && value[flag_bit] != staged[p][index][flag_bit] && !allowed) flag_rejected++;
     if (allowed) staged[p][index] = value & register_mask(index);
@@ -472,12 +497,13 @@ module tb_csr #(
     logic [31:0] value = $urandom;
     case (index)
       REG_CTRL: begin
-        value[1:0]   = 2'($urandom_range(2, 0));
+        value[1:0]   = 2'($urandom_range(3, 0));
         value[29:24] = 6'($urandom_range(VMAX, 0));
       end
       REG_SHORT: begin
-        value[5:0]   = 6'($urandom_range(`EKT_SMAX, 0));
-        value[21:16] = 6'($urandom_range(`EKT_SMAX, 0));
+        int largest = $urandom_range(1, 0) ? CUBE_SHORT_MAX + 1 : `EKT_SMAX;
+        value[5:0]   = 6'($urandom_range(largest, 0));
+        value[21:16] = 6'($urandom_range(largest, 0));
       end
       default: begin
         for (int field = 0; field < 4; field++) begin
@@ -489,7 +515,10 @@ module tb_csr #(
     // At Q = 6 every THR and beta value is legal
     if ($urandom_range(9, 0) == 0) begin
       if (index == REG_CTRL && VMAX < 63 && $urandom_range(1, 0)) value[29:24] = 6'($urandom_range(63, VMAX + 1));
-      else if (index == REG_CTRL) value[1:0] = 2'd3;
+      else if (index == REG_CTRL) begin
+        value[1:0]  = 2'(CUBE_CODE);
+        value[10:8] = 3'($urandom_range(7, CUBE_LIMIT_MAX));
+      end
       else if (index == REG_SHORT) value[5:0] = 6'($urandom_range(63, `EKT_SMAX + 1));
       else if (index < REG_BETA) value[8+:5] = 5'($urandom_range(31, `EKT_ALPHA_MAX + 1));
       else if (BETA_W < 7) value[16+:7] = 7'($urandom_range(127, 1 << BETA_W));
@@ -554,7 +583,7 @@ module tb_csr #(
 
     // A rejected write must not set the flag
     for (int p = 0; p < NPROF; p++) begin
-      write_profile(p, REG_CTRL, staged[p][REG_CTRL] | flag | 32'h3);
+      write_profile(p, REG_CTRL, staged[p][REG_CTRL] | flag | 32'h3 | (32'h7 << 8));
       read_profile(p, REG_CTRL);
     end
     commit(8'hFF);
@@ -587,6 +616,243 @@ module tb_csr #(
              test_name, NENG, LLR_WIDTH, reads, vector_checks);
   endtask
 
+  // 3D rule cases that a write reached, counted only where THR is legal so
+  // that a rejection has one cause
+  int cube_cases[string];
+
+  function automatic void cube_case(int p, int index, logic [31:0] value, bit allowed);
+    logic [31:0] ctrl = staged[p][REG_CTRL];
+    logic [31:0] short_word = staged[p][REG_SHORT];
+    if (index == REG_CTRL && value[1:0] == CUBE_CODE && value[29:24] <= VMAX) begin
+      if (allowed) cube_cases["CTRL with code 3 accepted"]++;
+      if (value[10:8] + 1 > CUBE_LIMIT_MAX) cube_cases["CTRL with code 3 and L over 5 rejected"]++;
+      else if (short_word[21:16] > CUBE_SHORT_MAX) cube_cases["CTRL with code 3 over a staged s_x over 12 rejected"]++;
+      else if (short_word[5:0] > CUBE_SHORT_MAX) cube_cases["CTRL with code 3 over a staged s_y over 12 rejected"]++;
+    end
+    if (index == REG_SHORT && value[5:0] <= `EKT_SMAX && value[21:16] <= `EKT_SMAX) begin
+      if (ctrl[1:0] == CUBE_CODE) begin
+        if (allowed) cube_cases["SHORT over a staged code 3 accepted"]++;
+        else if (value[21:16] > CUBE_SHORT_MAX) cube_cases["SHORT with s_x over 12 over a staged code 3 rejected"]++;
+        else cube_cases["SHORT with s_y over 12 over a staged code 3 rejected"]++;
+      end else if (value[5:0] > CUBE_SHORT_MAX || value[21:16] > CUBE_SHORT_MAX) begin
+        cube_cases["SHORT over 12 over a staged square code accepted"]++;
+      end
+    end
+  endfunction
+
+  // A write whose outcome the test states, checked against the rule as well
+  task automatic expect_write(int p, int index, logic [31:0] value, bit accepted, string what);
+    if (value_allowed(p, index, value) != accepted)
+      $fatal(1, "seed %0d: %s: the rule gives %0d, the case expects %0d", seed, what, !accepted, accepted);
+    write_profile(p, index, value);
+    read_profile(p, REG_CTRL);
+    read_profile(p, REG_SHORT);
+  endtask
+
+  function automatic logic [31:0] ctrl_word(int code, int limit, bit early_term = 1);
+    return 32'(code) | (32'(limit - 1) << 8) | (32'(early_term) << 16) | (32'(VMAX) << 24);
+  endfunction
+
+  function automatic logic [31:0] short_word(int s_y, int s_x);
+    return 32'(s_y) | (32'(s_x) << 16);
+  endfunction
+
+  // A profile write at a reset. Mode 0 has its setup phase in the last reset
+  // cycle, mode 1 in the first cycle after the reset, and in mode 2 the
+  // master holds the access phase through the reset. Either way the access
+  // phase completes in the first cycle in which PREADY is high.
+  task automatic reset_write(int mode, int p, int index, logic [31:0] value, bit accepted, string what);
+    logic [11:0] address = profile_address(p, index);
+    bit allowed;
+    vector_check = 0;
+    @(posedge clk);
+    if (mode == 2) begin
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= 1'b1;
+      paddr   <= address;
+      pwdata  <= value;
+      pstrb   <= 4'hF;
+      @(posedge clk);
+      penable <= 1'b1;
+    end
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    if (mode == 0) begin
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= 1'b1;
+      paddr   <= address;
+      pwdata  <= value;
+      pstrb   <= 4'hF;
+    end
+    @(negedge clk);
+    if (pready) $fatal(1, "seed %0d: PREADY high in reset", seed);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    reset_words();
+    allowed = value_allowed(p, index, value);
+    if (allowed != accepted)
+      $fatal(1, "seed %0d: %s: the rule gives %0d, the case expects %0d", seed, what, !allowed, accepted);
+    cube_case(p, index, value, allowed);
+    if (mode == 0 || mode == 2) begin
+      penable <= 1'b1;
+    end else begin
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= 1'b1;
+      paddr   <= address;
+      pwdata  <= value;
+      pstrb   <= 4'hF;
+      @(negedge clk);
+      vector_check = 1;
+      @(posedge clk);
+      penable <= 1'b1;
+    end
+    @(negedge clk);
+    vector_check = 1;
+    if (!pready) $fatal(1, "seed %0d: PREADY low in an access phase", seed);
+    if (pslverr != !accepted)
+      $fatal(1, "seed %0d: %s ended with PSLVERR %0d, expected %0d", seed, what, pslverr, !accepted);
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    if (allowed) staged[p][index] = value & register_mask(index);
+    read_profile(p, REG_CTRL);
+    read_profile(p, REG_SHORT);
+  endtask
+
+  task automatic cube_test();
+    int p;
+    int z_total = 0;
+    logic [31:0] value;
+    logic error;
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_words();
+    @(negedge clk);
+    vector_check = 1;
+    read_all_profiles();
+
+    // Code 3 over the reset shortening, at the ends of its limit range
+    expect_write(0, REG_CTRL, ctrl_word(CUBE_CODE, CUBE_LIMIT_MAX), 1, "code 3 at L = 5");
+    expect_write(1, REG_CTRL, ctrl_word(CUBE_CODE, 1, 0), 1, "code 3 at L = 1");
+    for (int limit = CUBE_LIMIT_MAX + 1; limit <= 8; limit++)
+      expect_write(2, REG_CTRL, ctrl_word(CUBE_CODE, limit), 0, $sformatf("code 3 at L = %0d", limit));
+    expect_write(2, REG_CTRL, ctrl_word(2, 8), 1, "square code at L = 8");
+    commit(8'h07);
+
+    // Square to 3D from s = 40: CTRL first is refused, SHORT first works
+    p = 3;
+    expect_write(p, REG_SHORT, short_word(40, 40), 1, "s = 40 under a square code");
+    expect_write(p, REG_CTRL, ctrl_word(CUBE_CODE, 4), 0, "code 3 over a staged s = 40");
+    expect_write(p, REG_SHORT, short_word(12, 12), 1, "s = 12 under a square code");
+    expect_write(p, REG_CTRL, ctrl_word(CUBE_CODE, 4), 1, "code 3 over a staged s = 12");
+    commit(8'h08);
+
+    // Each field alone one above 12, either order
+    p = 4;
+    expect_write(p, REG_SHORT, short_word(0, 13), 1, "s_x = 13 under a square code");
+    expect_write(p, REG_CTRL, ctrl_word(CUBE_CODE, 2), 0, "code 3 over a staged s_x = 13");
+    expect_write(p, REG_SHORT, short_word(13, 0), 1, "s_y = 13 under a square code");
+    expect_write(p, REG_CTRL, ctrl_word(CUBE_CODE, 2), 0, "code 3 over a staged s_y = 13");
+    expect_write(p, REG_SHORT, short_word(12, 0), 1, "s_y = 12 under a square code");
+    expect_write(p, REG_CTRL, ctrl_word(CUBE_CODE, 2), 1, "code 3 over a staged s_y = 12");
+    expect_write(p, REG_SHORT, short_word(0, 13), 0, "s_x = 13 under a staged code 3");
+    expect_write(p, REG_SHORT, short_word(13, 0), 0, "s_y = 13 under a staged code 3");
+    expect_write(p, REG_SHORT, short_word(40, 40), 0, "s = 40 under a staged code 3");
+    expect_write(p, REG_SHORT, short_word(49, 0), 0, "s_y = 49 under a staged code 3");
+    expect_write(p, REG_SHORT, short_word(0, 49), 0, "s_x = 49 under a staged code 3");
+    expect_write(p, REG_SHORT, short_word(5, 12), 1, "s_y = 5 and s_x = 12 under a staged code 3");
+    expect_write(p, REG_SHORT, short_word(0, 0), 1, "s = 0 under a staged code 3");
+    commit(8'h10);
+
+    // 3D back to square: CTRL first, then the long shortening
+    expect_write(p, REG_CTRL, ctrl_word(1, 8), 1, "square code over a staged s = 0");
+    expect_write(p, REG_SHORT, short_word(48, 48), 1, "s = 48 under a staged square code");
+    expect_write(p, REG_SHORT, short_word(49, 48), 0, "s_y = 49 under a staged square code");
+
+    // The checks read the staging copy, never the active one
+    p = 5;
+    expect_write(p, REG_CTRL, ctrl_word(CUBE_CODE, 3), 1, "code 3 to commit");
+    commit(8'h20);
+    expect_write(p, REG_CTRL, ctrl_word(0, 3), 1, "square code staged over an active code 3");
+    expect_write(p, REG_SHORT, short_word(30, 20), 1, "s = 30 and 20 under a staged square code, active 3D");
+    expect_write(p, REG_CTRL, ctrl_word(CUBE_CODE, 3), 0, "code 3 over a staged s = 30, active 3D");
+    commit(8'h20);
+    expect_write(p, REG_SHORT, short_word(2, 3), 1, "s = 2 and 3 under a staged square code");
+    expect_write(p, REG_CTRL, ctrl_word(CUBE_CODE, 5), 1, "code 3 staged over an active square code");
+    expect_write(p, REG_SHORT, short_word(30, 20), 0, "s = 30 and 20 under a staged code 3, active square");
+
+    // Another profile's code does not matter
+    expect_write(6, REG_SHORT, short_word(40, 40), 1, "s = 40 beside a profile with code 3");
+    commit(8'hFF);
+    quiet(2);
+
+    // Writes at a reset, with a pre-reset staging value that the reset
+    // replaces before the check reads it
+    for (int mode = 0; mode < 3; mode++) begin
+      p = 7 - mode;
+      expect_write(p, REG_CTRL, ctrl_word(0, 4), 1, "square code before a reset");
+      expect_write(p, REG_SHORT, short_word(40, 40), 1, "s = 40 before a reset");
+      commit(8'(1 << p));
+      reset_write(mode, p, REG_CTRL, ctrl_word(CUBE_CODE, CUBE_LIMIT_MAX), 1,
+                  $sformatf("code 3 at L = 5 at a reset in mode %0d", mode));
+      expect_write(p, REG_SHORT, short_word(40, 0), 0, "s_y = 40 under a code 3 written at the reset");
+      expect_write(p, REG_SHORT, short_word(12, 11), 1, "s = 12 and 11 under a code 3 written at the reset");
+      commit(8'(1 << p));
+      reset_write(mode, p, REG_CTRL, ctrl_word(CUBE_CODE, CUBE_LIMIT_MAX + 1), 0,
+                  $sformatf("code 3 at L = 6 at a reset in mode %0d", mode));
+      expect_write(p, REG_CTRL, ctrl_word(CUBE_CODE, 1), 1, "code 3 before a reset");
+      reset_write(mode, p, REG_SHORT, short_word(40, 40), 1, $sformatf("s = 40 at a reset in mode %0d", mode));
+      reset_write(mode, p, REG_SHORT, short_word(0, 49), 0, $sformatf("s_x = 49 at a reset in mode %0d", mode));
+    end
+
+    // Random staging writes, reads and commits
+    for (int round = 0; round < rounds * 80; round++) begin
+      int index = ($urandom_range(1, 0) == 0) ? $urandom_range(REG_SHORT, REG_CTRL) : $urandom_range(PROF_REGS - 1, 0);
+      int choice = $urandom_range(9, 0);
+      p = $urandom_range(NPROF - 1, 0);
+      if (choice < 2) commit(8'($urandom));
+      else if (choice < 4) read_profile(p, index);
+      else write_profile(p, index, random_word(index));
+      if ($urandom_range(3, 0) == 0) quiet($urandom_range(3, 1));
+    end
+    read_all_profiles();
+
+    // Z-line skips alone, every engine at once, and a clear
+    for (int index = 0; index < NCOUNT; index++) expected[index] = 0;
+    write(`EKT_REG_COUNT_CLEAR, 32'h1, 0, "COUNT_CLEAR write of 1");
+    for (int n = 0; n < 40; n++) begin
+      logic [4*NENG-1:0] z_inc;
+      int lines = 0;
+      for (int engine = 0; engine < NENG; engine++) begin
+        z_inc[engine*4+:4] = (n < 8) ? 4'd15 : 4'($urandom_range(SKIP_MAX, 0));
+        lines += z_inc[engine*4+:4];
+      end
+      @(posedge clk);
+      skip_z_inc   <= z_inc;
+      skip_row_inc <= '0;
+      skip_col_inc <= '0;
+      frame_event  <= 1'b0;
+      count(C_SKIP_Z, lines);
+      z_total += lines;
+    end
+    check_all();
+    write(`EKT_REG_SKIP_Z, 32'hFFFF_FFFF, 1, "write to SKIP_Z");
+    check_counter(C_SKIP_Z);
+    write(`EKT_REG_COUNT_CLEAR, 32'h1, 0, "COUNT_CLEAR write of 1");
+    expected[C_SKIP_Z] = 0;
+    check_counter(C_SKIP_Z);
+    apb(0, `EKT_REG_SKIP_Z + 12'h004, $urandom, value, error);
+    if (!error) $fatal(1, "seed %0d: read of 0x038 ended without PSLVERR", seed);
+
+    foreach (cube_cases[name]) $display("%s: %0d", name, cube_cases[name]);
+    if (cube_cases.num() != 8) $fatal(1, "seed %0d: %0d of the 8 cases of the 3D rules reached", seed, cube_cases.num());
+    $display("seed %0d, %s at NENG=%0d LLR_WIDTH=%0d: %0d reads, %0d Z-line skips, profile vectors checked in %0d cycles",
+             seed, test_name, NENG, LLR_WIDTH, reads, z_total, vector_checks);
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
@@ -606,11 +872,13 @@ module tb_csr #(
     frame_lenerr = 1'b0;
     skip_row_inc = '0;
     skip_col_inc = '0;
+    skip_z_inc   = '0;
 
     case (test_name)
       "csr_saturation": saturation_test();
       "csr_export": flag_test("EXPORT", EXPORT_BIT);
       "csr_adapt": flag_test("ADAPT", ADAPT_BIT);
+      "csr_cube": cube_test();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("TEST PASSED");
