@@ -16,6 +16,7 @@
 #define EKT_REG_LENERRS            0x028u
 #define EKT_REG_SKIP_ROWS          0x02Cu
 #define EKT_REG_SKIP_COLS          0x030u
+#define EKT_REG_SKIP_Z             0x034u
 #define EKT_REG_HIST(n)            (0x040u + 4u * (unsigned)(n))
 #define EKT_REG_HIST_COUNT         16u
 
@@ -75,6 +76,7 @@
 #define EKT_PROF_CODE_128_106      0u
 #define EKT_PROF_CODE_128_113      1u
 #define EKT_PROF_CODE_128_120      2u
+#define EKT_PROF_CODE_3D           3u
 #define EKT_PROF_CTRL_LIMIT_RESET  3u
 #define EKT_PROF_CTRL_ET_RESET     1u
 #define EKT_PROF_CTRL_EXPORT_RESET 0u
@@ -88,6 +90,12 @@
 #define EKT_PROF_SHORT_SCOL_LSB    16
 #define EKT_PROF_SHORT_SCOL_W      6
 #define EKT_PROF_SHORT_MAX         48u
+
+/* A 3D profile: SROW is s_y and SCOL is s_x, both at most 12, and L is 1 to 5.
+   Write SHORT before CTRL when a profile becomes 3D, because each write is
+   checked against the other register's staged value. */
+#define EKT_PROF_3D_SHORT_MAX      12u
+#define EKT_PROF_3D_LIMIT_MAX      5u
 
 /* PROF[p].ALPHA(i) holds alpha[4i+1..4i+4], PROF[p].BETA(i) beta[4i+1..4i+4] */
 #define EKT_PROF_TABLE_LSB(j)      (8 * (j))

@@ -151,6 +151,7 @@ module tb_regs_header #(
     compare("EKT_REG_LENERRS", h("EKT_REG_LENERRS"), `EKT_REG_LENERRS);
     compare("EKT_REG_SKIP_ROWS", h("EKT_REG_SKIP_ROWS"), `EKT_REG_SKIP_ROWS);
     compare("EKT_REG_SKIP_COLS", h("EKT_REG_SKIP_COLS"), `EKT_REG_SKIP_COLS);
+    compare("EKT_REG_SKIP_Z", h("EKT_REG_SKIP_Z"), `EKT_REG_SKIP_Z);
     compare("EKT_REG_HIST_COUNT", h("EKT_REG_HIST_COUNT"), `EKT_NHALF);
     for (int n = 0; n < `EKT_NHALF; n++)
       compare(args("EKT_REG_HIST", n), h("EKT_REG_HIST", n), `EKT_REG_HIST_BASE + 4 * n);
@@ -177,6 +178,9 @@ module tb_regs_header #(
     compare("EKT_PROF_CODE_128_106", h("EKT_PROF_CODE_128_106"), `EKT_CODE_T3);
     compare("EKT_PROF_CODE_128_113", h("EKT_PROF_CODE_128_113"), `EKT_CODE_T2);
     compare("EKT_PROF_CODE_128_120", h("EKT_PROF_CODE_128_120"), `EKT_CODE_T1);
+    compare("EKT_PROF_CODE_3D", h("EKT_PROF_CODE_3D"), `EKT_CODE_3D);
+    compare("EKT_PROF_3D_SHORT_MAX", h("EKT_PROF_3D_SHORT_MAX"), `EKT_SMAX3);
+    compare("EKT_PROF_3D_LIMIT_MAX", h("EKT_PROF_3D_LIMIT_MAX"), `EKT_LIMIT3_MAX);
     compare("EKT_PROF_CTRL_LIMIT_W", h("EKT_PROF_CTRL_LIMIT_W"), `EKT_LIMIT_W);
     compare("EKT_PROF_SHORT_SROW_W", h("EKT_PROF_SHORT_SROW_W"), `EKT_SHORT_W);
     compare("EKT_PROF_SHORT_SCOL_W", h("EKT_PROF_SHORT_SCOL_W"), `EKT_SHORT_W);
@@ -256,6 +260,9 @@ module tb_regs_header #(
     compare("EKT_PROF_CODE_128_106", h("EKT_PROF_CODE_128_106"), 0);
     compare("EKT_PROF_CODE_128_113", h("EKT_PROF_CODE_128_113"), 1);
     compare("EKT_PROF_CODE_128_120", h("EKT_PROF_CODE_128_120"), 2);
+    compare("EKT_PROF_CODE_3D", h("EKT_PROF_CODE_3D"), 3);
+    compare("EKT_PROF_3D_SHORT_MAX", h("EKT_PROF_3D_SHORT_MAX"), 12);
+    compare("EKT_PROF_3D_LIMIT_MAX", h("EKT_PROF_3D_LIMIT_MAX"), 5);
     chapter_field("EKT_PROF_SHORT_SROW", 0, 6);
     chapter_field("EKT_PROF_SHORT_SCOL", 16, 6);
     compare("EKT_PROF_SHORT_MAX", h("EKT_PROF_SHORT_MAX"), 48);
@@ -392,7 +399,7 @@ module tb_regs_header #(
   task automatic addresses_at_ports();
     string read_only[$] = '{"EKT_REG_ID", "EKT_REG_CONFIG", "EKT_REG_STATUS", "EKT_REG_FRAMES",
                            "EKT_REG_FAILURES", "EKT_REG_LENERRS", "EKT_REG_SKIP_ROWS",
-                           "EKT_REG_SKIP_COLS"};
+                           "EKT_REG_SKIP_COLS", "EKT_REG_SKIP_Z"};
     int value;
 
     foreach (read_only[n]) write_reg(h(read_only[n]), -1, 1);
@@ -478,6 +485,7 @@ module tb_regs_header #(
     int code_max = h("EKT_PROF_CODE_128_106");
     if (h("EKT_PROF_CODE_128_113") > code_max) code_max = h("EKT_PROF_CODE_128_113");
     if (h("EKT_PROF_CODE_128_120") > code_max) code_max = h("EKT_PROF_CODE_128_120");
+    if (h("EKT_PROF_CODE_3D") > code_max) code_max = h("EKT_PROF_CODE_3D");
     fields.push_back(field("CODE", "EKT_PROF_CTRL_CODE", code_max));
     fields.push_back(field("LIMIT", "EKT_PROF_CTRL_LIMIT", mask(h("EKT_PROF_CTRL_LIMIT_W"))));
     fields.push_back(field("ET", "EKT_PROF_CTRL_ET", 1));
@@ -497,6 +505,44 @@ module tb_regs_header #(
       for (int j = 0; j < 4; j++) fields.push_back(table_field("beta", j, 1));
       walk_register($sformatf("PROF[%0d].BETA %0d", p, i), h("EKT_REG_PROF_BETA", p, i), fields);
     end
+  endtask
+
+  // The 3D limits at the header's fields: SHORT first makes a profile 3D,
+  // CTRL first over a long shortening is refused, and either register one
+  // step past a 3D limit is refused with nothing changed
+  task automatic cube_rules(int p);
+    int ctrl_addr = h("EKT_REG_PROF_CTRL", p);
+    int short_addr = h("EKT_REG_PROF_SHORT", p);
+    int s_max = h("EKT_PROF_3D_SHORT_MAX");
+    int l_max = h("EKT_PROF_3D_LIMIT_MAX");
+    int reset_ctrl = h("EKT_PROF_CTRL_RESET", Q);
+    int cube = (h("EKT_PROF_CODE_3D") << h("EKT_PROF_CTRL_CODE_LSB")) |
+        (reset_ctrl & ~(mask(h("EKT_PROF_CTRL_CODE_W")) << h("EKT_PROF_CTRL_CODE_LSB")) &
+         ~(mask(h("EKT_PROF_CTRL_LIMIT_W")) << h("EKT_PROF_CTRL_LIMIT_LSB")));
+    int cube_largest = cube | ((l_max - 1) << h("EKT_PROF_CTRL_LIMIT_LSB"));
+    int cube_over = cube | (l_max << h("EKT_PROF_CTRL_LIMIT_LSB"));
+    int short_largest = (s_max << h("EKT_PROF_SHORT_SROW_LSB")) | (s_max << h("EKT_PROF_SHORT_SCOL_LSB"));
+    int short_long = (40 << h("EKT_PROF_SHORT_SROW_LSB")) | (40 << h("EKT_PROF_SHORT_SCOL_LSB"));
+
+    write_reg(short_addr, short_long);
+    write_reg(ctrl_addr, cube_largest, 1);
+    expect_reg($sformatf("PROF[%0d].CTRL after code 3 over s = 40", p), ctrl_addr, reset_ctrl);
+    write_reg(short_addr, short_largest);
+    write_reg(ctrl_addr, cube_over, 1);
+    expect_reg($sformatf("PROF[%0d].CTRL after code 3 one above EKT_PROF_3D_LIMIT_MAX", p), ctrl_addr,
+               reset_ctrl);
+    write_reg(ctrl_addr, cube_largest);
+    expect_reg($sformatf("PROF[%0d].CTRL at code 3 and EKT_PROF_3D_LIMIT_MAX", p), ctrl_addr, cube_largest);
+    write_reg(short_addr, (s_max + 1) << h("EKT_PROF_SHORT_SROW_LSB"), 1);
+    write_reg(short_addr, (s_max + 1) << h("EKT_PROF_SHORT_SCOL_LSB"), 1);
+    expect_reg($sformatf("PROF[%0d].SHORT after SROW and SCOL one above EKT_PROF_3D_SHORT_MAX", p),
+               short_addr, short_largest);
+
+    // Back to the reset values, CTRL first
+    write_reg(ctrl_addr, reset_ctrl);
+    write_reg(short_addr, h("EKT_REG_PROF_SHORT_RESET"));
+    expect_reg($sformatf("PROF[%0d].CTRL restored", p), ctrl_addr, reset_ctrl);
+    expect_reg($sformatf("PROF[%0d].SHORT restored", p), short_addr, h("EKT_REG_PROF_SHORT_RESET"));
   endtask
 
   // Output beats and the status of each TLAST beat
@@ -770,7 +816,7 @@ module tb_regs_header #(
     bit seen_engine = 0;
     int all_causes = h("EKT_IRQ_FRAME") | h("EKT_IRQ_FAIL") | h("EKT_IRQ_LENERR");
     string counters[$] = '{"EKT_REG_FRAMES", "EKT_REG_FAILURES", "EKT_REG_LENERRS",
-                          "EKT_REG_SKIP_ROWS", "EKT_REG_SKIP_COLS"};
+                          "EKT_REG_SKIP_ROWS", "EKT_REG_SKIP_COLS", "EKT_REG_SKIP_Z"};
 
     ekt_dpi_profile_reset(Q);
     program_profile(5, h("EKT_PROF_CODE_128_120"), 2, 48, 48, 1, 1, 0);
@@ -892,6 +938,7 @@ module tb_regs_header #(
     expect_reg("LENERRS", h("EKT_REG_LENERRS"), 1);
     expect_reg("SKIP_ROWS", h("EKT_REG_SKIP_ROWS"), skip_rows);
     expect_reg("SKIP_COLS", h("EKT_REG_SKIP_COLS"), skip_cols);
+    expect_reg("SKIP_Z after square frames only", h("EKT_REG_SKIP_Z"), 0);
     for (int n = 0; n < 16; n++) begin
       int count = 0;
       foreach (halves[i]) if (halves[i] == n + 1) count++;
@@ -963,6 +1010,7 @@ module tb_regs_header #(
     reset_values();
     addresses_at_ports();
     profile_fields(3);
+    cube_rules(1);
     frames();
     every_macro_looked_up();
     $display("%0d comparisons, %0d mismatches", comparisons, errors);
