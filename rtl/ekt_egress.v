@@ -5,8 +5,10 @@
 // band. Every word adds to the corrected-bit count, and the D bits of bands
 // holding information rows go to a double-buffered band buffer, from which
 // the rows are cut into chunks of up to 32 bits and packed into output beats.
-// Beats of both streams share one output queue, and only its head is offered,
-// on the stream its port bit names.
+// A 3D frame is read in the same address order, as m rows of one plane a
+// band, and its rows take the low 32 bits of the buffer rows. Beats of both
+// streams share one output queue, and only its head is offered, on the
+// stream its port bit names.
 module ekt_egress #(
     parameter integer NENG = 4,
     parameter integer MPAR = 8,
@@ -104,6 +106,9 @@ module ekt_egress #(
   localparam integer FIFO_DEPTH = 4;
   localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
   localparam [LOG2M-1:0] LAST_ROW = {LOG2M{1'b1}};
+  localparam integer PLANE_W = ADDR_W - 2 * TILE3_W;
+  localparam [PLANE_W-1:0] LAST_INFO_PLANE = 10;
+  localparam [TILE3_W-1:0] LAST_TILE3 = {TILE3_W{1'b1}};
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_PREP = 2'd1;
@@ -173,8 +178,11 @@ module ekt_egress #(
     end
   end
 
-  // Frame geometry, prepared in the cycle after the take
-  wire [6:0] k_value = (code_reg == `EKT_CODE_T3) ? 7'd106 : (code_reg == `EKT_CODE_T2) ? 7'd113 : 7'd120;
+  // Frame geometry, prepared in the cycle after the take. A 3D frame uses
+  // the same fields per plane, with 26 information rows and columns.
+  wire cube = (code_reg == `EKT_CODE_3D);
+  wire [6:0] k_value = cube ? 7'd26 : (code_reg == `EKT_CODE_T3) ? 7'd106 :
+      (code_reg == `EKT_CODE_T2) ? 7'd113 : 7'd120;
   wire [6:0] k_last = k_value - 1'b1;
   wire [6:0] row_length = k_value - {1'b0, scol_reg};
   reg [TILE_W-1:0] band_lo_reg;
@@ -202,8 +210,22 @@ module ekt_egress #(
   reg read_half_reg;
   reg [1:0] full_reg;
   reg [TILE_W-1:0] half_band_reg[0:1];
+  reg [1:0] half_final_reg;
 
-  wire read_info = (read_band_reg >= band_lo_reg) && (read_band_reg <= band_hi_reg);
+  // Band fields of the address read. A 3D address is {plane, band of the
+  // plane, word of the band}, so both codes read the slot in address order.
+  wire [ADDR_W-1:0] read_address = {read_band_reg, read_word_reg};
+  wire [TILE3_W-1:0] cube_word = read_address[0+:TILE3_W];
+  wire [TILE3_W-1:0] cube_band = read_address[TILE3_W+:TILE3_W];
+  wire [PLANE_W-1:0] cube_plane = read_address[ADDR_W-1-:PLANE_W];
+  wire [TILE_W-1:0] read_key = cube ? {{(TILE_W - TILE3_W) {1'b0}}, cube_band} : read_band_reg;
+  wire [TILE_W-1:0] read_column = cube ? {{(TILE_W - TILE3_W) {1'b0}}, cube_word} : read_word_reg;
+  wire read_band_first = cube ? (cube_word == {TILE3_W{1'b0}}) : (read_word_reg == {TILE_W{1'b0}});
+  wire read_band_end = cube ? (cube_word == LAST_TILE3) : (read_word_reg == LAST_TILE);
+  wire read_plane_info = !cube || (cube_plane <= LAST_INFO_PLANE);
+  wire read_final = !cube || (cube_plane == LAST_INFO_PLANE);
+
+  wire read_info = (read_key >= band_lo_reg) && (read_key <= band_hi_reg) && read_plane_info;
   wire read_issue = read_active_reg && (!read_info || !full_reg[read_half_reg]);
   wire read_last_word = (read_word_reg == LAST_TILE);
   wire read_last = read_last_word && (read_band_reg == LAST_TILE);
@@ -216,6 +238,7 @@ module ekt_egress #(
       read_half_reg <= 1'b0;
       half_band_reg[0] <= {TILE_W{1'b0}};
       half_band_reg[1] <= {TILE_W{1'b0}};
+      half_final_reg <= 2'b00;
     end else begin
       if (state_reg == ST_PREP) begin
         read_active_reg <= 1'b1;
@@ -223,14 +246,15 @@ module ekt_egress #(
         read_word_reg   <= {TILE_W{1'b0}};
       end else if (read_issue) begin
         read_word_reg <= read_word_reg + 1'b1;
-        if (read_info && read_word_reg == {TILE_W{1'b0}}) begin
-          half_band_reg[read_half_reg] <= read_band_reg;
+        if (read_info && read_band_first) begin
+          half_band_reg[read_half_reg]  <= read_key;
+          half_final_reg[read_half_reg] <= read_final;
         end
         if (read_last_word) begin
           read_band_reg <= read_band_reg + 1'b1;
-          if (read_info) begin
-            read_half_reg <= !read_half_reg;
-          end
+        end
+        if (read_info && read_band_end) begin
+          read_half_reg <= !read_half_reg;
         end
         if (read_last) begin
           read_active_reg <= 1'b0;
@@ -269,7 +293,7 @@ module ekt_egress #(
     if (read_issue) begin
       port_addr_reg <= {read_band_reg, read_word_reg};
     end
-    tag_reg[0] <= {read_word_reg, read_last, read_info && read_last_word, read_half_reg, read_info};
+    tag_reg[0] <= {read_column, read_last, read_info && read_band_end, read_half_reg, read_info};
     for (stage = 1; stage <= RD_LAT; stage = stage + 1) begin
       tag_reg[stage] <= tag_reg[stage-1];
     end
@@ -443,7 +467,7 @@ module ekt_egress #(
   wire [LOG2M-1:0] x_row_end = (x_band == band_hi_reg) ? row_hi_reg : LAST_ROW;
   wire [LOG2M-1:0] x_row = x_fresh_reg ? x_row_first : x_row_reg;
   wire x_half_end = (x_row == x_row_end);
-  wire x_frame_end = x_half_end && (x_band == band_hi_reg);
+  wire x_frame_end = x_half_end && (x_band == band_hi_reg) && (!cube || half_final_reg[x_half_reg]);
 
   wire out_full;
   reg flush_reg;

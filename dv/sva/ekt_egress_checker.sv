@@ -1,7 +1,9 @@
 // Egress head of the order FIFO, its band buffer halves and its output queue
 `include "ekt_defs.vh"
 
-module ekt_egress_checker (
+module ekt_egress_checker #(
+    parameter int MPAR = 8
+) (
     input wire                   clk,
     input wire                   rst_n,
     input wire                   order_valid,
@@ -10,6 +12,8 @@ module ekt_egress_checker (
     input wire [`EKT_SLOT_W-1:0] head_state,
     input wire                   head_ready,
     input wire                   take,
+    input wire                   take_cube,
+    input wire                   take_export,
     input wire                   read_active,
     input wire                   read_half,
     input wire                   capture_info,
@@ -201,9 +205,81 @@ module ekt_egress_checker (
   cover property (@(posedge clk) disable iff (!rst_n)
       hard_accept && m_axis_tlast ##1 m_soft_axis_tvalid);
 
+  // 3D drain time. Frames taken and not yet sent are kept oldest first, and
+  // each remembers whether the stream of the frame at the head of the queue
+  // has stayed ready since its take. A 3D frame's bound is the read of every
+  // word at m = 4 and 2, and the band buffer's turnaround at m = 8, where an
+  // unshortened plane takes 32 cycles to read.
+  localparam int TILES = 128 / MPAR;
+  localparam int CUBE_TURN_LIMIT = 438;
+  localparam int CUBE_DRAIN_LIMIT = (TILES * TILES + 10 > CUBE_TURN_LIMIT) ? TILES * TILES + 10
+      : CUBE_TURN_LIMIT;
+
+  longint cycle;
+  longint drain_take[$];
+  bit drain_cube[$];
+  bit drain_export[$];
+  bit drain_held[$];
+  logic drain_oldest_cube;
+  logic drain_oldest_held;
+  longint drain_oldest_take;
+  logic drain_stream_ready;
+  wire frame_left = hard_accept && m_axis_tlast || soft_accept && m_soft_axis_tlast;
+
+  always_comb begin
+    drain_oldest_cube = drain_cube.size() != 0 && drain_cube[0];
+    drain_oldest_held = drain_held.size() != 0 && drain_held[0];
+    drain_oldest_take = drain_take.size() != 0 ? drain_take[0] : 0;
+    drain_stream_ready = drain_export.size() == 0 || (drain_export[0] ? m_soft_axis_tready
+        : m_axis_tready);
+  end
+
+  always_ff @(posedge clk) begin
+    bit ready_now;
+    ready_now = drain_stream_ready;
+    if (!rst_n) begin
+      cycle <= 0;
+      drain_take.delete();
+      drain_cube.delete();
+      drain_export.delete();
+      drain_held.delete();
+    end else begin
+      cycle <= cycle + 1;
+      foreach (drain_held[i]) drain_held[i] = drain_held[i] && ready_now;
+      if (frame_left && drain_take.size() != 0) begin
+        void'(drain_take.pop_front());
+        void'(drain_cube.pop_front());
+        void'(drain_export.pop_front());
+        void'(drain_held.pop_front());
+      end
+      if (take) begin
+        drain_take.push_back(cycle);
+        drain_cube.push_back(take_cube);
+        drain_export.push_back(take_export);
+        drain_held.push_back(ready_now);
+      end
+    end
+  end
+
+  a_cube_drain_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_oldest_cube && drain_oldest_held |-> cycle - drain_oldest_take <= CUBE_DRAIN_LIMIT)
+  else
+    $error(
+        "egress: 3D TLAST not sent %0d cycles after the take, limit %0d",
+        cycle - drain_oldest_take,
+        CUBE_DRAIN_LIMIT
+    );
+
+  c_cube_drain_ready :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      frame_left && drain_oldest_cube && drain_oldest_held && drain_take.size() == 1);
+
 endmodule
 
-bind ekt_egress ekt_egress_checker u_egress_checker (
+bind ekt_egress ekt_egress_checker #(
+    .MPAR(MPAR)
+) u_egress_checker (
     .clk               (clk),
     .rst_n             (rst_n),
     .order_valid       (order_valid),
@@ -212,6 +288,8 @@ bind ekt_egress ekt_egress_checker u_egress_checker (
     .head_state        (head_state),
     .head_ready        (head_ready_reg),
     .take              (take),
+    .take_cube         (head_desc[DS_PROFILE_LSB+PF_CODE_LSB+:`EKT_CODE_W] == `EKT_CODE_3D),
+    .take_export       (head_desc[DS_PROFILE_LSB+PF_EXPORT_BIT]),
     .read_active       (read_active_reg),
     .read_half         (read_half_reg),
     .capture_info      (capture_info),
