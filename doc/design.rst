@@ -626,6 +626,45 @@ the packing stage a 4-to-1 chunk select with its byte mask and an
 accumulator shift by up to 31 bytes (five levels). It has not yet been
 through synthesis and timing.
 
+A 3D frame is read in the same address order as a square one. Its slot holds
+the cube as 512 rows (row 32z + y) by 32 columns (x), so an address splits
+into the plane z, the band of m rows within the plane and the word of the
+band, and a band is 32/m words. For a 3D frame egress takes the band and word
+numbers from these fields instead of the tile row and column, and otherwise
+keeps the geometry registers with k = 26 for every plane. A band therefore
+holds information rows when its plane is 0 to 10 and its number within the
+plane lies between s_y div m and 25 div m. The word number is the column
+offset in the band buffer, so a 3D row fills the low 32 bits (or bytes) of a
+buffer row, and the extractor shifts it right by s_x and sends its 26 - s_x
+positions as one chunk. Each half of the buffer also keeps a flag for plane
+10, because the band ending at row 25 ends the frame only in that plane.
+Planes 11 to 15 and rows 26 to 31 are read for the corrected-bit count alone.
+An unshortened 3D frame, for example, gives 286 rows of 26 bits, 7,436
+positions, which leave as 233 beats with 12 positions in the last one.
+
+With the output ready, the TLAST beat of a 3D frame leaves within these
+times of the take. The times hold for every s_x and s_y from 0 to 12, and
+a_cube_drain_time in the egress checker asserts them.
+
+===  ============  ==========================================
+m    drain         set by
+===  ============  ==========================================
+8    438 cycles    band buffer turnaround, at s_y = 0
+4    1,034 cycles  reads of every word, T^2 + 10 with T = 128/m
+2    4,106 cycles  reads of every word, T^2 + 10 with T = 128/m
+===  ============  ==========================================
+
+At m = 4 and 2 extraction keeps ahead of the reads, so a 3D frame drains
+like a square one. At m = 8 a half of the buffer turns around in 16
+cycles (four reads, the read latency and capture, and up to eight rows),
+which is twice the four reads of a band. An information plane then takes 32
+cycles to read instead of 16, and the last word is read 172 cycles later
+than for a square frame, which gives 256 + 10 + 172 = 438 cycles. Fewer
+information rows shorten it, to 310 cycles at s_y = 12, and s_x moves it
+by one cycle at most (where the tail beat falls), because every row is one
+chunk. Each figure is at most the square frame's G of the exit bound, so
+that bound covers 3D frames too.
+
 Exit bound
 ----------
 
