@@ -278,12 +278,23 @@ module ekt_top_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       order_push == (ing_claim != {NENG{1'b0}})
       && (!order_push || order_push_data == {claim_eng[1:0], ing_claim_slot}));
+
+  localparam int SHORT_MAX = `EKT_SMAX;
+  localparam int CUBE_SHORT_MAX = `EKT_SMAX3;
+  localparam int CUBE_LIMIT_MAX = `EKT_LIMIT3_MAX;
+  localparam logic [`EKT_CODE_W-1:0] CUBE_CODE = `EKT_CODE_3D;
+
+  wire [`EKT_CODE_W-1:0] claim_code = ing_claim_profile[PF_CODE_LSB+:`EKT_CODE_W];
+  wire [`EKT_SHORT_W-1:0] claim_srow = ing_claim_profile[PF_SROW_LSB+:`EKT_SHORT_W];
+  wire [`EKT_SHORT_W-1:0] claim_scol = ing_claim_profile[PF_SCOL_LSB+:`EKT_SHORT_W];
+  wire [`EKT_LIMIT_W-1:0] claim_limit = ing_claim_profile[PF_LIMIT_LSB+:`EKT_LIMIT_W];
+  wire claim_cube_fits = claim_srow <= CUBE_SHORT_MAX && claim_scol <= CUBE_SHORT_MAX
+      && claim_limit + 1 <= CUBE_LIMIT_MAX;
+
   a_claim_profile :
   assert property (@(posedge clk) disable iff (!rst_n)
-      order_push |-> ing_claim_profile[PF_CODE_LSB+:`EKT_CODE_W] != 2'd3
-      && ing_claim_profile[PF_SROW_LSB+:`EKT_SHORT_W] <=
-  `EKT_SMAX
-  && ing_claim_profile[PF_SCOL_LSB+:`EKT_SHORT_W] <= `EKT_SMAX);
+      order_push |-> claim_srow <= SHORT_MAX && claim_scol <= SHORT_MAX
+      && (claim_code != CUBE_CODE || claim_cube_fits));
 
   // Ingress time: a frame of its expected length is READY within
   // INGRESS_LIMIT cycles of its TLAST beat. At m = 8 the tile writer keeps up
