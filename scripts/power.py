@@ -62,6 +62,7 @@ def main():
 
     duties = []
     adaptive = []
+    skips = []
     for line in output.splitlines():
         if re.match(r"^(frames|power profile|fixed run|adaptive power profile|engine \d+|decoded words|all checks)",
                     line):
@@ -72,6 +73,16 @@ def main():
         found = re.match(r"^engine (\d+): adaptive duty ([\d.]+)%", line)
         if found:
             adaptive.append((int(found.group(1)), float(found.group(2))))
+        found = re.match(r"^engine (\d+): skipped row decodes (\d+), column decodes (\d+)"
+                         r"(?:, Z-line decodes (\d+))?", line)
+        if found:
+            skips.append(found.groups())
+
+    # Z-line skips come from 3D frames only, and a run whose testbench does
+    # not count them says so rather than printing zero
+    for engine_id, rows, cols, lines in skips:
+        z_text = f"{lines} Z-line decodes" if lines is not None else "Z-line decodes not counted"
+        print(f"power: engine {engine_id} skipped {rows} row decodes, {cols} column decodes, {z_text}")
 
     print(f"simulation {seconds:.0f} s, log {log}")
     checked = re.search(r"^all checks passed", output, re.M) is not None
