@@ -7,7 +7,9 @@ delivers the information bits on a 32-bit AXI4-Stream output, or, for the
 frames of a profile with EXPORT set, the final decisions and reliabilities on
 a 256-bit soft output stream. The encoder
 has its own pair of streams, and an APB4 slave holds the registers, among
-them the profiles that both directions share. Q is the sample width, set by the
+them the profiles that both directions share. A profile selects one of three
+square product codes or the three-dimensional code described in its own
+section below. Q is the sample width, set by the
 LLR_WIDTH parameter. The parameters and their ranges are listed in the
 design chapter, and the CONFIG register reports them. The number rules of
 the decoding itself are in the decoding algorithm chapter.
@@ -108,7 +110,7 @@ algorithm chapter.
 ======  ======  ==============================================================
 bits    field   meaning
 ======  ======  ==============================================================
-4:0     HALF    half-iterations run
+4:0     HALF    half-iterations run (passes for a 3D frame)
 19:5    CORR    corrected bits
 20      FAIL    failure
 21      LENERR  the input frame had a length error
@@ -183,10 +185,13 @@ read zero and ignore writes.
 
 PSLVERR is high in the access phase, and the write changes nothing, for:
 
-* an address that no register below has, such as 0x034, 0x080 or offset
+* an address that no register below has, such as 0x038, 0x080 or offset
   0x28 of a profile
 * a write to a read-only register, or a write with any PSTRB bit low
 * a write to a profile register with a field out of the range given below
+* a write that would leave the staging copy of a profile with CODE = 3 and
+  either L over 5 or SROW or SCOL over 12, as described under
+  "Three-dimensional code" below
 
 A read with PSLVERR returns zero. A read of a write-only register returns
 zero without PSLVERR.
@@ -210,6 +215,8 @@ address     name           access  contents
 0x02C       SKIP_ROWS      RO      row decodes skipped, wholly shortened rows included
 0x030       SKIP_COLS      RO      column decodes skipped, wholly shortened columns
                                    included
+0x034       SKIP_Z         RO      Z-line decodes skipped, wholly shortened Z-lines
+                                   included
 0x040+4n    HIST[n]        RO      frames delivered with HALF = n + 1, n = 0 to 15
 0x100+64p   PROF[p].CTRL   RW      profile p, p = 0 to 7, fields below
 0x104+64p   PROF[p].SHORT  RW
@@ -219,9 +226,11 @@ address     name           access  contents
 
 Every counter and histogram bin is 32 bits, resets to 0 and stops at
 2^32 - 1. HIST[0] stays zero, because a frame runs at least two
-half-iterations. SKIP_ROWS and SKIP_COLS count the skipped words of every
-engine and every half-iteration, and skips of several engines in one cycle
-all count.
+half-iterations and a 3D frame at least three passes. SKIP_ROWS, SKIP_COLS
+and SKIP_Z count the skipped words of every engine and every half-iteration
+or pass, and skips of several engines in one cycle all count. The skipped
+X-lines of a 3D frame count in SKIP_ROWS, its Y-lines in SKIP_COLS and its
+Z-lines in SKIP_Z, which square frames leave unchanged.
 
 The STATUS bits show the state in the access cycle:
 
@@ -247,8 +256,9 @@ algorithm chapter:
 ======  ======  ========  ==================================================
 bits    field   reset     values
 ======  ======  ========  ==================================================
-1:0     CODE    0         0 (128,106), 1 (128,113), 2 (128,120), 3 rejected
-10:8    LIMIT   3         iteration limit L minus 1, so L is 1 to 8
+1:0     CODE    0         0 (128,106), 1 (128,113), 2 (128,120), 3 the 3D code
+10:8    LIMIT   3         iteration limit L minus 1, so L is 1 to 8 (1 to 5
+                          with CODE = 3)
 16      ET      1         early termination on
 17      EXPORT  0         the profile's frames leave on ``m_soft_axis``
 18      ADAPT   0         the profile's frames scale W by an adaptive coefficient
@@ -260,8 +270,10 @@ PROF[p].SHORT:
 ======  ======  ======  ======================================
 bits    field   reset   values
 ======  ======  ======  ======================================
-5:0     SROW    0       s_r, 0 to 48, larger values rejected
-21:16   SCOL    0       s_c, 0 to 48, larger values rejected
+5:0     SROW    0       s_r, 0 to 48, larger values rejected (s_y
+                        with CODE = 3, 0 to 12)
+21:16   SCOL    0       s_c, 0 to 48, larger values rejected (s_x
+                        with CODE = 3, 0 to 12)
 ======  ======  ======  ======================================
 
 PROF[p].ALPHA i holds alpha[4i+1] in bits 4:0, alpha[4i+2] in bits 12:8,
@@ -299,6 +311,99 @@ Reads of a profile register return its staging value, and frames never use
 the staging registers. A COMMIT write copies the staging registers of every
 profile whose bit is set into its active copy, and frames whose first beat
 is accepted from the next cycle on use the new copy.
+
+Three-dimensional code
+----------------------
+
+CODE = 3 selects a three-dimensional product code. Its frame is a cube of
+32 x 32 x 16 samples (x, y, z), so it fills the slot of a square frame. The
+lines in X (fixed y and z) and in Y (fixed x and z) are words of the extended
+BCH(32,26) code, and the lines in Z (fixed x and y) are words of the extended
+BCH(16,11) code. Every component corrects one error. The information sits at
+x and y below 26 and z below 11, which gives 7,436 information bits in a
+cube of 16,384.
+
+In a line of length n (32 or 16), position j from 0 to n-2 holds the
+coefficient of x^(n-2-j), and the polynomial of these positions is a multiple
+of the generator, x^5 + x^2 + 1 for X and Y and x^4 + x + 1 for Z.
+Position n-1 makes the line's parity even. The position of a sample within
+an X-line is x, within a Y-line y and within a Z-line z.
+
+Profile. With CODE = 3 the SCOL field is s_x, which shortens the positions
+x below s_x of every X-line, and SROW is s_y, which shortens the rows y
+below s_y of every plane. Both are 0 to 12, and Z is never shortened. L is 1
+to 5. The alpha, beta and skip threshold fields keep their meaning, with
+half-iteration h read as pass h.
+
+Each write is checked against the whole staging copy that it would leave. A
+write of CTRL with CODE = 3 and LIMIT over 4 is rejected, and so is one with
+CODE = 3 while the staged SROW or SCOL is over 12. A write of SHORT with
+SROW or SCOL over 12 is rejected while the staged CODE is 3. The staged
+value of the other register is used, never the active one. A rejected write
+returns PSLVERR and changes neither register. So software that turns a
+square profile with long shortening into a 3D one writes SHORT first and
+then CTRL, and one that turns a 3D profile back into a square one with long
+shortening writes CTRL first. For example, with SROW = SCOL = 40 staged, a
+write of CTRL with CODE = 3 is rejected, while a write of SHORT with 12 and
+12 followed by that CTRL write is accepted. Writes to other profiles never
+affect the check, and a COMMIT copies the staging registers as they are.
+
+Input. A 3D frame is sent plane by plane (z = 0 to 15), row by row within a
+plane (y = s_y to 31) and x fastest (x = s_x to 31), packed 32 samples a
+beat with no gap at row or plane ends. It expects
+N = (32 - s_x)(32 - s_y) x 16 samples in E = ceil(N / 32) beats, and the
+length-error rules of the input stream apply unchanged. For example, an
+unshortened 3D frame is 512 beats, and one with s_x = s_y = 12 has 6,400
+samples in 200 beats.
+
+Output. The information bits leave in the same order, planes z = 0 to 10,
+rows y = s_y to 25 and x = s_x to 25 fastest, packed 32 to a beat as for a
+square frame. A frame gives (26 - s_x)(26 - s_y) x 11 bits, or as many
+bytes on the soft output stream when its profile has EXPORT set. An
+unshortened 3D frame gives 7,436 bits in 233 beats, the last carrying 12 of
+them, and one with s_x = s_y = 12 gives 2,156 bits in 68 beats. The encoder
+takes a 3D frame's information bits in this output order and sends the
+coded cube in the input order above, with the length-error rules of a
+square frame.
+
+Status. An iteration of a 3D frame is three passes, X, Y and then Z, so
+pass h is an X pass when h mod 3 = 1, a Y pass when h mod 3 = 2 and a Z pass
+when h mod 3 = 0. HALF counts passes, 1 to 3L, and HIST[n] counts frames with
+HALF = n + 1 in the same way. With early termination off a frame stops at
+3L, and with it on it runs at least 3 passes. CORR counts the corrected bits
+over the whole cube, all 16,384 positions. The decoding algorithm chapter
+gives the stopping rule and FAIL of a 3D frame.
+
+Exported values. Pass h writes V with ``alpha[h+1]``, so R'_out of an
+exported 3D frame that stops after pass h is scaled by ``alpha[h+1]`` (by
+A(h) with ADAPT set). With early termination off only ``alpha[3L+1]``
+scales it, and with it on every one of ``alpha[4]`` to ``alpha[3L+1]`` can.
+Software that exports a 3D profile must set these alphas for that purpose.
+
+Skips. The skip rule and threshold are those of the square code, applied to
+the X-, Y- and Z-lines. A pass has 512 X-lines, 512 Y-lines or 1,024
+Z-lines. A Y-line at x below s_x, an X-line at y below s_y and a Z-line at
+either are shortened throughout and always skipped, and they count in
+SKIP_COLS, SKIP_ROWS and SKIP_Z as any other skip.
+
+Register header
+---------------
+
+The C header ``include/ekt_regs.h`` gives every address, field position and
+width, range and reset value of this chapter as a macro, and the register
+header test compares each with this chapter and with the RTL. Addresses are
+``EKT_REG_*`` (``EKT_REG_PROF_CTRL(p)`` and the like for the profiles),
+fields ``*_LSB`` and ``*_W``, and reset values ``*_RESET``. The 3D code adds
+these macros.
+
+=========================  =======  =============================================
+macro                      value    meaning
+=========================  =======  =============================================
+``EKT_REG_SKIP_Z``         0x034    address of SKIP_Z
+``EKT_PROF_CODE_3D``       3        CODE of the 3D code
+``EKT_PROF_3D_SHORT_MAX``  12       largest SROW and SCOL of a 3D profile
+``EKT_PROF_3D_LIMIT_MAX``  5        largest L of a 3D profile (LIMIT field 4)
+=========================  =======  =============================================
 
 Meeting requests
 ----------------
