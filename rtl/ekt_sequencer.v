@@ -2,12 +2,13 @@
 `include "ekt_defs.vh"
 
 // Two contexts each hold one DECODING frame. A free context takes the
-// oldest READY slot, and the sequencer issues one half-iteration at a time,
-// one tile word a cycle and one band every BAND_CYCLES, alternating between
-// the contexts so that one frame's drain hides behind the other's reads.
-// Every band leaves with its own record of context, half-iteration and
-// profile fields, and iteration control's verdict either frees the context
-// through eng_done or makes its next half-iteration ready.
+// oldest READY slot, and the sequencer issues one pass at a time, one tile
+// word a cycle and one band every BAND_CYCLES, alternating between the
+// contexts so that one frame's drain hides behind the other's reads. A square
+// frame alternates row and column passes, a 3D frame runs X, Y and Z passes,
+// and every band leaves with its own record of context, pass and profile
+// fields. Iteration control's verdict either frees the context through
+// eng_done or makes its next pass ready.
 module ekt_sequencer (
     clk,
     rst_n,
@@ -28,10 +29,12 @@ module ekt_sequencer (
     band_ctx,
     band_slot,
     band_half,
-    band_row,
+    band_pass,
+    band_cube,
     band_index,
     band_last,
-    band_code,
+    band_span,
+    band_comp,
     band_short,
     band_whole,
     band_thr,
@@ -60,10 +63,27 @@ module ekt_sequencer (
   localparam integer STATE_W = `EKT_SLOT_W;
   localparam integer SEQ_W = `EKT_SEQ_W;
   localparam integer HALF_W = `EKT_HALF_W;
+  localparam integer PASS_W = `EKT_PASS_W;
+  localparam integer COMP_W = `EKT_COMP_W;
+  localparam integer SHORT_W = `EKT_SHORT_W;
+  localparam integer LINE_W = `EKT_POS_W;
+  localparam integer LANE_W = $clog2(MPAR);
   localparam integer WAIT_W = $clog2(BAND_CYCLES);
-  localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
   localparam integer BAND_WAIT_VALUE = BAND_CYCLES - 1;
   localparam [WAIT_W-1:0] BAND_WAIT = BAND_WAIT_VALUE[WAIT_W-1:0];
+
+  // Last band index and last read count of each pass kind
+  localparam integer LAST_SQUARE_VALUE = TILES - 1;
+  localparam integer LAST_XY_VALUE = BANDS_XY - 1;
+  localparam integer LAST_Z_VALUE = BANDS_Z - 1;
+  localparam integer SPAN_XY_VALUE = TILES3 - 1;
+  localparam integer SPAN_Z_VALUE = `EKT_NZ - 1;
+  localparam [BAND_W-1:0] LAST_SQUARE = LAST_SQUARE_VALUE[BAND_W-1:0];
+  localparam [BAND_W-1:0] LAST_XY = LAST_XY_VALUE[BAND_W-1:0];
+  localparam [BAND_W-1:0] LAST_Z = LAST_Z_VALUE[BAND_W-1:0];
+  localparam [TILE_W-1:0] SPAN_SQUARE = LAST_SQUARE_VALUE[TILE_W-1:0];
+  localparam [TILE_W-1:0] SPAN_XY = SPAN_XY_VALUE[TILE_W-1:0];
+  localparam [TILE_W-1:0] SPAN_Z = SPAN_Z_VALUE[TILE_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -86,12 +106,14 @@ module ekt_sequencer (
   output wire band_ctx;
   output wire [SLOT_IDX_W-1:0] band_slot;
   output wire [HALF_W-1:0] band_half;
-  output wire band_row;
-  output wire [TILE_W-1:0] band_index;
+  output wire [PASS_W-1:0] band_pass;
+  output wire band_cube;
+  output wire [BAND_W-1:0] band_index;
   output wire band_last;
-  output wire [`EKT_CODE_W-1:0] band_code;
-  output wire [`EKT_SHORT_W-1:0] band_short;
-  output wire [`EKT_SHORT_W-1:0] band_whole;
+  output wire [TILE_W-1:0] band_span;
+  output wire [COMP_W-1:0] band_comp;
+  output wire [SHORT_W-1:0] band_short;
+  output wire [MPAR-1:0] band_whole;
   output wire [THR_W-1:0] band_thr;
   output wire [BETA_W-1:0] band_beta;
   output wire [SEQ_W-1:0] band_seq;
@@ -113,6 +135,8 @@ module ekt_sequencer (
   reg  [           1:0] ctx_ready_reg;
   reg  [SLOT_IDX_W-1:0] ctx_slot_reg   [      0:1];
   reg  [    HALF_W-1:0] ctx_half_reg   [      0:1];
+  reg  [    PASS_W-1:0] ctx_pass_reg   [      0:1];
+  reg  [           1:0] ctx_cube_reg;
 
   // Oldest READY slot
   wire [     NSLOT-1:0] slot_ready;
@@ -165,11 +189,17 @@ module ekt_sequencer (
   assign take_ctx  = ctx_active_reg[0];
   assign take_now  = rst_n && (|slot_oldest) && !(&ctx_active_reg);
 
+  wire [`EKT_CODE_W-1:0] take_code;
+  wire                   take_cube;
+
+  assign take_code = slot_desc[take_slot*DESC_W+DS_PROFILE_LSB+PF_CODE_LSB+:`EKT_CODE_W];
+  assign take_cube = (take_code == `EKT_CODE_3D);
+
   // Issue arbitration
   reg               issuing_reg;
   reg               issue_ctx_reg;
   reg               last_ctx_reg;
-  reg  [TILE_W-1:0] next_band_reg;
+  reg  [BAND_W-1:0] next_band_reg;
   reg  [WAIT_W-1:0] band_wait_reg;
   wire              slot_open;
   wire              other_ready;
@@ -177,7 +207,7 @@ module ekt_sequencer (
   wire              new_half;
   wire              start_now;
   wire              start_ctx;
-  wire [TILE_W-1:0] start_index;
+  wire [BAND_W-1:0] start_index;
 
   assign slot_open   = (band_wait_reg == {WAIT_W{1'b0}});
   assign other_ready = ctx_ready_reg[!last_ctx_reg];
@@ -185,32 +215,88 @@ module ekt_sequencer (
   assign new_half    = slot_open && !issuing_reg && (|ctx_ready_reg);
   assign start_now   = slot_open && (issuing_reg || (|ctx_ready_reg));
   assign start_ctx   = issuing_reg ? issue_ctx_reg : pick_ctx;
-  assign start_index = issuing_reg ? next_band_reg : {TILE_W{1'b0}};
+  assign start_index = issuing_reg ? next_band_reg : {BAND_W{1'b0}};
 
   // Profile fields of the starting band
   wire [SLOT_IDX_W-1:0] start_slot;
   wire [    HALF_W-1:0] start_half;
   wire [    DESC_W-1:0] start_desc;
   wire [           3:0] beta_entry;
-  wire                  start_row;
+  wire [    PASS_W-1:0] start_pass;
+  wire                  start_cube;
+  wire [    BAND_W-1:0] start_last_index;
+  wire [    TILE_W-1:0] start_span;
+  wire [    COMP_W-1:0] start_comp;
+  wire [   SHORT_W-1:0] short_rows;
+  wire [   SHORT_W-1:0] short_cols;
+  wire [   SHORT_W-1:0] start_short;
 
   assign start_slot = ctx_slot_reg[start_ctx];
   assign start_half = ctx_half_reg[start_ctx];
   assign start_desc = slot_desc[start_slot*DESC_W+:DESC_W];
-  assign start_row  = start_half[0];
+  assign start_pass = ctx_pass_reg[start_ctx];
+  assign start_cube = ctx_cube_reg[start_ctx];
 
   assign beta_entry = start_half[3:0] - 4'd1;
+
+  // Pass shape
+  assign start_last_index = !start_cube ? LAST_SQUARE
+      : (start_pass == `EKT_PASS_Z) ? LAST_Z : LAST_XY;
+  assign start_span = !start_cube ? SPAN_SQUARE : (start_pass == `EKT_PASS_Z) ? SPAN_Z : SPAN_XY;
+  assign start_comp = !start_cube ? {1'b0, start_desc[DS_PROFILE_LSB+PF_CODE_LSB+:`EKT_CODE_W]}
+      : (start_pass == `EKT_PASS_Z) ? `EKT_COMP_Z : `EKT_COMP_X;
+
+  // Shortening: rows and X lines lose s_c (s_x) leading positions, columns
+  // and Y lines s_r (s_y), and Z lines none
+  assign short_rows = start_desc[DS_PROFILE_LSB+PF_SROW_LSB+:SHORT_W];
+  assign short_cols = start_desc[DS_PROFILE_LSB+PF_SCOL_LSB+:SHORT_W];
+  assign start_short = (start_pass == `EKT_PASS_ROW) ? short_cols
+      : (start_pass == `EKT_PASS_COL) ? short_rows : {SHORT_W{1'b0}};
+
+  // Lines shortened throughout. A row band or X band is shortened by the
+  // leading rows, a column band or Y band by the leading columns, and a Z
+  // band's line (x, y) by either.
+  wire [MPAR-1:0] start_whole;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_whole
+      localparam integer LANE = lane;
+      wire [LINE_W-1:0] line_square;
+      wire [LINE_W-1:0] line_cube;
+      wire [LINE_W-1:0] line;
+      wire [LINE_W-1:0] line_z_row;
+      wire              whole_z;
+
+      assign line_square = {start_index[TILE_W-1:0], LANE[LANE_W-1:0]};
+      assign line_cube = {
+        {(LINE_W - TILE3_W - LANE_W) {1'b0}}, start_index[TILE3_W-1:0], LANE[LANE_W-1:0]
+      };
+      assign line = start_cube ? line_cube : line_square;
+      assign line_z_row = {
+        {(LINE_W - TILE3_W - LANE_W) {1'b0}},
+        start_index[TILE3_W+:TILE3_W],
+        start_index[2*TILE3_W+:LANE_W]
+      };
+      assign whole_z = ({1'b0, line} < {2'b00, short_cols})
+          || ({1'b0, line_z_row} < {2'b00, short_rows});
+      assign start_whole[lane] = (start_pass == `EKT_PASS_ROW) ? ({1'b0, line} < {2'b00, short_rows})
+          : (start_pass == `EKT_PASS_COL) ? ({1'b0, line} < {2'b00, short_cols}) : whole_z;
+    end
+  endgenerate
 
   reg                    band_start_reg;
   reg                    band_ctx_reg;
   reg [  SLOT_IDX_W-1:0] band_slot_reg;
   reg [      HALF_W-1:0] band_half_reg;
-  reg                    band_row_reg;
-  reg [      TILE_W-1:0] band_index_reg;
+  reg [      PASS_W-1:0] band_pass_reg;
+  reg                    band_cube_reg;
+  reg [      BAND_W-1:0] band_index_reg;
   reg                    band_last_reg;
-  reg [ `EKT_CODE_W-1:0] band_code_reg;
-  reg [`EKT_SHORT_W-1:0] band_short_reg;
-  reg [`EKT_SHORT_W-1:0] band_whole_reg;
+  reg [      TILE_W-1:0] band_span_reg;
+  reg [      COMP_W-1:0] band_comp_reg;
+  reg [     SHORT_W-1:0] band_short_reg;
+  reg [        MPAR-1:0] band_whole_reg;
   reg [       THR_W-1:0] band_thr_reg;
   reg [      BETA_W-1:0] band_beta_reg;
   reg [       SEQ_W-1:0] band_seq_reg;
@@ -225,7 +311,7 @@ module ekt_sequencer (
       issuing_reg    <= 1'b0;
       issue_ctx_reg  <= 1'b0;
       last_ctx_reg   <= 1'b1;
-      next_band_reg  <= {TILE_W{1'b0}};
+      next_band_reg  <= {BAND_W{1'b0}};
       band_wait_reg  <= {WAIT_W{1'b0}};
       band_start_reg <= 1'b0;
       read_valid_reg <= 1'b0;
@@ -233,7 +319,7 @@ module ekt_sequencer (
     end else begin
       band_start_reg <= start_now;
       if (start_now) begin
-        issuing_reg    <= (start_index != LAST_TILE);
+        issuing_reg    <= (start_index != start_last_index);
         issue_ctx_reg  <= start_ctx;
         next_band_reg  <= start_index + 1'b1;
         band_wait_reg  <= BAND_WAIT;
@@ -246,7 +332,7 @@ module ekt_sequencer (
         if (!slot_open) begin
           band_wait_reg <= band_wait_reg - 1'b1;
         end
-        if (read_valid_reg && (read_word_reg != LAST_TILE)) begin
+        if (read_valid_reg && (read_word_reg != band_span_reg)) begin
           read_word_reg <= read_word_reg + 1'b1;
         end else begin
           read_valid_reg <= 1'b0;
@@ -261,14 +347,14 @@ module ekt_sequencer (
       band_ctx_reg <= start_ctx;
       band_slot_reg <= start_slot;
       band_half_reg <= start_half;
-      band_row_reg <= start_row;
+      band_pass_reg <= start_pass;
+      band_cube_reg <= start_cube;
       band_index_reg <= start_index;
-      band_last_reg <= (start_index == LAST_TILE);
-      band_code_reg <= start_desc[DS_PROFILE_LSB+PF_CODE_LSB+:`EKT_CODE_W];
-      band_short_reg <= start_row ? start_desc[DS_PROFILE_LSB+PF_SCOL_LSB+:`EKT_SHORT_W]
-                                  : start_desc[DS_PROFILE_LSB+PF_SROW_LSB+:`EKT_SHORT_W];
-      band_whole_reg <= start_row ? start_desc[DS_PROFILE_LSB+PF_SROW_LSB+:`EKT_SHORT_W]
-                                  : start_desc[DS_PROFILE_LSB+PF_SCOL_LSB+:`EKT_SHORT_W];
+      band_last_reg <= (start_index == start_last_index);
+      band_span_reg <= start_span;
+      band_comp_reg <= start_comp;
+      band_short_reg <= start_short;
+      band_whole_reg <= start_whole;
       band_thr_reg <= start_desc[DS_PROFILE_LSB+PF_THR_LSB+:THR_W];
       band_beta_reg <= start_desc[DS_PROFILE_LSB+PF_BETA_LSB+beta_entry*BETA_W+:BETA_W];
       band_seq_reg <= start_desc[DS_SEQ_LSB+:SEQ_W];
@@ -277,6 +363,20 @@ module ekt_sequencer (
       band_et_reg <= start_desc[DS_PROFILE_LSB+PF_ET_BIT];
     end
   end
+
+  // Pass order: rows and columns alternate, X, Y and Z rotate
+  wire [PASS_W-1:0] next_pass[0:1];
+
+  genvar ctx_index;
+  generate
+    for (ctx_index = 0; ctx_index < 2; ctx_index = ctx_index + 1) begin : g_next_pass
+      assign next_pass[ctx_index] = (ctx_pass_reg[ctx_index] == `EKT_PASS_ROW) ?
+          `EKT_PASS_COL
+          : (ctx_cube_reg[ctx_index] && (ctx_pass_reg[ctx_index] == `EKT_PASS_COL)) ?
+          `EKT_PASS_Z
+          : `EKT_PASS_ROW;
+    end
+  endgenerate
 
   // Context updates
   reg                      done_reg;
@@ -296,7 +396,9 @@ module ekt_sequencer (
       for (c = 0; c < 2; c = c + 1) begin
         ctx_slot_reg[c] <= {SLOT_IDX_W{1'b0}};
         ctx_half_reg[c] <= {HALF_W{1'b0}};
+        ctx_pass_reg[c] <= `EKT_PASS_ROW;
       end
+      ctx_cube_reg <= 2'b00;
     end else begin
       done_reg <= dec_valid && dec_stop;
       if (take_now) begin
@@ -304,6 +406,8 @@ module ekt_sequencer (
         ctx_ready_reg[take_ctx]  <= 1'b1;
         ctx_slot_reg[take_ctx]   <= take_slot;
         ctx_half_reg[take_ctx]   <= {{(HALF_W - 1) {1'b0}}, 1'b1};
+        ctx_pass_reg[take_ctx]   <= `EKT_PASS_ROW;
+        ctx_cube_reg[take_ctx]   <= take_cube;
       end
       if (new_half) begin
         ctx_ready_reg[start_ctx] <= 1'b0;
@@ -317,17 +421,29 @@ module ekt_sequencer (
         end else begin
           ctx_ready_reg[dec_ctx] <= 1'b1;
           ctx_half_reg[dec_ctx]  <= dec_half + 1'b1;
+          ctx_pass_reg[dec_ctx]  <= next_pass[dec_ctx];
         end
       end
     end
   end
+
+  // Read address of the band's current read
+  ekt_band_addr #(
+      .MPAR     (MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_band_addr (
+      .pass (band_pass_reg),
+      .cube (band_cube_reg),
+      .index(band_index_reg),
+      .word (read_word_reg),
+      .addr (eng_rd_addr)
+  );
 
   assign eng_take = take_now;
   assign eng_take_ctx = take_ctx;
   assign eng_take_slot = take_slot;
   assign eng_rd_en = read_valid_reg;
   assign eng_rd_slot = band_slot_reg;
-  assign eng_rd_addr   = band_row_reg ? {band_index_reg, read_word_reg} : {read_word_reg, band_index_reg};
   assign eng_done = done_reg;
   assign eng_done_slot = done_slot_reg;
   assign eng_done_half = done_half_reg;
@@ -338,10 +454,12 @@ module ekt_sequencer (
   assign band_ctx = band_ctx_reg;
   assign band_slot = band_slot_reg;
   assign band_half = band_half_reg;
-  assign band_row = band_row_reg;
+  assign band_pass = band_pass_reg;
+  assign band_cube = band_cube_reg;
   assign band_index = band_index_reg;
   assign band_last = band_last_reg;
-  assign band_code = band_code_reg;
+  assign band_span = band_span_reg;
+  assign band_comp = band_comp_reg;
   assign band_short = band_short_reg;
   assign band_whole = band_whole_reg;
   assign band_thr = band_thr_reg;
@@ -351,7 +469,7 @@ module ekt_sequencer (
   assign band_limit = band_limit_reg;
   assign band_et = band_et_reg;
   assign read_first = read_valid_reg && (read_word_reg == {TILE_W{1'b0}});
-  assign read_last = read_valid_reg && (read_word_reg == LAST_TILE);
+  assign read_last = read_valid_reg && (read_word_reg == band_span_reg);
   assign read_word = read_word_reg;
 
 endmodule
