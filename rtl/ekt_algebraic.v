@@ -4,14 +4,16 @@
 // and the roots of a quadratic or cubic locator come from solution tables
 // indexed by log c instead of a Chien search. Pattern 0 is issued from the
 // inputs in the start cycle, and every result comes out of four register
-// stages.
+// stages. The lines of the three-dimensional code (t = 1 over GF(2^5) or
+// GF(2^4)) take the square code's t = 1 path, with their S1 terms at the
+// start and their own log table for the one root.
 `include "ekt_defs.vh"
 
 module ekt_algebraic (
     clk,
     rst_n,
     start,
-    code,
+    comp,
     shortening,
     syn_s1,
     syn_s3,
@@ -33,10 +35,15 @@ module ekt_algebraic (
   localparam integer POS_W = `EKT_POS_W;
   localparam integer SYN_W = 3 * GF_W;
   localparam integer STAGES = 4;
-  localparam integer FIELD_W = `EKT_PAT_W + `EKT_CODE_W + `EKT_SHORT_W;
+  localparam integer COMP_W = `EKT_COMP_W;
+  localparam integer FIELD_W = `EKT_PAT_W + COMP_W + `EKT_SHORT_W;
   localparam integer FD_SHORT_LSB = 0;
-  localparam integer FD_CODE_LSB = `EKT_SHORT_W;
-  localparam integer FD_PAT_LSB = `EKT_SHORT_W + `EKT_CODE_W;
+  localparam integer FD_COMP_LSB = `EKT_SHORT_W;
+  localparam integer FD_PAT_LSB = `EKT_SHORT_W + COMP_W;
+  localparam integer GFX_W = `EKT_GF3_W;
+  localparam integer GFZ_W = `EKT_GFZ_W;
+  localparam integer LAST_X = `EKT_N3 - 2;
+  localparam integer LAST_Z = `EKT_NZ - 2;
 
   // Syndrome flags
   localparam integer FLAGS_W = 5;
@@ -57,7 +64,7 @@ module ekt_algebraic (
   input wire clk;
   input wire rst_n;
   input wire start;
-  input wire [`EKT_CODE_W-1:0] code;
+  input wire [COMP_W-1:0] comp;
   input wire [`EKT_SHORT_W-1:0] shortening;
   input wire [GF_W-1:0] syn_s1;
   input wire [GF_W-1:0] syn_s3;
@@ -102,7 +109,7 @@ module ekt_algebraic (
   // Pattern sequencer
   reg                         active_reg;
   reg [       `EKT_PAT_W-1:0] count_reg;
-  reg [      `EKT_CODE_W-1:0] cap_code_reg;
+  reg [           COMP_W-1:0] cap_comp_reg;
   reg [     `EKT_SHORT_W-1:0] cap_short_reg;
   reg [            SYN_W-1:0] cap_syn_reg;
   reg [`EKT_NLEAST*SYN_W-1:0] cap_term_reg;
@@ -129,16 +136,34 @@ module ekt_algebraic (
   genvar p;
   generate
     for (p = 0; p < `EKT_NLEAST; p = p + 1) begin : g_least
+      wire [SYN_W-1:0] term_square;
+      wire [GFX_W-1:0] term_x;
+      wire [GFZ_W-1:0] term_z;
+
       ekt_gf_position_rom u_position_rom (
           .position(least_pos[p*POS_W+:POS_W]),
-          .pow_bits(least_term[p*SYN_W+:SYN_W])
+          .pow_bits(term_square)
       );
+
+      ekt_gf5_position_rom u_position_x_rom (
+          .position(least_pos[p*POS_W+:GFX_W]),
+          .s1_term (term_x)
+      );
+
+      ekt_gf4_position_rom u_position_z_rom (
+          .position(least_pos[p*POS_W+:GFZ_W]),
+          .s1_term (term_z)
+      );
+
+      assign least_term[p*SYN_W+:SYN_W] =
+          (comp == `EKT_COMP_X) ? {{(SYN_W - GFX_W) {1'b0}}, term_x} :
+          (comp == `EKT_COMP_Z) ? {{(SYN_W - GFZ_W) {1'b0}}, term_z} : term_square;
     end
   endgenerate
 
   always @(posedge clk) begin
     if (start) begin
-      cap_code_reg  <= code;
+      cap_comp_reg  <= comp;
       cap_short_reg <= shortening;
       cap_syn_reg   <= {syn_s5, syn_s3, syn_s1};
       cap_term_reg  <= least_term;
@@ -148,12 +173,12 @@ module ekt_algebraic (
   // Pattern 0 flips nothing, so it is issued straight from the inputs
   wire                    issue_valid;
   wire [  `EKT_PAT_W-1:0] issue_pattern;
-  wire [ `EKT_CODE_W-1:0] issue_code;
+  wire [      COMP_W-1:0] issue_comp;
   wire [`EKT_SHORT_W-1:0] issue_short;
 
   assign issue_valid   = start || active_reg;
   assign issue_pattern = start ? {`EKT_PAT_W{1'b0}} : count_reg;
-  assign issue_code    = start ? code : cap_code_reg;
+  assign issue_comp    = start ? comp : cap_comp_reg;
   assign issue_short   = start ? shortening : cap_short_reg;
 
   // Pattern fields down the pipeline
@@ -170,7 +195,7 @@ module ekt_algebraic (
   end
 
   always @(posedge clk) begin
-    field_reg[1] <= {issue_pattern, issue_code, issue_short};
+    field_reg[1] <= {issue_pattern, issue_comp, issue_short};
     for (stage = 2; stage <= STAGES; stage = stage + 1) begin
       field_reg[stage] <= field_reg[stage-1];
     end
@@ -266,7 +291,7 @@ module ekt_algebraic (
 
   ekt_gf_inv u_inv (
       .clk        (clk),
-      .in_value   ((issue_code == `EKT_CODE_T2) ? z_s1 : delta),
+      .in_value   ((issue_comp == `EKT_COMP_T2) ? z_s1 : delta),
       .out_inverse(inverse)
   );
 
@@ -282,18 +307,18 @@ module ekt_algebraic (
   end
 
   // sigma2 and sigma3
-  wire [`EKT_CODE_W-1:0] code1;
-  wire [       GF_W-1:0] sigma2;
-  wire [       GF_W-1:0] s1_sigma2;
-  reg  [       GF_W-1:0] sigma1_2_reg;
-  reg  [       GF_W-1:0] sigma2_2_reg;
-  reg  [       GF_W-1:0] sigma3_2_reg;
-  reg  [    FLAGS_W-1:0] flags2_reg;
+  wire [ COMP_W-1:0] comp1;
+  wire [   GF_W-1:0] sigma2;
+  wire [   GF_W-1:0] s1_sigma2;
+  reg  [   GF_W-1:0] sigma1_2_reg;
+  reg  [   GF_W-1:0] sigma2_2_reg;
+  reg  [   GF_W-1:0] sigma3_2_reg;
+  reg  [FLAGS_W-1:0] flags2_reg;
 
-  assign code1 = field_reg[1][FD_CODE_LSB+:`EKT_CODE_W];
+  assign comp1 = field_reg[1][FD_COMP_LSB+:COMP_W];
 
   ekt_gf_mul u_mul_sigma2 (
-      .a      ((code1 == `EKT_CODE_T2) ? delta1_reg : numer1_reg),
+      .a      ((comp1 == `EKT_COMP_T2) ? delta1_reg : numer1_reg),
       .b      (inverse),
       .product(sigma2)
   );
@@ -312,15 +337,15 @@ module ekt_algebraic (
   end
 
   // Locator kind and normalization
-  wire [`EKT_CODE_W-1:0] code2;
-  reg  [     MODE_W-1:0] mode_next;
-  wire                   s1_zero;
-  wire                   s3_zero;
-  wire                   s5_zero;
-  wire                   s5_match;
-  wire                   delta_zero;
+  wire [COMP_W-1:0] comp2;
+  reg  [MODE_W-1:0] mode_next;
+  wire              s1_zero;
+  wire              s3_zero;
+  wire              s5_zero;
+  wire              s5_match;
+  wire              delta_zero;
 
-  assign code2      = field_reg[2][FD_CODE_LSB+:`EKT_CODE_W];
+  assign comp2      = field_reg[2][FD_COMP_LSB+:COMP_W];
   assign s1_zero    = flags2_reg[FL_S1_ZERO];
   assign s3_zero    = flags2_reg[FL_S3_ZERO];
   assign s5_zero    = flags2_reg[FL_S5_ZERO];
@@ -329,18 +354,18 @@ module ekt_algebraic (
 
   always @(*) begin
     mode_next = MODE_FAIL;
-    case (code2)
-      `EKT_CODE_T1: begin
+    case (comp2)
+      `EKT_COMP_T1, `EKT_COMP_X, `EKT_COMP_Z: begin
         mode_next = s1_zero ? MODE_NONE : MODE_SINGLE;
       end
-      `EKT_CODE_T2: begin
+      `EKT_COMP_T2: begin
         if (s1_zero) begin
           mode_next = s3_zero ? MODE_NONE : MODE_FAIL;
         end else begin
           mode_next = delta_zero ? MODE_SINGLE : MODE_QUAD;
         end
       end
-      `EKT_CODE_T3: begin
+      `EKT_COMP_T3: begin
         if (delta_zero) begin
           if (s1_zero && s3_zero && s5_zero) begin
             mode_next = MODE_NONE;
@@ -390,6 +415,31 @@ module ekt_algebraic (
 
   assign divisor  = is_cubic ? cubic_p32 : s1sq;
   assign dividend = is_cubic ? s1_s2 ^ sigma3_2_reg : sigma2_2_reg;
+
+  // Position of the one root of a small field, n - 2 - log S1
+  wire [GFX_W-1:0] log_x;
+  wire [GFZ_W-1:0] log_z;
+  reg              small3_reg;
+  reg  [POS_W-1:0] small_pos3_reg;
+
+  ekt_gf5_log_rom u_log_x (
+      .element  (sigma1_2_reg[GFX_W-1:0]),
+      .log_value(log_x)
+  );
+
+  ekt_gf4_log_rom u_log_z (
+      .element  (sigma1_2_reg[GFZ_W-1:0]),
+      .log_value(log_z)
+  );
+
+  always @(posedge clk) begin
+    small3_reg <= (comp2 == `EKT_COMP_X) || (comp2 == `EKT_COMP_Z);
+    if (comp2 == `EKT_COMP_Z) begin
+      small_pos3_reg <= LAST_Z[POS_W-1:0] - {{(POS_W - GFZ_W) {1'b0}}, log_z};
+    end else begin
+      small_pos3_reg <= LAST_X[POS_W-1:0] - {{(POS_W - GFX_W) {1'b0}}, log_x};
+    end
+  end
 
   // log c modulo 127
   wire [  GF_W-1:0] log_divisor;
@@ -471,6 +521,7 @@ module ekt_algebraic (
 
   // Locators, then positions
   wire [ 3*GF_W-1:0] locators;
+  wire [3*POS_W-1:0] rom_positions;
   wire [3*POS_W-1:0] positions;
 
   genvar r;
@@ -488,10 +539,12 @@ module ekt_algebraic (
 
       ekt_gf_locator_rom u_locator_rom (
           .locator (locators[r*GF_W+:GF_W]),
-          .position(positions[r*POS_W+:POS_W])
+          .position(rom_positions[r*POS_W+:POS_W])
       );
     end
   endgenerate
+
+  assign positions = small3_reg ? {rom_positions[POS_W+:2*POS_W], small_pos3_reg} : rom_positions;
 
   // Shortened roots and the result
   wire [`EKT_SHORT_W-1:0] short3;

@@ -4,7 +4,9 @@
 // position, or from beta where none does, and V is W scaled by the effective
 // coefficient A/128, rounded half up and saturated. The band's changed and
 // codeword flags come with its last word, and for an adaptive band every word
-// also carries its |W| sum and beta count.
+// also carries its |W| sum and beta count. Only the samples set in emit_mask
+// count, and the band ends with the word that holds position n-1 of the
+// band's component.
 `include "ekt_defs.vh"
 
 module ekt_emit (
@@ -12,6 +14,7 @@ module ekt_emit (
     rst_n,
     clk_gated,
     emit_valid,
+    emit_mask,
     emit_rp,
     emit_dold,
     gate_en,
@@ -19,6 +22,7 @@ module ekt_emit (
     result_mask,
     result_pick,
     result_delta,
+    result_comp,
     result_shortening,
     result_coef,
     result_adapt,
@@ -50,6 +54,10 @@ module ekt_emit (
   localparam integer PROD_W = COEF_W + ABS_W;
   localparam integer SCALED_W = PROD_W - SHIFT;
   localparam integer STAGES = 4;
+  localparam integer COMP_W = `EKT_COMP_W;
+  localparam integer LAST_WORD = TILES - 1;
+  localparam integer LAST_WORD_X = `EKT_N3 / MPAR - 1;
+  localparam integer LAST_WORD_Z = `EKT_NZ / MPAR - 1;
   localparam [PROD_W-1:0] ROUND_HALF = 1 << (SHIFT - 1);
   localparam [SCALED_W-1:0] VMAX_WIDE = {{(SCALED_W - Q) {1'b0}}, {Q{1'b1}}};
   localparam [V_W-1:0] VMAX_V = {1'b0, {Q{1'b1}}};
@@ -58,6 +66,7 @@ module ekt_emit (
   input wire rst_n;
   input wire clk_gated;
   input wire emit_valid;
+  input wire [MPAR-1:0] emit_mask;
   input wire [MPAR*RP_W-1:0] emit_rp;
   input wire [MPAR-1:0] emit_dold;
   output wire gate_en;
@@ -65,6 +74,7 @@ module ekt_emit (
   input wire [2*N-1:0] result_mask;
   input wire [2*2*N-1:0] result_pick;
   input wire [2*NCOMP*MET_W-1:0] result_delta;
+  input wire [2*COMP_W-1:0] result_comp;
   input wire [2*`EKT_SHORT_W-1:0] result_shortening;
   input wire [2*COEF_W-1:0] result_coef;
   input wire [1:0] result_adapt;
@@ -80,38 +90,56 @@ module ekt_emit (
   output wire out_codeword;
   output wire out_changed;
 
-  // Word count and stage flags, ungated
-  reg [TILE_W-1:0] count_reg;
+  // Word base and stage flags, ungated. The base of a word's positions moves
+  // on by m after a word whose last sample is valid. The band's last word is
+  // known in stage 0, where the select result of the band is in place, and a
+  // band may start in the next cycle.
+  reg [TILE_W-1:0] base_next_reg;
   reg [TILE_W-1:0] word_reg;
+  reg band_open_reg;
   reg read_sel_reg;
   reg [STAGES:0] stage_valid_reg;
   reg [STAGES:0] stage_first_reg;
-  reg [STAGES:0] stage_last_reg;
+  reg [STAGES:1] stage_last_reg;
+  reg [MPAR-1:0] valid0_reg;
+  wire [COMP_W-1:0] comp;
+  wire [TILE_W-1:0] last_word;
+  wire word_last;
   wire in_first;
-  wire in_last;
+  wire [TILE_W-1:0] in_word;
 
-  assign in_first = emit_valid && (count_reg == {TILE_W{1'b0}});
-  assign in_last  = emit_valid && (count_reg == {TILE_W{1'b1}});
+  assign comp = result_comp[read_sel_reg*COMP_W+:COMP_W];
+  assign last_word = (comp == `EKT_COMP_X) ? LAST_WORD_X[TILE_W-1:0] :
+      (comp == `EKT_COMP_Z) ? LAST_WORD_Z[TILE_W-1:0] : LAST_WORD[TILE_W-1:0];
+  assign word_last = stage_valid_reg[0] && valid0_reg[MPAR-1] && (word_reg == last_word);
+  assign in_first = emit_valid && (!band_open_reg || word_last);
+  assign in_word = in_first ? {TILE_W{1'b0}} : base_next_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      count_reg <= {TILE_W{1'b0}};
+      base_next_reg <= {TILE_W{1'b0}};
       word_reg <= {TILE_W{1'b0}};
+      band_open_reg <= 1'b0;
       read_sel_reg <= 1'b0;
+      valid0_reg <= {MPAR{1'b0}};
       stage_valid_reg <= {(STAGES + 1) {1'b0}};
       stage_first_reg <= {(STAGES + 1) {1'b0}};
-      stage_last_reg <= {(STAGES + 1) {1'b0}};
+      stage_last_reg <= {STAGES{1'b0}};
     end else begin
       if (emit_valid) begin
-        count_reg <= count_reg + 1'b1;
-        word_reg  <= count_reg;
+        base_next_reg <= in_word + {{(TILE_W - 1) {1'b0}}, emit_mask[MPAR-1]};
+        word_reg <= in_word;
+        valid0_reg <= emit_mask;
+        band_open_reg <= 1'b1;
+      end else if (word_last) begin
+        band_open_reg <= 1'b0;
       end
-      if (stage_valid_reg[0] && stage_last_reg[0]) begin
+      if (word_last) begin
         read_sel_reg <= ~read_sel_reg;
       end
       stage_valid_reg <= {stage_valid_reg[STAGES-1:0], emit_valid};
       stage_first_reg <= {stage_first_reg[STAGES-1:0], in_first};
-      stage_last_reg  <= {stage_last_reg[STAGES-1:0], in_last};
+      stage_last_reg  <= {stage_last_reg[STAGES-1:1], word_last};
     end
   end
 
@@ -162,8 +190,8 @@ module ekt_emit (
       pick = pick_slice[2*i+:2];
       decision[i] = rp_reg[i*RP_W+RP_W-1] ^ (has & mask_slice[i]);
       shortened[i] = position < {1'b0, shortening};
-      competitor[i] = adapt & has & ~shortened[i] & (pick != 2'd0);
-      beta_count[i] = adapt & has & ~shortened[i] & (pick == 2'd0);
+      competitor[i] = adapt & has & valid0_reg[i] & ~shortened[i] & (pick != 2'd0);
+      beta_count[i] = adapt & has & valid0_reg[i] & ~shortened[i] & (pick == 2'd0);
       if (!has) begin
         term = {W_W{1'b0}};
       end else if (pick == 2'd0) begin
@@ -191,6 +219,7 @@ module ekt_emit (
   reg [MPAR-1:0] competitor1_reg;
   reg [MPAR-1:0] beta_count1_reg;
   reg [MPAR-1:0] dold1_reg;
+  reg [MPAR-1:0] valid1_reg;
   reg has1_reg;
   reg [COEF_W-1:0] coef1_reg;
 
@@ -203,6 +232,7 @@ module ekt_emit (
       competitor1_reg <= competitor;
       beta_count1_reg <= beta_count;
       dold1_reg <= dold0_reg;
+      valid1_reg <= valid0_reg;
       has1_reg <= has;
       coef1_reg <= result_coef[read_sel_reg*COEF_W+:COEF_W];
     end
@@ -233,6 +263,7 @@ module ekt_emit (
   reg [MPAR-1:0] competitor2_reg;
   reg [MPAR-1:0] beta_count2_reg;
   reg [MPAR-1:0] dold2_reg;
+  reg [MPAR-1:0] valid2_reg;
   reg has2_reg;
   reg [COEF_W-1:0] coef2_reg;
 
@@ -245,6 +276,7 @@ module ekt_emit (
       competitor2_reg <= competitor1_reg;
       beta_count2_reg <= beta_count1_reg;
       dold2_reg <= dold1_reg;
+      valid2_reg <= valid1_reg;
       has2_reg <= has1_reg;
       coef2_reg <= coef1_reg;
     end
@@ -282,6 +314,7 @@ module ekt_emit (
   reg [MPAR-1:0] decision3_reg;
   reg [MPAR-1:0] shortened3_reg;
   reg [MPAR-1:0] dold3_reg;
+  reg [MPAR-1:0] valid3_reg;
   reg has3_reg;
   reg [LANE_SUM_W-1:0] wsum3_reg;
   reg [LANE_CNT_W-1:0] bcount3_reg;
@@ -293,6 +326,7 @@ module ekt_emit (
       decision3_reg <= decision2_reg;
       shortened3_reg <= shortened2_reg;
       dold3_reg <= dold2_reg;
+      valid3_reg <= valid2_reg;
       has3_reg <= has2_reg;
       wsum3_reg <= wsum_next;
       bcount3_reg <= bcount_next;
@@ -336,7 +370,7 @@ module ekt_emit (
       wsum4_reg <= wsum3_reg;
       bcount4_reg <= bcount3_reg;
       codeword_reg <= has3_reg;
-      changed_reg <= (changed_reg & ~stage_first_reg[3]) | (d_next != dold3_reg);
+      changed_reg <= (changed_reg & ~stage_first_reg[3]) | (((d_next ^ dold3_reg) & valid3_reg) != {MPAR{1'b0}});
     end
   end
 

@@ -2,7 +2,8 @@
 // its own gated clock. A stage's gate is open only while a band occupies it,
 // and the flags that drive the gates and the stage timing run on the free
 // clock. The schedule is fixed, so emit meets its band's select result
-// exactly LANE_EMIT_OFS cycles after the band's first receive word.
+// exactly LANE_EMIT_OFS cycles after the band's first receive word, for a
+// band of any length up to TILES words.
 `include "ekt_defs.vh"
 
 module ekt_lane (
@@ -12,9 +13,11 @@ module ekt_lane (
     rcv_valid,
     rcv_first,
     rcv_last,
+    rcv_mask,
     rcv_rp,
     rcv_info,
     emit_valid,
+    emit_mask,
     emit_rp,
     emit_dold,
     out_valid,
@@ -54,10 +57,16 @@ module ekt_lane (
   input wire test_en;
   input wire rcv_valid;
   input wire rcv_first;
+  // The band start is timed from rcv_first, so rcv_last is read by the
+  // lane checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire rcv_last;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MPAR-1:0] rcv_mask;
   input wire [MPAR*RP_W-1:0] rcv_rp;
   input wire [BAND_INFO_W-1:0] rcv_info;
   input wire emit_valid;
+  input wire [MPAR-1:0] emit_mask;
   input wire [MPAR*RP_W-1:0] emit_rp;
   input wire [MPAR-1:0] emit_dold;
   output wire out_valid;
@@ -110,7 +119,7 @@ module ekt_lane (
   // Receive
   wire band_start;
   wire [BANK_W-1:0] band_bank;
-  wire [`EKT_CODE_W-1:0] band_code;
+  wire [`EKT_COMP_W-1:0] band_comp;
   wire [`EKT_SHORT_W-1:0] band_shortening;
   wire [`EKT_GF_W-1:0] band_s1;
   wire [`EKT_GF_W-1:0] band_s3;
@@ -120,6 +129,7 @@ module ekt_lane (
   wire [NLEAST*POS_W-1:0] ctx_least_pos;
   wire [NLEAST*MAG_W-1:0] ctx_least_mag;
   wire ctx_parity;
+  wire [`EKT_COMP_W-1:0] ctx_comp;
   wire [`EKT_SHORT_W-1:0] ctx_shortening;
   wire [`EKT_COEF_W-1:0] ctx_coef;
   wire ctx_adapt;
@@ -127,6 +137,7 @@ module ekt_lane (
   wire [BANK_W-1:0] mag_rd_bank;
   wire [NCOMP*POS_W-1:0] mag_rd_pos;
   wire [NCOMP*MAG_W-1:0] mag_rd_data;
+  wire [POS_W-1:0] mag_rd_last_pos;
   wire [MAG_W-1:0] mag_rd_last;
 
   ekt_receive #(
@@ -140,13 +151,13 @@ module ekt_lane (
       .clk_gated      (clk_rcv),
       .rcv_valid      (rcv_valid),
       .rcv_first      (rcv_first),
-      .rcv_last       (rcv_last),
+      .rcv_mask       (rcv_mask),
       .rcv_rp         (rcv_rp),
       .rcv_info       (rcv_info),
       .gate_en        (rcv_busy),
       .band_start     (band_start),
       .band_bank      (band_bank),
-      .band_code      (band_code),
+      .band_comp      (band_comp),
       .band_shortening(band_shortening),
       .band_s1        (band_s1),
       .band_s3        (band_s3),
@@ -156,6 +167,7 @@ module ekt_lane (
       .ctx_least_pos  (ctx_least_pos),
       .ctx_least_mag  (ctx_least_mag),
       .ctx_parity     (ctx_parity),
+      .ctx_comp       (ctx_comp),
       .ctx_shortening (ctx_shortening),
       .ctx_coef       (ctx_coef),
       .ctx_adapt      (ctx_adapt),
@@ -163,6 +175,7 @@ module ekt_lane (
       .mag_rd_bank    (mag_rd_bank),
       .mag_rd_pos     (mag_rd_pos),
       .mag_rd_data    (mag_rd_data),
+      .mag_rd_last_pos(mag_rd_last_pos),
       .mag_rd_last    (mag_rd_last)
   );
 
@@ -180,7 +193,7 @@ module ekt_lane (
       .clk         (clk_proc),
       .rst_n       (rst_n),
       .start       (band_start),
-      .code        (band_code),
+      .comp        (band_comp),
       .shortening  (band_shortening),
       .syn_s1      (band_s1),
       .syn_s3      (band_s3),
@@ -198,6 +211,7 @@ module ekt_lane (
   wire [2*N-1:0] result_mask;
   wire [2*2*N-1:0] result_pick;
   wire [2*NCOMP*MET_W-1:0] result_delta;
+  wire [2*`EKT_COMP_W-1:0] result_comp;
   wire [2*`EKT_SHORT_W-1:0] result_shortening;
   wire [2*`EKT_COEF_W-1:0] result_coef;
   wire [1:0] result_adapt;
@@ -223,6 +237,7 @@ module ekt_lane (
       .ctx_least_pos    (ctx_least_pos),
       .ctx_least_mag    (ctx_least_mag),
       .ctx_parity       (ctx_parity),
+      .ctx_comp         (ctx_comp),
       .ctx_shortening   (ctx_shortening),
       .ctx_coef         (ctx_coef),
       .ctx_adapt        (ctx_adapt),
@@ -230,11 +245,13 @@ module ekt_lane (
       .mag_rd_bank      (mag_rd_bank),
       .mag_rd_pos       (mag_rd_pos),
       .mag_rd_data      (mag_rd_data),
+      .mag_rd_last_pos  (mag_rd_last_pos),
       .mag_rd_last      (mag_rd_last),
       .result_has       (result_has),
       .result_mask      (result_mask),
       .result_pick      (result_pick),
       .result_delta     (result_delta),
+      .result_comp      (result_comp),
       .result_shortening(result_shortening),
       .result_coef      (result_coef),
       .result_adapt     (result_adapt),
@@ -250,6 +267,7 @@ module ekt_lane (
       .rst_n            (rst_n),
       .clk_gated        (clk_emit),
       .emit_valid       (emit_valid),
+      .emit_mask        (emit_mask),
       .emit_rp          (emit_rp),
       .emit_dold        (emit_dold),
       .gate_en          (emit_busy),
@@ -257,6 +275,7 @@ module ekt_lane (
       .result_mask      (result_mask),
       .result_pick      (result_pick),
       .result_delta     (result_delta),
+      .result_comp      (result_comp),
       .result_shortening(result_shortening),
       .result_coef      (result_coef),
       .result_adapt     (result_adapt),

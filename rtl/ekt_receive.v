@@ -1,9 +1,11 @@
 // We find the five least reliable unshortened positions of a band while its
-// words stream in, m R' values a cycle. Each word is sorted by a rank network
-// and merged into the running list of five, keyed on magnitude then position
-// so that ties go to the lower position. The magnitudes also go into one of
-// NBANK rotating banks, and the band's list and fields into that bank's context,
-// where select looks them up while the following bands arrive.
+// words stream in, m R' values a cycle with a mask of the valid ones. Each word
+// is sorted by a rank network and merged into the running list of five, keyed
+// on magnitude then position so that ties go to the lower position. The valid
+// magnitudes also go into one of NBANK rotating banks, and the band's list and
+// fields into that bank's context, where select looks them up while the
+// following bands arrive. The band is handed to algebraic a fixed time after
+// its first word, the time a band of TILES words takes, whatever its length.
 `include "ekt_defs.vh"
 
 module ekt_receive (
@@ -12,13 +14,13 @@ module ekt_receive (
     clk_gated,
     rcv_valid,
     rcv_first,
-    rcv_last,
+    rcv_mask,
     rcv_rp,
     rcv_info,
     gate_en,
     band_start,
     band_bank,
-    band_code,
+    band_comp,
     band_shortening,
     band_s1,
     band_s3,
@@ -28,6 +30,7 @@ module ekt_receive (
     ctx_least_pos,
     ctx_least_mag,
     ctx_parity,
+    ctx_comp,
     ctx_shortening,
     ctx_coef,
     ctx_adapt,
@@ -35,6 +38,7 @@ module ekt_receive (
     mag_rd_bank,
     mag_rd_pos,
     mag_rd_data,
+    mag_rd_last_pos,
     mag_rd_last
 );
 
@@ -61,13 +65,13 @@ module ekt_receive (
   input wire clk_gated;
   input wire rcv_valid;
   input wire rcv_first;
-  input wire rcv_last;
+  input wire [MPAR-1:0] rcv_mask;
   input wire [MPAR*RP_W-1:0] rcv_rp;
   input wire [BAND_INFO_W-1:0] rcv_info;
   output wire gate_en;
   output wire band_start;
   output wire [BANK_W-1:0] band_bank;
-  output wire [`EKT_CODE_W-1:0] band_code;
+  output wire [`EKT_COMP_W-1:0] band_comp;
   output wire [`EKT_SHORT_W-1:0] band_shortening;
   output wire [`EKT_GF_W-1:0] band_s1;
   output wire [`EKT_GF_W-1:0] band_s3;
@@ -77,6 +81,7 @@ module ekt_receive (
   output wire [NLEAST*POS_W-1:0] ctx_least_pos;
   output wire [NLEAST*MAG_W-1:0] ctx_least_mag;
   output wire ctx_parity;
+  output wire [`EKT_COMP_W-1:0] ctx_comp;
   output wire [`EKT_SHORT_W-1:0] ctx_shortening;
   output wire [`EKT_COEF_W-1:0] ctx_coef;
   output wire ctx_adapt;
@@ -84,28 +89,39 @@ module ekt_receive (
   input wire [BANK_W-1:0] mag_rd_bank;
   input wire [`EKT_NCOMP*POS_W-1:0] mag_rd_pos;
   output reg [`EKT_NCOMP*MAG_W-1:0] mag_rd_data;
+  input wire [POS_W-1:0] mag_rd_last_pos;
   output wire [MAG_W-1:0] mag_rd_last;
 
   genvar gi;
   genvar gj;
 
-  // Band flags, ungated
+  // Band flags, ungated. The band ends TILES cycles after its first word,
+  // which keeps the start of every band on the square schedule.
   reg [STAGES-1:0] stage_valid_reg;
   reg [STAGES-1:0] stage_first_reg;
-  reg [STAGES-1:0] stage_last_reg;
+  reg [STAGES-1:0] stage_end_reg;
   reg [BANK_W-1:0] stage_bank_reg[0:STAGES];
   reg [BANK_W-1:0] next_bank_reg;
   reg [TILE_W-1:0] word_reg;
+  reg [TILE_W-1:0] span_reg;
+  reg span_active_reg;
   reg start_reg;
+  wire band_end;
+  wire [TILE_W-1:0] word_index;
+
+  assign word_index = rcv_first ? {TILE_W{1'b0}} : word_reg;
+  assign band_end   = span_active_reg && (span_reg == {TILE_W{1'b1}});
 
   always @(posedge clk) begin : stage_control
     integer k;
     if (!rst_n) begin
       stage_valid_reg <= {STAGES{1'b0}};
       stage_first_reg <= {STAGES{1'b0}};
-      stage_last_reg <= {STAGES{1'b0}};
+      stage_end_reg <= {STAGES{1'b0}};
       next_bank_reg <= {BANK_W{1'b0}};
       word_reg <= {TILE_W{1'b0}};
+      span_reg <= {TILE_W{1'b0}};
+      span_active_reg <= 1'b0;
       start_reg <= 1'b0;
       for (k = 0; k <= STAGES; k = k + 1) begin
         stage_bank_reg[k] <= {BANK_W{1'b0}};
@@ -113,11 +129,21 @@ module ekt_receive (
     end else begin
       stage_valid_reg <= {stage_valid_reg[STAGES-2:0], rcv_valid};
       stage_first_reg <= {stage_first_reg[STAGES-2:0], rcv_valid & rcv_first};
-      stage_last_reg <= {stage_last_reg[STAGES-2:0], rcv_valid & rcv_last};
-      start_reg <= stage_valid_reg[STAGES-1] & stage_last_reg[STAGES-1];
+      stage_end_reg <= {stage_end_reg[STAGES-2:0], band_end};
+      start_reg <= stage_end_reg[STAGES-1];
 
+      if (rcv_valid && rcv_first) begin
+        span_reg <= {{(TILE_W - 1) {1'b0}}, 1'b1};
+        span_active_reg <= 1'b1;
+      end else if (span_active_reg) begin
+        span_reg <= span_reg + 1'b1;
+        span_active_reg <= !band_end;
+      end
+
+      // Positions by the base rule: the base moves on by m after a cycle
+      // whose last sample is valid
       if (rcv_valid) begin
-        word_reg <= rcv_first ? {TILE_W{1'b0}} : word_reg + 1'b1;
+        word_reg <= word_index + {{(TILE_W - 1) {1'b0}}, rcv_mask[MPAR-1]};
       end
       if (rcv_valid && rcv_first) begin
         stage_bank_reg[0] <= next_bank_reg;
@@ -147,9 +173,9 @@ module ekt_receive (
   end
 
   // Sort keys, formed from the input word itself to save a stage of the
-  // lane span
+  // lane span. Shortened and invalid samples sort after every other sample,
+  // and an invalid one also carries the largest magnitude.
   wire [`EKT_SHORT_W-1:0] word_shortening;
-  wire [TILE_W-1:0] word_index;
   reg [MPAR*KEY_W-1:0] key_next;
   reg [RP_W-1:0] sample;
   reg [MAG_W-1:0] magnitude;
@@ -157,29 +183,32 @@ module ekt_receive (
 
   assign word_shortening = rcv_first ? rcv_info[BI_SHORT_LSB+:`EKT_SHORT_W]
                                      : info_reg[0][BI_SHORT_LSB+:`EKT_SHORT_W];
-  assign word_index = rcv_first ? {TILE_W{1'b0}} : word_reg + 1'b1;
-
   always @(*) begin : key_form
     integer i;
     for (i = 0; i < MPAR; i = i + 1) begin
       sample = rcv_rp[i*RP_W+:RP_W];
       magnitude = sample[RP_W-1] ? (~sample[MAG_W-1:0] + 1'b1) : sample[MAG_W-1:0];
       position = {word_index, i[SUB_W-1:0]};
-      key_next[i*KEY_W+:KEY_W] = {position < {1'b0, word_shortening}, magnitude, position};
+      if (rcv_mask[i]) begin
+        key_next[i*KEY_W+:KEY_W] = {position < {1'b0, word_shortening}, magnitude, position};
+      end else begin
+        key_next[i*KEY_W+:KEY_W] = {1'b1, {MAG_W{1'b1}}, position};
+      end
     end
   end
 
   reg [MPAR*KEY_W-1:0] key_reg;
+  reg [MPAR-1:0] mask_reg;
 
   always @(posedge clk_gated) begin
     if (rcv_valid) begin
-      key_reg <= key_next;
+      key_reg  <= key_next;
+      mask_reg <= rcv_mask;
     end
   end
 
-  // Magnitude banks
-  reg [MPAR*MAG_W-1:0] mag_mem[0:NBANK*TILES-1];
-  reg [MPAR*MAG_W-1:0] mag_wr_data;
+  // Magnitude banks, one entry a position, written for valid samples only
+  reg [MAG_W-1:0] mag_mem[0:NBANK*`EKT_N-1];
   wire mag_wr_en;
   wire [BANK_W-1:0] mag_wr_bank;
   wire [TILE_W-1:0] mag_wr_word;
@@ -188,32 +217,23 @@ module ekt_receive (
   assign mag_wr_bank = stage_bank_reg[0];
   assign mag_wr_word = key_reg[POS_W-1:SUB_W];
 
-  always @(*) begin : magnitude_write
+  always @(posedge clk_gated) begin : magnitude_write
     integer i;
     for (i = 0; i < MPAR; i = i + 1) begin
-      mag_wr_data[i*MAG_W+:MAG_W] = key_reg[i*KEY_W+POS_W+:MAG_W];
+      if (mag_wr_en && mask_reg[i]) begin
+        mag_mem[{mag_wr_bank, mag_wr_word, i[SUB_W-1:0]}] <= key_reg[i*KEY_W+POS_W+:MAG_W];
+      end
     end
   end
-
-  always @(posedge clk_gated) begin
-    if (mag_wr_en) begin
-      mag_mem[{mag_wr_bank, mag_wr_word}] <= mag_wr_data;
-    end
-  end
-
-  reg [MPAR*MAG_W-1:0] mag_word;
-  reg [POS_W-1:0] rd_pos;
 
   always @(*) begin : magnitude_read
     integer i;
     for (i = 0; i < `EKT_NCOMP; i = i + 1) begin
-      rd_pos = mag_rd_pos[i*POS_W+:POS_W];
-      mag_word = mag_mem[{mag_rd_bank, rd_pos[POS_W-1:SUB_W]}];
-      mag_rd_data[i*MAG_W+:MAG_W] = mag_word[rd_pos[SUB_W-1:0]*MAG_W+:MAG_W];
+      mag_rd_data[i*MAG_W+:MAG_W] = mag_mem[{mag_rd_bank, mag_rd_pos[i*POS_W+:POS_W]}];
     end
   end
 
-  assign mag_rd_last = mag_mem[{mag_rd_bank, {TILE_W{1'b1}}}][(MPAR-1)*MAG_W+:MAG_W];
+  assign mag_rd_last = mag_mem[{mag_rd_bank, mag_rd_last_pos}];
 
   // Pairwise compares
   wire [NPAIR-1:0] lower_next;
@@ -371,7 +391,7 @@ module ekt_receive (
 
   assign band_start = start_reg;
   assign band_bank = stage_bank_reg[STAGES];
-  assign band_code = band_info[BI_CODE_LSB+:`EKT_CODE_W];
+  assign band_comp = band_info[BI_COMP_LSB+:`EKT_COMP_W];
   assign band_shortening = band_info[BI_SHORT_LSB+:`EKT_SHORT_W];
   assign band_s1 = band_info[BI_S1_LSB+:`EKT_GF_W];
   assign band_s3 = band_info[BI_S3_LSB+:`EKT_GF_W];
@@ -382,6 +402,7 @@ module ekt_receive (
   reg [NLEAST*POS_W-1:0] ctx_pos_mem[0:NBANK-1];
   reg [NLEAST*MAG_W-1:0] ctx_mag_mem[0:NBANK-1];
   reg ctx_parity_mem[0:NBANK-1];
+  reg [`EKT_COMP_W-1:0] ctx_comp_mem[0:NBANK-1];
   reg [`EKT_SHORT_W-1:0] ctx_shortening_mem[0:NBANK-1];
   reg [`EKT_COEF_W-1:0] ctx_coef_mem[0:NBANK-1];
   reg ctx_adapt_mem[0:NBANK-1];
@@ -392,6 +413,7 @@ module ekt_receive (
       ctx_pos_mem[band_bank] <= least_pos;
       ctx_mag_mem[band_bank] <= least_mag;
       ctx_parity_mem[band_bank] <= band_info[BI_PAR_BIT];
+      ctx_comp_mem[band_bank] <= band_info[BI_COMP_LSB+:`EKT_COMP_W];
       ctx_shortening_mem[band_bank] <= band_info[BI_SHORT_LSB+:`EKT_SHORT_W];
       ctx_coef_mem[band_bank] <= band_info[BI_COEF_LSB+:`EKT_COEF_W];
       ctx_adapt_mem[band_bank] <= band_info[BI_ADAPT_BIT];
@@ -402,6 +424,7 @@ module ekt_receive (
   assign ctx_least_pos = ctx_pos_mem[ctx_rd_bank];
   assign ctx_least_mag = ctx_mag_mem[ctx_rd_bank];
   assign ctx_parity = ctx_parity_mem[ctx_rd_bank];
+  assign ctx_comp = ctx_comp_mem[ctx_rd_bank];
   assign ctx_shortening = ctx_shortening_mem[ctx_rd_bank];
   assign ctx_coef = ctx_coef_mem[ctx_rd_bank];
   assign ctx_adapt = ctx_adapt_mem[ctx_rd_bank];

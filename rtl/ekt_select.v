@@ -4,6 +4,8 @@
 // differs from y, and two candidates are the same codeword when their masks
 // match. After the last pattern the list is turned into a per-position
 // competitor pick and written to one half of a double buffer that emit reads.
+// A word of length n keeps its parity bit at position n-1 of the mask, so the
+// masks of shorter words leave the positions from n upwards clear.
 `include "ekt_defs.vh"
 
 module ekt_select (
@@ -22,6 +24,7 @@ module ekt_select (
     ctx_least_pos,
     ctx_least_mag,
     ctx_parity,
+    ctx_comp,
     ctx_shortening,
     ctx_coef,
     ctx_adapt,
@@ -29,11 +32,13 @@ module ekt_select (
     mag_rd_bank,
     mag_rd_pos,
     mag_rd_data,
+    mag_rd_last_pos,
     mag_rd_last,
     result_has,
     result_mask,
     result_pick,
     result_delta,
+    result_comp,
     result_shortening,
     result_coef,
     result_adapt,
@@ -54,7 +59,10 @@ module ekt_select (
   localparam integer SUM_W = MAG_W + 1;
   localparam integer HOLD = ALG_LAT + 18;
   localparam integer HOLD_W = $clog2(HOLD + 1);
-  localparam [POS_W-1:0] PARITY_POS = {POS_W{1'b1}};
+  localparam integer COMP_W = `EKT_COMP_W;
+  localparam integer PARITY_POS = N - 1;
+  localparam integer PARITY_POS_X = `EKT_N3 - 1;
+  localparam integer PARITY_POS_Z = `EKT_NZ - 1;
   localparam [`EKT_PAT_W-1:0] LAST_PATTERN = {`EKT_PAT_W{1'b1}};
 
   input wire clk;
@@ -72,6 +80,7 @@ module ekt_select (
   input wire [NLEAST*POS_W-1:0] ctx_least_pos;
   input wire [NLEAST*MAG_W-1:0] ctx_least_mag;
   input wire ctx_parity;
+  input wire [COMP_W-1:0] ctx_comp;
   input wire [`EKT_SHORT_W-1:0] ctx_shortening;
   input wire [`EKT_COEF_W-1:0] ctx_coef;
   input wire ctx_adapt;
@@ -79,11 +88,13 @@ module ekt_select (
   output wire [BANK_W-1:0] mag_rd_bank;
   output wire [NCOMP*POS_W-1:0] mag_rd_pos;
   input wire [NCOMP*MAG_W-1:0] mag_rd_data;
+  output wire [POS_W-1:0] mag_rd_last_pos;
   input wire [MAG_W-1:0] mag_rd_last;
   output wire [1:0] result_has;
   output wire [2*N-1:0] result_mask;
   output wire [2*2*N-1:0] result_pick;
   output wire [2*NCOMP*MET_W-1:0] result_delta;
+  output wire [2*COMP_W-1:0] result_comp;
   output wire [2*`EKT_SHORT_W-1:0] result_shortening;
   output wire [2*`EKT_COEF_W-1:0] result_coef;
   output wire [1:0] result_adapt;
@@ -157,11 +168,14 @@ module ekt_select (
   reg [NLEAST*POS_W-1:0] work_pos_reg;
   reg [NLEAST*MAG_W-1:0] work_mag_reg;
   reg work_parity_reg;
+  reg [COMP_W-1:0] work_comp_reg;
+  reg [POS_W-1:0] work_parity_pos_reg;
   reg [BANK_W-1:0] work_bank_reg;
   reg [`EKT_SHORT_W-1:0] work_shortening_reg;
   reg [`EKT_COEF_W-1:0] work_coef_reg;
   reg work_adapt_reg;
   reg [BETA_W-1:0] work_beta_reg;
+  reg [COMP_W-1:0] tail_comp_reg;
   reg [`EKT_SHORT_W-1:0] tail_shortening_reg;
   reg [`EKT_COEF_W-1:0] tail_coef_reg;
   reg tail_adapt_reg;
@@ -174,6 +188,14 @@ module ekt_select (
       work_pos_reg <= ctx_least_pos;
       work_mag_reg <= ctx_least_mag;
       work_parity_reg <= ctx_parity;
+      work_comp_reg <= ctx_comp;
+      if (ctx_comp == `EKT_COMP_X) begin
+        work_parity_pos_reg <= PARITY_POS_X[POS_W-1:0];
+      end else if (ctx_comp == `EKT_COMP_Z) begin
+        work_parity_pos_reg <= PARITY_POS_Z[POS_W-1:0];
+      end else begin
+        work_parity_pos_reg <= PARITY_POS[POS_W-1:0];
+      end
       work_bank_reg <= ctx_rd_bank;
       work_shortening_reg <= ctx_shortening;
       work_coef_reg <= ctx_coef;
@@ -181,6 +203,7 @@ module ekt_select (
       work_beta_reg <= ctx_beta;
     end
     if (cand_last) begin
+      tail_comp_reg <= work_comp_reg;
       tail_shortening_reg <= work_shortening_reg;
       tail_coef_reg <= work_coef_reg;
       tail_adapt_reg <= work_adapt_reg;
@@ -245,18 +268,26 @@ module ekt_select (
   reg [N-1:0] mask;
   reg [6*MAG_W-1:0] terms;
   reg [POS_W-1:0] err_pos;
+  wire parity_flip;
+  wire parity_at_x;
+  wire parity_at_z;
+
+  assign parity_flip = work_parity_reg ^ live_a ^ live_b ^ cand_nerr[0];
+  assign parity_at_x = work_comp_reg == `EKT_COMP_X;
+  assign parity_at_z = work_comp_reg == `EKT_COMP_Z;
 
   assign pos_a = work_pos_reg[flip_a_idx*POS_W+:POS_W];
   assign pos_b = work_pos_reg[flip_b_idx*POS_W+:POS_W];
   assign mag_a = work_mag_reg[flip_a_idx*MAG_W+:MAG_W];
   assign mag_b = work_mag_reg[flip_b_idx*MAG_W+:MAG_W];
-  assign live_a = flip_a && (pos_a != PARITY_POS);
-  assign live_b = flip_b && (pos_b != PARITY_POS);
+  assign live_a = flip_a && (pos_a != work_parity_pos_reg);
+  assign live_b = flip_b && (pos_b != work_parity_pos_reg);
   assign mag_rd_bank = work_bank_reg;
   assign mag_rd_pos = cand_err;
+  assign mag_rd_last_pos = work_parity_pos_reg;
 
-  // Neither a flip of position 127 nor a flip cancelled by a located error
-  // adds to the metric.
+  // Neither a flip of the parity position nor a flip cancelled by a located
+  // error adds to the metric.
   always @(*) begin : metric_mask
     integer i;
     mask = {N{1'b0}};
@@ -275,7 +306,13 @@ module ekt_select (
         mask = mask ^ ({{(N - 1) {1'b0}}, 1'b1} << err_pos);
       end
     end
-    mask[N-1] = work_parity_reg ^ live_a ^ live_b ^ cand_nerr[0];
+    if (parity_at_x) begin
+      mask[`EKT_N3-1] = parity_flip;
+    end else if (parity_at_z) begin
+      mask[`EKT_NZ-1] = parity_flip;
+    end else begin
+      mask[N-1] = parity_flip;
+    end
 
     terms = {(6 * MAG_W) {1'b0}};
     if (live_a && (err_hit_a == {NCOMP{1'b0}})) begin
@@ -289,7 +326,7 @@ module ekt_select (
         terms[(2+i)*MAG_W+:MAG_W] = mag_rd_data[i*MAG_W+:MAG_W];
       end
     end
-    if (mask[N-1]) begin
+    if (parity_flip) begin
       terms[5*MAG_W+:MAG_W] = mag_rd_last;
     end
   end
@@ -412,6 +449,7 @@ module ekt_select (
   reg [N-1:0] mask_reg[0:1];
   reg [2*N-1:0] pick_reg[0:1];
   reg [NCOMP*MET_W-1:0] delta_reg[0:1];
+  reg [COMP_W-1:0] comp_reg[0:1];
   reg [`EKT_SHORT_W-1:0] shortening_reg[0:1];
   reg [`EKT_COEF_W-1:0] coef_reg[0:1];
   reg adapt_reg[0:1];
@@ -423,6 +461,7 @@ module ekt_select (
       mask_reg[write_sel_reg] <= keep_mask_reg[0];
       pick_reg[write_sel_reg] <= pick;
       delta_reg[write_sel_reg] <= delta;
+      comp_reg[write_sel_reg] <= tail_comp_reg;
       shortening_reg[write_sel_reg] <= tail_shortening_reg;
       coef_reg[write_sel_reg] <= tail_coef_reg;
       adapt_reg[write_sel_reg] <= tail_adapt_reg;
@@ -434,6 +473,7 @@ module ekt_select (
   assign result_mask = {mask_reg[1], mask_reg[0]};
   assign result_pick = {pick_reg[1], pick_reg[0]};
   assign result_delta = {delta_reg[1], delta_reg[0]};
+  assign result_comp = {comp_reg[1], comp_reg[0]};
   assign result_shortening = {shortening_reg[1], shortening_reg[0]};
   assign result_coef = {coef_reg[1], coef_reg[0]};
   assign result_adapt = {adapt_reg[1], adapt_reg[0]};

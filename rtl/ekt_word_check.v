@@ -1,8 +1,11 @@
 // We take MPAR samples of R' a cycle and accumulate S1, S3, S5, the parity of
-// the hard decisions and the smallest |R'| over the 128/MPAR words of a band.
-// Three register stages (syndrome terms, partial minimum, accumulate) keep each
-// stage to one small table and an XOR or compare tree, and a new band can
-// start in the cycle after the previous in_last.
+// the hard decisions and the smallest |R'| over the words of a band. Only the
+// samples set in in_mask count, and the component picks the field of the
+// syndrome terms (GF(2^7), or GF(2^5) and GF(2^4) with S1 alone for the
+// three-dimensional lines). Three register stages (syndrome terms, partial
+// minimum, accumulate) keep each stage to one small table and an XOR or
+// compare tree, and a new band can start in the cycle after the previous
+// in_last.
 `include "ekt_defs.vh"
 
 module ekt_word_check (
@@ -11,6 +14,8 @@ module ekt_word_check (
     in_valid,
     in_first,
     in_last,
+    in_comp,
+    in_mask,
     in_rp,
     out_valid,
     out_s1,
@@ -33,6 +38,8 @@ module ekt_word_check (
   input wire in_valid;
   input wire in_first;
   input wire in_last;
+  input wire [`EKT_COMP_W-1:0] in_comp;
+  input wire [MPAR-1:0] in_mask;
   input wire [MPAR*RP_W-1:0] in_rp;
   output wire out_valid;
   output wire [`EKT_GF_W-1:0] out_s1;
@@ -41,7 +48,9 @@ module ekt_word_check (
   output wire out_parity;
   output wire [MAG_W-1:0] out_minmag;
 
-  // Word position within the band
+  // Word position within the band. The base moves on by m after a cycle
+  // whose last sample is valid, so a Z line's one sample a cycle gets
+  // position z.
   reg  [TILE_W-1:0] word_count_reg;
   wire [TILE_W-1:0] word_index;
 
@@ -51,38 +60,68 @@ module ekt_word_check (
     if (!rst_n) begin
       word_count_reg <= {TILE_W{1'b0}};
     end else if (in_valid) begin
-      word_count_reg <= word_index + 1'b1;
+      word_count_reg <= word_index + {{(TILE_W - 1) {1'b0}}, in_mask[MPAR-1]};
     end
   end
 
-  // Position tables, one per sample
+  // Position tables, one set per sample
   wire [MPAR*SYN_W-1:0] pow_bus;
+  wire [MPAR*`EKT_GF3_W-1:0] term_x_bus;
+  wire [MPAR*`EKT_GFZ_W-1:0] term_z_bus;
 
   genvar k;
   generate
     for (k = 0; k < MPAR; k = k + 1) begin : g_sample
       localparam integer SAMPLE = k;
+      wire [`EKT_POS_W-1:0] position;
+
+      assign position = {word_index, SAMPLE[SAMPLE_BITS-1:0]};
 
       ekt_gf_position_rom u_position_rom (
-          .position({word_index, SAMPLE[SAMPLE_BITS-1:0]}),
+          .position(position),
           .pow_bits(pow_bus[k*SYN_W+:SYN_W])
+      );
+
+      ekt_gf5_position_rom u_position_x_rom (
+          .position(position[`EKT_GF3_W-1:0]),
+          .s1_term (term_x_bus[k*`EKT_GF3_W+:`EKT_GF3_W])
+      );
+
+      ekt_gf4_position_rom u_position_z_rom (
+          .position(position[`EKT_GFZ_W-1:0]),
+          .s1_term (term_z_bus[k*`EKT_GFZ_W+:`EKT_GFZ_W])
       );
     end
   endgenerate
 
   // Stage 1: syndrome terms of the word
+  wire                comp_x;
+  wire                comp_z;
+  reg     [SYN_W-1:0] term;
   reg     [SYN_W-1:0] term_next;
   reg                 parity_next;
+  reg                 one;
   integer             i;
+
+  assign comp_x = in_comp == `EKT_COMP_X;
+  assign comp_z = in_comp == `EKT_COMP_Z;
 
   always @(*) begin
     term_next   = {SYN_W{1'b0}};
     parity_next = 1'b0;
     for (i = 0; i < MPAR; i = i + 1) begin
-      if (in_rp[i*RP_W+RP_W-1]) begin
-        term_next = term_next ^ pow_bus[i*SYN_W+:SYN_W];
+      one = in_mask[i] & in_rp[i*RP_W+RP_W-1];
+      if (comp_x) begin
+        term = {{(SYN_W - `EKT_GF3_W) {1'b0}}, term_x_bus[i*`EKT_GF3_W+:`EKT_GF3_W]};
+      end else if (comp_z) begin
+        term = {{(SYN_W - `EKT_GFZ_W) {1'b0}}, term_z_bus[i*`EKT_GFZ_W+:`EKT_GFZ_W]};
+      end else begin
+        term = pow_bus[i*SYN_W+:SYN_W];
       end
-      parity_next = parity_next ^ in_rp[i*RP_W+RP_W-1];
+      if (one) begin
+        term_next = term_next ^ term;
+      end
+      parity_next = parity_next ^ one;
     end
   end
 
@@ -92,6 +131,7 @@ module ekt_word_check (
   reg [    SYN_W-1:0] term1_reg;
   reg                 parity1_reg;
   reg [MPAR*RP_W-1:0] rp1_reg;
+  reg [     MPAR-1:0] mask1_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -107,9 +147,10 @@ module ekt_word_check (
     term1_reg   <= term_next;
     parity1_reg <= parity_next;
     rp1_reg     <= in_rp;
+    mask1_reg   <= in_mask;
   end
 
-  // Stage 2: magnitudes reduced to two halves
+  // Stage 2: magnitudes reduced to two halves, invalid samples at the top
   reg     [MAG_W-1:0] level  [0:MPAR-1];
   reg     [ RP_W-1:0] sample;
   integer             width;
@@ -119,6 +160,9 @@ module ekt_word_check (
     for (j = 0; j < MPAR; j = j + 1) begin
       sample   = rp1_reg[j*RP_W+:RP_W];
       level[j] = sample[RP_W-1] ? ~sample[MAG_W-1:0] + 1'b1 : sample[MAG_W-1:0];
+      if (!mask1_reg[j]) begin
+        level[j] = {MAG_W{1'b1}};
+      end
     end
     for (width = MPAR >> 1; width >= 2; width = width >> 1) begin
       for (j = 0; j < width; j = j + 1) begin

@@ -8,8 +8,10 @@ module ekt_algebraic_checker #(
     input wire clk,
     input wire rst_n,
     input wire start,
-    input wire [`EKT_CODE_W-1:0] code,
+    input wire [`EKT_COMP_W-1:0] comp,
     input wire [`EKT_SHORT_W-1:0] shortening,
+    input wire [`EKT_GF_W-1:0] syn_s1,
+    input wire [`EKT_NLEAST*`EKT_POS_W-1:0] least_pos,
     input wire cand_valid,
     input wire [`EKT_PAT_W-1:0] cand_pattern,
     input wire cand_ok,
@@ -20,7 +22,8 @@ module ekt_algebraic_checker #(
   `include "ekt_params.vh"
 
   localparam integer POS_W = `EKT_POS_W;
-  localparam integer REQ_W = `EKT_CODE_W + `EKT_SHORT_W;
+  localparam integer COMP_W = `EKT_COMP_W;
+  localparam integer REQ_W = COMP_W + `EKT_SHORT_W;
 
   // Cycles since the last start, saturating
   reg [4:0] since_start_reg;
@@ -54,34 +57,56 @@ module ekt_algebraic_checker #(
   end
 
   always @(posedge clk) begin
-    request_pipe_reg[1] <= {code, shortening};
+    request_pipe_reg[1] <= {comp, shortening};
     for (stage = 2; stage <= ALG_LAT; stage = stage + 1) begin
       request_pipe_reg[stage] <= request_pipe_reg[stage-1];
     end
   end
 
   // Request of the pattern group on the outputs
-  reg [ `EKT_CODE_W-1:0] group_code_reg;
+  reg [      COMP_W-1:0] group_comp_reg;
   reg [`EKT_SHORT_W-1:0] group_short_reg;
 
   always @(posedge clk) begin
     if (start_pipe_reg[ALG_LAT]) begin
-      {group_code_reg, group_short_reg} <= request_pipe_reg[ALG_LAT];
+      {group_comp_reg, group_short_reg} <= request_pipe_reg[ALG_LAT];
     end
   end
 
-  wire [`EKT_CODE_W-1:0] result_code = start_pipe_reg[ALG_LAT] ? request_pipe_reg[ALG_LAT][`EKT_SHORT_W+:`EKT_CODE_W] : group_code_reg;
+  wire [COMP_W-1:0] result_comp = start_pipe_reg[ALG_LAT] ? request_pipe_reg[ALG_LAT][`EKT_SHORT_W+:COMP_W] : group_comp_reg;
   wire [`EKT_SHORT_W-1:0] result_short = start_pipe_reg[ALG_LAT] ? request_pipe_reg[ALG_LAT][0+:`EKT_SHORT_W] : group_short_reg;
-  wire [1:0] code_t = (result_code == `EKT_CODE_T1) ? 2'd1 : (result_code == `EKT_CODE_T2) ? 2'd2 : 2'd3;
+  wire [1:0] code_t = (result_comp == `EKT_COMP_T3) ? 2'd3 : (result_comp == `EKT_COMP_T2) ? 2'd2 : 2'd1;
+  wire [POS_W-1:0] parity_pos = (result_comp == `EKT_COMP_X) ? 7'd31 : (result_comp == `EKT_COMP_Z) ? 7'd15 : 7'd127;
 
   // Located errors in range and distinct
   wire [POS_W-1:0] err0 = cand_err[0+:POS_W];
   wire [POS_W-1:0] err1 = cand_err[POS_W+:POS_W];
   wire [POS_W-1:0] err2 = cand_err[2*POS_W+:POS_W];
 
-  wire err0_bad = (cand_nerr >= 2'd1) && ((err0 < {1'b0, result_short}) || (err0 == 7'd127));
-  wire err1_bad = (cand_nerr >= 2'd2) && ((err1 < {1'b0, result_short}) || (err1 == 7'd127) || (err1 == err0));
-  wire err2_bad = (cand_nerr == 2'd3) && ((err2 < {1'b0, result_short}) || (err2 == 7'd127) || (err2 == err0) || (err2 == err1));
+  wire err0_bad = (cand_nerr >= 2'd1) && ((err0 < {1'b0, result_short}) || (err0 >= parity_pos));
+  wire err1_bad = (cand_nerr >= 2'd2) && ((err1 < {1'b0, result_short}) || (err1 >= parity_pos) || (err1 == err0));
+  wire err2_bad = (cand_nerr == 2'd3) && ((err2 < {1'b0, result_short}) || (err2 >= parity_pos) || (err2 == err0) || (err2 == err1));
+
+  // A line of the three-dimensional code comes with S1 of its own field and
+  // positions inside the line
+  wire start_small = (comp == `EKT_COMP_X) || (comp == `EKT_COMP_Z);
+  wire [POS_W-1:0] start_length = (comp == `EKT_COMP_X) ? 7'd32 : 7'd16;
+  wire [`EKT_GF_W-1:0] start_s1_limit = (comp == `EKT_COMP_X) ? 7'd31 : 7'd15;
+  logic start_small_bad;
+
+  always_comb begin
+    start_small_bad = start_small && (syn_s1 > start_s1_limit);
+    for (int i = 0; i < `EKT_NLEAST; i++) begin
+      if (start_small && least_pos[i*POS_W+:POS_W] >= start_length) start_small_bad = 1'b1;
+    end
+  end
+
+  a_start_small_field :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !start_small_bad)
+  else $error("comp %0d: S1 %0d or a least position outside the line", comp, syn_s1);
+
+  a_start_comp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> comp <= `EKT_COMP_Z);
   wire result_bad = cand_valid && (cand_ok ? (cand_nerr > code_t) || err0_bad || err1_bad || err2_bad : (cand_nerr != 2'd0));
 
   // Concurrent forms for simulation
@@ -137,8 +162,10 @@ bind ekt_algebraic ekt_algebraic_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .start(start),
-    .code(code),
+    .comp(comp),
     .shortening(shortening),
+    .syn_s1(syn_s1),
+    .least_pos(least_pos),
     .cand_valid(cand_valid),
     .cand_pattern(cand_pattern),
     .cand_ok(cand_ok),

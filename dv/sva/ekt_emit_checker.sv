@@ -9,6 +9,7 @@ module ekt_emit_checker #(
     rst_n,
     stage_valid,
     word,
+    valid,
     has,
     adapt,
     shortening,
@@ -40,6 +41,7 @@ module ekt_emit_checker #(
   input wire rst_n;
   input wire [4:0] stage_valid;
   input wire [TILE_W-1:0] word;
+  input wire [MPAR-1:0] valid;
   input wire has;
   input wire adapt;
   input wire [`EKT_SHORT_W-1:0] shortening;
@@ -103,7 +105,7 @@ module ekt_emit_checker #(
         f_exact[i] <= decision[i] ? -term : term;
         r_exact[i] <= (has && pick != 0) ? signed_field(32'(rp_reg[i*RP_W+:RP_W]), RP_W) : 0;
         beta_path1[i] <= has && (pick == 0);
-        counted1[i] <= has && (int'(word) * MPAR + i >= int'(shortening));
+        counted1[i] <= has && valid[i] && (int'(word) * MPAR + i >= int'(shortening));
       end
       adapt1 <= adapt;
     end
@@ -187,7 +189,7 @@ module ekt_emit_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) stage_valid[4] |-> v_match)
   else $error("emit: V %h off the saturated exact value", v_reg);
 
-  // |W| sum over competitor positions and beta count, unshortened only
+  // |W| sum over competitor positions and beta count, valid and unshortened only
   a_emit_stat_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid[4] |-> int'(out_wsum) == wsum_exact4 && int'(out_bcount) == bcount_exact4)
@@ -225,6 +227,7 @@ bind ekt_emit ekt_emit_checker #(
     .rst_n          (rst_n),
     .stage_valid    (stage_valid_reg),
     .word           (word_reg),
+    .valid          (valid0_reg),
     .has            (has),
     .adapt          (adapt),
     .shortening     (shortening),

@@ -12,7 +12,9 @@ module ekt_lane_checker #(
     input wire rcv_valid,
     input wire rcv_first,
     input wire rcv_last,
+    input wire [MPAR-1:0] rcv_mask,
     input wire rcv_adapt,
+    input wire [MPAR-1:0] emit_mask,
     input wire emit_valid,
     input wire out_valid,
     input wire out_first,
@@ -35,10 +37,14 @@ module ekt_lane_checker #(
   localparam [`EKT_PAT_W-1:0] LAST_PATTERN = {`EKT_PAT_W{1'b1}};
   localparam integer IDLE_CLOSE = ALG_LAT + 26;
 
-  // Receive band shape
+  // Receive band shape. A band has up to TILES words, and the lane treats it
+  // as TILES cycles long whatever its length, so idle time counts from there.
   integer rcv_word;
   integer since_first;
   integer idle;
+  wire band_window;
+
+  assign band_window = since_first < TILES;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -54,7 +60,7 @@ module ekt_lane_checker #(
       end else if (since_first < BAND_CYCLES) begin
         since_first <= since_first + 1;
       end
-      idle <= (rcv_valid || emit_valid) ? 0 : ((idle < IDLE_CLOSE) ? idle + 1 : idle);
+      idle <= (rcv_valid || emit_valid || band_window) ? 0 : ((idle < IDLE_CLOSE) ? idle + 1 : idle);
     end
   end
 
@@ -67,7 +73,7 @@ module ekt_lane_checker #(
 
   a_rcv_last_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcv_valid |-> rcv_last == ((rcv_first ? 0 : rcv_word) == TILES - 1));
+      rcv_valid && !rcv_last |-> (rcv_first ? 0 : rcv_word) < TILES - 1);
 
   a_rcv_no_stray :
   assert property (@(posedge clk) disable iff (!rst_n) rcv_valid && !rcv_first |-> rcv_word != 0);
@@ -75,6 +81,22 @@ module ekt_lane_checker #(
   a_band_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       rcv_valid && rcv_first |-> since_first >= BAND_CYCLES);
+
+  // Sample masks: every sample, or one sample of a Z line
+  a_rcv_mask_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_valid |-> rcv_mask == {MPAR{1'b1}} || $onehot(
+      rcv_mask
+  ));
+
+  a_emit_mask_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit_valid |-> emit_mask == {MPAR{1'b1}} || $onehot(
+      emit_mask
+  ));
+
+  c_rcv_one_sample :
+  cover property (@(posedge clk) disable iff (!rst_n) rcv_valid && rcv_first && $onehot(rcv_mask));
 
   // Emit stream and outputs on the fixed schedule
   reg [LANE_EMIT_OFS-1:0] rcv_line;
@@ -202,7 +224,9 @@ bind ekt_lane ekt_lane_checker #(
     .rcv_valid    (rcv_valid),
     .rcv_first    (rcv_first),
     .rcv_last     (rcv_last),
+    .rcv_mask     (rcv_mask),
     .rcv_adapt    (rcv_info[BI_ADAPT_BIT]),
+    .emit_mask    (emit_mask),
     .emit_valid   (emit_valid),
     .out_valid    (out_valid),
     .out_first    (out_first),
@@ -216,6 +240,6 @@ bind ekt_lane ekt_lane_checker #(
     .cand_pattern (cand_pattern),
     .mag_wr_en    (u_receive.mag_wr_en),
     .mag_wr_bank  (u_receive.mag_wr_bank),
-    .mag_wr_first (u_receive.mag_wr_word == 0),
+    .mag_wr_first (u_receive.stage_first_reg[0]),
     .mag_rd_bank  (mag_rd_bank)
 );

@@ -362,7 +362,7 @@ package alg_tb_pkg;
     // Inputs other than start carry noise outside the start cycle
     function void drive_idle();
       vif.start = 1'b0;
-      vif.code = 2'($urandom);
+      vif.comp = 3'($urandom);
       vif.shortening = 6'($urandom);
       vif.syn_s1 = 7'($urandom);
       vif.syn_s3 = 7'($urandom);
@@ -372,7 +372,7 @@ package alg_tb_pkg;
 
     function void drive_start(alg_case item);
       vif.start = 1'b1;
-      vif.code = 2'(item.code);
+      vif.comp = 3'(item.code);
       vif.shortening = 6'(item.shortening);
       vif.syn_s1 = 7'(item.syn1);
       vif.syn_s3 = 7'(item.syn3);

@@ -6,7 +6,7 @@ interface alg_if (
   longint      cycle;
 
   logic        start;
-  logic [ 1:0] code;
+  logic [ 2:0] comp;
   logic [ 5:0] shortening;
   logic [ 6:0] syn_s1;
   logic [ 6:0] syn_s3;

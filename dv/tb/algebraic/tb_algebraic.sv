@@ -18,7 +18,7 @@ module tb_algebraic #(
       .clk(clk),
       .rst_n(bus.rst_n),
       .start(bus.start),
-      .code(bus.code),
+      .comp(bus.comp),
       .shortening(bus.shortening),
       .syn_s1(bus.syn_s1),
       .syn_s3(bus.syn_s3),

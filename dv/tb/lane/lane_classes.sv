@@ -580,12 +580,14 @@ package lane_tb_pkg;
       vif.rcv_valid = 1'b0;
       vif.rcv_first = 1'b0;
       vif.rcv_last = 1'b0;
+      vif.rcv_mask = MPAR'($urandom);
       for (int k = 0; k < MPAR; k++) vif.rcv_rp[k*RP_W+:RP_W] = RP_W'($urandom);
       for (int i = 0; i < BAND_INFO_W; i++) vif.rcv_info[i] = 1'($urandom);
     endfunction
 
     function void idle_emit();
       vif.emit_valid = 1'b0;
+      vif.emit_mask = MPAR'($urandom);
       for (int k = 0; k < MPAR; k++) vif.emit_rp[k*RP_W+:RP_W] = RP_W'($urandom);
       vif.emit_dold = MPAR'($urandom);
     endfunction
@@ -594,6 +596,7 @@ package lane_tb_pkg;
       vif.rcv_valid = 1'b1;
       vif.rcv_first = word == 0;
       vif.rcv_last = word == TILES - 1;
+      vif.rcv_mask = {MPAR{1'b1}};
       for (int k = 0; k < MPAR; k++) vif.rcv_rp[k*RP_W+:RP_W] = RP_W'(band.rp[word*MPAR+k]);
       if (word == 0) begin
         vif.rcv_info = '0;
@@ -603,7 +606,7 @@ package lane_tb_pkg;
         if (band.unused_noise && band.code >= 1) vif.rcv_info[BI_S5_LSB+:7] = 7'($urandom);
         if (band.unused_noise && band.code == 2) vif.rcv_info[BI_S3_LSB+:7] = 7'($urandom);
         vif.rcv_info[BI_PAR_BIT] = band.parity;
-        vif.rcv_info[BI_CODE_LSB+:2] = 2'(band.code);
+        vif.rcv_info[BI_COMP_LSB+:`EKT_COMP_W] = `EKT_COMP_W'(band.code);
         vif.rcv_info[BI_SHORT_LSB+:6] = 6'(band.shortening);
         vif.rcv_info[BI_COEF_LSB+:`EKT_COEF_W] = `EKT_COEF_W'(band.coef);
         vif.rcv_info[BI_ADAPT_BIT] = band.adapt;
@@ -615,6 +618,7 @@ package lane_tb_pkg;
 
     function void drive_emit(lane_band band, int word);
       vif.emit_valid = 1'b1;
+      vif.emit_mask = {MPAR{1'b1}};
       for (int k = 0; k < MPAR; k++) begin
         vif.emit_rp[k*RP_W+:RP_W] = RP_W'(band.rp[word*MPAR+k]);
         vif.emit_dold[k] = band.dold[word*MPAR+k];

@@ -14,10 +14,12 @@ interface lane_if #(
   logic                      rcv_valid;
   logic                      rcv_first;
   logic                      rcv_last;
+  logic [        MPAR-1:0]   rcv_mask;
   logic [   MPAR*RP_W-1:0]   rcv_rp;
   logic [ BAND_INFO_W-1:0]   rcv_info;
 
   logic                      emit_valid;
+  logic [        MPAR-1:0]   emit_mask;
   logic [   MPAR*RP_W-1:0]   emit_rp;
   logic [        MPAR-1:0]   emit_dold;
 
