@@ -1,4 +1,4 @@
-// Stopping rule and converged frames against the D bits in the frame store
+// Stopping rule and converged frames against the D bits in the frame store, square and 3D
 `include "ekt_defs.vh"
 
 module ekt_convergence_checker #(
@@ -67,6 +67,65 @@ module ekt_convergence_checker #(
     end
   end
 
+  // S1 term of each position of an X or Y line (GF(2^5), alpha^5 = alpha^2 + 1)
+  // and of a Z line (GF(2^4), alpha^4 = alpha + 1)
+  logic [4:0] term_xy[31];
+  logic [3:0] term_z [15];
+
+  initial begin
+    logic [4:0] power5;
+    logic [3:0] power4;
+    power5 = 5'd1;
+    for (int e = 0; e < 31; e++) begin
+      term_xy[30-e] = power5;
+      power5 = {power5[3:0], 1'b0} ^ (power5[4] ? 5'b00101 : 5'b00000);
+    end
+    power4 = 4'd1;
+    for (int e = 0; e < 15; e++) begin
+      term_z[14-e] = power4;
+      power4 = {power4[2:0], 1'b0} ^ (power4[3] ? 4'b0011 : 4'b0000);
+    end
+  end
+
+  // D of every cube position, as the engine wrote it: plane z, row y, bit x
+  logic [`EKT_N3-1:0] d_cube[NSLOT][`EKT_NZ][`EKT_N3];
+
+  // A t = 1 line of the 3D code: zero where shortened, S1 = 0 and even parity
+  function automatic logic line_ok(input logic [`EKT_N3-1:0] line, input int length,
+                                   input int shortening, input logic whole);
+    logic [4:0] syndrome;
+    syndrome = '0;
+    if (whole) return line == '0;
+    for (int j = 0; j < length; j++) begin
+      if (line[j] && j < shortening) return 1'b0;
+      if (line[j] && j < length - 1)
+        syndrome = syndrome ^ ((length == `EKT_NZ) ? {1'b0, term_z[j]} : term_xy[j]);
+    end
+    return (syndrome == '0) && !(^line);
+  endfunction
+
+  // Pass 0 checks the X lines, 1 the Y lines and 2 the Z lines
+  function automatic logic cube_pass_ok(input int slot, input int pass, input int short_x,
+                                        input int short_y);
+    logic [`EKT_N3-1:0] line;
+    for (int a = 0; a < `EKT_N3; a++) begin
+      for (int b = 0; b < ((pass == 2) ? `EKT_N3 : `EKT_NZ); b++) begin
+        line = '0;
+        if (pass == 0) begin
+          line = d_cube[slot][b][a];
+          if (!line_ok(line, `EKT_N3, short_x, a < short_y)) return 1'b0;
+        end else if (pass == 1) begin
+          for (int y = 0; y < `EKT_N3; y++) line[y] = d_cube[slot][b][y][a];
+          if (!line_ok(line, `EKT_N3, short_y, a < short_x)) return 1'b0;
+        end else begin
+          for (int z = 0; z < `EKT_NZ; z++) line[z] = d_cube[slot][z][b][a];
+          if (!line_ok(line, `EKT_NZ, 0, a < short_x || b < short_y)) return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // D of every matrix position, by rows and by columns, as the engine wrote it
   logic [N-1:0] d_row[NSLOT][N];
   logic [N-1:0] d_col[NSLOT][N];
@@ -116,6 +175,8 @@ module ekt_convergence_checker #(
   logic [NSLOT-1:0] changed_acc;
   logic [NSLOT-1:0] changed_prev;
   logic [NSLOT-1:0] codeword_prev;
+  logic [NSLOT-1:0] changed_prev2;
+  logic [NSLOT-1:0] codeword_prev2;
   logic result_valid;
   logic [1:0] result_slot;
   logic [HALF_W-1:0] result_half;
@@ -126,6 +187,7 @@ module ekt_convergence_checker #(
   logic result_converged;
   logic result_fail_rule;
   logic result_product;
+  logic result_cube;
 
   always_ff @(posedge clk) begin
     logic [NSLOT-1:0] changed_next;
@@ -133,10 +195,12 @@ module ekt_convergence_checker #(
 
     if (!rst_n) begin
       rd_valid_pipe <= '0;
-      changed_acc   <= '0;
-      changed_prev  <= '1;
+      changed_acc <= '0;
+      changed_prev <= '1;
       codeword_prev <= '0;
-      result_valid  <= 1'b0;
+      changed_prev2 <= '1;
+      codeword_prev2 <= '0;
+      result_valid <= 1'b0;
     end else begin
       rd_valid_pipe <= {rd_valid_pipe[RD_LAT-2:0], eng_rd_en};
       result_valid  <= dec_valid;
@@ -151,31 +215,53 @@ module ekt_convergence_checker #(
         int limit;
         logic codeword_now;
         logic changed_now;
+        logic cube;
 
         desc = slot_desc[dec_slot*DESC_W+:DESC_W];
         code = desc[DS_PROFILE_LSB+PF_CODE_LSB+:2];
         short_rows = int'(desc[DS_PROFILE_LSB+PF_SROW_LSB+:SHORT_W]);
         short_cols = int'(desc[DS_PROFILE_LSB+PF_SCOL_LSB+:SHORT_W]);
         limit = int'(desc[DS_PROFILE_LSB+PF_LIMIT_LSB+:`EKT_LIMIT_W]) + 1;
-        codeword_now = pass_ok(dec_slot, dec_half[0], code, short_rows, short_cols);
+        cube = (code == `EKT_CODE_3D);
+        codeword_now = cube ?
+            cube_pass_ok(dec_slot, (int'(dec_half) + 2) % 3, short_cols, short_rows) :
+            pass_ok(dec_slot, dec_half[0], code, short_rows, short_cols);
         changed_now = changed_acc[dec_slot];
 
         result_slot <= dec_slot;
+        result_cube <= cube;
         result_half <= dec_half;
         result_stop <= dec_stop;
         result_fail <= dec_fail;
-        result_early <= int'(dec_half) != 2 * limit;
+        result_early <= int'(dec_half) != (cube ? 3 : 2) * limit;
         result_et <= desc[DS_PROFILE_LSB+PF_ET_BIT];
-        result_converged <= (dec_half >= 2) && codeword_prev[dec_slot] && codeword_now
-            && !changed_prev[dec_slot] && !changed_now;
-        result_fail_rule <= !(codeword_prev[dec_slot] && codeword_now && !changed_now);
-        result_product <= !(dec_stop && !dec_fail) || (pass_ok(
-            dec_slot, 1'b1, code, short_rows, short_cols
-        ) && pass_ok(
-            dec_slot, 1'b0, code, short_rows, short_cols
-        ));
-        codeword_prev[dec_slot] <= codeword_now;
-        changed_prev[dec_slot] <= changed_now;
+        if (cube) begin
+          // Three passes, X, Y and Z, make one iteration of a 3D frame
+          result_converged <= (dec_half >= 3) && codeword_prev2[dec_slot] && codeword_prev[dec_slot]
+              && codeword_now && !changed_prev2[dec_slot] && !changed_prev[dec_slot] && !changed_now;
+          result_fail_rule <= !(codeword_prev2[dec_slot] && codeword_prev[dec_slot] && codeword_now
+              && !changed_prev[dec_slot] && !changed_now);
+          result_product <= !(dec_stop && !dec_fail) || (cube_pass_ok(
+              dec_slot, 0, short_cols, short_rows
+          ) && cube_pass_ok(
+              dec_slot, 1, short_cols, short_rows
+          ) && cube_pass_ok(
+              dec_slot, 2, short_cols, short_rows
+          ));
+        end else begin
+          result_converged <= (dec_half >= 2) && codeword_prev[dec_slot] && codeword_now
+              && !changed_prev[dec_slot] && !changed_now;
+          result_fail_rule <= !(codeword_prev[dec_slot] && codeword_now && !changed_now);
+          result_product <= !(dec_stop && !dec_fail) || (pass_ok(
+              dec_slot, 1'b1, code, short_rows, short_cols
+          ) && pass_ok(
+              dec_slot, 1'b0, code, short_rows, short_cols
+          ));
+        end
+        codeword_prev2[dec_slot] <= codeword_prev[dec_slot];
+        changed_prev2[dec_slot]  <= changed_prev[dec_slot];
+        codeword_prev[dec_slot]  <= codeword_now;
+        changed_prev[dec_slot]   <= changed_now;
         changed_next[dec_slot] = 1'b0;
       end
 
@@ -198,8 +284,24 @@ module ekt_convergence_checker #(
       d_read[rd_slot_pipe[RD_LAT-1]][rd_addr_pipe[RD_LAT-1]] <= d_bits(eng_rd_data);
     end
 
-    // Tile word {tile row, tile column}, sample r * MPAR + c
-    if (eng_wr_en) begin
+    // Tile word {tile row, tile column}, sample r * MPAR + c. The cube sits
+    // as 512 rows (32z + y) by 32 columns in the same tile words.
+    if (eng_wr_en && slot_desc[eng_wr_slot*DESC_W+DS_PROFILE_LSB+PF_CODE_LSB+:2] == `EKT_CODE_3D)
+    begin
+      int tile_row;
+      int tile_col;
+      logic [SAMPLES-1:0] bits;
+      tile_row = int'(eng_wr_addr) / TILES3;
+      tile_col = int'(eng_wr_addr) % TILES3;
+      bits = d_bits(eng_wr_data);
+      for (int r = 0; r < MPAR; r++) begin
+        int row;
+        row = tile_row * MPAR + r;
+        for (int c = 0; c < MPAR; c++) begin
+          d_cube[eng_wr_slot][row/`EKT_N3][row%`EKT_N3][tile_col*MPAR+c] <= bits[r*MPAR+c];
+        end
+      end
+    end else if (eng_wr_en) begin
       int tile_row;
       int tile_col;
       logic [SAMPLES-1:0] bits;
@@ -220,7 +322,8 @@ module ekt_convergence_checker #(
     end
   end
 
-  // An early stop needs two passes of codewords with no D changed
+  // An early stop needs a full iteration (two square passes or three 3D
+  // passes) of codewords with no D changed
   a_stop_converged :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && result_stop && result_early |-> result_et && result_converged)
@@ -252,7 +355,8 @@ module ekt_convergence_checker #(
         result_fail
     );
 
-  // A frame reported without failure has every row and column a codeword
+  // A frame reported without failure has every row and column, or every X,
+  // Y and Z line, a codeword
   a_converged_codewords :
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && result_stop && !result_fail |-> result_product)
@@ -262,6 +366,14 @@ module ekt_convergence_checker #(
         result_slot,
         result_half
     );
+
+  c_cube_converged :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      result_valid && result_cube && result_stop && result_early && !result_fail);
+
+  c_cube_limit_fail :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      result_valid && result_cube && result_stop && !result_early && result_fail);
 
   c_converged_frame :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -51,6 +51,10 @@ module ekt_engine_checker #(
     input logic band_last,
     input logic band_ctx,
     input logic [`EKT_HALF_W-1:0] band_half,
+    input logic [`EKT_PASS_W-1:0] band_pass,
+    input logic band_cube,
+    input logic [$clog2(128/MPAR)-1:0] band_span,
+    input logic [1:0] ctx_cube,
     input logic [`EKT_LIMIT_W-1:0] band_limit,
     input logic dec_stop,
     input logic [`EKT_HALF_W-1:0] dec_half,
@@ -108,12 +112,16 @@ module ekt_engine_checker #(
   logic write_matched;
   logic [1:0] decided_slot;
   logic half_complete;
+  logic final_z;
+  int pass_words;
 
   assign read_clean = !eng_rd_en || (eng_rd_slot > 2'd2) || !pending[eng_rd_slot][eng_rd_addr];
   assign write_matched = !eng_wr_en || ((eng_wr_slot <= 2'd2) && pending[eng_wr_slot][eng_wr_addr]);
   assign decided_slot = dec_ctx ? ctx_slot_b : ctx_slot_a;
+  // A Z pass writes every word once for each of its m tile rows
+  assign pass_words = final_z ? NWORDS * MPAR : NWORDS;
   assign half_complete = !dec_valid || ((pending_count[decided_slot] == 0)
-      && (write_count[decided_slot] == NWORDS));
+      && (write_count[decided_slot] == pass_words));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -201,6 +209,9 @@ module ekt_engine_checker #(
   assert property (@(posedge clk) !rst_n |-> !eng_take)
   else $error("engine: take request for slot %0d while in reset", eng_take_slot);
 
+  // No address of a slot is read while a write to it is pending, in every
+  // pass of both codes. A Z band rewrites whole words from its copies, so a
+  // read in between would lose the other tile rows' updates.
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) read_clean)
   else $error("engine: slot %0d word %0d read before its write-back", eng_rd_slot, eng_rd_addr);
@@ -214,7 +225,7 @@ module ekt_engine_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) half_complete)
   else
     $error(
-        "engine: half-iteration of slot %0d decided with %0d writes, %0d pending",
+        "engine: pass of slot %0d decided with %0d writes, %0d pending",
         decided_slot,
         write_count[decided_slot],
         pending_count[decided_slot]
@@ -257,72 +268,133 @@ module ekt_engine_checker #(
         merge_skip
     );
 
-  // Decision time of a half-iteration. The exit-bound proof replaces the
-  // lanes by exactly this schedule, so a change of the engine's latencies
-  // must fail here before the proof is believed.
-  localparam int WRITEBACK_LAT = (`EKT_RAM_RD_LAT + 2) + TILES + WCHK_LAT + 6 + LANE_EMIT_OFS
-      + LANE_EMIT_LAT + TILES;
-  localparam int WAIT_LIMIT = (TILES + 1) * BAND_CYCLES - 1;
-  localparam int HALF_PERIOD = WAIT_LIMIT + (TILES - 1) * BAND_CYCLES + WRITEBACK_LAT + 3;
+  // Decision time of a pass. The exit-bound proof replaces the lanes by
+  // exactly this schedule, so a change of the engine's latencies must fail
+  // here before the proof is believed. A band's last word is written back
+  // WRITEBACK_BASE cycles after its first read plus its span.
+  localparam int WRITEBACK_BASE = (`EKT_RAM_RD_LAT + 2) + TILES + WCHK_LAT + 6 + LANE_EMIT_OFS
+      + LANE_EMIT_LAT + 1;
+  localparam int WRITEBACK_MAX = WRITEBACK_BASE + TILES - 1;
+
+  // Bands of a pass, and the longest pass a frame of either kind can run
+  function automatic int pass_bands(logic cube, logic [`EKT_PASS_W-1:0] pass);
+    return !cube ? TILES : (pass == `EKT_PASS_Z) ? BANDS_Z : BANDS_XY;
+  endfunction
+
+  function automatic int longest_bands(logic cube);
+    return cube ? BANDS_Z : TILES;
+  endfunction
+
+  // A ready context waits through at most the other context's pass and one
+  // band more, and a pass then takes its own bands and the write-back
+  function automatic int wait_limit(logic other_cube);
+    return (longest_bands(other_cube) + 1) * BAND_CYCLES - 1;
+  endfunction
+
+  function automatic int pass_period(logic other_cube, logic cube, logic [`EKT_PASS_W-1:0] pass,
+                                     int span);
+    return wait_limit(other_cube) + (pass_bands(cube, pass) - 1) * BAND_CYCLES + WRITEBACK_BASE
+        + span + 3;
+  endfunction
 
   int since_final;
+  int final_span;
   logic final_ctx;
   logic [`EKT_HALF_W-1:0] final_half;
   logic [`EKT_HALF_W-1:0] final_half_limit;
+  logic [`EKT_PASS_W-1:0] final_pass;
+  logic final_cube;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) since_final <= WRITEBACK_LAT + 2;
+    if (!rst_n) since_final <= WRITEBACK_MAX + 2;
     else if (band_start && band_last) since_final <= 1;
-    else if (since_final <= WRITEBACK_LAT + 1) since_final <= since_final + 1;
+    else if (since_final <= WRITEBACK_MAX + 1) since_final <= since_final + 1;
     if (band_start && band_last) begin
       final_ctx <= band_ctx;
       final_half <= band_half;
-      final_half_limit <= 5'((band_limit + 1) * 2);
+      final_half_limit <= 5'((band_limit + 1) * (band_cube ? 3 : 2));
+      final_pass <= band_pass;
+      final_cube <= band_cube;
+      final_span <= int'(band_span);
     end
   end
 
+  assign final_z = final_cube && final_pass == `EKT_PASS_Z;
+
   logic decision_on_time;
-  assign decision_on_time = (dec_valid == (since_final == WRITEBACK_LAT + 1))
+  assign decision_on_time = (dec_valid == (since_final == WRITEBACK_BASE + final_span + 1))
       && (!dec_valid || (dec_ctx == final_ctx && dec_half == final_half));
 
-  // Half-iteration count and frame time of each context
+  // Wait and frame time of each context. The wait limit and every pass's
+  // period use the code of the frame the other context held meanwhile.
   int wait_cycles[2];
   int elapsed[2];
+  int budget[2];
+  logic [1:0] other_cube_seen;
+  logic [1:0] wait_other_cube;
+  logic [1:0] other_cube_now;
+
+  assign other_cube_now = {ctx_active[0] && ctx_cube[0], ctx_active[1] && ctx_cube[1]};
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
-      if (!rst_n || !ctx_ready[c] || (start_now && start_ctx == c)) wait_cycles[c] <= 0;
-      else wait_cycles[c] <= wait_cycles[c] + 1;
+      if (!rst_n || !ctx_ready[c] || (start_now && start_ctx == c)) begin
+        wait_cycles[c] <= 0;
+        wait_other_cube[c] <= other_cube_now[c];
+      end else begin
+        wait_cycles[c] <= wait_cycles[c] + 1;
+        wait_other_cube[c] <= wait_other_cube[c] || other_cube_now[c];
+      end
       if (!rst_n) elapsed[c] <= 0;
       else if (take_now && take_ctx == c) elapsed[c] <= 1;
       else if (ctx_active[c]) elapsed[c] <= elapsed[c] + 1;
+      if (!rst_n || (take_now && take_ctx == c)) begin
+        budget[c] <= 0;
+        other_cube_seen[c] <= other_cube_now[c];
+      end else if (dec_valid && dec_ctx == c) begin
+        budget[c] <= budget[c] + pass_period(other_cube_seen[c], final_cube, final_pass, final_span);
+        other_cube_seen[c] <= other_cube_now[c];
+      end else begin
+        other_cube_seen[c] <= other_cube_seen[c] || other_cube_now[c];
+      end
     end
   end
 
   logic within_limit;
   assign within_limit = !dec_valid || (dec_half != 0 && dec_half <= final_half_limit
       && (dec_half != final_half_limit || dec_stop)
-      && (!dec_stop || elapsed[dec_ctx] <= int'(dec_half) * HALF_PERIOD));
+      && (!dec_stop || elapsed[dec_ctx] <= budget[dec_ctx]
+          + pass_period(other_cube_seen[dec_ctx], final_cube, final_pass, final_span)));
 
   a_decision_time :
   assert property (@(posedge clk) disable iff (!rst_n) decision_on_time)
   else
     $error(
-        "engine: decision %0d cycles after the last band of a half-iteration started", since_final
+        "engine: decision %0d cycles after the last band of a pass started", since_final
     );
 
   a_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wait_cycles[0] <= WAIT_LIMIT && wait_cycles[1] <= WAIT_LIMIT);
+      wait_cycles[0] <= wait_limit(wait_other_cube[0])
+      && wait_cycles[1] <= wait_limit(wait_other_cube[1]));
 
   a_frame_time :
   assert property (@(posedge clk) disable iff (!rst_n) within_limit)
   else
     $error(
-        "engine: half-iteration %0d decided beyond the limit or after %0d cycles",
+        "engine: pass %0d decided beyond the limit or after %0d cycles",
         dec_half,
         elapsed[dec_ctx]
     );
+
+  // Pass order of each frame: rows and columns alternate, X, Y and Z rotate
+  a_pass_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_start |-> band_pass == (band_cube ? ((band_half % 3 == 1) ? `EKT_PASS_ROW
+          : (band_half % 3 == 2) ? `EKT_PASS_COL : `EKT_PASS_Z)
+          : (band_half[0] ? `EKT_PASS_ROW : `EKT_PASS_COL)))
+  else $error("engine: pass %0d of a %s frame issued as pass kind %0d", band_half,
+              band_cube ? "3D" : "square", band_pass);
 
   // A(h) is final wherever a band reads it: the band's context has had the
   // update of the band's frame and half-iteration, and no later one. The
@@ -380,6 +452,13 @@ module ekt_engine_checker #(
 
   c_two_contexts :
   cover property (@(posedge clk) disable iff (!rst_n) ctx_active == 2'b11);
+
+  c_mixed_contexts :
+  cover property (@(posedge clk) disable iff (!rst_n) ctx_active == 2'b11 && ^ctx_cube);
+
+  c_z_rewrite :
+  cover property (@(posedge clk) disable iff (!rst_n) eng_rd_en && band_cube
+      && band_pass == `EKT_PASS_Z && eng_rd_slot <= 2'd2 && write_count[eng_rd_slot] >= NWORDS);
 
   c_skipped_lane :
   cover property (@(posedge clk) disable iff (!rst_n) merge_first && (merge_skip != '0));
@@ -439,6 +518,10 @@ bind ekt_engine ekt_engine_checker #(
     .band_last     (band_last),
     .band_ctx      (band_ctx),
     .band_half     (band_half),
+    .band_pass     (band_pass),
+    .band_cube     (band_cube),
+    .band_span     (band_span),
+    .ctx_cube      (u_sequencer.ctx_cube_reg),
     .band_limit    (band_limit),
     .dec_stop      (dec_stop),
     .dec_half      (dec_half),

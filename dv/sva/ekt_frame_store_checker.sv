@@ -235,34 +235,73 @@ module ekt_frame_store_checker #(
   a_read_routed :
   assert property (@(posedge clk) disable iff (!rst_n) read_routed);
 
-  // Exit bound: a frame is DECODING for at most 2L half-iteration periods,
-  // and READY for at most the 16 periods that the frames held by both
-  // contexts can still take.
-  localparam int WRITEBACK_LAT = (`EKT_RAM_RD_LAT + 2) + TILES + WCHK_LAT + 6 + LANE_EMIT_OFS
-      + LANE_EMIT_LAT + TILES;
-  localparam int HALF_PERIOD = (TILES + 1) * BAND_CYCLES - 1 + (TILES - 1) * BAND_CYCLES
-      + WRITEBACK_LAT + 3;
+  // Exit bound: a frame is DECODING for at most one period per pass, and
+  // READY for at most the longest frame time of either context. A pass waits
+  // for the other context's longest pass, so an engine that holds a 3D frame
+  // gives every frame beside it waits of a whole Z pass.
+  localparam int WRITEBACK_BASE = (`EKT_RAM_RD_LAT + 2) + TILES + WCHK_LAT + 6 + LANE_EMIT_OFS
+      + LANE_EMIT_LAT + 1;
+  localparam int WAIT_SQUARE = (TILES + 1) * BAND_CYCLES - 1;
+  localparam int WAIT_CUBE = (BANDS_Z + 1) * BAND_CYCLES - 1;
+  localparam int ISSUE_SQUARE = (TILES - 1) * BAND_CYCLES + WRITEBACK_BASE + TILES - 1 + 3;
+  localparam int ISSUE_XY = (BANDS_XY - 1) * BAND_CYCLES + WRITEBACK_BASE + TILES3 - 1 + 3;
+  localparam int ISSUE_Z = (BANDS_Z - 1) * BAND_CYCLES + WRITEBACK_BASE + `EKT_NZ - 1 + 3;
+  localparam int HALF_PERIOD = WAIT_SQUARE + ISSUE_SQUARE;
   localparam int READY_LIMIT = `EKT_NHALF * HALF_PERIOD + 2;
+  localparam int SQUARE_MIXED = `EKT_NHALF * (WAIT_CUBE + ISSUE_SQUARE);
+  localparam int CUBE_MIXED = `EKT_LIMIT3_MAX * (3 * WAIT_CUBE + 2 * ISSUE_XY + ISSUE_Z);
+  localparam int READY_LIMIT_MIXED = ((SQUARE_MIXED > CUBE_MIXED) ? SQUARE_MIXED : CUBE_MIXED) + 2;
+
+  function automatic int decoding_limit(logic cube, int limit, logic other_cube);
+    int wait_cycles;
+    wait_cycles = other_cube ? WAIT_CUBE : WAIT_SQUARE;
+    return cube ? limit * (3 * wait_cycles + 2 * ISSUE_XY + ISSUE_Z)
+        : 2 * limit * (wait_cycles + ISSUE_SQUARE);
+  endfunction
 
   int state_cycles[3];
   logic [2:0] exit_in_time;
+  logic [2:0] slot_cube;
+  logic [2:0] cube_beside;
+  logic [2:0] cube_seen;
+
+  // A 3D frame in another slot's DECODING state, since the slot's last change
+  always_comb begin
+    for (int s = 0; s < 3; s++) begin
+      slot_cube[s] = slot_desc[s*DESC_BITS+DS_PROFILE_LSB+PF_CODE_LSB+:`EKT_CODE_W] == `EKT_CODE_3D;
+    end
+    for (int s = 0; s < 3; s++) begin
+      cube_beside[s] = 1'b0;
+      for (int t = 0; t < 3; t++) begin
+        if (t != s && slot_state[t*`EKT_SLOT_W+:`EKT_SLOT_W] == DECODING && slot_cube[t])
+          cube_beside[s] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < 3; s++) begin
-      if (!rst_n || slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W] != state_last[s]) state_cycles[s] <= 2;
-      else state_cycles[s] <= state_cycles[s] + 1;
+      if (!rst_n || slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W] != state_last[s]) begin
+        state_cycles[s] <= 2;
+        cube_seen[s] <= rst_n && cube_beside[s];
+      end else begin
+        state_cycles[s] <= state_cycles[s] + 1;
+        cube_seen[s] <= cube_seen[s] || cube_beside[s];
+      end
     end
   end
 
   always_comb begin
     for (int s = 0; s < 3; s++) begin
-      int halves, cycles;
+      int limit, cycles;
       logic [`EKT_SLOT_W-1:0] now;
+      logic mixed;
       now = slot_state[s*`EKT_SLOT_W+:`EKT_SLOT_W];
-      halves = 2 * (int'(slot_desc[s*DESC_W+DS_PROFILE_LSB+PF_LIMIT_LSB+:`EKT_LIMIT_W]) + 1);
+      limit = int'(slot_desc[s*DESC_BITS+DS_PROFILE_LSB+PF_LIMIT_LSB+:`EKT_LIMIT_W]) + 1;
       cycles = (now != state_last[s]) ? 1 : state_cycles[s];
-      exit_in_time[s] = (now != READY || cycles <= READY_LIMIT)
-          && (now != DECODING || cycles <= halves * HALF_PERIOD + 1);
+      mixed = cube_beside[s] || ((now == state_last[s]) && cube_seen[s]);
+      exit_in_time[s] = (now != READY || cycles <= (mixed ? READY_LIMIT_MIXED : READY_LIMIT))
+          && (now != DECODING || cycles <= decoding_limit(slot_cube[s], limit, mixed) + 1);
     end
   end
 

@@ -1,4 +1,4 @@
-// Skip value magnitude and skip statistics of iteration control
+// Skip release time, skip value magnitude and skip statistics of iteration control
 `include "ekt_defs.vh"
 
 module ekt_iteration_control_checker #(
@@ -8,8 +8,11 @@ module ekt_iteration_control_checker #(
     clk,
     rst_n,
     skip_valid,
+    check_any,
+    check_valid,
+    check_first,
     skip_lane,
-    check_index,
+    check_comp,
     check_whole,
     check_short,
     check_coef,
@@ -33,9 +36,12 @@ module ekt_iteration_control_checker #(
   input wire clk;
   input wire rst_n;
   input wire skip_valid;
+  input wire check_any;
+  input wire check_valid;
+  input wire check_first;
   input wire [MPAR-1:0] skip_lane;
-  input wire [TILE_W-1:0] check_index;
-  input wire [SHORT_W-1:0] check_whole;
+  input wire [`EKT_COMP_W-1:0] check_comp;
+  input wire [MPAR-1:0] check_whole;
   input wire [SHORT_W-1:0] check_short;
   input wire [COEF_W-1:0] check_coef;
   input wire check_adapt;
@@ -62,17 +68,62 @@ module ekt_iteration_control_checker #(
   logic saturated_skip;
 
   always_comb begin
-    logic [MPAR-1:0] whole;
     int open_words;
+    int length;
     scaled = coef_scale(int'(check_coef), int'(check_beta), saturated);
     open_words = 0;
     for (int lane = 0; lane < MPAR; lane++) begin
-      whole[lane] = int'(check_index) * MPAR + lane < int'(check_whole);
-      if (skip_lane[lane] && !whole[lane]) open_words++;
+      if (skip_lane[lane] && !check_whole[lane]) open_words++;
     end
-    count = check_adapt ? open_words * (128 - int'(check_short)) : 0;
-    saturated_skip = saturated && ((skip_lane & ~whole) != '0);
+    length = (check_comp == `EKT_COMP_Z) ? `EKT_NZ : (check_comp == `EKT_COMP_X) ? `EKT_N3 : `EKT_N;
+    count = check_adapt ? open_words * (length - int'(check_short)) : 0;
+    saturated_skip = saturated && ((skip_lane & ~check_whole) != '0);
   end
+
+  // Every skip decision leaves at the time a band of TILES words has its
+  // word-check result, whatever the band's length, with a result of its own
+  localparam int RELEASE_DELAY = TILES - 1 + WCHK_LAT;
+
+  longint cycle;
+  longint first_time[$];
+  logic release_expected;
+  logic result_held;
+
+  assign release_expected = (first_time.size() != 0) && (cycle - first_time[0] == RELEASE_DELAY);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      first_time.delete();
+      result_held <= 1'b0;
+    end else begin
+      cycle <= cycle + 1;
+      if (release_expected) void'(first_time.pop_front());
+      if (check_valid && check_first) first_time.push_back(cycle);
+      if (skip_valid) result_held <= 1'b0;
+      else if (check_any) result_held <= 1'b1;
+    end
+  end
+
+  a_skip_release :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_valid == release_expected)
+  else $error("iteration control: skip decision off the release time of the band's first word");
+
+  a_skip_result :
+  assert property (@(posedge clk) disable iff (!rst_n) skip_valid |-> check_any || result_held)
+  else $error("iteration control: skip decision with no word-check result");
+
+  a_result_once :
+  assert property (@(posedge clk) disable iff (!rst_n) check_any |-> !result_held)
+  else $error("iteration control: word-check result overwrites one not yet released");
+
+  // A band of TILES words has its result exactly at the release
+  a_square_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_valid && (check_comp != `EKT_COMP_X) && (check_comp != `EKT_COMP_Z) |-> check_any);
+
+  c_result_held :
+  cover property (@(posedge clk) disable iff (!rst_n) skip_valid && !check_any);
 
   // The magnitude of V = beta pm(y) scaled by A, as for a decoded word, in
   // the cycle after the mask
@@ -115,9 +166,12 @@ bind ekt_iteration_control ekt_iteration_control_checker #(
 ) u_iteration_control_checker (
     .clk            (clk),
     .rst_n          (rst_n),
-    .skip_valid     (check_any),
+    .skip_valid     (release_now),
+    .check_any      (check_any),
+    .check_valid    (check_valid),
+    .check_first    (check_first),
     .skip_lane      (skip_lane),
-    .check_index    (check_index),
+    .check_comp     (check_comp),
     .check_whole    (check_whole),
     .check_short    (check_short),
     .check_coef     (check_coef),

@@ -278,12 +278,18 @@ module ekt_top_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       order_push == (ing_claim != {NENG{1'b0}})
       && (!order_push || order_push_data == {claim_eng[1:0], ing_claim_slot}));
+  // A 3D profile keeps its shortening to 12 and its limit to 5 iterations
+  logic claim_cube;
+  int   claim_short_max;
+
+  assign claim_cube = ing_claim_profile[PF_CODE_LSB+:`EKT_CODE_W] == `EKT_CODE_3D;
+  assign claim_short_max = claim_cube ? `EKT_SMAX3 : `EKT_SMAX;
+
   a_claim_profile :
   assert property (@(posedge clk) disable iff (!rst_n)
-      order_push |-> ing_claim_profile[PF_CODE_LSB+:`EKT_CODE_W] != 2'd3
-      && ing_claim_profile[PF_SROW_LSB+:`EKT_SHORT_W] <=
-  `EKT_SMAX
-  && ing_claim_profile[PF_SCOL_LSB+:`EKT_SHORT_W] <= `EKT_SMAX);
+      order_push |-> int'(ing_claim_profile[PF_SROW_LSB+:`EKT_SHORT_W]) <= claim_short_max
+      && int'(ing_claim_profile[PF_SCOL_LSB+:`EKT_SHORT_W]) <= claim_short_max
+      && (!claim_cube || int'(ing_claim_profile[PF_LIMIT_LSB+:`EKT_LIMIT_W]) < `EKT_LIMIT3_MAX));
 
   // Ingress time: a frame of its expected length is READY within
   // INGRESS_LIMIT cycles of its TLAST beat. At m = 8 the tile writer keeps up
