@@ -40,6 +40,7 @@ module ekt_iteration_control (
     skip_row_inc,
     skip_col_inc,
     skip_z_inc,
+    ctx_cube,
     flag_valid,
     flag_ctx,
     flag_half,
@@ -118,6 +119,7 @@ module ekt_iteration_control (
   output wire [COUNT_W-1:0] skip_col_inc;
   output wire [COUNT_W-1:0] skip_z_inc;
 
+  input wire [1:0] ctx_cube;
   input wire flag_valid;
   input wire flag_ctx;
   input wire [HALF_W-1:0] flag_half;
@@ -349,19 +351,6 @@ module ekt_iteration_control (
     end
   end
 
-  // Kind of frame per context, from its bands' components. A context's
-  // frame changes only after its stop, so the flags of a pass always see
-  // the kind its own bands had.
-  reg [1:0] cube_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cube_reg <= 2'b00;
-    end else if (release_now) begin
-      cube_reg[check_ctx] <= (check_comp == `EKT_COMP_X) || (check_comp == `EKT_COMP_Z);
-    end
-  end
-
   // Codeword and changed flags per context, of this pass and the two before
   wire              band_codeword;
   wire              band_changed;
@@ -387,7 +376,9 @@ module ekt_iteration_control (
   assign band_changed = |flag_changed;
   assign codeword_now = codeword_acc_reg[flag_ctx] && band_codeword;
   assign changed_now = changed_acc_reg[flag_ctx] || band_changed;
-  assign flag_cube = cube_reg[flag_ctx];
+  // A context takes its next frame only after the stop of this one, so the
+  // sequencer's frame kind of the context holds for every flag of the pass
+  assign flag_cube = ctx_cube[flag_ctx];
 
   assign converged_square = (flag_half != {{(HALF_W - 1) {1'b0}}, 1'b1})
       && codeword_prev_reg[flag_ctx] && codeword_now && !changed_prev_reg[flag_ctx] && !changed_now;

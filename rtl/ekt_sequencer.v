@@ -25,6 +25,7 @@ module ekt_sequencer (
     eng_done_half,
     eng_done_fail,
     busy,
+    ctx_cube,
     band_start,
     band_ctx,
     band_slot,
@@ -101,6 +102,7 @@ module ekt_sequencer (
   output wire [HALF_W-1:0] eng_done_half;
   output wire eng_done_fail;
   output wire busy;
+  output wire [1:0] ctx_cube;
 
   output wire band_start;
   output wire band_ctx;
@@ -449,6 +451,7 @@ module ekt_sequencer (
   assign eng_done_half = done_half_reg;
   assign eng_done_fail = done_fail_reg;
   assign busy = (|ctx_active_reg) || done_reg;
+  assign ctx_cube = ctx_cube_reg;
 
   assign band_start = band_start_reg;
   assign band_ctx = band_ctx_reg;
