@@ -1,6 +1,7 @@
 // Stimulus, driver and scoreboard of the algebraic unit testbench
 package alg_tb_pkg;
   import bch_reference_pkg::*;
+  import alg_line_cases_pkg::*;
   `include "ekt_dpi.svh"
 
   typedef struct {
@@ -23,7 +24,9 @@ package alg_tb_pkg;
     int error_positions[$];
     longint start_cycle;
 
-    // Expected results of the model, and any derived by hand
+    // Expected results of the model, or of galois for a line of the
+    // three-dimensional code, and any derived by hand
+    bit from_galois;
     bit ok[NPATTERNS];
     int nerr[NPATTERNS];
     int errors[NPATTERNS][3];
@@ -37,6 +40,7 @@ package alg_tb_pkg;
       this.error_positions = error_positions;
       this.least = least;
       this.gap = 16;
+      from_galois = 0;
       syn1 = 0;
       syn3 = 0;
       syn5 = 0;
@@ -136,6 +140,27 @@ package alg_tb_pkg;
         0, 1: item.gap = 16;
         2: item.gap = $urandom_range(24, 17);
         default: item.gap = $urandom_range(60, 16);
+      endcase
+      return item;
+    endfunction
+
+    // Row n of the galois cases: component 3 (X and Y) or 4 (Z)
+    function alg_case line_case(int n);
+      int least[5];
+      alg_case item;
+      for (int i = 0; i < 5; i++) least[i] = CASES[n][3+i];
+      item = new(count++, $sformatf("galois line %0d", n), CASES[n][0], CASES[n][1], '{}, least);
+      item.syn1 = CASES[n][2];
+      item.from_galois = 1;
+      for (int p = 0; p < NPATTERNS; p++) begin
+        item.ok[p] = CASES[n][8+3*p] != 0;
+        item.nerr[p] = CASES[n][9+3*p];
+        item.errors[p] = '{-1, -1, -1};
+        if (item.nerr[p] > 0) item.errors[p][0] = CASES[n][10+3*p];
+      end
+      case ($urandom_range(3, 0))
+        0, 1: item.gap = 16;
+        default: item.gap = $urandom_range(40, 16);
       endcase
       return item;
     endfunction
@@ -269,6 +294,10 @@ package alg_tb_pkg;
       int nerr[NPATTERNS];
       int errors[NPATTERNS][3];
 
+      if (item.from_galois) begin
+        pending.push_back(item);
+        return;
+      end
       ekt_dpi_alg(item.code, item.shortening, item.syn1, item.syn3, item.syn5, item.least[0], item.least[1], item.least[2],
                   item.least[3], item.least[4]);
       for (int n = 0; n < NPATTERNS; n++) begin

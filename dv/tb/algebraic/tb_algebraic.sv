@@ -8,6 +8,7 @@ module tb_algebraic #(
   `include "ekt_params.vh"
   import bch_reference_pkg::*;
   import alg_tb_pkg::*;
+  import alg_line_cases_pkg::*;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -79,6 +80,12 @@ module tb_algebraic #(
         driver.cases.push_back(directed[i]);
       end
       for (int i = 0; i < 2000; i++) driver.cases.push_back(generator.random_case());
+    end else if (mode == "lines") begin
+      // Every galois case of the X, Y and Z lines, among square cases
+      for (int n = 0; n < CASE_COUNT; n++) begin
+        driver.cases.push_back(generator.line_case(n));
+        if ($urandom_range(3, 0) == 0) driver.cases.push_back(generator.random_case());
+      end
     end else begin
       for (int i = 0; i < ncases; i++) driver.cases.push_back(generator.random_case());
     end
