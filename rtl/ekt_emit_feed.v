@@ -1,10 +1,12 @@
 // Emit input of the lanes of one engine
 `include "ekt_defs.vh"
 
-// EMIT_HIT cycles after a band's start we pop its words from the band-delay
-// FIFO and give used lane j the R' and old D of word src[j], the word it
-// received. The R, y and old D of every word are held in word order for
-// LANE_EMIT_LAT cycles more, until write-back.
+// EMIT_HIT cycles after a band's start we pop its span + 1 words from the
+// band-delay FIFO, which holds them exactly as read, and form R' = sat(R + V)
+// again with the R' stage's shortened forcing. Used lane j gets the R', old D
+// and valid mask of line src[j], the line it received (in a Z band sample
+// (r, src[j]) at slot z mod m). Every word and the sign of its R' are held
+// for LANE_EMIT_LAT cycles more, until write-back.
 module ekt_emit_feed (
     clk,
     rst_n,
@@ -12,11 +14,16 @@ module ekt_emit_feed (
     ring_wr_ptr,
     emit_ptr,
     entry_time,
+    entry_span,
+    entry_z,
+    entry_tile_row,
+    entry_short,
     entry_used,
     entry_src,
     push,
     push_data,
     lane_emit_valid,
+    lane_emit_mask,
     lane_emit_rp,
     lane_emit_dold,
     merge_hold
@@ -32,11 +39,13 @@ module ekt_emit_feed (
   `include "ekt_params.vh"
 
   localparam integer RD_LAT = `EKT_RAM_RD_LAT;
+  localparam integer SHORT_W = `EKT_SHORT_W;
+  localparam integer LINE_W = `EKT_POS_W;
   localparam integer SAMPLES = MPAR * MPAR;
   localparam integer RP_WORD_W = SAMPLES * RP_W;
-  localparam integer HOLD_W = SAMPLES * (R_W + 2);
+  localparam integer HOLD_W = SAMPLES * (SAMPLE_W + 1);
   localparam integer LANE_W = $clog2(MPAR);
-  localparam integer STEER_W = MPAR + MPAR * LANE_W;
+  localparam integer STEER_W = 1 + LANE_W + SHORT_W + MPAR + MPAR * LANE_W;
 
   input wire clk;
   input wire rst_n;
@@ -44,11 +53,16 @@ module ekt_emit_feed (
   input wire [RING_W-1:0] ring_wr_ptr;
   output wire [RING_W-1:0] emit_ptr;
   input wire [TIME_W-1:0] entry_time;
+  input wire [TILE_W-1:0] entry_span;
+  input wire entry_z;
+  input wire [LANE_W-1:0] entry_tile_row;
+  input wire [SHORT_W-1:0] entry_short;
   input wire [MPAR-1:0] entry_used;
   input wire [MPAR*LANE_W-1:0] entry_src;
   input wire push;
   input wire [WORD_W-1:0] push_data;
   output wire [MPAR-1:0] lane_emit_valid;
+  output wire [MPAR-1:0] lane_emit_mask;
   output wire [RP_WORD_W-1:0] lane_emit_rp;
   output wire [SAMPLES-1:0] lane_emit_dold;
   output wire [HOLD_W-1:0] merge_hold;
@@ -56,16 +70,19 @@ module ekt_emit_feed (
   // Band walk
   wire                   emit_active;
   wire                   in_valid;
+  wire                   in_first;
   wire [    STEER_W-1:0] in_steer;
+  wire                   in_z;
+  wire [     LANE_W-1:0] in_tile_row;
+  wire [    SHORT_W-1:0] in_short;
   wire [       MPAR-1:0] in_used;
   wire [MPAR*LANE_W-1:0] in_src;
-  // The band-delay FIFO and the lanes need only the delayed valid
+  // The band-delay FIFO and the lanes need only the delayed strobes
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   emit_hit;
   wire [     TILE_W-1:0] emit_word;
   wire                   emit_first;
   wire                   emit_last;
-  wire                   in_first;
   wire                   in_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -82,7 +99,8 @@ module ekt_emit_feed (
       .now          (now),
       .ring_wr_ptr  (ring_wr_ptr),
       .entry_time   (entry_time),
-      .entry_payload({entry_used, entry_src}),
+      .entry_span   (entry_span),
+      .entry_payload({entry_z, entry_tile_row, entry_short, entry_used, entry_src}),
       .hit          (emit_hit),
       .ptr          (emit_ptr),
       .active       (emit_active),
@@ -95,7 +113,7 @@ module ekt_emit_feed (
       .pipe_payload (in_steer)
   );
 
-  assign {in_used, in_src} = in_steer;
+  assign {in_z, in_tile_row, in_short, in_used, in_src} = in_steer;
 
   // Band-delay FIFO
   wire [WORD_W-1:0] band_fifo_data;
@@ -112,25 +130,80 @@ module ekt_emit_feed (
       .pop_data (band_fifo_data)
   );
 
-  // Emit inputs, then the same word's R, y and old D held for write-back
-  wire [       HOLD_W-1:0] hold_word;
-  reg  [         MPAR-1:0] valid_reg;
-  reg  [    RP_WORD_W-1:0] rp_reg;
-  reg  [      SAMPLES-1:0] dold_reg;
-  reg  [       HOLD_W-1:0] hold_reg;
-  reg  [LANE_EMIT_LAT-1:0] hold_valid_pipe;
-  reg  [       HOLD_W-1:0] hold_ring       [0:LANE_EMIT_LAT-1];
+  // Read count within the band
+  reg  [TILE_W-1:0] word_reg;
+  wire [TILE_W-1:0] in_word;
 
+  assign in_word = in_first ? {TILE_W{1'b0}} : word_reg;
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      word_reg <= in_word + 1'b1;
+    end
+  end
+
+  // R' of every sample as held, then the line view of each lane
+  wire [RP_WORD_W-1:0] held_rp;
+  wire [RP_WORD_W-1:0] line_rp;
+  wire [SAMPLES-1:0] line_dold;
+  wire [HOLD_W-1:0] hold_word;
+
+  genvar lane;
   genvar k;
   generate
-    for (k = 0; k < SAMPLES; k = k + 1) begin : g_hold
-      wire [SAMPLE_W-1:0] entry;
-      assign entry = band_fifo_data[k*SAMPLE_W+:SAMPLE_W];
-      assign hold_word[k*(R_W+2)+:R_W+2] = {
-        entry[SMP_D_BIT], entry[SMP_V_LSB+RP_W-1], entry[SMP_R_LSB+:R_W]
-      };
+    for (k = 0; k < MPAR; k = k + 1) begin : g_position
+      localparam integer SAMPLE = k;
+      wire [LINE_W-1:0] position;
+      wire              shortened;
+
+      assign position  = {in_word, SAMPLE[LINE_W-TILE_W-1:0]};
+      assign shortened = ({1'b0, position} < {2'b00, in_short});
+
+      for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_lane
+        localparam integer S = lane * MPAR + k;
+        wire [SAMPLE_W-1:0] sample;
+        wire signed [V_W:0] sum;
+        wire [RP_W-1:0] rp;
+
+        assign sample = band_fifo_data[S*SAMPLE_W+:SAMPLE_W];
+        assign sum = $signed(
+            {{2{sample[SMP_R_LSB+R_W-1]}}, sample[SMP_R_LSB+:R_W]}
+        ) + $signed(
+            {sample[SMP_V_LSB+V_W-1], sample[SMP_V_LSB+:V_W]}
+        );
+        assign rp = shortened ? VMAX[RP_W-1:0] : (sum > $signed(
+            VMAX[V_W:0]
+        )) ? VMAX[RP_W-1:0] : (sum < -$signed(
+            VMAX[V_W:0]
+        )) ? -VMAX[RP_W-1:0] : sum[RP_W-1:0];
+        assign held_rp[S*RP_W+:RP_W] = rp;
+        assign hold_word[S*(SAMPLE_W+1)+:SAMPLE_W+1] = {rp[RP_W-1], sample};
+      end
+    end
+
+    // A Z band's lane i takes sample (r, i) in every slot
+    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_line
+      for (k = 0; k < MPAR; k = k + 1) begin : g_sample
+        localparam integer S = lane * MPAR + k;
+        localparam integer LANE = lane;
+        wire [LANE_W+LANE_W-1:0] z_sample;
+
+        assign z_sample = {in_tile_row, LANE[LANE_W-1:0]};
+        assign line_rp[S*RP_W+:RP_W] = in_z ? held_rp[z_sample*RP_W+:RP_W] : held_rp[S*RP_W+:RP_W];
+        assign line_dold[S] = in_z ? band_fifo_data[z_sample*SAMPLE_W+SMP_D_BIT]
+            : band_fifo_data[S*SAMPLE_W+SMP_D_BIT];
+      end
     end
   endgenerate
+
+  // Emit inputs, and the same word held for write-back
+  reg [         MPAR-1:0] valid_reg;
+  reg [         MPAR-1:0] mask_reg;
+  reg [    RP_WORD_W-1:0] rp_reg;
+  reg [      SAMPLES-1:0] dold_reg;
+  reg [       HOLD_W-1:0] hold_reg;
+  reg [LANE_EMIT_LAT-1:0] hold_valid_pipe;
+  reg [       HOLD_W-1:0] hold_ring       [0:LANE_EMIT_LAT-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -142,18 +215,18 @@ module ekt_emit_feed (
     end
   end
 
-  // Lane j takes word src[j] through an MPAR-to-1 mux
+  // Lane j takes line src[j] through an MPAR-to-1 mux
   always @(posedge clk) begin : emit_capture
-    integer lane;
+    integer lane_index;
     integer sample;
-    reg [LANE_W-1:0] word;
+    reg [LANE_W-1:0] line;
     if (in_valid) begin
-      for (lane = 0; lane < MPAR; lane = lane + 1) begin
-        word = in_src[lane*LANE_W+:LANE_W];
+      mask_reg <= in_z ? ({{(MPAR - 1) {1'b0}}, 1'b1} << in_word[LANE_W-1:0]) : {MPAR{1'b1}};
+      for (lane_index = 0; lane_index < MPAR; lane_index = lane_index + 1) begin
+        line = in_src[lane_index*LANE_W+:LANE_W];
         for (sample = 0; sample < MPAR; sample = sample + 1) begin
-          rp_reg[(lane*MPAR+sample)*RP_W+:RP_W] <=
-              band_fifo_data[(word*MPAR+sample)*SAMPLE_W+SMP_V_LSB+:RP_W];
-          dold_reg[lane*MPAR+sample] <= band_fifo_data[(word*MPAR+sample)*SAMPLE_W+SMP_D_BIT];
+          rp_reg[(lane_index*MPAR+sample)*RP_W+:RP_W] <= line_rp[(line*MPAR+sample)*RP_W+:RP_W];
+          dold_reg[lane_index*MPAR+sample] <= line_dold[line*MPAR+sample];
         end
       end
       hold_reg <= hold_word;
@@ -202,6 +275,7 @@ module ekt_emit_feed (
   end
 
   assign lane_emit_valid = valid_reg;
+  assign lane_emit_mask  = mask_reg;
   assign lane_emit_rp    = rp_reg;
   assign lane_emit_dold  = dold_reg;
   assign merge_hold      = hold_read;

@@ -2,8 +2,8 @@
 `include "ekt_defs.vh"
 
 // We read one tile word a cycle, transpose it for column passes and form R',
-// and each word goes to the word checks, a one-band receive delay and the
-// band-delay FIFO. Every band's record waits in a small ring with its start
+// and each word goes to the word checks, a one-band receive delay and, as it
+// was read, the band-delay FIFO. Every band's record waits in a small ring with its start
 // time, and the receive, emit and write-back stages fire a fixed number of
 // cycles after that start, so nothing inside the engine ever stalls. Once a
 // band's skip mask is known its decoded words are steered onto the lowest
@@ -33,6 +33,7 @@ module ekt_engine (
     busy,
     skip_row_inc,
     skip_col_inc,
+    skip_z_inc,
     lane_gate_en
 );
 
@@ -48,7 +49,8 @@ module ekt_engine (
   localparam integer COEF_W = `EKT_COEF_W;
   localparam integer SEQ_W = `EKT_SEQ_W;
   localparam integer SHORT_W = `EKT_SHORT_W;
-  localparam integer CODE_W = `EKT_CODE_W;
+  localparam integer COMP_W = `EKT_COMP_W;
+  localparam integer PASS_W = `EKT_PASS_W;
   localparam integer LIMIT_W = `EKT_LIMIT_W;
   localparam integer GF_W = `EKT_GF_W;
   localparam integer LANE_W = $clog2(MPAR);
@@ -97,6 +99,7 @@ module ekt_engine (
   output wire busy;
   output wire [3:0] skip_row_inc;
   output wire [3:0] skip_col_inc;
+  output wire [3:0] skip_z_inc;
   output wire [3*MPAR-1:0] lane_gate_en;
 
   // Sequencer
@@ -104,17 +107,20 @@ module ekt_engine (
   wire                  band_ctx;
   wire [SLOT_IDX_W-1:0] band_slot;
   wire [    HALF_W-1:0] band_half;
-  wire                  band_row;
-  wire [    TILE_W-1:0] band_index;
+  wire [    PASS_W-1:0] band_pass;
+  wire                  band_cube;
+  wire [    BAND_W-1:0] band_index;
   wire                  band_last;
-  wire [    CODE_W-1:0] band_code;
+  wire [    TILE_W-1:0] band_span;
+  wire [    COMP_W-1:0] band_comp;
   wire [   SHORT_W-1:0] band_short;
-  wire [   SHORT_W-1:0] band_whole;
+  wire [      MPAR-1:0] band_whole;
   wire [     THR_W-1:0] band_thr;
   wire [    BETA_W-1:0] band_beta;
   wire [     SEQ_W-1:0] band_seq;
   wire                  band_adapt;
   wire                  take_ctx;
+  wire [           1:0] ctx_cube;
   wire [   LIMIT_W-1:0] band_limit;
   wire                  band_et;
   wire                  read_first;
@@ -137,6 +143,7 @@ module ekt_engine (
       .eng_take     (eng_take),
       .eng_take_ctx (take_ctx),
       .eng_take_slot(eng_take_slot),
+      .ctx_cube     (ctx_cube),
       .eng_rd_en    (eng_rd_en),
       .eng_rd_slot  (eng_rd_slot),
       .eng_rd_addr  (eng_rd_addr),
@@ -149,10 +156,12 @@ module ekt_engine (
       .band_ctx     (band_ctx),
       .band_slot    (band_slot),
       .band_half    (band_half),
-      .band_row     (band_row),
+      .band_pass    (band_pass),
+      .band_cube    (band_cube),
       .band_index   (band_index),
       .band_last    (band_last),
-      .band_code    (band_code),
+      .band_span    (band_span),
+      .band_comp    (band_comp),
       .band_short   (band_short),
       .band_whole   (band_whole),
       .band_thr     (band_thr),
@@ -178,12 +187,14 @@ module ekt_engine (
   reg                   ring_ctx        [0:RING-1];
   reg [ SLOT_IDX_W-1:0] ring_slot       [0:RING-1];
   reg [     HALF_W-1:0] ring_half       [0:RING-1];
-  reg                   ring_row        [0:RING-1];
-  reg [     TILE_W-1:0] ring_index      [0:RING-1];
+  reg [     PASS_W-1:0] ring_pass       [0:RING-1];
+  reg                   ring_cube       [0:RING-1];
+  reg [     BAND_W-1:0] ring_index      [0:RING-1];
   reg                   ring_last       [0:RING-1];
-  reg [     CODE_W-1:0] ring_code       [0:RING-1];
+  reg [     TILE_W-1:0] ring_span       [0:RING-1];
+  reg [     COMP_W-1:0] ring_comp       [0:RING-1];
   reg [    SHORT_W-1:0] ring_short      [0:RING-1];
-  reg [    SHORT_W-1:0] ring_whole      [0:RING-1];
+  reg [       MPAR-1:0] ring_whole      [0:RING-1];
   reg [      THR_W-1:0] ring_thr        [0:RING-1];
   reg [     BETA_W-1:0] ring_beta       [0:RING-1];
   reg [      SEQ_W-1:0] ring_seq        [0:RING-1];
@@ -214,10 +225,12 @@ module ekt_engine (
       ring_ctx[ring_wr_ptr_reg]   <= band_ctx;
       ring_slot[ring_wr_ptr_reg]  <= band_slot;
       ring_half[ring_wr_ptr_reg]  <= band_half;
-      ring_row[ring_wr_ptr_reg]   <= band_row;
+      ring_pass[ring_wr_ptr_reg]  <= band_pass;
+      ring_cube[ring_wr_ptr_reg]  <= band_cube;
       ring_index[ring_wr_ptr_reg] <= band_index;
       ring_last[ring_wr_ptr_reg]  <= band_last;
-      ring_code[ring_wr_ptr_reg]  <= band_code;
+      ring_span[ring_wr_ptr_reg]  <= band_span;
+      ring_comp[ring_wr_ptr_reg]  <= band_comp;
       ring_short[ring_wr_ptr_reg] <= band_short;
       ring_whole[ring_wr_ptr_reg] <= band_whole;
       ring_thr[ring_wr_ptr_reg]   <= band_thr;
@@ -233,6 +246,7 @@ module ekt_engine (
   wire                 check_valid;
   wire                 check_first;
   wire                 check_last;
+  wire [     MPAR-1:0] check_mask;
   wire [   WORD_W-1:0] check_data;
   wire [RP_WORD_W-1:0] check_rp;
 
@@ -240,31 +254,32 @@ module ekt_engine (
       .MPAR     (MPAR),
       .LLR_WIDTH(LLR_WIDTH)
   ) u_rprime_stage (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (eng_rd_en),
-      .read_first (read_first),
-      .read_last  (read_last),
-      .read_word  (read_word),
-      .read_row   (band_row),
-      .read_short (band_short),
-      .rd_data    (eng_rd_data),
-      .check_valid(check_valid),
-      .check_first(check_first),
-      .check_last (check_last),
-      .check_data (check_data),
-      .check_rp   (check_rp)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_en        (eng_rd_en),
+      .read_first   (read_first),
+      .read_last    (read_last),
+      .read_word    (read_word),
+      .read_pass    (band_pass),
+      .read_tile_row(band_index[BAND_W-1-:LANE_W]),
+      .read_short   (band_short),
+      .rd_data      (eng_rd_data),
+      .check_valid  (check_valid),
+      .check_first  (check_first),
+      .check_last   (check_last),
+      .check_mask   (check_mask),
+      .check_data   (check_data),
+      .check_rp     (check_rp)
   );
 
   // Iteration control
   wire [ 2*COEF_W-1:0] coef;
   reg  [   RING_W-1:0] check_ptr_reg;
-  reg  [   CODE_W-1:0] check_code_reg;
+  reg  [   COMP_W-1:0] check_comp_reg;
   reg  [    THR_W-1:0] check_thr_reg;
-  reg                  check_row_reg;
-  reg  [   TILE_W-1:0] check_index_reg;
+  reg  [   PASS_W-1:0] check_pass_reg;
   reg  [  SHORT_W-1:0] check_short_reg;
-  reg  [  SHORT_W-1:0] check_whole_reg;
+  reg  [     MPAR-1:0] check_whole_reg;
   reg  [   COEF_W-1:0] check_coef_reg;
   reg                  check_adapt_reg;
   reg  [   BETA_W-1:0] check_beta_reg;
@@ -295,10 +310,9 @@ module ekt_engine (
   // result. A is read here every cycle, and the value the skip decision uses
   // is the one read in the cycle before skip_valid.
   always @(posedge clk) begin
-    check_code_reg  <= ring_code[check_ptr_reg];
+    check_comp_reg  <= ring_comp[check_ptr_reg];
     check_thr_reg   <= ring_thr[check_ptr_reg];
-    check_row_reg   <= ring_row[check_ptr_reg];
-    check_index_reg <= ring_index[check_ptr_reg];
+    check_pass_reg  <= ring_pass[check_ptr_reg];
     check_short_reg <= ring_short[check_ptr_reg];
     check_whole_reg <= ring_whole[check_ptr_reg];
     check_coef_reg  <= coef[ring_ctx[check_ptr_reg]*COEF_W+:COEF_W];
@@ -375,10 +389,10 @@ module ekt_engine (
       .check_first    (check_first),
       .check_last     (check_last),
       .check_rp       (check_rp),
-      .check_code     (check_code_reg),
+      .check_mask     (check_mask),
+      .check_comp     (check_comp_reg),
       .check_thr      (check_thr_reg),
-      .check_row      (check_row_reg),
-      .check_index    (check_index_reg),
+      .check_pass     (check_pass_reg),
       .check_whole    (check_whole_reg),
       .check_coef     (check_coef_reg),
       .check_adapt    (check_adapt_reg),
@@ -399,6 +413,8 @@ module ekt_engine (
       .word_parity    (word_parity),
       .skip_row_inc   (skip_row_inc),
       .skip_col_inc   (skip_col_inc),
+      .skip_z_inc     (skip_z_inc),
+      .ctx_cube       (ctx_cube),
       .flag_valid     (flag_valid),
       .flag_ctx       (flag_ctx),
       .flag_half      (flag_half),
@@ -420,6 +436,7 @@ module ekt_engine (
   wire [            MPAR-1:0] lane_rcv_valid;
   wire                        lane_rcv_first;
   wire                        lane_rcv_last;
+  wire [            MPAR-1:0] lane_rcv_mask;
   wire [       RP_WORD_W-1:0] lane_rcv_rp;
   wire [MPAR*BAND_INFO_W-1:0] lane_rcv_info;
 
@@ -437,9 +454,11 @@ module ekt_engine (
       .ring_wr_ptr   (ring_wr_ptr_reg),
       .rcv_ptr       (rcv_ptr),
       .entry_time    (ring_time[rcv_ptr]),
+      .entry_span    (ring_span[rcv_ptr]),
+      .entry_z       (ring_pass[rcv_ptr] == `EKT_PASS_Z),
       .entry_used    (ring_used[rcv_ptr]),
       .entry_src     (ring_src[rcv_ptr]),
-      .entry_code    (ring_code[rcv_ptr]),
+      .entry_comp    (ring_comp[rcv_ptr]),
       .entry_short   (ring_short[rcv_ptr]),
       .entry_coef    (coef[ring_ctx[rcv_ptr]*COEF_W+:COEF_W]),
       .entry_adapt   (ring_adapt[rcv_ptr]),
@@ -453,15 +472,17 @@ module ekt_engine (
       .lane_rcv_valid(lane_rcv_valid),
       .lane_rcv_first(lane_rcv_first),
       .lane_rcv_last (lane_rcv_last),
+      .lane_rcv_mask (lane_rcv_mask),
       .lane_rcv_rp   (lane_rcv_rp),
       .lane_rcv_info (lane_rcv_info)
   );
 
   // Emit input
-  localparam integer HOLD_W = SAMPLES * (R_W + 2);
+  localparam integer HOLD_W = SAMPLES * (SAMPLE_W + 1);
 
   wire [   RING_W-1:0] emit_ptr;
   wire [     MPAR-1:0] lane_emit_valid;
+  wire [     MPAR-1:0] lane_emit_mask;
   wire [RP_WORD_W-1:0] lane_emit_rp;
   wire [  SAMPLES-1:0] lane_emit_dold;
   wire [   HOLD_W-1:0] merge_hold;
@@ -480,11 +501,16 @@ module ekt_engine (
       .ring_wr_ptr    (ring_wr_ptr_reg),
       .emit_ptr       (emit_ptr),
       .entry_time     (ring_time[emit_ptr]),
+      .entry_span     (ring_span[emit_ptr]),
+      .entry_z        (ring_pass[emit_ptr] == `EKT_PASS_Z),
+      .entry_tile_row (ring_index[emit_ptr][BAND_W-1-:LANE_W]),
+      .entry_short    (ring_short[emit_ptr]),
       .entry_used     (ring_used[emit_ptr]),
       .entry_src      (ring_src[emit_ptr]),
       .push           (check_valid),
       .push_data      (check_data),
       .lane_emit_valid(lane_emit_valid),
+      .lane_emit_mask (lane_emit_mask),
       .lane_emit_rp   (lane_emit_rp),
       .lane_emit_dold (lane_emit_dold),
       .merge_hold     (merge_hold)
@@ -518,9 +544,11 @@ module ekt_engine (
           .rcv_valid   (lane_rcv_valid[lane]),
           .rcv_first   (lane_rcv_first & lane_rcv_valid[lane]),
           .rcv_last    (lane_rcv_last & lane_rcv_valid[lane]),
+          .rcv_mask    (lane_rcv_mask),
           .rcv_rp      (lane_rcv_rp[lane*MPAR*RP_W+:MPAR*RP_W]),
           .rcv_info    (lane_rcv_info[lane*BAND_INFO_W+:BAND_INFO_W]),
           .emit_valid  (lane_emit_valid[lane]),
+          .emit_mask   (lane_emit_mask),
           .emit_rp     (lane_emit_rp[lane*MPAR*RP_W+:MPAR*RP_W]),
           .emit_dold   (lane_emit_dold[lane*MPAR+:MPAR]),
           .out_valid   (lane_out_valid[lane]),
@@ -578,9 +606,11 @@ module ekt_engine (
       .entry_seq        (ring_seq[merge_ptr]),
       .entry_slot       (ring_slot[merge_ptr]),
       .entry_half       (ring_half[merge_ptr]),
-      .entry_row        (ring_row[merge_ptr]),
+      .entry_pass       (ring_pass[merge_ptr]),
+      .entry_cube       (ring_cube[merge_ptr]),
       .entry_index      (ring_index[merge_ptr]),
       .entry_last       (ring_last[merge_ptr]),
+      .entry_span       (ring_span[merge_ptr]),
       .entry_short      (ring_short[merge_ptr]),
       .entry_whole      (ring_whole[merge_ptr]),
       .entry_limit      (ring_limit[merge_ptr]),

@@ -1,11 +1,13 @@
 // Receive input of the lanes of one engine
 `include "ekt_defs.vh"
 
-// RCV_HIT cycles after a band's start we replay its R' words from the
-// receive delay, now that the band's lane steering is known. Used lane j
+// RCV_HIT cycles after a band's start we replay its span + 1 R' words from
+// the receive delay, now that the band's lane steering is known. Used lane j
 // takes word src[j] of the band with that word's syndromes and the band's
-// code, shortening, coefficient A, ADAPT bit and beta. A is read by the
-// band's context here, so it must be final by the hit.
+// component, shortening, coefficient A, ADAPT bit and beta. Every word goes
+// out with its valid mask, all ones except in a Z band, where read z holds
+// one sample at slot z mod m. A is read by the band's context here, so it
+// must be final by the hit.
 module ekt_receive_feed (
     clk,
     rst_n,
@@ -13,9 +15,11 @@ module ekt_receive_feed (
     ring_wr_ptr,
     rcv_ptr,
     entry_time,
+    entry_span,
+    entry_z,
     entry_used,
     entry_src,
-    entry_code,
+    entry_comp,
     entry_short,
     entry_coef,
     entry_adapt,
@@ -29,6 +33,7 @@ module ekt_receive_feed (
     lane_rcv_valid,
     lane_rcv_first,
     lane_rcv_last,
+    lane_rcv_mask,
     lane_rcv_rp,
     lane_rcv_info
 );
@@ -43,14 +48,14 @@ module ekt_receive_feed (
   `include "ekt_params.vh"
 
   localparam integer GF_W = `EKT_GF_W;
-  localparam integer CODE_W = `EKT_CODE_W;
+  localparam integer COMP_W = `EKT_COMP_W;
   localparam integer SHORT_W = `EKT_SHORT_W;
   localparam integer COEF_W = `EKT_COEF_W;
   localparam integer RD_LAT = `EKT_RAM_RD_LAT;
   localparam integer RP_WORD_W = MPAR * MPAR * RP_W;
   localparam integer LANE_W = $clog2(MPAR);
   localparam integer LANE_RP_W = MPAR * RP_W;
-  localparam integer STEER_W = MPAR + MPAR * LANE_W;
+  localparam integer STEER_W = 1 + MPAR + MPAR * LANE_W;
 
   input wire clk;
   input wire rst_n;
@@ -58,9 +63,11 @@ module ekt_receive_feed (
   input wire [RING_W-1:0] ring_wr_ptr;
   output wire [RING_W-1:0] rcv_ptr;
   input wire [TIME_W-1:0] entry_time;
+  input wire [TILE_W-1:0] entry_span;
+  input wire entry_z;
   input wire [MPAR-1:0] entry_used;
   input wire [MPAR*LANE_W-1:0] entry_src;
-  input wire [CODE_W-1:0] entry_code;
+  input wire [COMP_W-1:0] entry_comp;
   input wire [SHORT_W-1:0] entry_short;
   input wire [COEF_W-1:0] entry_coef;
   input wire entry_adapt;
@@ -74,6 +81,7 @@ module ekt_receive_feed (
   output wire [MPAR-1:0] lane_rcv_valid;
   output wire lane_rcv_first;
   output wire lane_rcv_last;
+  output wire [MPAR-1:0] lane_rcv_mask;
   output wire [RP_WORD_W-1:0] lane_rcv_rp;
   output wire [MPAR*BAND_INFO_W-1:0] lane_rcv_info;
 
@@ -84,6 +92,7 @@ module ekt_receive_feed (
   wire                   in_first;
   wire                   in_last;
   wire [    STEER_W-1:0] in_steer;
+  wire                   in_z;
   wire [       MPAR-1:0] in_used;
   wire [MPAR*LANE_W-1:0] in_src;
   // Only the delayed strobes reach the lanes, so the undelayed ones are unused
@@ -106,7 +115,8 @@ module ekt_receive_feed (
       .now          (now),
       .ring_wr_ptr  (ring_wr_ptr),
       .entry_time   (entry_time),
-      .entry_payload({entry_used, entry_src}),
+      .entry_span   (entry_span),
+      .entry_payload({entry_z, entry_used, entry_src}),
       .hit          (rcv_hit),
       .ptr          (rcv_ptr),
       .active       (rcv_active),
@@ -119,7 +129,7 @@ module ekt_receive_feed (
       .pipe_payload (in_steer)
   );
 
-  assign {in_used, in_src} = in_steer;
+  assign {in_z, in_used, in_src} = in_steer;
 
   // Receive delay
   wire [RP_WORD_W-1:0] delay_rp;
@@ -137,7 +147,7 @@ module ekt_receive_feed (
   );
 
   // Band fields
-  reg [ CODE_W-1:0] code_reg;
+  reg [ COMP_W-1:0] comp_reg;
   reg [SHORT_W-1:0] short_reg;
   reg [ COEF_W-1:0] coef_reg;
   reg               adapt_reg;
@@ -145,7 +155,7 @@ module ekt_receive_feed (
 
   always @(posedge clk) begin
     if (rcv_hit) begin
-      code_reg  <= entry_code;
+      comp_reg  <= entry_comp;
       short_reg <= entry_short;
       coef_reg  <= entry_coef;
       adapt_reg <= entry_adapt;
@@ -157,6 +167,7 @@ module ekt_receive_feed (
   reg [       MPAR-1:0] valid_reg;
   reg                   first_reg;
   reg                   last_reg;
+  reg [       MPAR-1:0] mask_reg;
   reg [  RP_WORD_W-1:0] rp_reg;
   reg [BAND_INFO_W-1:0] info_reg  [0:MPAR-1];
 
@@ -168,11 +179,24 @@ module ekt_receive_feed (
     end
   end
 
+  // Slot of a Z band's sample, counted over the band's reads
+  reg  [LANE_W-1:0] slot_reg;
+  wire [LANE_W-1:0] in_slot;
+
+  assign in_slot = in_first ? {LANE_W{1'b0}} : slot_reg;
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      slot_reg <= in_slot + 1'b1;
+    end
+  end
+
   always @(posedge clk) begin : word_mux
     integer i;
     if (in_valid) begin
       first_reg <= in_first;
       last_reg  <= in_last;
+      mask_reg  <= in_z ? ({{(MPAR - 1) {1'b0}}, 1'b1} << in_slot) : {MPAR{1'b1}};
       for (i = 0; i < MPAR; i = i + 1) begin
         rp_reg[i*LANE_RP_W+:LANE_RP_W] <= delay_rp[in_src[i*LANE_W+:LANE_W]*LANE_RP_W+:LANE_RP_W];
       end
@@ -190,7 +214,7 @@ module ekt_receive_feed (
         info_reg[i][BI_S3_LSB+:GF_W]       <= word_s3[word*GF_W+:GF_W];
         info_reg[i][BI_S5_LSB+:GF_W]       <= word_s5[word*GF_W+:GF_W];
         info_reg[i][BI_PAR_BIT]            <= word_parity[word];
-        info_reg[i][BI_CODE_LSB+:CODE_W]   <= code_reg;
+        info_reg[i][BI_COMP_LSB+:COMP_W]   <= comp_reg;
         info_reg[i][BI_SHORT_LSB+:SHORT_W] <= short_reg;
         info_reg[i][BI_COEF_LSB+:COEF_W]   <= coef_reg;
         info_reg[i][BI_ADAPT_BIT]          <= adapt_reg;
@@ -209,6 +233,7 @@ module ekt_receive_feed (
   assign lane_rcv_valid = valid_reg;
   assign lane_rcv_first = first_reg;
   assign lane_rcv_last  = last_reg;
+  assign lane_rcv_mask  = mask_reg;
   assign lane_rcv_rp    = rp_reg;
 
 endmodule

@@ -1,11 +1,12 @@
 // Tile word fetch, transpose and R' of one engine
 `include "ekt_defs.vh"
 
-// We take the read data of the engine's slot port, put word i of the band
-// (tile row i in a row pass, tile column i in a column pass) in lane order
-// and form R' = sat(R + V) for every sample. Shortened positions get
-// R' = +VMAX. The word leaves as {D, R', R} per sample, so the band-delay
-// FIFO keeps what emit and write-back need in the width of a sample.
+// We take the read data of the engine's slot port and put it in lane order
+// (tile row i in a row pass, tile column i in a column pass, the tile as read
+// in a Z pass). Every lane gets R' = sat(R + V) of its m samples, or in a Z
+// band the one sample (r, i) of its line at slot z mod m, and shortened
+// positions get R' = +VMAX. The word itself leaves unchanged beside R', so
+// the band-delay FIFO holds R, V and D exactly as they were read.
 module ekt_rprime_stage (
     clk,
     rst_n,
@@ -13,12 +14,14 @@ module ekt_rprime_stage (
     read_first,
     read_last,
     read_word,
-    read_row,
+    read_pass,
+    read_tile_row,
     read_short,
     rd_data,
     check_valid,
     check_first,
     check_last,
+    check_mask,
     check_data,
     check_rp
 );
@@ -29,9 +32,12 @@ module ekt_rprime_stage (
   `include "ekt_params.vh"
 
   localparam integer SHORT_W = `EKT_SHORT_W;
+  localparam integer PASS_W = `EKT_PASS_W;
   localparam integer LINE_W = `EKT_POS_W;
+  localparam integer LANE_W = $clog2(MPAR);
   localparam integer SAMPLES = MPAR * MPAR;
   localparam integer RP_WORD_W = SAMPLES * RP_W;
+  localparam integer ROW_W = MPAR * SAMPLE_W;
   localparam integer RD_LAT = `EKT_RAM_RD_LAT;
 
   input wire clk;
@@ -40,12 +46,14 @@ module ekt_rprime_stage (
   input wire read_first;
   input wire read_last;
   input wire [TILE_W-1:0] read_word;
-  input wire read_row;
+  input wire [PASS_W-1:0] read_pass;
+  input wire [LANE_W-1:0] read_tile_row;
   input wire [SHORT_W-1:0] read_short;
   input wire [WORD_W-1:0] rd_data;
   output wire check_valid;
   output wire check_first;
   output wire check_last;
+  output wire [MPAR-1:0] check_mask;
   output wire [WORD_W-1:0] check_data;
   output wire [RP_WORD_W-1:0] check_rp;
 
@@ -53,9 +61,10 @@ module ekt_rprime_stage (
   reg [ RD_LAT-1:0] read_valid_pipe;
   reg [ RD_LAT-1:0] read_first_pipe;
   reg [ RD_LAT-1:0] read_last_pipe;
-  reg [ RD_LAT-1:0] read_row_pipe;
-  reg [ TILE_W-1:0] read_word_pipe  [0:RD_LAT-1];
-  reg [SHORT_W-1:0] read_short_pipe [0:RD_LAT-1];
+  reg [ PASS_W-1:0] read_pass_pipe    [0:RD_LAT-1];
+  reg [ LANE_W-1:0] read_tile_row_pipe[0:RD_LAT-1];
+  reg [ TILE_W-1:0] read_word_pipe    [0:RD_LAT-1];
+  reg [SHORT_W-1:0] read_short_pipe   [0:RD_LAT-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -67,34 +76,52 @@ module ekt_rprime_stage (
 
   always @(posedge clk) begin : read_shift
     integer stage;
-    read_first_pipe    <= {read_first_pipe[RD_LAT-2:0], read_first};
-    read_last_pipe     <= {read_last_pipe[RD_LAT-2:0], read_last};
-    read_row_pipe      <= {read_row_pipe[RD_LAT-2:0], read_row};
-    read_word_pipe[0]  <= read_word;
-    read_short_pipe[0] <= read_short;
+    read_first_pipe       <= {read_first_pipe[RD_LAT-2:0], read_first};
+    read_last_pipe        <= {read_last_pipe[RD_LAT-2:0], read_last};
+    read_pass_pipe[0]     <= read_pass;
+    read_tile_row_pipe[0] <= read_tile_row;
+    read_word_pipe[0]     <= read_word;
+    read_short_pipe[0]    <= read_short;
     for (stage = 1; stage < RD_LAT; stage = stage + 1) begin
-      read_word_pipe[stage]  <= read_word_pipe[stage-1];
-      read_short_pipe[stage] <= read_short_pipe[stage-1];
+      read_pass_pipe[stage]     <= read_pass_pipe[stage-1];
+      read_tile_row_pipe[stage] <= read_tile_row_pipe[stage-1];
+      read_word_pipe[stage]     <= read_word_pipe[stage-1];
+      read_short_pipe[stage]    <= read_short_pipe[stage-1];
     end
   end
 
-  // Transpose
+  // Transpose, and tile row r of a Z band
+  wire [ PASS_W-1:0] data_pass;
+  wire [ LANE_W-1:0] data_tile_row;
+  wire [ TILE_W-1:0] data_word;
   wire [ WORD_W-1:0] lane_word;
+  wire [  ROW_W-1:0] tile_row;
+  wire [   MPAR-1:0] data_mask;
   reg                fetch_valid_reg;
   reg                fetch_first_reg;
   reg                fetch_last_reg;
+  reg                fetch_z_reg;
   reg  [ TILE_W-1:0] fetch_word_reg;
   reg  [SHORT_W-1:0] fetch_short_reg;
+  reg  [   MPAR-1:0] fetch_mask_reg;
   reg  [ WORD_W-1:0] fetch_data_reg;
+  reg  [  ROW_W-1:0] fetch_row_reg;
+
+  assign data_pass = read_pass_pipe[RD_LAT-1];
+  assign data_tile_row = read_tile_row_pipe[RD_LAT-1];
+  assign data_word = read_word_pipe[RD_LAT-1];
+  assign tile_row = rd_data[data_tile_row*ROW_W+:ROW_W];
+  assign data_mask     = (data_pass == `EKT_PASS_Z) ? ({{(MPAR - 1) {1'b0}}, 1'b1} << data_word[LANE_W-1:0])
+      : {MPAR{1'b1}};
 
   genvar lane;
   genvar k;
   generate
     for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_transpose
       for (k = 0; k < MPAR; k = k + 1) begin : g_sample
-        assign lane_word[(lane*MPAR+k)*SAMPLE_W+:SAMPLE_W] = read_row_pipe[RD_LAT-1]
-            ? rd_data[(lane*MPAR+k)*SAMPLE_W+:SAMPLE_W]
-            : rd_data[(k*MPAR+lane)*SAMPLE_W+:SAMPLE_W];
+        assign lane_word[(lane*MPAR+k)*SAMPLE_W+:SAMPLE_W] = (data_pass == `EKT_PASS_COL)
+            ? rd_data[(k*MPAR+lane)*SAMPLE_W+:SAMPLE_W]
+            : rd_data[(lane*MPAR+k)*SAMPLE_W+:SAMPLE_W];
       end
     end
   endgenerate
@@ -111,18 +138,24 @@ module ekt_rprime_stage (
     if (read_valid_pipe[RD_LAT-1]) begin
       fetch_first_reg <= read_first_pipe[RD_LAT-1];
       fetch_last_reg  <= read_last_pipe[RD_LAT-1];
-      fetch_word_reg  <= read_word_pipe[RD_LAT-1];
+      fetch_z_reg     <= (data_pass == `EKT_PASS_Z);
+      fetch_word_reg  <= data_word;
       fetch_short_reg <= read_short_pipe[RD_LAT-1];
+      fetch_mask_reg  <= data_mask;
       fetch_data_reg  <= lane_word;
+      fetch_row_reg   <= tile_row;
     end
   end
 
-  // R'
-  wire [WORD_W-1:0] rp_word;
-  reg               check_valid_reg;
-  reg               check_first_reg;
-  reg               check_last_reg;
-  reg  [WORD_W-1:0] check_data_reg;
+  // R'. In a Z band lane i takes sample (r, i) in every slot, and only the
+  // slot in the mask counts.
+  wire [RP_WORD_W-1:0] rp_word;
+  reg                  check_valid_reg;
+  reg                  check_first_reg;
+  reg                  check_last_reg;
+  reg  [     MPAR-1:0] check_mask_reg;
+  reg  [   WORD_W-1:0] check_data_reg;
+  reg  [RP_WORD_W-1:0] check_rp_reg;
 
   generate
     for (k = 0; k < MPAR; k = k + 1) begin : g_position
@@ -137,21 +170,19 @@ module ekt_rprime_stage (
         localparam integer S = lane * MPAR + k;
         wire [SAMPLE_W-1:0] sample;
         wire signed [V_W:0] sum;
-        wire [RP_W-1:0] rp;
 
-        assign sample = fetch_data_reg[S*SAMPLE_W+:SAMPLE_W];
+        assign sample = fetch_z_reg ? fetch_row_reg[lane*SAMPLE_W+:SAMPLE_W]
+            : fetch_data_reg[S*SAMPLE_W+:SAMPLE_W];
         assign sum = $signed(
             {{2{sample[SMP_R_LSB+R_W-1]}}, sample[SMP_R_LSB+:R_W]}
         ) + $signed(
             {sample[SMP_V_LSB+V_W-1], sample[SMP_V_LSB+:V_W]}
         );
-        assign rp = shortened ? VMAX[RP_W-1:0] : (sum > $signed(
+        assign rp_word[S*RP_W+:RP_W] = shortened ? VMAX[RP_W-1:0] : (sum > $signed(
             VMAX[V_W:0]
         )) ? VMAX[RP_W-1:0] : (sum < -$signed(
             VMAX[V_W:0]
         )) ? -VMAX[RP_W-1:0] : sum[RP_W-1:0];
-        assign rp_word[S*SAMPLE_W+:SAMPLE_W] = {sample[SMP_D_BIT], rp, sample[SMP_R_LSB+:R_W]};
-        assign check_rp[S*RP_W+:RP_W] = check_data_reg[S*SAMPLE_W+R_W+:RP_W];
       end
     end
   endgenerate
@@ -168,13 +199,17 @@ module ekt_rprime_stage (
     if (fetch_valid_reg) begin
       check_first_reg <= fetch_first_reg;
       check_last_reg  <= fetch_last_reg;
-      check_data_reg  <= rp_word;
+      check_mask_reg  <= fetch_mask_reg;
+      check_data_reg  <= fetch_data_reg;
+      check_rp_reg    <= rp_word;
     end
   end
 
   assign check_valid = check_valid_reg;
   assign check_first = check_first_reg;
   assign check_last  = check_last_reg;
+  assign check_mask  = check_mask_reg;
   assign check_data  = check_data_reg;
+  assign check_rp    = check_rp_reg;
 
 endmodule

@@ -2,7 +2,7 @@
 `include "ekt_defs.vh"
 
 // A stage fires HIT cycles after a band's start time, walks the band's
-// 128/m words one a cycle, and delays its word strobes by PIPE cycles to
+// words 0 to span one a cycle, and delays its word strobes by PIPE cycles to
 // meet the data of a RAM read. The ring entry at ptr must be loaded by the
 // owner of the ring in the cycle of hit. A payload taken from the entry at
 // the hit travels with the band's first word, so it changes once a band.
@@ -12,6 +12,7 @@ module ekt_stage_follower (
     now,
     ring_wr_ptr,
     entry_time,
+    entry_span,
     entry_payload,
     hit,
     ptr,
@@ -32,7 +33,6 @@ module ekt_stage_follower (
   parameter integer PIPE = 2;
   parameter integer PAYLOAD_W = 1;
 
-  localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
   localparam [TIME_W-1:0] HIT_TIME = HIT[TIME_W-1:0];
 
   input wire clk;
@@ -40,6 +40,7 @@ module ekt_stage_follower (
   input wire [TIME_W-1:0] now;
   input wire [RING_W-1:0] ring_wr_ptr;
   input wire [TIME_W-1:0] entry_time;
+  input wire [TILE_W-1:0] entry_span;
   input wire [PAYLOAD_W-1:0] entry_payload;
   output wire hit;
   output wire [RING_W-1:0] ptr;
@@ -55,6 +56,7 @@ module ekt_stage_follower (
   reg [RING_W-1:0] ptr_reg;
   reg              active_reg;
   reg [TILE_W-1:0] word_reg;
+  reg [TILE_W-1:0] span_reg;
 
   assign hit = (ptr_reg != ring_wr_ptr) && ((now - entry_time) == HIT_TIME);
 
@@ -68,7 +70,7 @@ module ekt_stage_follower (
       active_reg <= 1'b1;
       word_reg   <= {TILE_W{1'b0}};
     end else if (active_reg) begin
-      active_reg <= (word_reg != LAST_TILE);
+      active_reg <= (word_reg != span_reg);
       word_reg   <= word_reg + 1'b1;
     end
   end
@@ -77,13 +79,14 @@ module ekt_stage_follower (
   assign active = active_reg;
   assign word   = word_reg;
   assign first  = active_reg && (word_reg == {TILE_W{1'b0}});
-  assign last   = active_reg && (word_reg == LAST_TILE);
+  assign last   = active_reg && (word_reg == span_reg);
 
-  // Band payload
+  // Band span and payload
   reg [PAYLOAD_W-1:0] payload_reg;
 
   always @(posedge clk) begin
     if (hit) begin
+      span_reg    <= entry_span;
       payload_reg <= entry_payload;
     end
   end

@@ -111,9 +111,6 @@ module ekt_top #(
       .irq(irq)
   );
 
-  // Tied low until the engines drive their Z skip counts
-  assign skip_z_inc = {4 * NENG{1'b0}};
-
   // Slot state of every engine
   wire [NENG*3*SLOT_W-1:0] slot_state;
   wire [NENG*3*DESC_W-1:0] slot_desc;
@@ -356,6 +353,7 @@ module ekt_top #(
           .busy(engine_busy[ge]),
           .skip_row_inc(skip_row_inc[4*ge+:4]),
           .skip_col_inc(skip_col_inc[4*ge+:4]),
+          .skip_z_inc(skip_z_inc[4*ge+:4]),
           .lane_gate_en(lane_gate_en[ge*3*MPAR+:3*MPAR])
       );
     end

@@ -1,12 +1,14 @@
 // Write-back merge of one engine
 `include "ekt_defs.vh"
 
-// MERGE_HIT cycles after a band's start we walk its words again, take each
-// word's V and D from the skip path or, when it was decoded, from lane
-// dst[i] that it was steered to, put the word back in tile order and write
-// it to the address it was read from. With the band's last word the codeword
-// and changed flags of every word go to iteration control in word order. The
-// band's context and sequence number tag the lanes' statistics of the word.
+// MERGE_HIT cycles after a band's start we walk its span + 1 words again,
+// take each line's V and D from the skip path or, when it was decoded, from
+// lane dst[i] that it was steered to, and write the word back to the address
+// it was read from. Row and column words are written whole, in tile order. A
+// Z band rewrites each word as it was read with only tile row r replaced, so
+// line c's sample of read z lands at (r, c). With the band's last word the
+// codeword and changed flags of every line go to iteration control in line
+// order. The band's context and sequence number tag the lanes' statistics.
 module ekt_write_back (
     clk,
     rst_n,
@@ -18,9 +20,11 @@ module ekt_write_back (
     entry_seq,
     entry_slot,
     entry_half,
-    entry_row,
+    entry_pass,
+    entry_cube,
     entry_index,
     entry_last,
+    entry_span,
     entry_short,
     entry_whole,
     entry_limit,
@@ -68,10 +72,12 @@ module ekt_write_back (
   localparam integer HALF_W = `EKT_HALF_W;
   localparam integer SEQ_W = `EKT_SEQ_W;
   localparam integer SHORT_W = `EKT_SHORT_W;
+  localparam integer PASS_W = `EKT_PASS_W;
   localparam integer LIMIT_W = `EKT_LIMIT_W;
   localparam integer LINE_W = `EKT_POS_W;
   localparam integer SAMPLES = MPAR * MPAR;
-  localparam integer HOLD_W = SAMPLES * (R_W + 2);
+  localparam integer HOLD_W = SAMPLES * (SAMPLE_W + 1);
+  localparam integer HELD_W = SAMPLE_W + 1;
   localparam integer LANE_W = $clog2(MPAR);
 
   input wire clk;
@@ -84,11 +90,13 @@ module ekt_write_back (
   input wire [SEQ_W-1:0] entry_seq;
   input wire [SLOT_IDX_W-1:0] entry_slot;
   input wire [HALF_W-1:0] entry_half;
-  input wire entry_row;
-  input wire [TILE_W-1:0] entry_index;
+  input wire [PASS_W-1:0] entry_pass;
+  input wire entry_cube;
+  input wire [BAND_W-1:0] entry_index;
   input wire entry_last;
+  input wire [TILE_W-1:0] entry_span;
   input wire [SHORT_W-1:0] entry_short;
-  input wire [SHORT_W-1:0] entry_whole;
+  input wire [MPAR-1:0] entry_whole;
   input wire [LIMIT_W-1:0] entry_limit;
   input wire entry_et;
   input wire [MPAR-1:0] entry_skip;
@@ -145,6 +153,7 @@ module ekt_write_back (
       .now          (now),
       .ring_wr_ptr  (ring_wr_ptr),
       .entry_time   (entry_time),
+      .entry_span   (entry_span),
       .entry_payload(1'b0),
       .hit          (merge_hit),
       .ptr          (merge_ptr),
@@ -158,33 +167,25 @@ module ekt_write_back (
       .pipe_payload (merge_pipe_payload)
   );
 
-  reg                    merge_ctx_reg;
-  reg  [      SEQ_W-1:0] merge_seq_reg;
-  reg  [ SLOT_IDX_W-1:0] merge_slot_reg;
-  reg  [     HALF_W-1:0] merge_half_reg;
-  reg                    merge_row_reg;
-  reg  [     TILE_W-1:0] merge_index_reg;
-  reg                    merge_last_reg;
-  reg  [    SHORT_W-1:0] merge_short_reg;
-  reg  [    LIMIT_W-1:0] merge_limit_reg;
-  reg                    merge_et_reg;
-  reg  [       MPAR-1:0] merge_skip_reg;
-  reg  [       MPAR-1:0] merge_used_reg;
-  reg  [MPAR*LANE_W-1:0] merge_dst_reg;
-  reg  [       MPAR-1:0] merge_whole_reg;
-  reg  [        V_W-1:0] merge_mag_reg;
-  wire [       MPAR-1:0] hit_whole;
+  reg                   merge_ctx_reg;
+  reg [      SEQ_W-1:0] merge_seq_reg;
+  reg [ SLOT_IDX_W-1:0] merge_slot_reg;
+  reg [     HALF_W-1:0] merge_half_reg;
+  reg [     PASS_W-1:0] merge_pass_reg;
+  reg                   merge_cube_reg;
+  reg [     BAND_W-1:0] merge_index_reg;
+  reg                   merge_last_reg;
+  reg [    SHORT_W-1:0] merge_short_reg;
+  reg [    LIMIT_W-1:0] merge_limit_reg;
+  reg                   merge_et_reg;
+  reg [       MPAR-1:0] merge_skip_reg;
+  reg [       MPAR-1:0] merge_used_reg;
+  reg [MPAR*LANE_W-1:0] merge_dst_reg;
+  reg [       MPAR-1:0] merge_whole_reg;
+  reg [        V_W-1:0] merge_mag_reg;
 
   genvar lane;
   genvar k;
-  generate
-    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_whole
-      localparam integer LANE = lane;
-      wire [LINE_W-1:0] line;
-      assign line = {entry_index, LANE[LINE_W-TILE_W-1:0]};
-      assign hit_whole[lane] = ({1'b0, line} < {2'b00, entry_whole});
-    end
-  endgenerate
 
   always @(posedge clk) begin
     if (merge_hit) begin
@@ -192,7 +193,8 @@ module ekt_write_back (
       merge_seq_reg   <= entry_seq;
       merge_slot_reg  <= entry_slot;
       merge_half_reg  <= entry_half;
-      merge_row_reg   <= entry_row;
+      merge_pass_reg  <= entry_pass;
+      merge_cube_reg  <= entry_cube;
       merge_index_reg <= entry_index;
       merge_last_reg  <= entry_last;
       merge_short_reg <= entry_short;
@@ -201,10 +203,36 @@ module ekt_write_back (
       merge_skip_reg  <= entry_skip;
       merge_used_reg  <= entry_used;
       merge_dst_reg   <= entry_dst;
-      merge_whole_reg <= hit_whole;
+      merge_whole_reg <= entry_whole;
       merge_mag_reg   <= entry_mag;
     end
   end
+
+  // Line view of the held word. Row and column words are held in lane order,
+  // and in a Z band line c is sample (r, c) in every slot.
+  wire                      merge_z;
+  wire [        LANE_W-1:0] merge_tile_row;
+  wire [        LANE_W-1:0] merge_slot;
+  wire [SAMPLES*HELD_W-1:0] merge_line;
+
+  assign merge_z        = (merge_pass_reg == `EKT_PASS_Z);
+  assign merge_tile_row = merge_index_reg[BAND_W-1-:LANE_W];
+  assign merge_slot     = merge_word[LANE_W-1:0];
+
+  generate
+    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_line
+      localparam integer LANE = lane;
+      wire [LANE_W+LANE_W-1:0] z_sample;
+
+      assign z_sample = {merge_tile_row, LANE[LANE_W-1:0]};
+
+      for (k = 0; k < MPAR; k = k + 1) begin : g_sample
+        localparam integer S = lane * MPAR + k;
+        assign merge_line[S*HELD_W+:HELD_W] = merge_z ? merge_hold[z_sample*HELD_W+:HELD_W]
+            : merge_hold[S*HELD_W+:HELD_W];
+      end
+    end
+  endgenerate
 
   // Skip path
   wire [    SAMPLES-1:0] merge_y;
@@ -216,8 +244,8 @@ module ekt_write_back (
 
   generate
     for (k = 0; k < SAMPLES; k = k + 1) begin : g_merge_bits
-      assign merge_y[k]    = merge_hold[k*(R_W+2)+R_W];
-      assign merge_dold[k] = merge_hold[k*(R_W+2)+R_W+1];
+      assign merge_y[k]    = merge_line[k*HELD_W+SAMPLE_W];
+      assign merge_dold[k] = merge_line[k*HELD_W+SMP_D_BIT];
     end
     for (k = 0; k < MPAR; k = k + 1) begin : g_merge_short
       localparam integer SAMPLE = k;
@@ -246,12 +274,12 @@ module ekt_write_back (
       .skip_changed(skip_changed)
   );
 
-  // Merge, transpose back and write. Word i of the band comes back from lane
-  // dst[i] through an MPAR-to-1 mux.
-  wire [WORD_W-1:0] merge_data;
-  wire [WORD_W-1:0] merge_data_column;
-  wire [  MPAR-1:0] lane_codeword;
-  wire [  MPAR-1:0] lane_changed;
+  // Merge in line view. Line i comes back from lane dst[i] through an
+  // MPAR-to-1 mux.
+  wire [SAMPLES*V_W-1:0] line_v;
+  wire [    SAMPLES-1:0] line_d;
+  wire [       MPAR-1:0] lane_codeword;
+  wire [       MPAR-1:0] lane_changed;
 
   generate
     for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_merge_lane
@@ -262,21 +290,58 @@ module ekt_write_back (
 
       for (k = 0; k < MPAR; k = k + 1) begin : g_merge_sample
         localparam integer S = lane * MPAR + k;
-        localparam integer ROW_TILE = lane * MPAR + k;
-        localparam integer COL_TILE = k * MPAR + lane;
-        wire [     V_W-1:0] v_value;
-        wire                d_value;
-        wire [SAMPLE_W-1:0] sample;
-
-        assign v_value = merge_skip_reg[lane] ? skip_v[S*V_W+:V_W] : lane_out_v[(from*MPAR+k)*V_W+:V_W];
-        assign d_value = merge_skip_reg[lane] ? skip_d[S] : lane_out_d[from*MPAR+k];
-        assign sample = {d_value, v_value, merge_hold[S*(R_W+2)+:R_W]};
-        assign merge_data[ROW_TILE*SAMPLE_W+:SAMPLE_W] = merge_row_reg ? sample
-            : merge_data_column[ROW_TILE*SAMPLE_W+:SAMPLE_W];
-        assign merge_data_column[COL_TILE*SAMPLE_W+:SAMPLE_W] = sample;
+        assign line_v[S*V_W+:V_W] = merge_skip_reg[lane] ? skip_v[S*V_W+:V_W]
+            : lane_out_v[(from*MPAR+k)*V_W+:V_W];
+        assign line_d[S] = merge_skip_reg[lane] ? skip_d[S] : lane_out_d[from*MPAR+k];
       end
     end
   endgenerate
+
+  // Word in tile order. Sample (t, c) is line t slot c of a row word, line c
+  // slot t of a column word, and in a Z word line c at the read's slot when
+  // t is the band's tile row, or else the sample as read.
+  wire [WORD_W-1:0] merge_data;
+
+  generate
+    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_tile_row
+      localparam integer TILE_ROW = lane;
+      for (k = 0; k < MPAR; k = k + 1) begin : g_tile_column
+        localparam integer COLUMN = k;
+        localparam integer S = lane * MPAR + k;
+        localparam integer T = k * MPAR + lane;
+        wire [SAMPLE_W-1:0] held;
+        wire [SAMPLE_W-1:0] row_sample;
+        wire [SAMPLE_W-1:0] column_sample;
+        wire [SAMPLE_W-1:0] z_sample;
+        wire [LANE_W+LANE_W-1:0] z_line;
+
+        assign held = merge_hold[S*HELD_W+:SAMPLE_W];
+        assign z_line = {COLUMN[LANE_W-1:0], merge_slot};
+        assign row_sample = {line_d[S], line_v[S*V_W+:V_W], held[SMP_R_LSB+:R_W]};
+        assign column_sample = {line_d[T], line_v[T*V_W+:V_W], merge_hold[T*HELD_W+SMP_R_LSB+:R_W]};
+        assign z_sample = (merge_tile_row == TILE_ROW[LANE_W-1:0]) ? {
+          line_d[z_line], line_v[z_line*V_W+:V_W],
+          held[SMP_R_LSB+:R_W]
+        } : held;
+        assign merge_data[S*SAMPLE_W+:SAMPLE_W] = merge_z ? z_sample
+            : (merge_pass_reg == `EKT_PASS_COL) ? column_sample : row_sample;
+      end
+    end
+  endgenerate
+
+  // Write address, from the band's own fields
+  wire [ADDR_W-1:0] merge_addr;
+
+  ekt_band_addr #(
+      .MPAR     (MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_band_addr (
+      .pass (merge_pass_reg),
+      .cube (merge_cube_reg),
+      .index(merge_index_reg),
+      .word (merge_word),
+      .addr (merge_addr)
+  );
 
   reg                  write_valid_reg;
   reg [SLOT_IDX_W-1:0] write_slot_reg;
@@ -297,7 +362,7 @@ module ekt_write_back (
   always @(posedge clk) begin
     if (merge_active) begin
       write_slot_reg <= merge_slot_reg;
-      write_addr_reg <= merge_row_reg ? {merge_index_reg, merge_word} : {merge_word, merge_index_reg};
+      write_addr_reg <= merge_addr;
       write_data_reg <= merge_data;
     end
   end

@@ -8,7 +8,9 @@ module ekt_write_back_checker #(
     clk,
     rst_n,
     merge_active,
-    merge_row,
+    merge_pass,
+    merge_tile_row,
+    merge_slot,
     merge_skip,
     merge_dst,
     merge_hold,
@@ -24,12 +26,15 @@ module ekt_write_back_checker #(
 
   localparam integer SAMPLES = MPAR * MPAR;
   localparam integer LANE_W = $clog2(MPAR);
-  localparam integer HOLD_W = SAMPLES * (R_W + 2);
+  localparam integer HELD_W = SAMPLE_W + 1;
+  localparam integer HOLD_W = SAMPLES * HELD_W;
 
   input wire clk;
   input wire rst_n;
   input wire merge_active;
-  input wire merge_row;
+  input wire [`EKT_PASS_W-1:0] merge_pass;
+  input wire [LANE_W-1:0] merge_tile_row;
+  input wire [LANE_W-1:0] merge_slot;
   input wire [MPAR-1:0] merge_skip;
   input wire [MPAR*LANE_W-1:0] merge_dst;
   input wire [HOLD_W-1:0] merge_hold;
@@ -40,26 +45,37 @@ module ekt_write_back_checker #(
   input wire write_valid;
   input wire [WORD_W-1:0] write_data;
 
-  // Word i of the band takes V and D from the skip path or from lane dst[i],
-  // keeps its R, and lands at sample i*m + k of a row word or k*m + i of a
-  // column word.
+  // Line i takes V and D from the skip path or from lane dst[i]. A row or
+  // column word keeps R of the held sample i*m + k and lands at sample
+  // i*m + k or k*m + i. A Z word is the held word with sample (r, i) replaced
+  // by line i's V and D at the read's slot.
   logic [WORD_W-1:0] expected;
 
   always_comb begin
-    expected = '0;
-    for (int word = 0; word < MPAR; word++) begin
+    for (int s = 0; s < SAMPLES; s++) begin
+      expected[s*SAMPLE_W+:SAMPLE_W] = merge_hold[s*HELD_W+:SAMPLE_W];
+    end
+    for (int line = 0; line < MPAR; line++) begin
       int source;
-      source = int'(merge_dst[word*LANE_W+:LANE_W]);
+      source = int'(merge_dst[line*LANE_W+:LANE_W]);
       for (int k = 0; k < MPAR; k++) begin
         logic [V_W-1:0] v;
         logic d;
         logic [R_W-1:0] r;
         int position;
-        v = merge_skip[word] ? skip_v[(word*MPAR+k)*V_W+:V_W] : lane_out_v[(source*MPAR+k)*V_W+:V_W];
-        d = merge_skip[word] ? skip_d[word*MPAR+k] : lane_out_d[source*MPAR+k];
-        r = merge_hold[(word*MPAR+k)*(R_W+2)+:R_W];
-        position = merge_row ? word * MPAR + k : k * MPAR + word;
-        expected[position*SAMPLE_W+:SAMPLE_W] = {d, v, r};
+        v = merge_skip[line] ? skip_v[(line*MPAR+k)*V_W+:V_W] : lane_out_v[(source*MPAR+k)*V_W+:V_W];
+        d = merge_skip[line] ? skip_d[line*MPAR+k] : lane_out_d[source*MPAR+k];
+        if (merge_pass == `EKT_PASS_Z) begin
+          if (k == int'(merge_slot)) begin
+            position = int'(merge_tile_row) * MPAR + line;
+            r = merge_hold[position*HELD_W+SMP_R_LSB+:R_W];
+            expected[position*SAMPLE_W+:SAMPLE_W] = {d, v, r};
+          end
+        end else begin
+          r = merge_hold[(line*MPAR+k)*HELD_W+SMP_R_LSB+:R_W];
+          position = (merge_pass == `EKT_PASS_COL) ? k * MPAR + line : line * MPAR + k;
+          expected[position*SAMPLE_W+:SAMPLE_W] = {d, v, r};
+        end
       end
     end
   end
@@ -74,23 +90,29 @@ module ekt_write_back_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> write_data == expected_reg)
   else $error("write-back: word %h, sources give %h", write_data, expected_reg);
 
+  c_merge_z :
+  cover property (@(posedge clk) disable iff (!rst_n) merge_active && (merge_pass == `EKT_PASS_Z)
+      && (merge_skip != '0) && (merge_skip != '1));
+
 endmodule
 
 bind ekt_write_back ekt_write_back_checker #(
     .MPAR     (MPAR),
     .LLR_WIDTH(LLR_WIDTH)
 ) u_write_back_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .merge_active(merge_active),
-    .merge_row   (merge_row_reg),
-    .merge_skip  (merge_skip_reg),
-    .merge_dst   (merge_dst_reg),
-    .merge_hold  (merge_hold),
-    .lane_out_v  (lane_out_v),
-    .lane_out_d  (lane_out_d),
-    .skip_v      (skip_v),
-    .skip_d      (skip_d),
-    .write_valid (write_valid_reg),
-    .write_data  (write_data_reg)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .merge_active  (merge_active),
+    .merge_pass    (merge_pass_reg),
+    .merge_tile_row(merge_tile_row),
+    .merge_slot    (merge_slot),
+    .merge_skip    (merge_skip_reg),
+    .merge_dst     (merge_dst_reg),
+    .merge_hold    (merge_hold),
+    .lane_out_v    (lane_out_v),
+    .lane_out_d    (lane_out_d),
+    .skip_v        (skip_v),
+    .skip_d        (skip_d),
+    .write_valid   (write_valid_reg),
+    .write_data    (write_data_reg)
 );

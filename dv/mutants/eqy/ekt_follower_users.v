@@ -8,9 +8,11 @@ module ekt_follower_users (
     rcv_ring_wr_ptr,
     rcv_ptr,
     rcv_entry_time,
+    rcv_entry_span,
+    rcv_entry_z,
     rcv_entry_used,
     rcv_entry_src,
-    rcv_entry_code,
+    rcv_entry_comp,
     rcv_entry_short,
     rcv_entry_coef,
     rcv_entry_adapt,
@@ -24,17 +26,23 @@ module ekt_follower_users (
     lane_rcv_valid,
     lane_rcv_first,
     lane_rcv_last,
+    lane_rcv_mask,
     lane_rcv_rp,
     lane_rcv_info,
     emit_now,
     emit_ring_wr_ptr,
     emit_ptr,
     emit_entry_time,
+    emit_entry_span,
+    emit_entry_z,
+    emit_entry_tile_row,
+    emit_entry_short,
     emit_entry_used,
     emit_entry_src,
     emit_push,
     emit_push_data,
     lane_emit_valid,
+    lane_emit_mask,
     lane_emit_rp,
     lane_emit_dold,
     emit_merge_hold,
@@ -46,9 +54,11 @@ module ekt_follower_users (
     merge_entry_seq,
     merge_entry_slot,
     merge_entry_half,
-    merge_entry_row,
+    merge_entry_pass,
+    merge_entry_cube,
     merge_entry_index,
     merge_entry_last,
+    merge_entry_span,
     merge_entry_short,
     merge_entry_whole,
     merge_entry_limit,
@@ -93,14 +103,15 @@ module ekt_follower_users (
   `include "ekt_params.vh"
 
   localparam integer GF_W = `EKT_GF_W;
-  localparam integer CODE_W = `EKT_CODE_W;
+  localparam integer COMP_W = `EKT_COMP_W;
+  localparam integer PASS_W = `EKT_PASS_W;
   localparam integer SHORT_W = `EKT_SHORT_W;
   localparam integer SLOT_IDX_W = `EKT_SLOT_IDX_W;
   localparam integer HALF_W = `EKT_HALF_W;
   localparam integer LIMIT_W = `EKT_LIMIT_W;
   localparam integer SAMPLES = MPAR * MPAR;
   localparam integer RP_WORD_W = SAMPLES * RP_W;
-  localparam integer HOLD_W = SAMPLES * (R_W + 2);
+  localparam integer HOLD_W = SAMPLES * (SAMPLE_W + 1);
   localparam integer LANE_W = $clog2(MPAR);
 
   input wire clk;
@@ -111,9 +122,11 @@ module ekt_follower_users (
   input wire [RING_W-1:0] rcv_ring_wr_ptr;
   output wire [RING_W-1:0] rcv_ptr;
   input wire [TIME_W-1:0] rcv_entry_time;
+  input wire [TILE_W-1:0] rcv_entry_span;
+  input wire rcv_entry_z;
   input wire [MPAR-1:0] rcv_entry_used;
   input wire [MPAR*LANE_W-1:0] rcv_entry_src;
-  input wire [CODE_W-1:0] rcv_entry_code;
+  input wire [COMP_W-1:0] rcv_entry_comp;
   input wire [SHORT_W-1:0] rcv_entry_short;
   input wire [`EKT_COEF_W-1:0] rcv_entry_coef;
   input wire rcv_entry_adapt;
@@ -127,6 +140,7 @@ module ekt_follower_users (
   output wire [MPAR-1:0] lane_rcv_valid;
   output wire lane_rcv_first;
   output wire lane_rcv_last;
+  output wire [MPAR-1:0] lane_rcv_mask;
   output wire [RP_WORD_W-1:0] lane_rcv_rp;
   output wire [MPAR*BAND_INFO_W-1:0] lane_rcv_info;
 
@@ -135,11 +149,16 @@ module ekt_follower_users (
   input wire [RING_W-1:0] emit_ring_wr_ptr;
   output wire [RING_W-1:0] emit_ptr;
   input wire [TIME_W-1:0] emit_entry_time;
+  input wire [TILE_W-1:0] emit_entry_span;
+  input wire emit_entry_z;
+  input wire [LANE_W-1:0] emit_entry_tile_row;
+  input wire [SHORT_W-1:0] emit_entry_short;
   input wire [MPAR-1:0] emit_entry_used;
   input wire [MPAR*LANE_W-1:0] emit_entry_src;
   input wire emit_push;
   input wire [WORD_W-1:0] emit_push_data;
   output wire [MPAR-1:0] lane_emit_valid;
+  output wire [MPAR-1:0] lane_emit_mask;
   output wire [RP_WORD_W-1:0] lane_emit_rp;
   output wire [SAMPLES-1:0] lane_emit_dold;
   output wire [HOLD_W-1:0] emit_merge_hold;
@@ -153,11 +172,13 @@ module ekt_follower_users (
   input wire [`EKT_SEQ_W-1:0] merge_entry_seq;
   input wire [SLOT_IDX_W-1:0] merge_entry_slot;
   input wire [HALF_W-1:0] merge_entry_half;
-  input wire merge_entry_row;
-  input wire [TILE_W-1:0] merge_entry_index;
+  input wire [PASS_W-1:0] merge_entry_pass;
+  input wire merge_entry_cube;
+  input wire [BAND_W-1:0] merge_entry_index;
   input wire merge_entry_last;
+  input wire [TILE_W-1:0] merge_entry_span;
   input wire [SHORT_W-1:0] merge_entry_short;
-  input wire [SHORT_W-1:0] merge_entry_whole;
+  input wire [MPAR-1:0] merge_entry_whole;
   input wire [LIMIT_W-1:0] merge_entry_limit;
   input wire merge_entry_et;
   input wire [MPAR-1:0] merge_entry_skip;
@@ -204,9 +225,11 @@ module ekt_follower_users (
       .ring_wr_ptr   (rcv_ring_wr_ptr),
       .rcv_ptr       (rcv_ptr),
       .entry_time    (rcv_entry_time),
+      .entry_span    (rcv_entry_span),
+      .entry_z       (rcv_entry_z),
       .entry_used    (rcv_entry_used),
       .entry_src     (rcv_entry_src),
-      .entry_code    (rcv_entry_code),
+      .entry_comp    (rcv_entry_comp),
       .entry_short   (rcv_entry_short),
       .entry_coef    (rcv_entry_coef),
       .entry_adapt   (rcv_entry_adapt),
@@ -220,6 +243,7 @@ module ekt_follower_users (
       .lane_rcv_valid(lane_rcv_valid),
       .lane_rcv_first(lane_rcv_first),
       .lane_rcv_last (lane_rcv_last),
+      .lane_rcv_mask (lane_rcv_mask),
       .lane_rcv_rp   (lane_rcv_rp),
       .lane_rcv_info (lane_rcv_info)
   );
@@ -238,11 +262,16 @@ module ekt_follower_users (
       .ring_wr_ptr    (emit_ring_wr_ptr),
       .emit_ptr       (emit_ptr),
       .entry_time     (emit_entry_time),
+      .entry_span     (emit_entry_span),
+      .entry_z        (emit_entry_z),
+      .entry_tile_row (emit_entry_tile_row),
+      .entry_short    (emit_entry_short),
       .entry_used     (emit_entry_used),
       .entry_src      (emit_entry_src),
       .push           (emit_push),
       .push_data      (emit_push_data),
       .lane_emit_valid(lane_emit_valid),
+      .lane_emit_mask (lane_emit_mask),
       .lane_emit_rp   (lane_emit_rp),
       .lane_emit_dold (lane_emit_dold),
       .merge_hold     (emit_merge_hold)
@@ -265,9 +294,11 @@ module ekt_follower_users (
       .entry_seq        (merge_entry_seq),
       .entry_slot       (merge_entry_slot),
       .entry_half       (merge_entry_half),
-      .entry_row        (merge_entry_row),
+      .entry_pass       (merge_entry_pass),
+      .entry_cube       (merge_entry_cube),
       .entry_index      (merge_entry_index),
       .entry_last       (merge_entry_last),
+      .entry_span       (merge_entry_span),
       .entry_short      (merge_entry_short),
       .entry_whole      (merge_entry_whole),
       .entry_limit      (merge_entry_limit),

@@ -1,4 +1,4 @@
-// Four-state check of the stage follower at read latencies 0 to 3
+// Four-state check of the stage follower at read latencies 0 to 3, with bands of every span
 `timescale 1ns / 1ps
 
 module tb_stage_follower;
@@ -18,6 +18,7 @@ module tb_stage_follower;
   reg  [             TIME_W-1:0] now;
   reg  [             RING_W-1:0] ring_wr_ptr;
   reg  [             TIME_W-1:0] ring_time    [   0:RING-1];
+  reg  [             TILE_W-1:0] ring_span    [   0:RING-1];
   reg  [          PAYLOAD_W-1:0] ring_payload [   0:RING-1];
 
   // Expected strobes of a follower with no read latency, by cycle
@@ -57,6 +58,7 @@ module tb_stage_follower;
           .now          (now),
           .ring_wr_ptr  (ring_wr_ptr),
           .entry_time   (ring_time[entry_ptr]),
+          .entry_span   (ring_span[entry_ptr]),
           .entry_payload(ring_payload[entry_ptr]),
           .hit          (hit[latency]),
           .ptr          (ptr[latency*RING_W+:RING_W]),
@@ -78,6 +80,8 @@ module tb_stage_follower;
   integer cycle;
   integer errors;
   integer bands;
+  integer short_bands;
+  integer span;
   integer resets;
   integer wait_left;
   integer index;
@@ -154,11 +158,13 @@ module tb_stage_follower;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     errors = 0;
     bands = 0;
+    short_bands = 0;
     resets = 0;
     wait_left = 0;
     clear_history;
     for (index = 0; index < RING; index = index + 1) begin
       ring_time[index]    = {TIME_W{1'b0}};
+      ring_span[index]    = {TILE_W{1'b0}};
       ring_payload[index] = {PAYLOAD_W{1'b0}};
     end
     rst_n = 1'b0;
@@ -182,22 +188,25 @@ module tb_stage_follower;
         rst_n = 1'b1;
       end
 
-      // The ring owner starts a band at most once every WORDS cycles
+      // The ring owner starts a band of span + 1 words (the full WORDS half
+      // of the time) once its previous band's words have been issued
       if (rst_n && wait_left == 0 && $unsigned($random(seed)) % 3 != 0) begin
-        ring_time[ring_wr_ptr]    = now;
+        span = ($unsigned($random(seed)) % 2 == 0) ? WORDS - 1 : $unsigned($random(seed)) % WORDS;
+        ring_time[ring_wr_ptr] = now;
+        ring_span[ring_wr_ptr] = span;
         ring_payload[ring_wr_ptr] = $random(seed);
-        for (step = 0; step < WORDS; step = step + 1) begin
+        for (step = 0; step <= span; step = step + 1) begin
           slot = (cycle + HIT + 1 + step) % HISTORY;
           exp_active[slot]  = 1'b1;
           exp_first[slot]   = (step == 0);
-          exp_last[slot]    = (step == WORDS - 1);
+          exp_last[slot]    = (step == span);
           exp_word[slot]    = step;
           exp_payload[slot] = ring_payload[ring_wr_ptr];
         end
         ring_wr_ptr = ring_wr_ptr + 1'b1;
         bands = bands + 1;
-        wait_left = WORDS - 1 +
-            (($unsigned($random(seed)) % 4 == 0) ? $unsigned($random(seed)) % 9 : 0);
+        if (span < WORDS - 1) short_bands = short_bands + 1;
+        wait_left = span + (($unsigned($random(seed)) % 4 == 0) ? $unsigned($random(seed)) % 9 : 0);
       end else if (wait_left > 0) begin
         wait_left = wait_left - 1;
       end
@@ -209,8 +218,9 @@ module tb_stage_follower;
       exp_last[slot] = 1'b0;
     end
 
-    $display("%0d cycles, %0d bands, %0d resets", cycles, bands, resets);
-    if (errors == 0 && bands > cycles / 16) begin
+    $display("%0d cycles, %0d bands, %0d shorter than %0d words, %0d resets", cycles, bands,
+             short_bands, WORDS, resets);
+    if (errors == 0 && bands > cycles / 16 && short_bands > bands / 4) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);

@@ -1,4 +1,4 @@
-// Four-state check of the R' stage against a model of its fetch, transpose and saturation
+// Four-state check of the R' stage against a model of its fetch, transpose, Z sample pick and saturation
 `timescale 1ns / 1ps
 `include "ekt_defs.vh"
 
@@ -10,6 +10,8 @@ module tb_rprime_stage;
   `include "ekt_params.vh"
 
   localparam integer SHORT_W = `EKT_SHORT_W;
+  localparam integer PASS_W = `EKT_PASS_W;
+  localparam integer LANE_W = $clog2(MPAR);
   localparam integer RD_LAT = `EKT_RAM_RD_LAT;
   localparam integer SAMPLES = MPAR * MPAR;
   localparam integer RP_WORD_W = SAMPLES * RP_W;
@@ -23,13 +25,15 @@ module tb_rprime_stage;
   reg                  read_first;
   reg                  read_last;
   reg  [   TILE_W-1:0] read_word;
-  reg                  read_row;
+  reg  [   PASS_W-1:0] read_pass;
+  reg  [   LANE_W-1:0] read_tile_row;
   reg  [  SHORT_W-1:0] read_short;
   reg  [   WORD_W-1:0] rd_data;
 
   wire                 check_valid;
   wire                 check_first;
   wire                 check_last;
+  wire [     MPAR-1:0] check_mask;
   wire [   WORD_W-1:0] check_data;
   wire [RP_WORD_W-1:0] check_rp;
 
@@ -37,44 +41,50 @@ module tb_rprime_stage;
       .MPAR     (MPAR),
       .LLR_WIDTH(LLR_WIDTH)
   ) u_rprime (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .rd_en      (rd_en),
-      .read_first (read_first),
-      .read_last  (read_last),
-      .read_word  (read_word),
-      .read_row   (read_row),
-      .read_short (read_short),
-      .rd_data    (rd_data),
-      .check_valid(check_valid),
-      .check_first(check_first),
-      .check_last (check_last),
-      .check_data (check_data),
-      .check_rp   (check_rp)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_en        (rd_en),
+      .read_first   (read_first),
+      .read_last    (read_last),
+      .read_word    (read_word),
+      .read_pass    (read_pass),
+      .read_tile_row(read_tile_row),
+      .read_short   (read_short),
+      .rd_data      (rd_data),
+      .check_valid  (check_valid),
+      .check_first  (check_first),
+      .check_last   (check_last),
+      .check_mask   (check_mask),
+      .check_data   (check_data),
+      .check_rp     (check_rp)
   );
 
   // Requests by cycle, and expected outputs by cycle
-  reg                   req_valid       [0:HISTORY-1];
-  reg                   req_first       [0:HISTORY-1];
-  reg                   req_last        [0:HISTORY-1];
-  reg     [ TILE_W-1:0] req_word        [0:HISTORY-1];
-  reg                   req_row         [0:HISTORY-1];
-  reg     [SHORT_W-1:0] req_short       [0:HISTORY-1];
-  reg                   exp_valid       [0:HISTORY-1];
-  reg                   exp_first       [0:HISTORY-1];
-  reg                   exp_last        [0:HISTORY-1];
-  reg     [ WORD_W-1:0] exp_data        [0:HISTORY-1];
+  reg                     req_valid       [0:HISTORY-1];
+  reg                     req_first       [0:HISTORY-1];
+  reg                     req_last        [0:HISTORY-1];
+  reg     [   TILE_W-1:0] req_word        [0:HISTORY-1];
+  reg     [   PASS_W-1:0] req_pass        [0:HISTORY-1];
+  reg     [   LANE_W-1:0] req_tile_row    [0:HISTORY-1];
+  reg     [  SHORT_W-1:0] req_short       [0:HISTORY-1];
+  reg                     exp_valid       [0:HISTORY-1];
+  reg                     exp_first       [0:HISTORY-1];
+  reg                     exp_last        [0:HISTORY-1];
+  reg     [   WORD_W-1:0] exp_data        [0:HISTORY-1];
+  reg     [RP_WORD_W-1:0] exp_rp          [0:HISTORY-1];
+  reg     [     MPAR-1:0] exp_mask        [0:HISTORY-1];
 
-  integer               start_seed;
-  integer               seed;
-  integer               cycles;
-  integer               cycle;
-  integer               errors;
-  integer               words;
-  integer               shortened_words;
-  integer               resets;
-  integer               index;
-  integer               slot;
+  integer                 start_seed;
+  integer                 seed;
+  integer                 cycles;
+  integer                 cycle;
+  integer                 errors;
+  integer                 words;
+  integer                 shortened_words;
+  integer                 z_words;
+  integer                 resets;
+  integer                 index;
+  integer                 slot;
 
   task fail;
     input [8*24-1:0] what;
@@ -89,10 +99,29 @@ module tb_rprime_stage;
     end
   endtask
 
-  // Word i of the band in lane order, then R' = sat(R + V), +VMAX where shortened
-  function [WORD_W-1:0] model;
+  // Word i of the band in lane order, transposed in a column pass
+  function [WORD_W-1:0] lane_order;
     input [WORD_W-1:0] data;
-    input row;
+    input [PASS_W-1:0] pass;
+    integer lane;
+    integer k;
+    integer source;
+    begin
+      for (lane = 0; lane < MPAR; lane = lane + 1) begin
+        for (k = 0; k < MPAR; k = k + 1) begin
+          source = (pass == `EKT_PASS_COL) ? k * MPAR + lane : lane * MPAR + k;
+          lane_order[(lane*MPAR+k)*SAMPLE_W+:SAMPLE_W] = data[source*SAMPLE_W+:SAMPLE_W];
+        end
+      end
+    end
+  endfunction
+
+  // R' = sat(R + V) of lane i slot k, +VMAX where shortened. A Z band's
+  // lane i reads sample (r, i).
+  function [RP_WORD_W-1:0] model_rp;
+    input [WORD_W-1:0] data;
+    input [PASS_W-1:0] pass;
+    input [LANE_W-1:0] tile_row;
     input [TILE_W-1:0] word;
     input [SHORT_W-1:0] short;
     integer lane;
@@ -102,34 +131,39 @@ module tb_rprime_stage;
     integer v_value;
     integer sum;
     reg [SAMPLE_W-1:0] sample;
-    reg [RP_W-1:0] rp;
     begin
       for (lane = 0; lane < MPAR; lane = lane + 1) begin
         for (k = 0; k < MPAR; k = k + 1) begin
-          source = row ? lane * MPAR + k : k * MPAR + lane;
+          if (pass == `EKT_PASS_Z) source = tile_row * MPAR + lane;
+          else if (pass == `EKT_PASS_COL) source = k * MPAR + lane;
+          else source = lane * MPAR + k;
           sample = data[source*SAMPLE_W+:SAMPLE_W];
           r_value = $signed(sample[SMP_R_LSB+:R_W]);
           v_value = $signed(sample[SMP_V_LSB+:V_W]);
           sum = r_value + v_value;
           if (word * MPAR + k < short || sum > VMAX) begin
-            rp = VMAX;
+            model_rp[(lane*MPAR+k)*RP_W+:RP_W] = VMAX;
           end else if (sum < -VMAX) begin
-            rp = -VMAX;
+            model_rp[(lane*MPAR+k)*RP_W+:RP_W] = -VMAX;
           end else begin
-            rp = sum;
+            model_rp[(lane*MPAR+k)*RP_W+:RP_W] = sum;
           end
-          model[(lane*MPAR+k)*SAMPLE_W+:SAMPLE_W] = {sample[SMP_D_BIT], rp, sample[SMP_R_LSB+:R_W]};
         end
       end
     end
   endfunction
 
-  function [RP_WORD_W-1:0] rp_field;
-    input [WORD_W-1:0] data;
-    integer sample;
+  // Only the slots of the mask carry samples
+  function [RP_WORD_W-1:0] masked;
+    input [RP_WORD_W-1:0] rp;
+    input [MPAR-1:0] mask;
+    integer lane;
+    integer k;
     begin
-      for (sample = 0; sample < SAMPLES; sample = sample + 1) begin
-        rp_field[sample*RP_W+:RP_W] = data[sample*SAMPLE_W+R_W+:RP_W];
+      for (lane = 0; lane < MPAR; lane = lane + 1) begin
+        for (k = 0; k < MPAR; k = k + 1) begin
+          masked[(lane*MPAR+k)*RP_W+:RP_W] = mask[k] ? rp[(lane*MPAR+k)*RP_W+:RP_W] : {RP_W{1'b0}};
+        end
       end
     end
   endfunction
@@ -142,8 +176,10 @@ module tb_rprime_stage;
         if (check_first !== exp_first[slot]) fail("check_first", exp_first[slot], check_first);
         if (check_last !== exp_last[slot]) fail("check_last", exp_last[slot], check_last);
         if (check_data !== exp_data[slot]) fail("check_data", exp_data[slot], check_data);
-        if (check_rp !== rp_field(exp_data[slot]))
-          fail("check_rp", rp_field(exp_data[slot]), check_rp);
+        if (check_mask !== exp_mask[slot]) fail("check_mask", exp_mask[slot], check_mask);
+        if (^check_rp === 1'bx) fail("check_rp X or Z", 0, check_rp);
+        if (masked(check_rp, exp_mask[slot]) !== masked(exp_rp[slot], exp_mask[slot]))
+          fail("check_rp", masked(exp_rp[slot], exp_mask[slot]), masked(check_rp, exp_mask[slot]));
       end
     end
   endtask
@@ -170,6 +206,7 @@ module tb_rprime_stage;
     errors = 0;
     words = 0;
     shortened_words = 0;
+    z_words = 0;
     resets = 0;
     for (index = 0; index < HISTORY; index = index + 1) begin
       req_valid[index] = 1'b0;
@@ -202,13 +239,15 @@ module tb_rprime_stage;
       read_first = $random(seed);
       read_last = $random(seed);
       read_word = $random(seed);
-      read_row = $random(seed);
+      read_pass = $unsigned($random(seed)) % 3;
+      read_tile_row = $random(seed);
       read_short = ($unsigned($random(seed)) % 4 == 0) ? {SHORT_W{1'b0}} : $random(seed);
       req_valid[slot] = rd_en && rst_n;
       req_first[slot] = read_first;
       req_last[slot] = read_last;
       req_word[slot] = read_word;
-      req_row[slot] = read_row;
+      req_pass[slot] = read_pass;
+      req_tile_row[slot] = read_tile_row;
       req_short[slot] = read_short;
 
       // Read data of the request RD_LAT cycles back, and the output it makes
@@ -218,17 +257,23 @@ module tb_rprime_stage;
       exp_valid[slot] = req_valid[index];
       exp_first[slot] = req_first[index];
       exp_last[slot] = req_last[index];
-      exp_data[slot] = model(rd_data, req_row[index], req_word[index], req_short[index]);
+      exp_data[slot] = lane_order(rd_data, req_pass[index]);
+      exp_rp[slot] = model_rp(rd_data, req_pass[index], req_tile_row[index], req_word[index],
+                              req_short[index]);
+      exp_mask[slot] = (req_pass[index] == `EKT_PASS_Z) ?
+          {{(MPAR - 1) {1'b0}}, 1'b1} << (req_word[index] % MPAR) : {MPAR{1'b1}};
       if (req_valid[index]) begin
         words = words + 1;
+        if (req_pass[index] == `EKT_PASS_Z) z_words = z_words + 1;
         if (req_word[index] * MPAR < req_short[index]) shortened_words = shortened_words + 1;
       end
       req_valid[index] = 1'b0;
     end
 
-    $display("%0d cycles, %0d words, %0d with shortened positions, %0d resets", cycles, words,
-             shortened_words, resets);
-    if (errors == 0 && words > cycles / 2 && shortened_words > cycles / 100) begin
+    $display("%0d cycles, %0d words, %0d with shortened positions, %0d of Z bands, %0d resets",
+             cycles, words, shortened_words, z_words, resets);
+    if (errors == 0 && words > cycles / 2 && shortened_words > cycles / 100 && z_words > words / 4)
+    begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);
