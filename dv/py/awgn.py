@@ -8,6 +8,10 @@ SCALE = 2^(Q-2), which at Q = 5 puts the noiseless amplitude at R = 8 of
 RMAX = 15 and clips at 1.875 times it. The floating-point model takes SCALE * y
 unrounded and unclipped, so both models see the channel in the same units and
 share the beta table.
+
+Code 3 is the cube of extended BCH(32,26) in X and Y and extended BCH(16,11) in
+Z. Its frames are sent plane by plane and row by row with x fastest, and s_rows
+and s_cols shorten Y and X.
 """
 
 import argparse
@@ -21,6 +25,11 @@ import numpy as np  # noqa: E402
 FILE_MAGIC = b"EKTFRM01"
 CODE_K = {0: 106, 1: 113, 2: 120}
 CODE_T = {0: 3, 1: 2, 2: 1}
+CODE_3D = 3
+CUBE_N = (32, 32, 16)
+CUBE_K = (26, 26, 11)
+# field polynomials of GF(2^5) and GF(2^4), also the generators of the cube's lines
+LINE_POLY = {32: 0b100101, 16: 0b10011}
 
 
 def default_scale(q):
@@ -92,8 +101,54 @@ def generator_matrix(code):
     return matrix
 
 
+def line_generator_matrix(length):
+    """Systematic generator of the extended BCH(length, length - 1 - m) line code."""
+    g_bits = LINE_POLY[length]
+    degree = g_bits.bit_length() - 1
+    k = length - 1 - degree
+    matrix = np.zeros((k, length), dtype=np.int64)
+    for i in range(k):
+        rem = 1 << (length - 2 - i)
+        for top in range(length - 2 - i, degree - 1, -1):
+            if (rem >> top) & 1:
+                rem ^= g_bits << (top - degree)
+        matrix[i, i] = 1
+        for power in range(degree):
+            matrix[i, length - 2 - power] = (rem >> power) & 1
+        matrix[i, length - 1] = matrix[i, :length - 1].sum() % 2
+    return matrix
+
+
+def info_count(code, s_rows, s_cols):
+    if code == CODE_3D:
+        return (CUBE_K[1] - s_rows) * (CUBE_K[0] - s_cols) * CUBE_K[2]
+    k = CODE_K[code]
+    return (k - s_rows) * (k - s_cols)
+
+
+def coded_count(code, s_rows, s_cols):
+    if code == CODE_3D:
+        return (CUBE_N[1] - s_rows) * (CUBE_N[0] - s_cols) * CUBE_N[2]
+    return (128 - s_rows) * (128 - s_cols)
+
+
+def encode_cubes(info, s_rows, s_cols):
+    """Cube frames: X-lines, then Y-lines, then Z-lines, the cube indexed [z, y, x]."""
+    frames = info.shape[0]
+    gx = line_generator_matrix(32).astype(np.float32)
+    gz = line_generator_matrix(16).astype(np.float32)
+    message = np.zeros((frames, CUBE_K[2], CUBE_K[1], CUBE_K[0]), dtype=np.float32)
+    message[:, :, s_rows:, s_cols:] = info.reshape(frames, CUBE_K[2], CUBE_K[1] - s_rows, CUBE_K[0] - s_cols)
+    cube = np.fmod(message @ gx, 2.0)
+    cube = np.fmod(np.einsum("fzyx,yv->fzvx", cube, gx), 2.0)
+    cube = np.fmod(np.einsum("fzyx,zw->fwyx", cube, gz), 2.0)
+    return cube[:, :, s_rows:, s_cols:].reshape(frames, -1).astype(np.uint8)
+
+
 def encode_frames(info, code, s_rows, s_cols):
     """Information bits in output order to coded bits in input order."""
+    if code == CODE_3D:
+        return encode_cubes(info, s_rows, s_cols)
     k = CODE_K[code]
     frames = info.shape[0]
     # float32 products are exact here (sums of at most 128 ones) and much faster than integer ones
@@ -106,8 +161,7 @@ def encode_frames(info, code, s_rows, s_cols):
 
 
 def code_rate(code, s_rows, s_cols):
-    k = CODE_K[code]
-    return (k - s_rows) * (k - s_cols) / ((128 - s_rows) * (128 - s_cols))
+    return info_count(code, s_rows, s_cols) / coded_count(code, s_rows, s_cols)
 
 
 def channel(coded, ebn0_db, rate, rng):
@@ -126,8 +180,7 @@ def quantize(received, q, scale):
 
 def make_frames(frames, ebn0_db, code=0, s_rows=0, s_cols=0, q=5, scale=None, seed=1):
     rng = np.random.default_rng(seed)
-    k = CODE_K[code]
-    info = rng.integers(0, 2, size=(frames, (k - s_rows) * (k - s_cols)), dtype=np.uint8)
+    info = rng.integers(0, 2, size=(frames, info_count(code, s_rows, s_cols)), dtype=np.uint8)
     coded = encode_frames(info, code, s_rows, s_cols)
     received = channel(coded, ebn0_db, code_rate(code, s_rows, s_cols), rng)
     codes, soft = quantize(received, q, default_scale(q) if scale is None else scale)
@@ -150,7 +203,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--frames", type=int, default=16)
     parser.add_argument("--ebn0", type=float, default=3.0)
-    parser.add_argument("--code", type=int, choices=(0, 1, 2), default=0)
+    parser.add_argument("--code", type=int, choices=(0, 1, 2, 3), default=0)
     parser.add_argument("--srows", type=int, default=0)
     parser.add_argument("--scols", type=int, default=0)
     parser.add_argument("--q", type=int, choices=(4, 5, 6), default=5)

@@ -31,6 +31,11 @@ SCHEDULES = {
     "published": "0,3,5,8,11,14,16",
 }
 
+# the cube's table, one entry a pass (alpha in 1/16 units, beta in R' units at Q = 5)
+CUBE_ALPHA = "0,7,7,8,8,8,9,9,9,10,10,10,10,10,10,10"
+CUBE_BETA = "5,8,11,14,17,20,23,26,29,29,29,29,29,29,29,29"
+CUBE_SWEEP = (2.2, 2.9)
+
 
 def build_cli(build_dir):
     sources = sorted(glob.glob(os.path.join(ROOT, "dv", "model", "*.c")))
@@ -131,23 +136,41 @@ def measure(args, cli, point, frames, model_args, pool):
     return totals
 
 
+def passes_per_iteration(args):
+    return 3 if args.code == awgn.CODE_3D else 2
+
+
+def words_of_pass(args, h):
+    if args.code != awgn.CODE_3D:
+        return 128
+    return 1024 if h % 3 == 0 else 512
+
+
 def model_arguments(args, threshold=None):
     result = ["--iter", str(args.iter), "--et", str(args.et), "--mpar", str(args.mpar), "--adapt", str(int(args.adapt))]
     if threshold is not None:
         result += ["--thr", str(threshold)]
     elif args.thr is not None:
         result += ["--thr", str(args.thr)]
-    alpha = args.alpha or SCHEDULES[args.schedule]
+    cube_table = args.code == awgn.CODE_3D and args.schedule == "tuned"
+    alpha = args.alpha or (CUBE_ALPHA if cube_table else SCHEDULES[args.schedule])
+    beta = args.beta or (scaled_beta(CUBE_BETA, args.q) if cube_table else None)
     if alpha:
         result += ["--alpha", alpha]
-    if args.beta:
-        result += ["--beta", args.beta]
+    if beta:
+        result += ["--beta", beta]
     return result
 
 
+def scaled_beta(table, q):
+    """A beta table at Q = 5 in the units of Q, as the reset table is scaled."""
+    if table is None:
+        return None
+    return ",".join(str(int(value) << q >> 5) for value in table.split(","))
+
+
 def info_bits(args):
-    k = awgn.CODE_K[args.code]
-    return (k - args.srows) * (k - args.scols)
+    return awgn.info_count(args.code, args.srows, args.scols)
 
 
 def print_point(args, point, totals):
@@ -157,7 +180,7 @@ def print_point(args, point, totals):
             continue
         ber = totals.bit_errors[i] / bits
         fer = totals.frame_errors[i] / totals.frames
-        iterations = totals.halves[i] / totals.frames / 2.0
+        iterations = totals.halves[i] / totals.frames / passes_per_iteration(args)
         print(f"{point:6.2f}  {name:5s}  {totals.frames:7d}  {totals.bit_errors[i]:9d}  {ber:10.3e}  "
               f"{fer:10.3e}  {totals.failures[i]:7d}  {iterations:5.2f}", flush=True)
 
@@ -170,7 +193,8 @@ def print_skips(args, totals):
     print("half  frames  skip rate")
     for h in range(1, 17):
         if totals.reached[h]:
-            print(f"{h:4d}  {totals.reached[h]:6d}  {totals.skipped[h] / (128.0 * totals.reached[h]):9.3f}")
+            rate = totals.skipped[h] / (words_of_pass(args, h) * totals.reached[h])
+            print(f"{h:4d}  {totals.reached[h]:6d}  {rate:9.3f}")
     print(f"predicted lane duty {duty(args, totals):.3f} of a fixed {args.iter}-iteration run")
 
 
@@ -246,7 +270,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--ebn0", type=float, default=3.0, help="Eb/N0 in dB of a single run")
     parser.add_argument("--frames", type=int, default=1000)
-    parser.add_argument("--code", type=int, choices=(0, 1, 2), default=0)
+    parser.add_argument("--code", type=int, choices=(0, 1, 2, 3), default=0)
     parser.add_argument("--srows", type=int, default=0)
     parser.add_argument("--scols", type=int, default=0)
     parser.add_argument("--q", type=int, choices=(4, 5, 6), default=5)
@@ -264,8 +288,8 @@ def main():
                         help="also run the ideal adaptive float model (default with --adapt)")
     parser.add_argument("--no-float", dest="float", action="store_false", help="run the fixed-point model only")
     parser.add_argument("--sweep", action="store_true", help="find the 1e-5 points of both models")
-    parser.add_argument("--start", type=float, default=3.0)
-    parser.add_argument("--stop", type=float, default=3.8)
+    parser.add_argument("--start", type=float, default=None, help="default 3.0, or the cube's own range")
+    parser.add_argument("--stop", type=float, default=None, help="default 3.8, or the cube's own range")
     parser.add_argument("--step", type=float, default=0.1)
     parser.add_argument("--power", action="store_true",
                         help="with --sweep, skip rates and lane duty 0.5 dB above the float 1e-5 point")
@@ -280,6 +304,11 @@ def main():
 
     if args.ideal is None:
         args.ideal = args.adapt
+    default_range = CUBE_SWEEP if args.code == awgn.CODE_3D else (3.0, 3.8)
+    if args.start is None:
+        args.start = default_range[0]
+    if args.stop is None:
+        args.stop = default_range[1]
     if args.scale is None:
         args.scale = awgn.default_scale(args.q)
     args.work_dir = os.path.join(args.build_dir, "ber")
