@@ -54,7 +54,9 @@ code       (n, k, d)        t    syndromes used
 2          (128, 120, 4)    1    S1
 =========  ===============  ===  ====================
 
-Code value 3 does not exist. The generator polynomial is the product of the
+Code value 3 selects the three-dimensional code of the last section, which
+follows the rules of this chapter with its own fields, words and passes. The
+generator polynomial is the product of the
 minimal polynomials of alpha, alpha^3 and alpha^5, taking the first t of
 them. A word is a *codeword* of the frame's code when the syndromes used by
 its code are zero and its parity is even.
@@ -363,3 +365,105 @@ so its exported values carry ``alpha[9]``. With the reset tables that is
 15/16. If software sets ``alpha[9]`` to 0, every exported value is R, and
 the sign of R'_out then opposes D at every position that the decoder
 corrected.
+
+Three-dimensional code
+----------------------
+
+Code 3 is the product of three short codes instead of two long ones. It fills
+the same 16,384 samples as a square frame and runs the same word rules, with
+smaller words and three passes an iteration.
+
+Components. X and Y use the extended BCH(32,26,4) code over GF(2^5) built on
+x^5 + x^2 + 1, and Z uses the extended BCH(16,11,4) code over GF(2^4) built on
+x^4 + x + 1. Both have t = 1, and each generator is the field polynomial
+itself, the minimal polynomial of alpha. In a word of length n (32 or 16),
+position j from 0 to n-2 holds the coefficient of x^(n-2-j), position n-1 is
+the overall even parity, the locator of position j is alpha^(n-2-j), and
+
+  S1 = sum over j in 0..n-2 of y_j * alpha^(n-2-j).
+
+A word is a codeword when S1 = 0 and its parity is even. S3 and S5 are not
+used.
+
+Cube. Sample (x, y, z) has x and y from 0 to 31 and z from 0 to 15. The
+information sits at x < 26, y < 26 and z < 11, so a frame carries
+26 x 26 x 11 = 7,436 information bits at rate 0.454, and the minimum distance
+is 4^3 = 64. An X-line is the 32 samples x = 0 to 31 at one (y, z), a Y-line
+the 32 samples y = 0 to 31 at one (x, z), and a Z-line the 16 samples z = 0 to
+15 at one (x, y). The position of a sample in its line is its x, y or z.
+
+Shortening. The SCOL field gives s_x and the SROW field s_y, each 0 to 12. The
+sample (x, y, z) is shortened when x < s_x or y < s_y, and a shortened sample
+is a known zero exactly as in the square code. An X-line has shortening s_x and
+a Y-line s_y. Z-lines are never shortened. An X-line with y < s_y, a Y-line
+with x < s_x and a Z-line with x < s_x or y < s_y are wholly shortened.
+
+Passes. An iteration is an X pass, a Y pass and a Z pass, so pass h (1 to 3L,
+with L at most 5) decodes the X-lines when h mod 3 = 1, the Y-lines when
+h mod 3 = 2 and the Z-lines when h mod 3 = 0. Pass h takes the place of
+half-iteration h everywhere above: it uses beta[h], writes V with A(h) formed
+from alpha[h+1], and its sums S_C(h) and N_B(h) feed A(h+1) with ADAPT set. A
+skipped Z-line counts 16 positions in N_B, a skipped X-line 32 - s_x and a
+skipped Y-line 32 - s_y. Every line of a pass reads only its own samples, so
+the order of lines within a pass does not matter.
+
+Decoding a line. Steps 1 to 10 apply with n in place of 128. The five least
+reliable positions are taken from s to n-1, and flipping position n-1 changes
+the parity only. With t = 1 the algebraic step is the t = 1 rule above in the
+small field. S1 = 0 gives no error, and S1 != 0 gives the error position
+j = n-2-log(S1), which always exists because every nonzero element is a power
+of alpha. The pattern fails when j < s. The candidate then gets position n-1
+set for even parity, and select, the soft output and write-back are unchanged.
+
+For example, take an X-line with s_x = 0, beta[h] = 14 and A(h) = 64, whose
+R' is +8 except at positions 7 (-2), 11 (-6), 20 (+3), 31 (+4) and 2 (+5). The
+sent line was all zeros and y has two errors, at 7 and 11, so its parity is
+even. S1 = alpha^23 + alpha^19 = 15 XOR 6 = 9 = alpha^29, and the least
+reliable positions are 7, 20, 31, 2 and 11.
+
+* Pattern 0 locates j = 30 - 29 = 1. Its candidate has ones at 1, 7, 11 and
+  the parity position 31, metric 8 + 4 = 12.
+* Pattern 1 flips 7, which leaves S1 = alpha^19 and locates 11. The candidate
+  is all zeros, metric 2 + 6 = 8.
+* Pattern 2 flips 20 and locates 9 (metric 11), and pattern 4 flips 2 and
+  locates 15 (metric 13).
+
+The decision is the all-zero line of pattern 1, and the competitors are
+patterns 2, 0 and 4. Position 7 gets W = (11 - 8) + 2 = 5 from pattern 2 and
+V = 3, position 1 gets W = (12 - 8) - 8 = -4 from pattern 0, and the 24
+positions that no competitor touches get W = 14 and V = 7. The reference
+model gives exactly these values.
+
+Stopping and failure. cw(h) and chg(h) are taken over the lines of pass h.
+After pass h, for h of 3 or more, the frame has converged when
+
+  cw(h-2) and cw(h-1) and cw(h) and not chg(h-2) and not chg(h-1) and not chg(h).
+
+That is one X, Y and Z pass without a change, so the lines of every direction
+are codewords and the frame is a product codeword. With early termination on a
+frame therefore runs at least 3 passes. A frame that stops at its limit,
+h = 3L, has
+
+  FAIL = not (cw(h-2) and cw(h-1) and cw(h) and not chg(h-1) and not chg(h)).
+
+The square code's two-pass test is not enough here. Suppose that the last Y
+pass moves four Y-lines at one x to other Y codewords that differ in the same
+four rows, and that these four lines sit at the four z of a weight-4 Z
+codeword. The 16 bits that changed form a grid that is a Y codeword in every
+plane and a Z codeword along every line, so every Y-line and every Z-line is a
+codeword, and the Z pass after it changes nothing. But each of the 16 X-lines
+through the grid has one bit flipped, so it has odd parity. The three-pass
+test sees the change in the Y pass and reports the frame as failed. A frame
+stopped by early termination has FAIL clear.
+
+Status. HALF counts passes, 3 to 15, because even early termination needs
+three. CORR counts the samples of the whole cube whose final D differs from
+sign(R).
+
+Order of samples. The input is sent plane by plane (z = 0 to 15), row by row
+(y = s_y to 31) with x from s_x to 31 fastest, so a frame has
+(32 - s_x)(32 - s_y) x 16 samples, and the length rules of the square code
+apply to that count. The output, hard or exported, holds the information
+samples z = 0 to 10, y = s_y to 25 and x = s_x to 25 in the same order. An
+exported value is R'_out = sat_VMAX(R + V) as above, scaled by alpha[h+1] of
+the stopping pass h (alpha[4] to alpha[3L+1]).

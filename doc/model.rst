@@ -13,8 +13,9 @@ Organization
 =======================  ==========================================================
 file                     contents
 =======================  ==========================================================
-ekt_model.h, .c          GF(2^7), the algebraic decoder, one word, one frame,
-                         the input stream rules, the output packing and the encoder
+ekt_model.h, .c          GF(2^7), GF(2^5) and GF(2^4), the algebraic decoder,
+                         one word, one frame, the input stream rules, the output
+                         packing and the encoders
 ekt_float.c              the floating-point model, with its adaptive and ideal modes
 ekt_dpi.c                the functions imported by ``ekt_dpi.svh``
 ekt_regs_dpi.c           the register header's values by macro name, for ``regs_header``
@@ -74,6 +75,53 @@ A = 24, 32, 37, 39, 41, 39, 36 over half-iterations 1 to 7. The estimate E(h)
 is dominated by N_B x beta[h] from the second half-iteration on, so A settles
 near 8 x alpha x (mean ``|R|``) / beta.
 
+Three-dimensional code
+----------------------
+
+A cube frame lives in the same arrays as a square one. Sample (x, y, z) is
+kept at flat index 1024z + 32y + x of R, V and D, so the frame structure and
+the corrected-bit count over all 16,384 samples do not change. The decoder
+loops over passes instead of half-iterations. ``ekt_pass`` gives the
+direction, the number of words, the word length and the shortening of pass
+h, and word i of a pass reads the flat samples ``ekt_word_base`` +
+j x ``ekt_word_stride`` for positions j = 0 to n-1:
+
+=========  =====  ======  ==============  ==================  ==========
+pass       words  length  word i          base                stride
+=========  =====  ======  ==============  ==================  ==========
+rows       128    128     row i           128i                1
+columns    128    128     column i        i                   128
+X          512    32      32z + y         32i                 1
+Y          512    32      32z + x         1024z + x           32
+Z          1,024  16      32y + x         i                   1,024
+=========  =====  ======  ==============  ==================  ==========
+
+The square code runs through the same loop with its row and column
+geometry, and the stopping and failure rules take a window of two passes for
+the square code and three for the cube. Every square result of the model was
+compared before and after this change, over frames of every code with
+shortening, export, the adaptive mode, early termination off and skipping,
+and the command-line output was identical.
+
+A word carries its length, 128, 32 or 16. The check, the least reliable
+search, the candidates and the write-back stop at position n-1, the parity
+bit is position n-1, and the small fields give S1 only (S3 and S5 read 0). A
+word whose length field is anything but 32 or 16 is a square word, so callers
+that never set it keep their results.
+
+``ekt_encode_line`` encodes a line of 32 or 16 by the field polynomial, and
+``ekt_encode_frame`` with code 3 encodes the X-lines of the information
+planes (y below 26, z below 11), then every Y-line of those planes, then every
+Z-line. The checks below compare this with galois in both line orders.
+``ekt_cli encode CODE S_ROWS S_COLS`` reads the information bits as 0 and 1
+characters in output order and prints the coded bits in input order, for
+either kind of code. ``awgn.py`` builds its own cube encoder from generator
+matrices of the two line codes.
+
+The floating-point model uses the same pass geometry and windows. The duty
+prediction counts cube bands of m lines with the lone-band span of the square
+code, which the RTL's cube bands have not been checked against.
+
 DPI functions
 -------------
 
@@ -88,7 +136,9 @@ call                          behaviour
 profile_reset(q)              all eight profiles take the reset values of the
                               interface chapter for sample width q
 profile(idx, ...)             code, shortening, L (1 to 8), early termination
-                              and skip threshold of one profile
+                              and skip threshold of one profile; code 3 takes
+                              s_y and s_x as the row and column shortening
+                              and clamps them to 12 and L to 5
 profile_table(idx, h, a, b)   alpha[h] and beta[h], h from 1 to 16
 profile_export(idx, e)        EXPORT of one profile
 profile_adapt(idx, a)         ADAPT of one profile
@@ -108,10 +158,16 @@ matrix_sr(sr)                 S_R of the matrix frame after matrix_begin, used
                               in place of the sum of ``|R|``
 matrix_decode()               decode the matrix
 matrix_d, matrix_v            final D and V, including the V of the last pass
+cube_r(x, y, z, R)            R of a transmitted cube sample after matrix_begin
+cube_d, cube_v,               final D and V, and R, of cube sample (x, y, z)
+cube_r_value(x, y, z)
 frame_half, _failure,         status fields of the last frame, from either
 _corrected, _skipped(h)       entry; skipped counts wholly shortened words
-frame_word_skipped(h, i),     skip decision and W of word i of half-iteration
-frame_word_w(h, i, j)         h of the last frame, for the engine's lane check
+frame_word_skipped(h, i),     skip decision and W of word i of pass h of the
+frame_word_w(h, i, j)         last frame, for the engine's lane check; cube
+                              word i is 32z + y (X), 32z + x (Y) or 32y + x (Z)
+frame_words(h),               words of pass h (128, 512 or 1024) and its
+frame_direction(h)            direction: 0 rows, 1 columns, 2 X, 3 Y, 4 Z
 frame_sr()                    S_R of the last frame
 frame_nb(h), frame_sc(h),     N_B(h), S_C(h) and A(h) of the last frame, for h
 frame_coef(h)                 from 1 to frame_half, and 0 outside
@@ -120,15 +176,26 @@ word_decode(q, code, s,       decode as a lane does, with beta[h] and the alpha
 beta, alpha)                  of the V it writes, and no skip decision
 word_decode_coef(q, code, s,  the same with V scaled by A (0 to 255), for
 beta, coef)                   adaptive bands
+word_decode_len(q, code, n,   the same for a word of length n, 32 or 16 with
+s, beta, coef)                code 3 (128 otherwise); a Z word has s = 0
+word_syndrome(i),             S1, S3 or S5 (i = 1, 3, 5), parity and smallest
+word_parity, word_minmag      ``|R'|`` of the last word
 word_wsum, word_bcount        the decoded word's share of S_C and N_B, 0 for a
                               word with no candidate
 alg(code, s, S1, S3, S5,      the 16 patterns from the syndromes of y
 p0..p4)
+alg_len(code, n, s, S1, S3,   the same for a cube line of length n (code 3),
+S5, p0..p4)                   where only S1 is read
 gf_mul, gf_inv,               field helpers; gf_inv(0) is 0 and a position
 pos_syndrome                  outside 0 to 126 has syndrome 0
+gf_mul_len(n, a, b),          the same in GF(2^5) (n = 32) or GF(2^4) (n = 16),
+gf_inv_len(n, a),             where the parity position n-1 and powers other
+pos_syndrome_len(n, j, i)     than 1 give 0
 enc_begin, enc_bit,           encoder; missing information bits are zeros and
-enc_end, enc_beats,           extra ones are dropped
-enc_data, enc_user
+enc_end, enc_beats,           extra ones are dropped; code 3 takes s_y and s_x
+enc_data, enc_user            as the row and column shortening
+enc_coded(n)                  coded bit n of the last encoded frame, in input
+                              order
 ============================  ================================================
 
 The word queries use -1 where a value does not exist: ``word_least`` past
@@ -241,7 +308,9 @@ The profile starts from the reset values, and the options ``--code``,
 ``--srows``, ``--scols``, ``--iter``, ``--et``, ``--thr``, ``--alpha`` and
 ``--beta`` change it (tables are comma lists from h = 1, the last entry
 repeating). ``--scale`` overrides the quantizer scale and ``--q`` the sample
-width. The frames are generated and decoded in chunks of 100 by ``--jobs``
+width. ``--code 3`` selects the cube, with ``--srows`` and ``--scols`` as s_y
+and s_x (0 to 12), the cube's own table of the results below and iterations
+counted as three passes. The frames are generated and decoded in chunks of 100 by ``--jobs``
 processes (4 by default). Each chunk is seeded from the seed, the Eb/N0 and
 the chunk number, so a result does not depend on the number of processes.
 
@@ -374,6 +443,60 @@ E(h) costs nothing that 3,000 frames a point can resolve. In the frames we
 inspected, N_B covers about 90% of the unshortened positions from the first
 half-iteration on, and that part of E(h) already uses beta[h].
 
+Three-dimensional code results
+------------------------------
+
+``make ber CODE=3`` uses the cube's own alpha and beta table, listed below at
+Q = 5 (ber.py scales beta with Q as the reset table is scaled), and sweeps
+2.2 to 2.9 dB by default. We chose it from a short sweep at 2.45 dB with
+L = 4, early termination on and 3,000 frames a table, fixed point only (the
+``--alpha`` and ``--beta`` options of ber.py, with ``--no-float``). The reset
+tables ramp alpha and beta too fast for the cube, whose words are short and
+whose passes each see only the previous pass's extrinsic.
+
+=====================================  ===========================  ========  ========
+alpha[1..]                             beta[1..] at Q = 5           BER       FER
+=====================================  ===========================  ========  ========
+0,4,6,8,10,12,13,14,15 (reset)         6,10,...,28,30 (reset)       8.4e-03   3.0e-01
+0,8                                    reset                        1.4e-05   7.3e-03
+0,7,7,8,8,8,9,9,9,10                   reset                        1.1e-05   5.7e-03
+0,6,6,7,7,8,8,9,9,10                   6,9,12,15,18,21,24,27,30     6.7e-06   4.7e-03
+0,7,7,8,8,8,9,9,9,10                   6,9,12,15,18,21,24,27,30     2.7e-06   2.7e-03
+0,7,7,8,8,8,9,9,9,10 (chosen)          5,8,11,14,17,20,23,26,29     2.2e-06   2.3e-03
+=====================================  ===========================  ========  ========
+
+The last entry of each list repeats to h = 16, so the table is
+
+  alpha = 0, 7, 7, 8, 8, 8, 9, 9, 9, 10, 10, 10, 10, 10, 10, 10
+  beta = 5, 8, 11, 14, 17, 20, 23, 26, 29, 29, 29, 29, 29, 29, 29, 29
+
+``make ber SWEEP=1 FRAMES=3000 CODE=3 BER_ARGS="--jobs 2"`` took 5 minutes
+on two cores and gives the floating-point 1e-5 point after four iterations
+(12 passes) at 2.38 dB and the fixed-point one at 2.41 dB, 0.03 dB apart
+against the 0.3 dB target. The finer sweep
+``BER_ARGS="--jobs 2 --start 2.3 --stop 2.55 --step 0.05"`` gives the same
+two points. The fixed-point crossing lies next to 2.50 dB, where no bit error
+was seen, so it is an upper bound. With the reset tables (given as
+``--alpha`` and ``--beta``) a sweep of 2.0 to 2.8 dB in steps of 0.2 dB with
+1,000 frames a point gives 2.65 dB and 2.67 dB.
+
+=======  ===========  ===========  ===========  ===========  =====================
+Eb/N0    fixed BER    float BER    fixed FER    float FER    fixed frames failed
+=======  ===========  ===========  ===========  ===========  =====================
+2.30 dB  2.98e-04     1.38e-04     1.03e-01     6.00e-02     2,363
+2.35 dB  6.00e-05     3.04e-05     3.47e-02     1.93e-02     1,818
+2.40 dB  1.61e-05     4.98e-06     9.67e-03     5.33e-03     1,144
+2.45 dB  2.24e-06     1.79e-07     2.33e-03     3.33e-04     634
+2.50 dB  0            0            0            0            254
+2.55 dB  0            0            0            0            99
+=======  ===========  ===========  ===========  ===========  =====================
+
+Many frames without an information bit error still end with FAIL set near
+the waterfall (254 of 3,000 at 2.50 dB). The three-pass rule asks for a whole
+X, Y and Z pass in which every line is a codeword and no D bit changes, and
+these frames had not reached one within 12 passes.
+The frames run 3.99 iterations on average at 2.45 dB and 3.63 at 2.8 dB.
+
 Checks
 ------
 
@@ -395,5 +518,18 @@ must set ``enc_user`` and give zeros for the missing bits. The bits past the
 end of the coded frame must be zero. The words have 0 to 6 errors on random
 codewords with random shortening, plus words built to hit each singular
 syndrome case for t = 2 and t = 3. A pattern whose galois correction touches
-a shortened position must fail. It ends with a line ``N passed, N failed``
-and exits nonzero on any failure.
+a shortened position must fail.
+
+For the cube the script takes galois's GF(2^5) and GF(2^4), whose default
+polynomials are x^5 + x^2 + 1 and x^4 + x + 1, and checks every product,
+inverse and position syndrome of both fields, 100 line encodings of each
+length against BCH(31,26) and BCH(15,11) with an even parity bit, and the 16
+patterns of 480 words of each length with 0 to 3 errors on random codewords.
+About half the 32-sample words are shortened by 1 to 12, and Z words are never
+shortened. The cube encoder is compared bit for bit with a galois cube
+encoded X, Y, Z, which must equal the one encoded Z, Y, X, at shortening
+(0, 0), (12, 12), (0, 12), (12, 0) and one random pair, and with early,
+single-beat and late frames. The script ends with a line
+``N passed, N failed`` and exits nonzero on any failure. It took 55 seconds
+here, about half of it spent by galois compiling its code for the two small
+fields.
