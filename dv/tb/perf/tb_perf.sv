@@ -115,6 +115,7 @@ module tb_perf #(
 );
   localparam integer VMAX = (1 << LLR_WIDTH) - 1;
   localparam integer TARGET_INTERVAL = 560;
+  localparam integer TARGET_INTERVAL_CUBE = 4300;
   localparam integer TARGET_DUTY_PCT = 40;
   localparam integer HALF_CYCLES = (128 / MPAR) * (128 / MPAR);
 
@@ -198,7 +199,8 @@ module tb_perf #(
   int seed;
 
   // Back-to-back maximum-size frames at four iterations with early
-  // termination off and both outputs never stalled
+  // termination off and both outputs never stalled. A cube frame (+code=3)
+  // fills the same 16,384 samples and runs twelve passes.
   task automatic test_throughput();
     int code;
     int export_soft;
@@ -207,6 +209,8 @@ module tb_perf #(
     int measure;
     int extra;
     int total;
+    int target;
+    longint frame_cycles;
     longint first;
     longint last;
     longint worst;
@@ -215,14 +219,21 @@ module tb_perf #(
     if (!$value$plusargs("code=%d", code)) code = 0;
     if (!$value$plusargs("export=%d", export_soft)) export_soft = 0;
     if (!$value$plusargs("adapt=%d", adapt)) adapt = 0;
-    if (code < 0 || code > 2 || export_soft < 0 || export_soft > 1 || adapt < 0 || adapt > 1)
-      $fatal(1, "+code must be 0 to 2 and +export and +adapt 0 or 1, got %0d, %0d and %0d", code,
+    if (code < 0 || code > 3 || export_soft < 0 || export_soft > 1 || adapt < 0 || adapt > 1)
+      $fatal(1, "+code must be 0 to 3 and +export and +adapt 0 or 1, got %0d, %0d and %0d", code,
              export_soft, adapt);
-    if (!$value$plusargs("warmup=%d", warmup)) warmup = 32;
-    if (!$value$plusargs("measure=%d", measure)) measure = 64;
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = (code == 3) ? 8 : 32;
+    if (!$value$plusargs("measure=%d", measure)) measure = (code == 3) ? 16 : 64;
     if (!$value$plusargs("extra=%d", extra)) extra = 3 * NENG;
     total = warmup + measure + extra;
-    env.max_cycles = 64'(total) * 16 * HALF_CYCLES + 20000;
+
+    // One engine takes 4 x 4,096 cycles for a cube frame at m = 8, where the
+    // (32/m)^2 words of a square half-iteration are 256
+    target = (code == 3) ? TARGET_INTERVAL_CUBE : TARGET_INTERVAL;
+    frame_cycles = (code == 3) ? 64'(4) * (2 * (512 / MPAR) + 1024 / MPAR) *
+        ((128 / MPAR > 16) ? 128 / MPAR : 16) : 64'(8) * HALF_CYCLES;
+    if (code == 3) env.max_cycles = 64'(total + 3 * NENG) * 2 * frame_cycles / NENG + 20000;
+    else env.max_cycles = 64'(total) * 16 * HALF_CYCLES + 20000;
 
     env.program_profile(0, 4, 0, VMAX, code, export_soft[0], adapt[0]);
     env.watch_window(warmup, warmup + measure);
@@ -254,15 +265,22 @@ module tb_perf #(
     for (int e = 0; e < NENG; e++) begin
       longint reads = env.window_rd_to[e] - env.window_rd_from[e];
       real halves = real'(reads) / ((128 / MPAR) * (128 / MPAR));
+      // A cube Z band reads for all 16 cycles of its period, so idle read
+      // cycles per pass say nothing there
+      if (code == 3) begin
+        $display("engine %0d: read %0d of %0d cycles (%.1f%%)", e, reads, last - first,
+                 100.0 * reads / (last - first));
+        continue;
+      end
       $display("engine %0d: read %0d of %0d cycles (%.1f%%), %.1f idle read cycles per half-iteration",
                e, reads, last - first, 100.0 * reads / (last - first),
                (halves > 0) ? (real'(last - first) - reads) / halves : 0.0);
     end
     $display("throughput: mean %.1f cycles/frame, worst %0d cycles, target %0d", mean, worst,
-             TARGET_INTERVAL);
-    if (mean > TARGET_INTERVAL)
+             target);
+    if (mean > target)
       $fatal(1, "seed %0d: mean frame interval %.1f cycles is above the target of %0d", seed, mean,
-             TARGET_INTERVAL);
+             target);
   endtask
 
   // One pass of the power frames on one profile, returning its length in

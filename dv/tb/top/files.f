@@ -42,6 +42,7 @@ tb_top_exit_tests.sv
 tb_top_apb_reset_tests.sv
 tb_top_soft_tests.sv
 tb_top_adapt_tests.sv
+tb_top_cube_tests.sv
 tb_top_handshakes.sv
 tb_top_enc_handshakes.sv
 tb_top.sv

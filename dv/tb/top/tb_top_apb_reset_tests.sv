@@ -103,10 +103,10 @@ class tb_top_test_apb_reset_hold extends tb_top_test;
       HELD_COMMIT: req = new(1, `EKT_REG_COMMIT | low, 32'(1 << p), strb, 1);
       HELD_BAD_WRITE: begin
         case ($urandom_range(4, 0))
-          0: req = new(1, prof_addr(p, `EKT_PROF_CTRL), prof.ctrl_word() | 32'h3, strb, 1);
+          0: req = new(1, prof_addr(p, `EKT_PROF_CTRL), prof.ctrl_word() | 32'h703, strb, 1);
           1: req = new(1, prof_addr(p, `EKT_PROF_SHORTEN), 32'h0031_0000, strb, 1);
           2: req = new(1, `EKT_REG_ID, $urandom, strb, 1);
-          3: req = new(1, 12'h034, $urandom, strb, 1);
+          3: req = new(1, 12'h038, $urandom, strb, 1);
           default: req = new(1, `EKT_REG_ENGINE_EN, 32'h0, 4'b1110, 1);
         endcase
       end

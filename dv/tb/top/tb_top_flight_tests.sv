@@ -77,7 +77,7 @@ class tb_top_test_first_cycle extends tb_top_flight_test;
 
   function void address_list(ref bit [11:0] addrs[$]);
     bit [11:0] unmapped[] = '{
-        12'h034,
+        12'h038,
         12'h03C,
         12'h080,
         12'h0FC,
@@ -86,7 +86,7 @@ class tb_top_test_first_cycle extends tb_top_flight_test;
         12'h300,
         12'hFFC
     };
-    for (int addr = 0; addr <= `EKT_REG_SKIP_COLS; addr += 4) addrs.push_back(12'(addr));
+    for (int addr = 0; addr <= `EKT_REG_SKIP_Z; addr += 4) addrs.push_back(12'(addr));
     for (int n = 0; n < 16; n++) addrs.push_back(`EKT_REG_HIST_BASE + 12'(4 * n));
     for (int p = 0; p < 8; p++)
     for (int offset = 0; offset < 10; offset++) addrs.push_back(prof_addr(p, 4 * offset));
@@ -107,7 +107,7 @@ class tb_top_test_first_cycle extends tb_top_flight_test;
     if (env.sb.regs.is_profile(addr, p, offset)) begin
       int table_word = (offset - `EKT_PROF_ALPHA0) / 4;
       if (offset == `EKT_PROF_CTRL)
-        return bad ? (prof.ctrl_word() | 32'h3) : (prof.ctrl_word() | (noise & ~32'h3F03_0703));
+        return bad ? (prof.ctrl_word() | 32'h703) : (prof.ctrl_word() | (noise & ~32'h3F03_0703));
       if (offset == `EKT_PROF_SHORTEN)
         return bad ? (prof.short_word() | 32'h0031_0000) :
             (prof.short_word() | (noise & ~32'h003F_003F));

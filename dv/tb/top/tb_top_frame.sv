@@ -50,6 +50,10 @@ class tb_top_profile;
   // random sequence.
   int adapt_pct;
 
+  // Percentage of draws turned into three-dimensional profiles, drawn the
+  // same way after ADAPT
+  int cube_pct;
+
   // Every range is a dist of equal weights, because Verilator's solver
   // favours the top of a plain inside range
   constraint code_dist {
@@ -128,6 +132,7 @@ class tb_top_profile;
     max_limit = 8;
     export_pct = 50;
     adapt_pct = 0;
+    cube_pct = 0;
     for (int h = 1; h <= 16; h++) begin
       ramp_alpha[h] = (h < 9) ? 2 * (h - 1) : 16;
       ramp_beta[h]  = (h < 9) ? 4 * h : 32;
@@ -144,8 +149,55 @@ class tb_top_profile;
     return (1 << (q + 1)) - 1;
   endfunction
 
+  // X and Y information length for the cube
   function int k();
-    return (code == 0) ? 106 : (code == 1) ? 113 : 120;
+    return (code == 0) ? 106 : (code == 1) ? 113 : (code == 2) ? 120 : 26;
+  endfunction
+
+  function bit cube();
+    return code == 3;
+  endfunction
+
+  // Line length of the rows and columns (X and Y lines in the cube)
+  function int line_length();
+    return cube() ? 32 : 128;
+  endfunction
+
+  function int planes();
+    return cube() ? 16 : 1;
+  endfunction
+
+  function int info_planes();
+    return cube() ? 11 : 1;
+  endfunction
+
+  function int samples();
+    return (line_length() - s_rows) * (line_length() - s_cols) * planes();
+  endfunction
+
+  function int info_bits();
+    return (k() - s_rows) * (k() - s_cols) * info_planes();
+  endfunction
+
+  // Passes a frame runs at its limit: two a square iteration, three a cube one
+  function int passes();
+    return (cube() ? 3 : 2) * limit;
+  endfunction
+
+  function int max_shortening();
+    return cube() ? 12 : 48;
+  endfunction
+
+  // Same fields as a cube: shortening 0 to 12 and L 1 to 5, the shapes of
+  // the square draw kept
+  function void make_cube(int limit_cap);
+    int cap = (limit_cap < 5) ? limit_cap : 5;
+    code = 3;
+    s_rows = (row_shape == SHORTEN_NONE) ? 0 : (row_shape == SHORTEN_MAX) ? 12 :
+        $urandom_range(12, 0);
+    s_cols = (col_shape == SHORTEN_NONE) ? 0 : (col_shape == SHORTEN_MAX) ? 12 :
+        $urandom_range(12, 0);
+    if (limit > cap) limit = $urandom_range(cap, 1);
   endfunction
 
   function void set_reset();
@@ -187,15 +239,18 @@ class tb_top_profile;
   endfunction
 
   // Random valid settings; max_limit keeps MPAR=2 runs short
-  function void randomize_fields(int max_limit, int export_pct = 50, int adapt_pct = 0);
+  function void randomize_fields(int max_limit, int export_pct = 50, int adapt_pct = 0,
+                                int cube_pct = 0);
     this.max_limit = max_limit;
     this.export_pct = export_pct;
     this.adapt_pct = adapt_pct;
+    this.cube_pct = cube_pct;
     if (randomize() != 1) $fatal(1, "profile randomize() failed, max_limit %0d", max_limit);
     if (adapt_pct > 0) begin
       adapt = ($urandom_range(99, 0) < adapt_pct);
       if ($urandom_range(1, 0) == 1) set_published_alpha();
     end
+    if (cube_pct > 0 && $urandom_range(99, 0) < cube_pct) make_cube(max_limit);
   endfunction
 
   // Pyndiah's schedule 0, 0.2, 0.3, 0.5, 0.7, 0.9, 1, 1 in sixteenths, then 1
@@ -406,9 +461,9 @@ class tb_top_frame;
     this.noise = noise;
     this.hard_errors = hard_errors;
     this.length_kind = length_kind;
-    samples = (128 - s_rows) * (128 - s_cols);
+    samples = prof.samples();
     expected_beats = (samples + 31) / 32;
-    info_bits = (prof.k() - s_rows) * (prof.k() - s_cols);
+    info_bits = prof.info_bits();
 
     // Codeword
     ekt_dpi_enc_begin(code, s_rows, s_cols);
@@ -468,6 +523,7 @@ class tb_top_expect;
   int limit;
   int skip_rows;
   int skip_cols;
+  int skip_z;
   string source_image;
 
   // Engine holding the frame, -1 until the mask or STATUS shows it
@@ -498,6 +554,15 @@ class tb_top_expect;
 
   function int half();
     return user[4:0];
+  endfunction
+
+  function bit cube();
+    return code == 3;
+  endfunction
+
+  // Passes at the frame's limit
+  function int passes();
+    return (cube() ? 3 : 2) * limit;
   endfunction
 
   function int beats();

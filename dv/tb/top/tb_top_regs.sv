@@ -16,6 +16,7 @@ class tb_top_regs;
   longint hist[16];
   longint skip_rows;
   longint skip_cols;
+  longint skip_z;
   bit skip_known;
 
   // Effects of the write that completes in this cycle, applied at its end
@@ -55,6 +56,7 @@ class tb_top_regs;
     lenerrs = 0;
     skip_rows = 0;
     skip_cols = 0;
+    skip_z = 0;
     for (int n = 0; n < 16; n++) hist[n] = 0;
   endfunction
 
@@ -75,7 +77,7 @@ class tb_top_regs;
   function bit mapped(bit [11:0] addr);
     int p;
     int offset;
-    if (addr <= `EKT_REG_SKIP_COLS) return 1;
+    if (addr <= `EKT_REG_SKIP_Z) return 1;
     if (addr >= `EKT_REG_HIST_BASE && addr < `EKT_REG_HIST_BASE + 64) return 1;
     return is_profile(addr, p, offset);
   endfunction
@@ -88,10 +90,20 @@ class tb_top_regs;
         addr == `EKT_REG_IRQ_ENABLE || addr == `EKT_REG_COUNT_CLEAR;
   endfunction
 
-  // Profile field ranges
-  function bit profile_value_ok(int offset, bit [31:0] data);
-    if (offset == `EKT_PROF_CTRL) return data[1:0] != 2'd3 && int'(data[29:24]) <= (1 << q) - 1;
-    if (offset == `EKT_PROF_SHORTEN) return data[5:0] <= 48 && data[21:16] <= 48;
+  // Profile field ranges. A cube profile (code 3) allows L up to 5 and
+  // shortening up to 12, and a write of CTRL or SHORTEN is checked against
+  // the other register's staged value.
+  function bit profile_value_ok(int p, int offset, bit [31:0] data);
+    tb_top_profile staged = staging[p];
+    if (offset == `EKT_PROF_CTRL) begin
+      if (int'(data[29:24]) > (1 << q) - 1) return 0;
+      if (data[1:0] != `EKT_CODE_3D) return 1;
+      return int'(data[10:8]) + 1 <= 5 && staged.s_rows <= 12 && staged.s_cols <= 12;
+    end
+    if (offset == `EKT_PROF_SHORTEN) begin
+      int limit = staged.cube() ? 12 : 48;
+      return int'(data[5:0]) <= limit && int'(data[21:16]) <= limit;
+    end
     if (offset < `EKT_PROF_BETA0) begin
       for (int n = 0; n < 4; n++) if (data[8*n+:5] > 16) return 0;
       return 1;
@@ -107,7 +119,7 @@ class tb_top_regs;
     if (!mapped(addr)) return 1;
     if (!req.write) return 0;
     if (!writable(addr) || req.strb != 4'hf) return 1;
-    if (is_profile(addr, p, offset)) return !profile_value_ok(offset, req.wdata);
+    if (is_profile(addr, p, offset)) return !profile_value_ok(p, offset, req.wdata);
     return 0;
   endfunction
 
@@ -152,6 +164,10 @@ class tb_top_regs;
       `EKT_REG_SKIP_COLS: begin
         known = quiet && skip_known;
         return saturate(skip_cols);
+      end
+      `EKT_REG_SKIP_Z: begin
+        known = quiet && skip_known;
+        return saturate(skip_z);
       end
       default:              return 0;
     endcase

@@ -366,7 +366,7 @@ class tb_top_scoreboard;
       in_beats = 0;
       in_beat_cycles.delete();
       prof = regs.active[in_profile];
-      samples = (128 - prof.s_rows) * (128 - prof.s_cols);
+      samples = prof.samples();
       in_expected_beats = (samples + 31) / 32;
       in_s_rows = prof.s_rows;
       in_s_cols = prof.s_cols;
@@ -392,6 +392,7 @@ class tb_top_scoreboard;
       if (last_commit[in_profile] == cycle - 1) hit("commit_one_before_first_beat");
       if (out_beat != 0 && expected.size() >= 3 * neng) hit("refill_during_drain");
       if (prof.s_rows == 48 && prof.s_cols == 48) hit("max_shortening");
+      if (prof.cube() && prof.s_rows == 12 && prof.s_cols == 12) hit("cube_max_shortening");
       hit($sformatf("code_%0d", prof.code));
     end
 
@@ -409,6 +410,7 @@ class tb_top_scoreboard;
     if (vif.s_axis_tlast) begin
       tb_top_expect exp = new();
       int beats;
+      bit soft_vmax = 0;
       ekt_dpi_frame_end();
       exp.number = accepted++;
       exp.profile_idx = in_profile;
@@ -427,14 +429,26 @@ class tb_top_scoreboard;
           logic [`EKT_SOFT_W-1:0] beat_data;
           for (int w = 0; w < `EKT_SOFT_W / 32; w++) beat_data[32*w+:32] = ekt_dpi_soft_data(b, w);
           exp.soft_data.push_back(beat_data);
+          if (in_code == `EKT_CODE_3D)
+            for (int n = 0; n < `EKT_SOFT_POS; n++)
+              if (int'(beat_data[8*n+:`EKT_SB_MAG_W]) == (1 << q) - 1) soft_vmax = 1;
         end
+        if (soft_vmax) exp.covers.push_back("cube_soft_vmax");
       end else begin
         beats = ekt_dpi_out_beats();
         for (int b = 0; b < beats; b++) exp.data.push_back(ekt_dpi_out_data(b));
       end
+      // Cube X skips count with the rows, Y with the columns and Z on their own
       for (int h = 1; h <= 16; h++) begin
-        if (h % 2 == 1) exp.skip_rows += ekt_dpi_frame_skipped(h);
-        else exp.skip_cols += ekt_dpi_frame_skipped(h);
+        if (in_code == `EKT_CODE_3D) begin
+          if (h % 3 == 1) exp.skip_rows += ekt_dpi_frame_skipped(h);
+          else if (h % 3 == 2) exp.skip_cols += ekt_dpi_frame_skipped(h);
+          else exp.skip_z += ekt_dpi_frame_skipped(h);
+        end else if (h % 2 == 1) begin
+          exp.skip_rows += ekt_dpi_frame_skipped(h);
+        end else begin
+          exp.skip_cols += ekt_dpi_frame_skipped(h);
+        end
       end
       exp.source_image = in_image;
       coef_expect(exp);
@@ -449,11 +463,13 @@ class tb_top_scoreboard;
       last_accepted = exp;
 
       // Skips beyond the wholly shortened words come from the skip rule itself
-      if (exp.skip_rows > in_s_rows * ((exp.half() + 1) / 2) ||
-          exp.skip_cols > in_s_cols * (exp.half() / 2))
+      if (in_code == `EKT_CODE_3D) cube_skip_covers(exp);
+      else if (exp.skip_rows > in_s_rows * ((exp.half() + 1) / 2) ||
+               exp.skip_cols > in_s_cols * (exp.half() / 2))
         hit("skip_decoded_word");
       regs.skip_rows += exp.skip_rows;
       regs.skip_cols += exp.skip_cols;
+      regs.skip_z += exp.skip_z;
       expected.push_back(exp);
       in_frame = 0;
       if (in_beats > 1) last_input_last = cycle;
@@ -470,6 +486,24 @@ class tb_top_scoreboard;
       // Updates seen before a late TLAST beat
       while (early_updates.size() != 0) coef_match(exp, early_updates.pop_front());
     end
+  endfunction
+
+  // Wholly shortened cube lines of each pass: X-lines at y < s_y, Y-lines at
+  // x < s_x and Z-lines at either, in every plane for X and Y
+  function void cube_skip_covers(tb_top_expect exp);
+    int x_passes = (exp.half() + 2) / 3;
+    int y_passes = (exp.half() + 1) / 3;
+    int z_passes = exp.half() / 3;
+    int z_whole = 1024 - (32 - in_s_rows) * (32 - in_s_cols);
+    if (exp.skip_rows > 16 * in_s_rows * x_passes) exp.covers.push_back("cube_skip_x");
+    if (exp.skip_cols > 16 * in_s_cols * y_passes) exp.covers.push_back("cube_skip_y");
+    if (exp.skip_z > z_whole * z_passes) exp.covers.push_back("cube_skip_z");
+    exp.covers.push_back(exp.fail() ? "cube_frame_failed" : "cube_frame_converged");
+    exp.covers.push_back((exp.half() < exp.passes()) ? "cube_stop_early" : "cube_stop_limit");
+    exp.covers.push_back($sformatf("cube_half_%0d", exp.half()));
+    if (in_soft) exp.covers.push_back("cube_soft_frame");
+    if (in_copy.adapt) exp.covers.push_back("cube_adapt_frame");
+    if (in_beats != in_expected_beats) exp.covers.push_back("cube_lenerr");
   endfunction
 
   // A(h) of the frame just decoded by the model, for h = 1 to HALF. The
@@ -512,7 +546,7 @@ class tb_top_scoreboard;
     if (in_s_rows == 48 && in_s_cols == 48) exp.covers.push_back("adapt_max_shortening");
     if (in_soft) exp.covers.push_back("adapt_soft_frame");
     if (exp.half() == 16) exp.covers.push_back("adapt_half_16");
-    exp.covers.push_back((exp.half() < 2 * in_limit) ? "adapt_stop_early" : "adapt_stop_limit");
+    exp.covers.push_back((exp.half() < exp.passes()) ? "adapt_stop_early" : "adapt_stop_limit");
   endfunction
 
   // Updates of A handed over by the bound checkers since the last cycle
@@ -820,7 +854,9 @@ class tb_top_scoreboard;
   // First soft byte that differs, as position, row and column of the frame
   function string soft_mismatch(tb_top_expect exp, logic [`EKT_SOFT_W-1:0] got);
     logic [`EKT_SOFT_W-1:0] want = exp.soft_data[out_beat];
-    int width = ((exp.code == 0) ? 106 : (exp.code == 1) ? 113 : 120) - exp.s_cols;
+    int width = ((exp.code == 0) ? 106 : (exp.code == 1) ? 113 : (exp.code == 2) ? 120 : 26) -
+        exp.s_cols;
+    int plane_size = (26 - exp.s_rows) * width;
     int differ = 0;
     int first = -1;
     for (int n = 0; n < `EKT_SOFT_POS; n++) begin
@@ -834,9 +870,14 @@ class tb_top_scoreboard;
       int position = out_beat * `EKT_SOFT_POS + first;
       logic [7:0] a = want[8*first+:8];
       logic [7:0] b = got[8*first+:8];
-      return $sformatf({"position %0d (row %0d, column %0d) expected 0x%02h (D %0d SIGN %0d MAG %0d),",
+      string place = exp.cube() ?
+          $sformatf("x %0d, y %0d, z %0d", exp.s_cols + position % width,
+                    exp.s_rows + (position % plane_size) / width, position / plane_size) :
+          $sformatf("row %0d, column %0d", exp.s_rows + position / width,
+                    exp.s_cols + position % width);
+      return $sformatf({"position %0d (%s) expected 0x%02h (D %0d SIGN %0d MAG %0d),",
                         " got 0x%02h (D %0d SIGN %0d MAG %0d), %0d of 32 bytes differ"}, position,
-                       exp.s_rows + position / width, exp.s_cols + position % width, a,
+                       place, a,
                        a[`EKT_SB_D_BIT], a[`EKT_SB_SIGN_BIT], a[`EKT_SB_MAG_W-1:0], b,
                        b[`EKT_SB_D_BIT], b[`EKT_SB_SIGN_BIT], b[`EKT_SB_MAG_W-1:0], differ);
     end
@@ -918,7 +959,7 @@ class tb_top_scoreboard;
     soft_delivered++;
     hit("soft_frame");
     hit($sformatf("soft_code_%0d", exp.code));
-    if (exp.half() < 2 * exp.limit) hit("soft_stop_early");
+    if (exp.half() < exp.passes()) hit("soft_stop_early");
     else hit("soft_stop_limit");
     if (exp.half() == 16) hit("soft_half_16");
     if (exp.fail()) hit("soft_frame_failed");

@@ -9,7 +9,9 @@ class tb_top_test;
   int frames;
   int max_limit;
   int adapt_pct;
+  int cube_pct;
   longint half_cycles;
+  longint drain_cycles;
   string required[$];
 
   function new(tb_top_env env, string name);
@@ -22,6 +24,8 @@ class tb_top_test;
     if (!$value$plusargs("frames=%d", frames)) frames = default_frames();
     if (!$value$plusargs("max_limit=%d", max_limit)) max_limit = 3;
     if (!$value$plusargs("adapt_pct=%d", adapt_pct)) adapt_pct = 0;
+    if (!$value$plusargs("cube_pct=%d", cube_pct)) cube_pct = 0;
+    drain_cycles = longint'(3 * neng + 2) * 16 * half_cycles + 50000;
     env.max_cycles = longint'((frames > 12) ? frames + 8 : 20) * 16 * half_cycles + 200000;
     void'($value$plusargs("max_cycles=%d", env.max_cycles));
   endfunction
@@ -56,7 +60,7 @@ class tb_top_test;
     release_outputs();
     env.sink.script.delete();
     env.soft_sink.script.delete();
-    env.wait_drained(longint'(3 * neng + 2) * 16 * half_cycles + 50000, "test end");
+    env.wait_drained(drain_cycles, "test end");
   endtask
 
   // Every counter, histogram bin and status register once the block is quiet
@@ -67,6 +71,7 @@ class tb_top_test;
     read(`EKT_REG_LENERRS, value);
     read(`EKT_REG_SKIP_ROWS, value);
     read(`EKT_REG_SKIP_COLS, value);
+    read(`EKT_REG_SKIP_Z, value);
     for (int n = 0; n < 16; n++) read(`EKT_REG_HIST_BASE + 12'(4 * n), value);
     read(`EKT_REG_IRQ_STATUS, value);
     read(`EKT_REG_STATUS, value);
@@ -112,9 +117,12 @@ class tb_top_test;
     return `EKT_REG_PROF_BASE + 12'(p) * `EKT_REG_PROF_STRIDE + 12'(offset);
   endfunction
 
+  // A cube profile writes SHORTEN first, because CTRL with code 3 is checked
+  // against the staged shortening
   task program_profile(int p, tb_top_profile prof);
+    if (prof.cube()) write(prof_addr(p, `EKT_PROF_SHORTEN), prof.short_word());
     write(prof_addr(p, `EKT_PROF_CTRL), prof.ctrl_word());
-    write(prof_addr(p, `EKT_PROF_SHORTEN), prof.short_word());
+    if (!prof.cube()) write(prof_addr(p, `EKT_PROF_SHORTEN), prof.short_word());
     for (int i = 0; i < 4; i++) write(prof_addr(p, `EKT_PROF_ALPHA0 + 4 * i), prof.alpha_word(i));
     for (int i = 0; i < 4; i++) write(prof_addr(p, `EKT_PROF_BETA0 + 4 * i), prof.beta_word(i));
   endtask
@@ -127,8 +135,15 @@ class tb_top_test;
   // of them set ADAPT
   function tb_top_profile random_profile(int limit_cap, int export_pct = 50);
     tb_top_profile prof = new(q);
-    prof.randomize_fields(limit_cap, export_pct, adapt_pct);
+    prof.randomize_fields(limit_cap, export_pct, adapt_pct, cube_pct);
     return prof;
+  endfunction
+
+  // Square profile of a random code with the fields of a cube draw
+  function tb_top_profile square_copy(tb_top_profile prof);
+    tb_top_profile copy = prof.clone();
+    copy.code = $urandom_range(2, 0);
+    return copy;
   endfunction
 
   // A frame for the active copy that the testbench knows now
@@ -288,6 +303,7 @@ class tb_top_test_rand_profiles extends tb_top_test;
     for (int p = 0; p < 7; p++) program_profile(p, random_profile(max_limit));
     begin
       tb_top_profile longest = random_profile(8);
+      if (longest.cube()) longest = square_copy(longest);
       longest.limit = 8;
       longest.early_term = 0;
       if (adapt_pct > 0) longest.adapt = 1;
@@ -407,7 +423,7 @@ class tb_top_test_rand_profiles extends tb_top_test;
   task bad_write();
     int p = $urandom_range(7, 0);
     case ($urandom_range(4, 0))
-      0: write(prof_addr(p, `EKT_PROF_CTRL), 32'h0000_0303);
+      0: write(prof_addr(p, `EKT_PROF_CTRL), 32'h0000_0703);
       1: write(prof_addr(p, `EKT_PROF_SHORTEN), 32'h0031_0000);
       2: write(prof_addr(p, `EKT_PROF_ALPHA0), 32'h0000_1100);
       3: write(`EKT_REG_FRAMES, $urandom);
@@ -838,7 +854,7 @@ class tb_top_test_regs extends tb_top_test;
 
   task read_all();
     bit [31:0] value;
-    for (int addr = 0; addr <= `EKT_REG_SKIP_COLS; addr += 4) read(12'(addr), value);
+    for (int addr = 0; addr <= `EKT_REG_SKIP_Z; addr += 4) read(12'(addr), value);
     for (int n = 0; n < 16; n++) read(`EKT_REG_HIST_BASE + 12'(4 * n), value);
     for (int p = 0; p < 8; p++)
       for (int offset = 0; offset < 10; offset++) read(prof_addr(p, 4 * offset), value);
@@ -876,7 +892,7 @@ class tb_top_test_regs extends tb_top_test;
     read_all();
     expect_value(`EKT_REG_ID, `EKT_ID_VALUE);
     expect_value(`EKT_REG_CONFIG, (q << 8) | (mpar << 4) | neng);
-    for (int addr = 12'h034; addr < 12'h040; addr += 4) read(12'(addr), value);
+    for (int addr = 12'h038; addr < 12'h040; addr += 4) read(12'(addr), value);
     foreach (unmapped_list[i]) begin
       read(unmapped_list[i], value);
       write(unmapped_list[i], $urandom);
@@ -896,7 +912,7 @@ class tb_top_test_regs extends tb_top_test;
     write(prof_addr(3, `EKT_PROF_BETA0), 32'h0, 4'b1000);
 
     // Out of range profile values
-    write(prof_addr(2, `EKT_PROF_CTRL), 32'h0001_0303);
+    write(prof_addr(2, `EKT_PROF_CTRL), 32'h0001_0703);
     if (q < 6) write(prof_addr(2, `EKT_PROF_CTRL), {2'b0, 6'((1 << q)), 24'h01_0300});
     write(prof_addr(2, `EKT_PROF_SHORTEN), 32'h0000_0031);
     write(prof_addr(2, `EKT_PROF_SHORTEN), 32'h003F_0000);
@@ -1023,11 +1039,11 @@ class tb_top_test_regs extends tb_top_test;
     read_all();
   endtask
 
-  bit [11:0] unmapped_list[] = '{12'h034, 12'h03C, 12'h080, 12'h0FC, 12'h128, 12'h13C, 12'h1E8, 12'h2FC,
+  bit [11:0] unmapped_list[] = '{12'h038, 12'h03C, 12'h080, 12'h0FC, 12'h128, 12'h13C, 12'h1E8, 12'h2FC,
                                  12'h300, 12'h7F0, 12'hFFC};
   bit [11:0] read_only_list[] = '{`EKT_REG_ID, `EKT_REG_CONFIG, `EKT_REG_STATUS, `EKT_REG_FRAMES,
                                   `EKT_REG_FAILURES, `EKT_REG_LENERRS, `EKT_REG_SKIP_ROWS,
-                                  `EKT_REG_SKIP_COLS};
+                                  `EKT_REG_SKIP_COLS, `EKT_REG_SKIP_Z};
 endclass
 
 class tb_top_test_engine_balance extends tb_top_test;
