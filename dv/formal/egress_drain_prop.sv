@@ -33,8 +33,9 @@ module egress_drain_prop #(
   localparam integer STATE_W = `EKT_SLOT_W;
   localparam [STATE_W-1:0] DONE = `EKT_SLOT_DONE;
 
-  // The read of every word bounds the drain at small tiles, and the 480 row
-  // chunks of an unshortened (128,120) frame at m = 8.
+  // The read of every word bounds the drain at small tiles, for square and
+  // 3D frames alike, and the 480 row chunks of an unshortened (128,120)
+  // frame at m = 8.
   localparam integer DRAIN_LIMIT = (TILES * TILES + 10 > TILES + 489) ? TILES * TILES + 10
       : TILES + 489;
   localparam integer TIMER_W = 14;
@@ -71,9 +72,13 @@ module egress_drain_prop #(
   always @(*) begin
     if (order_valid) begin
       assume (head_eng < NENG && head_slot < 3);
-      assume (head_profile[PF_CODE_LSB+:`EKT_CODE_W] != 2'd3);
       assume (head_profile[PF_SROW_LSB+:`EKT_SHORT_W] <= `EKT_SMAX);
       assume (head_profile[PF_SCOL_LSB+:`EKT_SHORT_W] <= `EKT_SMAX);
+      if (head_profile[PF_CODE_LSB+:`EKT_CODE_W] == `EKT_CODE_3D) begin
+        assume (head_profile[PF_SROW_LSB+:`EKT_SHORT_W] <= `EKT_SMAX3);
+        assume (head_profile[PF_SCOL_LSB+:`EKT_SHORT_W] <= `EKT_SMAX3);
+        assume (head_profile[PF_LIMIT_LSB+:`EKT_LIMIT_W] < `EKT_LIMIT3_MAX);
+      end
     end
     if (rst_n && held_reg) begin
       assume (order_valid && order_data == held_data_reg);
@@ -217,8 +222,9 @@ module egress_drain_prop #(
   // never waits for the band buffer, so it issues one word a cycle from the
   // second cycle after the take, and its position and the tags of its read
   // pipeline follow from the cycle count. The extraction side is pinned only
-  // once a band is QUIET words in, by which time the band before it has been
-  // cut into chunks. The induction depth spans the cycles between.
+  // once a band is QUIET words in (QUIET_CUBE for the shorter band of a 3D
+  // frame), by which time the band before it has been cut into chunks. The
+  // induction depth spans the cycles between.
   localparam integer ENTRY_LAST_BIT = `EKT_SOFT_W;
   localparam integer ENTRY_PORT_BIT = `EKT_SOFT_W + 1 + `EKT_ST_W;
   localparam integer LOG2M = $clog2(MPAR);
@@ -226,7 +232,12 @@ module egress_drain_prop #(
   localparam [1:0] PREP = 2'd1;
   localparam [1:0] RUN = 2'd2;
   localparam integer QUIET = (MPAR == 2) ? 16 : 24;
+  localparam integer QUIET_CUBE = 12;
   localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
+  localparam [TILE3_W-1:0] LAST_TILE3 = {TILE3_W{1'b1}};
+  localparam integer PLANE_W = ADDR_W - 2 * TILE3_W;
+  localparam integer ORDER_W = ADDR_W - TILE3_W;
+  localparam [PLANE_W-1:0] LAST_PLANE = 10;
   localparam integer TAG_W = 4 + TILE_W;
 
   wire [1:0] state = u_egress.state_reg;
@@ -257,30 +268,79 @@ module egress_drain_prop #(
   wire fifo_port = u_egress.u_out_fifo.mem_reg[fifo_read][ENTRY_PORT_BIT];
 
   // Frame geometry as egress prepares it
-  wire [6:0] k_value = (u_egress.code_reg == `EKT_CODE_T3) ? 7'd106
+  wire cube = u_egress.code_reg == `EKT_CODE_3D;
+  wire [6:0] k_value = cube ? 7'd26 : (u_egress.code_reg == `EKT_CODE_T3) ? 7'd106
       : (u_egress.code_reg == `EKT_CODE_T2) ? 7'd113 : 7'd120;
   wire [6:0] k_last = k_value - 1'b1;
   wire [5:0] srow = u_egress.srow_reg;
+  wire [5:0] scol = u_egress.scol_reg;
 
-  function automatic info_band;
-    input [TILE_W-1:0] band;
+  // Band fields of a word address. A 3D address is {plane, band of the
+  // plane, word of the band}, and a band's place in read order is its
+  // address without the word.
+  function automatic [ORDER_W-1:0] band_order;
+    input [ADDR_W-1:0] address;
     begin
-      info_band = band >= band_lo && band <= band_hi;
+      band_order = cube ? address[ADDR_W-1:TILE3_W]
+          : {{(ORDER_W - TILE_W) {1'b0}}, address[ADDR_W-1:TILE_W]};
     end
   endfunction
+
+  function automatic [TILE_W-1:0] band_key;
+    input [ADDR_W-1:0] address;
+    begin
+      band_key = cube ? {{(TILE_W - TILE3_W) {1'b0}}, address[TILE3_W+:TILE3_W]}
+          : address[ADDR_W-1:TILE_W];
+    end
+  endfunction
+
+  function automatic [TILE_W-1:0] band_column;
+    input [ADDR_W-1:0] address;
+    begin
+      band_column = cube ? {{(TILE_W - TILE3_W) {1'b0}}, address[TILE3_W-1:0]}
+          : address[TILE_W-1:0];
+    end
+  endfunction
+
+  function automatic final_plane;
+    input [ADDR_W-1:0] address;
+    begin
+      final_plane = !cube || address[ADDR_W-1-:PLANE_W] == LAST_PLANE;
+    end
+  endfunction
+
+  function automatic info_word;
+    input [ADDR_W-1:0] address;
+    begin
+      info_word = band_key(address) >= band_lo && band_key(address) <= band_hi &&
+          (!cube || address[ADDR_W-1-:PLANE_W] <= LAST_PLANE);
+    end
+  endfunction
+
+  function automatic band_end_word;
+    input [ADDR_W-1:0] address;
+    begin
+      band_end_word = cube ? address[TILE3_W-1:0] == LAST_TILE3 : address[TILE_W-1:0] == LAST_TILE;
+    end
+  endfunction
+
+  wire [ADDR_W-1:0] read_address = {read_band, read_word};
+  wire [ORDER_W-1:0] last_order = cube ? {LAST_PLANE, band_hi[TILE3_W-1:0]}
+      : {{(ORDER_W - TILE_W) {1'b0}}, band_hi};
 
   // A read tag against the word read at a position
   function automatic tag_matches;
     input [TAG_W-1:0] tag;
     input integer position;
-    reg [TILE_W-1:0] band;
-    reg [TILE_W-1:0] word;
+    reg [ADDR_W-1:0] address;
+    reg info;
     begin
-      band = position / TILES;
-      word = position % TILES;
-      tag_matches = tag[4+:TILE_W] == word && tag[0] == info_band(band) &&
-          tag[2] == (info_band(band) && word == LAST_TILE) && tag[3] == (position == NWORDS - 1) &&
-          (!info_band(band) || band != read_band || !read_active || tag[1] == read_half);
+      address = position[ADDR_W-1:0];
+      info = info_word(address);
+      tag_matches = tag[4+:TILE_W] == band_column(address) && tag[0] == info &&
+          tag[2] == (info && band_end_word(address)) && tag[3] == (position == NWORDS - 1) &&
+          (!info || band_order(address) != band_order(read_address) || !read_active ||
+           tag[1] == read_half);
     end
   endfunction
 
@@ -312,19 +372,20 @@ module egress_drain_prop #(
       if (state == RUN) begin
         assert (pending_reg && s >= 2 && s <= NWORDS + 9);
         if (fifo_count == 1) assert (!fifo_last);
-        assert (u_egress.code_reg != 2'd3 && srow <= `EKT_SMAX && u_egress.scol_reg <= `EKT_SMAX);
+        assert (srow <= `EKT_SMAX && scol <= `EKT_SMAX);
+        if (cube) assert (srow <= `EKT_SMAX3 && scol <= `EKT_SMAX3);
         assert (band_lo == srow[5:LOG2M] && band_hi == k_last[6:LOG2M]);
         assert (u_egress.row_lo_reg == srow[LOG2M-1:0]);
         assert (u_egress.row_hi_reg == k_last[LOG2M-1:0]);
-        assert (u_egress.chunk_last_reg == (k_value - u_egress.scol_reg - 1'b1) / 32);
-        assert (u_egress.tail_length_reg == (k_value - u_egress.scol_reg - 1'b1) % 32 + 1'b1);
+        assert (u_egress.chunk_last_reg == (k_value - scol - 1'b1) / 32);
+        assert (u_egress.tail_length_reg == (k_value - scol - 1'b1) % 32 + 1'b1);
         assert (draining_reg == (s <= NWORDS + 6));
         if (draining_reg)
           assert (drain_eng_reg == (1 << u_egress.eng_reg) && drain_slot_reg == u_egress.slot_reg);
 
         // Reader and read pipeline, by the cycle count
         assert (read_active == reading);
-        if (reading) assert ({read_band, read_word} == s - 2);
+        if (reading) assert (read_address == s - 2);
         assert (u_egress.port_valid_reg == tag_valid[0]);
         assert (tag_valid[0] == (s >= 3 && s <= NWORDS + 2));
         assert (tag_valid[1] == (s >= 4 && s <= NWORDS + 3));
@@ -334,16 +395,18 @@ module egress_drain_prop #(
         if (tag_valid[1]) assert (tag_matches(tag_1, s - 4));
         if (tag_valid[2]) assert (tag_matches(tag_2, s - 5));
         if (capture_valid) assert (tag_matches(capture_tag, s - 6));
-        if (reading && info_band(read_band) && read_word != 0)
-          assert (u_egress.half_band_reg[read_half] == read_band);
+        if (reading && info_word(read_address) && band_column(read_address) != 0) begin
+          assert (u_egress.half_band_reg[read_half] == band_key(read_address));
+          assert (u_egress.half_final_reg[read_half] == final_plane(read_address));
+        end
         assert (u_egress.free_reg == (s == NWORDS + 6));
         assert (u_egress.row_count_end_reg == (s == NWORDS + 6));
         assert (u_egress.word_count_end_reg == (s == NWORDS + 7));
         assert (u_egress.corr_done_reg == (s >= NWORDS + 8));
 
         // Band buffer and chunks once a band is QUIET words in
-        if (reading && read_word >= QUIET) begin
-          if (read_band <= band_hi)
+        if (reading && band_column(read_address) >= (cube ? QUIET_CUBE : QUIET)) begin
+          if (band_order(read_address) <= last_order)
             assert (extract_idle);
             else assert (chunk_waits);
         end

@@ -81,9 +81,13 @@ module frame_order_prop #(
   always @(*) begin
     if (claim) begin
       assume (state_of(claim_eng, claim_slot) == FREE);
-      assume (claim_profile[PF_CODE_LSB+:`EKT_CODE_W] != 2'd3);
       assume (claim_profile[PF_SROW_LSB+:`EKT_SHORT_W] <= `EKT_SMAX);
       assume (claim_profile[PF_SCOL_LSB+:`EKT_SHORT_W] <= `EKT_SMAX);
+      if (claim_profile[PF_CODE_LSB+:`EKT_CODE_W] == `EKT_CODE_3D) begin
+        assume (claim_profile[PF_SROW_LSB+:`EKT_SHORT_W] <= `EKT_SMAX3);
+        assume (claim_profile[PF_SCOL_LSB+:`EKT_SHORT_W] <= `EKT_SMAX3);
+        assume (claim_profile[PF_LIMIT_LSB+:`EKT_LIMIT_W] < `EKT_LIMIT3_MAX);
+      end
     end
   end
 
@@ -483,7 +487,9 @@ module frame_order_prop #(
   // Helper invariants on egress under any backpressure. A frame pushes its
   // TLAST beat only once its count is done, which follows its last read, and
   // after its last row, so egress is quiet when it returns to idle. The band
-  // buffer halves alternate between reader and extraction in band order.
+  // buffer halves alternate between reader and extraction in band order. A
+  // 3D band is m rows of one plane, and its place in that order is its
+  // address without the word, {plane, band of the plane}.
   localparam integer LOG2M = $clog2(MPAR);
   localparam [1:0] IDLE = 2'd0;
   localparam [1:0] PREP = 2'd1;
@@ -493,6 +499,9 @@ module frame_order_prop #(
   localparam integer TAG_BAND_END = 2;
   localparam integer TAG_FRAME_END = 3;
   localparam [LOG2M-1:0] LAST_ROW = {LOG2M{1'b1}};
+  localparam integer PLANE_W = ADDR_W - 2 * TILE3_W;
+  localparam integer BAND_ORDER_W = ADDR_W - TILE3_W;
+  localparam [PLANE_W-1:0] LAST_PLANE = 10;
 
   wire [1:0] state = u_egress.state_reg;
   wire read_active = u_egress.read_active_reg;
@@ -522,8 +531,69 @@ module frame_order_prop #(
   wire word_count_end = u_egress.word_count_end_reg;
   wire corr_done = u_egress.corr_done_reg;
   wire [5:0] srow = u_egress.srow_reg;
-  wire [6:0] k_last = ((u_egress.code_reg == `EKT_CODE_T3) ? 7'd106
+  wire [5:0] scol = u_egress.scol_reg;
+  wire cube = u_egress.code_reg == `EKT_CODE_3D;
+  wire [6:0] k_last = (cube ? 7'd26 : (u_egress.code_reg == `EKT_CODE_T3) ? 7'd106
       : (u_egress.code_reg == `EKT_CODE_T2) ? 7'd113 : 7'd120) - 1'b1;
+  wire half_final_0 = u_egress.half_final_reg[0];
+  wire half_final_1 = u_egress.half_final_reg[1];
+
+  // Band fields of the reader's address
+  wire [ADDR_W-1:0] read_address = {read_band, read_word};
+  wire [PLANE_W-1:0] read_plane = read_address[ADDR_W-1-:PLANE_W];
+  wire [TILE_W-1:0] read_key = cube ? {{(TILE_W - TILE3_W) {1'b0}}, read_address[TILE3_W+:TILE3_W]}
+      : read_band;
+  wire [TILE_W-1:0] read_column = cube ? {{(TILE_W - TILE3_W) {1'b0}}, read_address[TILE3_W-1:0]}
+      : read_word;
+  wire [BAND_ORDER_W-1:0] read_order = cube ? read_address[ADDR_W-1:TILE3_W]
+      : {{(BAND_ORDER_W - TILE_W) {1'b0}}, read_band};
+  wire read_final = !cube || read_plane == LAST_PLANE;
+  wire [BAND_ORDER_W-1:0] last_order = cube ? {LAST_PLANE, band_hi[TILE3_W-1:0]}
+      : {{(BAND_ORDER_W - TILE_W) {1'b0}}, band_hi};
+
+  // Plane of the band each half holds, written with its band number
+  reg [PLANE_W-1:0] half_plane_reg[0:1];
+
+  always @(posedge clk) begin
+    if (rst_n && state != PREP && u_egress.read_issue && u_egress.read_info
+        && u_egress.read_band_first) begin
+      half_plane_reg[read_half] <= read_plane;
+    end
+  end
+
+  function automatic [BAND_ORDER_W-1:0] half_order;
+    input half;
+    reg [TILE_W-1:0] band;
+    begin
+      band = half ? half_band_1 : half_band_0;
+      half_order = cube ? {half_plane_reg[half], band[TILE3_W-1:0]}
+          : {{(BAND_ORDER_W - TILE_W) {1'b0}}, band};
+    end
+  endfunction
+
+  // The half holds an information band and the plane 10 flag matches it
+  function automatic half_info;
+    input half;
+    reg [TILE_W-1:0] band;
+    reg final_plane;
+    begin
+      band = half ? half_band_1 : half_band_0;
+      final_plane = half ? half_final_1 : half_final_0;
+      half_info = band >= band_lo && band <= band_hi
+          && (!cube || half_plane_reg[half] <= LAST_PLANE)
+          && final_plane == (!cube || half_plane_reg[half] == LAST_PLANE);
+    end
+  endfunction
+
+  // Information band after a band, in read order
+  function automatic [BAND_ORDER_W-1:0] next_info;
+    input [BAND_ORDER_W-1:0] order;
+    begin
+      if (cube && order[TILE3_W-1:0] >= band_hi[TILE3_W-1:0])
+        next_info = {order[BAND_ORDER_W-1:TILE3_W] + 1'b1, band_lo[TILE3_W-1:0]};
+      else next_info = order + 1'b1;
+    end
+  endfunction
 
   // Band ends in flight to the full flags, by stage and half
   wire [3:0] end_stage = {
@@ -539,10 +609,12 @@ module frame_order_prop #(
   wire other_pending = x_half ? pending[0] : pending[1];
   wire x_full = x_half ? full[1] : full[0];
   wire [TILE_W-1:0] x_band = x_half ? half_band_1 : half_band_0;
-  wire [TILE_W-1:0] other_band = x_half ? half_band_0 : half_band_1;
   wire [TILE_W-1:0] read_half_band = read_half ? half_band_1 : half_band_0;
-  wire read_info = read_band >= band_lo && read_band <= band_hi;
-  wire read_past = !read_active || read_band > band_hi;
+  wire [BAND_ORDER_W-1:0] x_order = half_order(x_half);
+  wire [BAND_ORDER_W-1:0] other_order = half_order(!x_half);
+  wire read_info = read_key >= band_lo && read_key <= band_hi
+      && (!cube || read_plane <= LAST_PLANE);
+  wire read_past = !read_active || read_order > last_order;
   wire [LOG2M-1:0] x_first = (x_band == band_lo) ? u_egress.row_lo_reg : {LOG2M{1'b0}};
   wire [LOG2M-1:0] x_end = (x_band == band_hi) ? u_egress.row_hi_reg : LAST_ROW;
 
@@ -559,8 +631,8 @@ module frame_order_prop #(
         assert (x_fresh && x_half == read_half && u_egress.acc_count_reg == 5'd0);
       end
       if (state != IDLE) begin
-        assert (u_egress.code_reg != 2'd3 && srow <= `EKT_SMAX);
-        assert (u_egress.scol_reg <= `EKT_SMAX);
+        assert (srow <= `EKT_SMAX && scol <= `EKT_SMAX);
+        if (cube) assert (srow <= `EKT_SMAX3 && scol <= `EKT_SMAX3);
       end
       if (state == RUN) begin
         assert (band_lo == srow[5:LOG2M] && band_hi == k_last[6:LOG2M]);
@@ -590,12 +662,14 @@ module frame_order_prop #(
       assert ((end_stage & (end_stage - 1'b1)) == 4'd0);
       if (end_flight[0]) assert (!full[0] && read_half);
       if (end_flight[1]) assert (!full[1] && !read_half);
-      if (end_stage[0]) assert (read_word == 0);
-      if (end_stage[1]) assert (read_word <= 1);
-      if (end_stage[2]) assert (read_word <= 2);
-      if (end_stage[3]) assert (read_word <= 3);
-      if (read_active && read_info && read_word != 0) begin
-        assert (read_half_band == read_band && !(read_half ? pending[1] : pending[0]));
+      if (end_stage[0]) assert (read_column == 0);
+      if (end_stage[1]) assert (read_column <= 1);
+      if (end_stage[2]) assert (read_column <= 2);
+      if (end_stage[3]) assert (read_column <= 3);
+      if (read_active && read_info && read_column != 0) begin
+        assert (read_half_band == read_key && !(read_half ? pending[1] : pending[0]));
+        assert (half_plane_reg[read_half] == read_plane);
+        assert ((read_half ? half_final_1 : half_final_0) == read_final);
       end
 
       // Halves are taken in band order: the one extraction works on is the
@@ -607,15 +681,17 @@ module frame_order_prop #(
           assert (x_full && x_row > x_first && x_row <= x_end);
         end
         if (x_pending) begin
-          assert (x_band >= band_lo && x_band <= band_hi);
+          assert (half_info(x_half));
           if (!other_pending) begin
-            if (x_band < band_hi)
-              assert (read_active && read_band == x_band + 1'b1);
+            if (x_order != last_order)
+              assert (read_active && read_order > x_order && read_order <= next_info(x_order));
               else assert (read_past);
           end else begin
-            assert (other_band == x_band + 1'b1 && other_band <= band_hi);
-            if (other_band < band_hi) begin
-              assert (read_active && read_band == other_band + 1'b1 && read_word == 0);
+            assert (half_info(!x_half) && other_order == next_info(x_order));
+            if (other_order != last_order) begin
+              assert (read_active && read_order > other_order);
+              assert (read_order <= next_info(other_order));
+              if (read_order == next_info(other_order)) assert (read_column == 0);
             end else assert (read_past);
           end
         end
@@ -641,9 +717,13 @@ module frame_order_prop #(
       for (s = 0; s < NSLOTS; s = s + 1) begin
         held_profile = slot_desc[s*DESC_W+DS_PROFILE_LSB+:PROFILE_W];
         if (slot_state[s*STATE_W+:STATE_W] >= LOADING && slot_state[s*STATE_W+:STATE_W] <= DONE) begin
-          assert (held_profile[PF_CODE_LSB+:`EKT_CODE_W] != 2'd3);
           assert (held_profile[PF_SROW_LSB+:`EKT_SHORT_W] <= `EKT_SMAX);
           assert (held_profile[PF_SCOL_LSB+:`EKT_SHORT_W] <= `EKT_SMAX);
+          if (held_profile[PF_CODE_LSB+:`EKT_CODE_W] == `EKT_CODE_3D) begin
+            assert (held_profile[PF_SROW_LSB+:`EKT_SHORT_W] <= `EKT_SMAX3);
+            assert (held_profile[PF_SCOL_LSB+:`EKT_SHORT_W] <= `EKT_SMAX3);
+            assert (held_profile[PF_LIMIT_LSB+:`EKT_LIMIT_W] < `EKT_LIMIT3_MAX);
+          end
         end
       end
     end
