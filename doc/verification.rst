@@ -1777,8 +1777,10 @@ left out, so an assumption that the real design breaks fails in simulation.
        LLR_WIDTH = 4
      - Ingress is replaced by its interface: at most one claim a cycle, only
        of a FREE slot, pushed into the order FIFO in the same cycle, with
-       consecutive sequence numbers, a profile the CSR can hold (EXPORT
-       free) and a free profile number. The engines' take and done requests
+       consecutive sequence numbers, a profile the CSR can hold and a free
+       profile number. The profile may be square or 3D, a 3D one with L of 1
+       to 5 and s_x and s_y of 12 or less, so square and 3D frames mix in any
+       order (EXPORT free). The engines' take and done requests
        (with free HALF and FAIL), the LENERR flag and both TREADYs are free,
        so frames finish in any order and either stream can stall at any
        beat. The RAMs are black boxes, and the beat output of
@@ -1826,9 +1828,9 @@ left out, so an assumption that the real design breaks fails in simulation.
        held high from the take until its TLAST beat is accepted, and the
        other TREADY is free. The order FIFO head is free but, as frame_order
        proves, names a legal slot, stays until egress pops it, and stays
-       DONE once DONE. Slot states, descriptors (any legal profile, EXPORT
-       free) and the read data are free, and the soft unit's beat output is
-       cut as in frame_order. Properties: the TLAST beat of a taken frame
+       DONE once DONE. Slot states, descriptors (any profile the CSR can
+       hold, square or 3D, EXPORT free) and the read data are free, and the
+       soft unit's beat output is cut as in frame_order. Properties: the TLAST beat of a taken frame
        leaves within G = 4,106 cycles of the take, on the frame's own
        stream, no TLAST beat leaves without a taken frame, at most one TVALID
        is high, a DONE head present when that beat leaves is taken in the
@@ -1845,15 +1847,19 @@ elaboration, which fails the target. A run of ``TMPDIR=/tmp make formal``
 on the code with the soft output stream gave these results in 107 seconds,
 one proof at a time on a shared eight-core machine.
 An earlier run of the same proofs there took up to 40 seconds a proof.
+The frame_order and egress_drain rows are from a later run with 3D frames
+in both proofs, one after the other with ``TMPDIR=/tmp sby -f`` in
+``dv/formal`` as the target runs them, while one other proof ran beside
+them. Before 3D frames they took 27 and 30 seconds.
 
 ============  ======================  =====  ======  ========
 proof         engine                  depth  result  run time
 ============  ======================  =====  ======  ========
 gf_inv        smtbmc yices            20     PASS    < 1 s
 slot_owner    smtbmc yices            4      PASS    11 s
-frame_order   smtbmc bitwuzla         4      PASS    27 s
+frame_order   smtbmc bitwuzla         4      PASS    28 s
 exit_bound    smtbmc yices            4      PASS    35 s
-egress_drain  smtbmc yices            24     PASS    30 s
+egress_drain  smtbmc yices            24     PASS    31 s
 ============  ======================  =====  ======  ========
 
 The frame_order wrapper tells frames apart by the descriptor fields that
@@ -1874,21 +1880,41 @@ flags, never to a full half, and the reader has moved to the other half by
 then. The half that extraction works on holds the older band, the other half
 the next one, and the reader stands at the band after them. Once the
 frame's last row is loaded, nothing is pending in the band buffer and the
-reader is past the last information band. Because nothing here depends on the
-tile size, the same wrapper also passes at MPAR = 4 and 8 (``-G MPAR=4`` or
-``-G MPAR=8`` on the ``read_slang`` line), in 50 and 66 seconds with three
-proofs running at once.
+reader is past the last information band. For a 3D frame a band is m
+rows of one plane, and bands follow each other in address order, by plane
+and then by band within the plane. After the last information band of a
+plane the reader passes the bands after it in that plane and those before
+band s_y div m of the next plane, so it stands anywhere between the band
+extraction works on and the next information band,
+and stops only at the first word of that band when both halves are pending.
+The wrapper keeps the plane of the band in each half, written when the
+design writes the half's band number, and checks the design's plane 10 flag
+against it, so a frame can end only at row 25 of plane 10. Because nothing
+here depends on the tile size, the same wrapper also passes at MPAR = 4 and
+8 (``-G MPAR=4`` or ``-G MPAR=8`` on the ``read_slang`` line). With 3D
+frames that took 27 and 28 seconds, two runs at once, and before them 50 and
+66 seconds with three proofs running at once.
 
 The egress_drain induction pins the reader to the cycle count, which holds
 only while the reader never waits for the band buffer, and pins the
-extraction side only from word 16 of each band on (24 at m = 4). So it
-closes at m = 2 and 4 (the same wrapper passes at MPAR = 4 with depth 32 in
-63 seconds, ``-G MPAR=4`` on the ``read_slang`` line), but not at
-m = 8, where
-extraction sets the pace and has no quiet cycles. At m = 8 the bound of 505
-cycles rests on a_drain_time, which checks only frames during whose drain
-TREADY stayed high. In a seed-11 run of the 51 top-level tests that the list
-then held, it judged frames in 13 of them: 103 frames in eight tests at m = 2, every one at most 4,106 cycles and
+extraction side only from word 16 of each band on (24 at m = 4), and from
+word 12 of a 3D band, which is 16 words long at m = 2. A 3D frame at m = 2
+reads every word as a square one does, and its last information row is cut
+long before the last read, so its TLAST beat leaves as late after the take
+as a square frame's and the same G = 4,106 bounds it. The proof closes at
+m = 2. Before 3D frames were added the same wrapper also passed at MPAR = 4
+with depth 32 in 63 seconds (``-G MPAR=4`` on the ``read_slang`` line). With
+them, that run passes its base case but its induction does not close (73
+seconds). It fails at the assertion that the last chunk waits once the reads
+are done, because a 3D band at m = 4 is eight words and the rows of one band
+are still being cut when the next band ends, so nothing pins the extraction
+side inside an information plane. The proof does not close at m = 8 either,
+where extraction sets the pace and has no quiet cycles. At m = 8 the bound
+of 505 cycles rests on a_drain_time, and the 3D bounds at m = 4 and 8 of the
+design chapter rest on a_cube_drain_time (egress checker). Both check only
+frames during whose drain TREADY stayed high. In a seed-11 run of the
+51 top-level tests that the list then held, a_drain_time judged frames in
+13 of them: 103 frames in eight tests at m = 2, every one at most 4,106 cycles and
 some at exactly that, and 61 frames in five tests at m = 8, at most 505
 cycles (``top_rand_profiles_m8``) and 456 or 469 in the others. No test at
 m = 4 kept the output ready through a drain. Most random tests stall the
