@@ -185,6 +185,50 @@ on the whole previous frame. The slot passes to its engine as READY only
 after its TLAST beat has been accepted and its last word written, so the
 flag is settled before decoding starts.
 
+A 3D frame arrives as 16 planes of 32 - s_y rows (y = s_y to 31), each row
+holding x = s_x to 31, so it expects (32 - s_x)(32 - s_y) x 16 samples, and
+the length rules above apply unchanged. The band buffer keeps its size, and
+one half holds four bands of m rows side by side: rows 32z + y of the band
+with index b = (32z + y) div m go to half rows 0 to m-1, columns
+32 (b mod 4) + x. Word J of the half then holds band b at x tile
+J mod (32/m), and the writer's address, (half number) x (128/m) + J, is the
+cube's address (b x (32/m) + x div m). At m = 8 a half is one plane. For
+example, row y = 13 of plane 2 goes to half row 5 of the plane's half, columns
+32 to 63, and its sample x = 21 is in word 6 of that half, address
+2 x 16 + 6 = 38, as the layout gives for row 77 and column 21. The writer
+itself is the square code's except for its shortening flags, which test the
+row within the plane against s_y and x against s_x. The shortened rows of
+every plane take no input, because the gearbox goes from row 31 of a plane
+to row s_y of the next. Only at m = 2, where a half is rows 0 to 7 of a
+plane, can a whole half be shortened (s_y of 8 or more), and it is then
+written without input like a shortened band of the square code.
+
+A 3D row is a single segment of 20 to 32 samples, so a beat can end two rows
+and touch three. The gearbox therefore has two lanes, lane 0 for the even
+rows of the band buffer and lane 1 for the odd rows, and a second rotate
+cuts the odd row that follows an even one. A pair leaves in one cycle once
+the ring holds both rows (or the input has ended), and a row leaves alone
+otherwise. Square segments take the lane of their row one at a time, so
+square frames give the same words in the same cycles as before. The second
+rotate's ring position is a register kept beside the first, so the pair adds
+no adder to the rotate path.
+
+At m = 8 the gearbox takes up to 64 samples a cycle, and a 3D plane is one
+half of 16 words. To keep the input going across the exchange of halves, the
+gearbox may refill a 3D half once the writer has issued words 0 to 7 of it.
+At two rows a cycle the gearbox reaches the third band of the half only
+after the writer has read it, and the half stays full for the writer until
+its last word. The half that takes the last plane of a frame is not opened
+early, so that the time from the TLAST beat to READY stays within the square
+code's bound. A beat is also taken in a cycle in which a 3D row leaves the
+ring and frees the third that the beat needs, so that the lone first row of
+a plane with odd s_y does not stall the input. Ingress then accepts a beat
+every cycle when a plane has 512 samples or more, apart from a cycle or two
+before the last plane of some frames. Below 512 samples the slot's write
+port sets the pace, as for heavily shortened square frames. With
+s_x = s_y = 12, for example, a plane is 12.5 beats and a frame of 200 beats
+needs at least the 256 cycles of its words.
+
 Beside the gearbox, ingress sums the frame's S_R. Each accepted beat's 32
 magnitudes are masked to the expected length, so the unused samples of beat
 E count nothing and dropped beats never enter, and they are added in three
@@ -195,6 +239,13 @@ goes to the frame store with the ready event and is written into the
 descriptor when the slot becomes READY. The ingress checker asserts that
 no beat of the frame is still in the stages at that point, and compares
 S_R with its own sum of the accepted beats.
+
+The ingress checker also builds, from the accepted beats and the named
+profile alone, the R that every position of the frame must get. It compares
+every tile word written with it at the address the layout gives, for square
+and 3D frames, and checks that each word of a frame is written exactly once,
+that beat E and no other is taken as the last, and the length-error flag
+handed over.
 
 Engine
 ------

@@ -3,7 +3,9 @@
 // Band transpose buffer of ingress and its tile-word writer. The gearbox fills
 // one half (m rows of 128 samples) while the writer turns the other half into
 // 128/m tile words, one a cycle. Bands above the first unshortened row need no
-// input, and shortened positions are forced as the words are formed.
+// input, and shortened positions are forced as the words are formed. A half of
+// a 3D frame holds four bands of m rows of 32 side by side, which puts its
+// words at the same addresses as a square band's.
 module ekt_band_buffer #(
     parameter integer MPAR = 8,
     parameter integer LLR_WIDTH = 5
@@ -15,11 +17,14 @@ module ekt_band_buffer #(
     seg_row,
     seg_index,
     seg_data,
+    seg_data_odd,
     seg_band_done,
     half_full,
+    half_open,
     frame_valid,
     frame_srow,
     frame_scol,
+    frame_cube,
     frame_tlast,
     frame_done,
     wr_valid,
@@ -34,17 +39,20 @@ module ekt_band_buffer #(
   input wire clk;
   input wire rst_n;
 
-  input wire seg_valid;
+  input wire [1:0] seg_valid;
   input wire seg_half;
   input wire [LOG2M-1:0] seg_row;
   input wire [1:0] seg_index;
   input wire [`EKT_IN_SAMPLES*Q-1:0] seg_data;
+  input wire [`EKT_IN_SAMPLES*Q-1:0] seg_data_odd;
   input wire seg_band_done;
   output wire [1:0] half_full;
+  output wire [1:0] half_open;
 
   input wire frame_valid;
   input wire [`EKT_SHORT_W-1:0] frame_srow;
   input wire [`EKT_SHORT_W-1:0] frame_scol;
+  input wire frame_cube;
   input wire frame_tlast;
   output wire frame_done;
 
@@ -55,8 +63,11 @@ module ekt_band_buffer #(
   localparam integer ROW_BITS = `EKT_N * Q;
   localparam integer SEG_BITS = `EKT_IN_SAMPLES * Q;
   localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
+  localparam [TILE_W-1:0] LAST_TILE_BUT_TWO = LAST_TILE - {{(TILE_W - 2) {1'b0}}, 2'd2};
   localparam integer RMAX_VALUE = RMAX;
   localparam [Q-1:0] R_SHORT = RMAX_VALUE[Q-1:0];
+  localparam integer CUBE_ROW_W = TILE_W + 2 + LOG2M;
+  localparam integer CUBE_COL_W = TILE_W - 2 + LOG2M;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_RUN = 2'd1;
@@ -68,19 +79,22 @@ module ekt_band_buffer #(
   // A tile word reads one slice of every row of a half in the same cycle, so
   // the rows are separate registers rather than one array. As an array the
   // flow would have to map 10,240 bits at MPAR = 8 to a RAM it cannot read
-  // that way.
+  // that way. Even rows take lane 0 of the gearbox and odd rows lane 1.
   wire [2*MPAR*ROW_BITS-1:0] rows;
+  wire [LOG2M:0] seg_pair_index = {seg_half, seg_row} >> 1;
 
   genvar row;
   generate
     for (row = 0; row < 2 * MPAR; row = row + 1) begin : g_row
-      localparam [LOG2M:0] ROW_INDEX = row;
+      localparam [LOG2M:0] PAIR_INDEX = row / 2;
+      localparam integer LANE = row % 2;
       reg [ROW_BITS-1:0] data_reg;
-      wire row_hit = seg_valid && ({seg_half, seg_row} == ROW_INDEX);
+      wire row_hit = seg_valid[LANE] && (seg_pair_index == PAIR_INDEX);
+      wire [SEG_BITS-1:0] lane_data = (LANE == 0) ? seg_data : seg_data_odd;
 
       always @(posedge clk) begin
         if (row_hit) begin
-          data_reg[seg_index*SEG_BITS+:SEG_BITS] <= seg_data;
+          data_reg[seg_index*SEG_BITS+:SEG_BITS] <= lane_data;
         end
       end
 
@@ -98,10 +112,40 @@ module ekt_band_buffer #(
   reg [1:0] drain_reg;
   reg [TILE_W-1:0] short_bands_reg;
 
-  wire band_shortened = (band_reg < short_bands_reg);
+  // A 3D half is wholly shortened only at m = 2, as rows 0 to 7 of a plane.
+  // Only the low five bits of a cube row, its row within the plane, are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CUBE_ROW_W-1:0] half_last_row = {band_reg, 2'b11, {LOG2M{1'b1}}};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire cube_half_shortened = ({1'b0, half_last_row[4:0]} < frame_srow);
+  wire band_shortened = frame_cube ? cube_half_shortened : (band_reg < short_bands_reg);
   wire issue = (state_reg == ST_RUN) && (band_shortened || full_reg[half_reg]);
   wire last_word = (word_reg == LAST_TILE);
   wire release_half = issue && !band_shortened && last_word;
+
+  // At m = 8 the gearbox may refill a 3D half once words 0 to 7 (its first
+  // two bands) have been read. At two rows a cycle it reaches band 2 of the
+  // half only after the writer has read it, and the half stays full for the
+  // writer until its last word. The half that takes the frame's last plane is
+  // not opened early, so that the last beat's wait for READY stays within the
+  // square code's bound.
+  localparam [TILE_W-1:0] OPEN_WORD = 7;
+  wire open_early = (MPAR == 8) && frame_cube && issue && (word_reg == OPEN_WORD) &&
+      (band_reg != LAST_TILE_BUT_TWO);
+  reg [1:0] open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg <= 2'b00;
+    end else begin
+      if (open_early) begin
+        open_reg[half_reg] <= 1'b1;
+      end
+      if (release_half) begin
+        open_reg[half_reg] <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -166,6 +210,7 @@ module ekt_band_buffer #(
   end
 
   assign half_full  = full_reg;
+  assign half_open  = open_reg;
   assign frame_done = (state_reg == ST_READY) && frame_tlast;
 
   // Tile read and shortening flags
@@ -173,17 +218,27 @@ module ekt_band_buffer #(
   reg [MPAR-1:0] row_short_next;
   reg [MPAR-1:0] col_short_next;
   reg [ROW_BITS-1:0] source_row;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CUBE_ROW_W-1:0] cube_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [CUBE_COL_W-1:0] cube_col;
 
+  // In a 3D half, word J holds band J div (32/m) of the four, at x tile
+  // J mod (32/m).
   always @(*) begin : tile_read
     integer r;
     integer c;
     for (r = 0; r < MPAR; r = r + 1) begin
       source_row = rows[(half_reg*MPAR+r)*ROW_BITS+:ROW_BITS];
       tile_next[r*MPAR*Q+:MPAR*Q] = source_row[word_reg*MPAR*Q+:MPAR*Q];
-      row_short_next[r] = ({1'b0, band_reg, r[LOG2M-1:0]} < {2'b00, frame_srow});
+      cube_row = {band_reg, word_reg[TILE_W-1:TILE_W-2], r[LOG2M-1:0]};
+      row_short_next[r] = frame_cube ? ({1'b0, cube_row[4:0]} < frame_srow) :
+          ({1'b0, band_reg, r[LOG2M-1:0]} < {2'b00, frame_srow});
     end
     for (c = 0; c < MPAR; c = c + 1) begin
-      col_short_next[c] = ({1'b0, word_reg, c[LOG2M-1:0]} < {2'b00, frame_scol});
+      cube_col = {word_reg[TILE_W-3:0], c[LOG2M-1:0]};
+      col_short_next[c] = frame_cube ? ({1'b0, cube_col} < frame_scol) :
+          ({1'b0, word_reg, c[LOG2M-1:0]} < {2'b00, frame_scol});
     end
   end
 

@@ -156,6 +156,7 @@ module ekt_ingress #(
   reg [SIDX_W-1:0] rec_slot_reg[0:1];
   reg [`EKT_SHORT_W-1:0] rec_srow_reg[0:1];
   reg [`EKT_SHORT_W-1:0] rec_scol_reg[0:1];
+  reg [1:0] rec_cube_reg;
   reg [1:0] rec_lenerr_reg;
   reg [1:0] rec_tlast_reg;
   reg rec_push_ptr_reg;
@@ -165,9 +166,11 @@ module ekt_ingress #(
   // Input side
   reg in_frame_reg;
   reg drop_reg;
+  reg in_cube_reg;
+  reg [`EKT_SHORT_W-1:0] in_scol_reg;
   reg [7:0] rowlen_reg;
   reg [7:0] col_left_reg;
-  reg [7:0] rows_left_reg;
+  reg [8:0] rows_left_reg;
   reg [`EKT_SEQ_W-1:0] seq_reg;
 
   wire gear_room;
@@ -175,6 +178,7 @@ module ekt_ingress #(
   wire [PROFILE_W-1:0] named_profile = profiles[s_axis_tuser*PROFILE_W+:PROFILE_W];
   wire [`EKT_SHORT_W-1:0] named_srow = named_profile[PF_SROW_LSB+:`EKT_SHORT_W];
   wire [`EKT_SHORT_W-1:0] named_scol = named_profile[PF_SCOL_LSB+:`EKT_SHORT_W];
+  wire named_cube = (named_profile[PF_CODE_LSB+:`EKT_CODE_W] == `EKT_CODE_3D);
 
   wire first_ok = !gear_busy && !rec_valid_reg[rec_push_ptr_reg] && alloc_valid_reg &&
       enabled[alloc_eng_reg];
@@ -183,7 +187,12 @@ module ekt_ingress #(
   wire accept_first = accept && !in_frame_reg;
   wire accept_data = accept && in_frame_reg && !drop_reg;
   wire accept_drop = accept && in_frame_reg && drop_reg;
-  wire beat_is_last = (col_left_reg <= 8'd32) && (rows_left_reg == 8'd1);
+
+  // Rows a beat finishes. A square row is longer than a beat, but a beat can
+  // finish two 3D rows, when the current row ends within s_x samples.
+  wire ends_row = (col_left_reg <= 8'd32);
+  wire ends_two_rows = in_cube_reg && (col_left_reg <= {2'b00, in_scol_reg});
+  wire beat_is_last = ends_row && (rows_left_reg == 9'd1 || (ends_two_rows && rows_left_reg == 9'd2));
 
   wire early_end = accept_data && s_axis_tlast && !beat_is_last;
   wire late_end = accept_data && !s_axis_tlast && beat_is_last;
@@ -194,23 +203,37 @@ module ekt_ingress #(
     if (!rst_n) begin
       in_frame_reg <= 1'b0;
       drop_reg <= 1'b0;
+      in_cube_reg <= 1'b0;
+      in_scol_reg <= {`EKT_SHORT_W{1'b0}};
       rowlen_reg <= 8'd0;
       col_left_reg <= 8'd0;
-      rows_left_reg <= 8'd0;
+      rows_left_reg <= 9'd0;
       seq_reg <= {`EKT_SEQ_W{1'b0}};
       rr_reg <= {ENG_W{1'b0}};
     end else begin
       if (accept_first) begin
         in_frame_reg <= !s_axis_tlast;
         drop_reg <= 1'b0;
-        rowlen_reg <= 8'd128 - {2'b00, named_scol};
-        col_left_reg <= 8'd96 - {2'b00, named_scol};
-        rows_left_reg <= 8'd128 - {2'b00, named_srow};
+        in_cube_reg <= named_cube;
+        in_scol_reg <= named_scol;
+        if (named_cube) begin
+          // The first beat ends row 0.
+          rowlen_reg <= 8'd32 - {2'b00, named_scol};
+          col_left_reg <= 8'd32 - {1'b0, named_scol, 1'b0};
+          rows_left_reg <= {5'd31 - named_srow[4:0], 4'b1111};
+        end else begin
+          rowlen_reg <= 8'd128 - {2'b00, named_scol};
+          col_left_reg <= 8'd96 - {2'b00, named_scol};
+          rows_left_reg <= 9'd128 - {3'b000, named_srow};
+        end
         seq_reg <= seq_reg + 1'b1;
-        rr_reg <= (alloc_eng_reg == NENG[ENG_W-1:0] - 1'b1) ? {ENG_W{1'b0}} : alloc_eng_reg + 1'b1;
+        rr_reg  <= (alloc_eng_reg == NENG[ENG_W-1:0] - 1'b1) ? {ENG_W{1'b0}} : alloc_eng_reg + 1'b1;
       end
       if (accept_data) begin
-        if (col_left_reg <= 8'd32) begin
+        if (ends_two_rows) begin
+          col_left_reg  <= col_left_reg + {rowlen_reg[6:0], 1'b0} - 8'd32;
+          rows_left_reg <= rows_left_reg - 9'd2;
+        end else if (ends_row) begin
           col_left_reg  <= col_left_reg + rowlen_reg - 8'd32;
           rows_left_reg <= rows_left_reg - 1'b1;
         end else begin
@@ -246,6 +269,7 @@ module ekt_ingress #(
         rec_srow_reg[idx] <= {`EKT_SHORT_W{1'b0}};
         rec_scol_reg[idx] <= {`EKT_SHORT_W{1'b0}};
       end
+      rec_cube_reg <= 2'b00;
     end else begin
       if (writer_done) begin
         rec_valid_reg[rec_pop_ptr_reg] <= 1'b0;
@@ -257,6 +281,7 @@ module ekt_ingress #(
         rec_slot_reg[rec_push_ptr_reg] <= alloc_slot_reg;
         rec_srow_reg[rec_push_ptr_reg] <= named_srow;
         rec_scol_reg[rec_push_ptr_reg] <= named_scol;
+        rec_cube_reg[rec_push_ptr_reg] <= named_cube;
         rec_lenerr_reg[rec_push_ptr_reg] <= s_axis_tlast;
         rec_tlast_reg[rec_push_ptr_reg] <= s_axis_tlast;
         rec_in_ptr_reg <= rec_push_ptr_reg;
@@ -282,7 +307,9 @@ module ekt_ingress #(
   localparam integer HALF_SUM_W = MAG_BITS + 4;
   localparam integer NQUAD = `EKT_IN_SAMPLES / 4;
 
-  wire [5:0] beat_samples = (accept_data && beat_is_last) ? col_left_reg[5:0] : 6'd32;
+  wire [5:0] last_samples = (ends_two_rows && rows_left_reg == 9'd2) ?
+      col_left_reg[5:0] + rowlen_reg[5:0] : col_left_reg[5:0];
+  wire [5:0] beat_samples = (accept_data && beat_is_last) ? last_samples : 6'd32;
 
   reg sr_valid1_reg;
   reg sr_first1_reg;
@@ -428,11 +455,13 @@ module ekt_ingress #(
 
   // Gearbox and band buffer
   wire [1:0] half_full;
-  wire seg_valid;
+  wire [1:0] half_open;
+  wire [1:0] seg_valid;
   wire seg_half;
   wire [LOG2M-1:0] seg_row;
   wire [1:0] seg_index;
   wire [`EKT_IN_SAMPLES*Q-1:0] seg_data;
+  wire [`EKT_IN_SAMPLES*Q-1:0] seg_data_odd;
   wire seg_band_done;
 
   ekt_gearbox #(
@@ -444,17 +473,20 @@ module ekt_ingress #(
       .start(accept_first),
       .start_srow(named_srow),
       .start_scol(named_scol),
+      .start_cube(named_cube),
       .beat_valid(beat_valid),
       .beat_data(s_axis_tdata),
       .input_end(input_end),
       .room(gear_room),
       .busy(gear_busy),
       .half_full(half_full),
+      .half_open(half_open),
       .seg_valid(seg_valid),
       .seg_half(seg_half),
       .seg_row(seg_row),
       .seg_index(seg_index),
       .seg_data(seg_data),
+      .seg_data_odd(seg_data_odd),
       .seg_band_done(seg_band_done)
   );
 
@@ -473,11 +505,14 @@ module ekt_ingress #(
       .seg_row(seg_row),
       .seg_index(seg_index),
       .seg_data(seg_data),
+      .seg_data_odd(seg_data_odd),
       .seg_band_done(seg_band_done),
       .half_full(half_full),
+      .half_open(half_open),
       .frame_valid(rec_valid_reg[rec_pop_ptr_reg]),
       .frame_srow(rec_srow_reg[rec_pop_ptr_reg]),
       .frame_scol(rec_scol_reg[rec_pop_ptr_reg]),
+      .frame_cube(rec_cube_reg[rec_pop_ptr_reg]),
       .frame_tlast(rec_tlast_reg[rec_pop_ptr_reg]),
       .frame_done(writer_done),
       .wr_valid(wr_valid),
