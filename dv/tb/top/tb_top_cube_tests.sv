@@ -277,7 +277,7 @@ endclass
 class tb_top_test_cube_commit_switch extends tb_top_cube_test;
   function new(tb_top_env env, string name);
     super.new(env, name);
-    required = '{"commit_mid_input", "commit_frame_held", "code_3", "profile_switch"};
+    required = '{"commit_mid_input", "commit_frame_held", "code_3", "code_0", "code_1", "code_2"};
   endfunction
 
   virtual function int default_frames();
@@ -295,7 +295,7 @@ class tb_top_test_cube_commit_switch extends tb_top_cube_test;
   endtask
 
   virtual task body();
-    tb_top_profile square = square_profile($urandom_range(2, 0), 40, 40, 1, 1);
+    tb_top_profile square = square_profile(0, 40, 40, 1, 1);
     tb_top_profile cube = cube_profile(12, 3, 1, $urandom_range(1, 0));
     cube.soft_export = $urandom_range(1, 0);
     program_profile(1, square);
@@ -315,7 +315,7 @@ class tb_top_test_cube_commit_switch extends tb_top_cube_test;
       commit_mid_frame();
       env.wait_source_idle();
       send_next(make_frame(1, NOISE_LIGHT));
-      square.code = $urandom_range(2, 0);
+      square.code = (square.code + 1) % 3;
       square.s_rows = $urandom_range(48, 13);
       cube.s_cols = $urandom_range(12, 0);
     end
