@@ -6,11 +6,15 @@
 // one cycle, so rows of any length go through at one beat a cycle. Coded rows
 // then update the column check registers and wait in a row queue for the
 // output gearbox, which sends the frame's parity rows from the column
-// snapshot after its last information row.
+// snapshot after its last information row. Frames of the three-dimensional
+// code take a path of their own, and a queue of frame kinds puts the two
+// paths' frames back in acceptance order at the output.
 module ekt_encoder #(
     parameter integer MPAR = 8,
     parameter integer LLR_WIDTH = 5,
-    parameter integer QUEUE_DEPTH = 4
+    parameter integer QUEUE_DEPTH = 4,
+    parameter integer CUBE_QUEUE_DEPTH = 8,
+    parameter integer ORDER_DEPTH = 8
 ) (
     clk,
     rst_n,
@@ -81,9 +85,24 @@ module ekt_encoder #(
   wire [5:0] row_bits = row_ends ? row_left[5:0] : 6'd32;
   wire frame_ends = row_ends && (rows_left_reg == 7'd1);
 
+  // Input steering
+  // A first beat goes to the path of its code once both paths are between
+  // frames and the order queue has room. Later beats go to the path that took
+  // the first.
+  wire cube_busy;
+  wire cube_ready;
+  wire order_full;
+  wire cube_named = (named_code == `EKT_CODE_3D);
+  wire square_idle = (in_state_reg == ST_IDLE);
+  wire to_cube = cube_busy || (square_idle && cube_named && !order_full);
+  wire to_square = !cube_busy && (!square_idle || (!cube_named && !order_full));
+  wire square_valid = s_enc_axis_tvalid && to_square;
+  wire cube_valid = s_enc_axis_tvalid && to_cube;
+  wire cube_first = cube_valid && cube_ready && !cube_busy;
+
   wire takes_beat = (in_state_reg == ST_IDLE) || (in_state_reg == ST_DATA);
   wire in_ready = rst_n && ((in_state_reg == ST_DROP) || (takes_beat && advance));
-  wire accept = s_enc_axis_tvalid && in_ready;
+  wire accept = square_valid && in_ready;
   wire accept_first = accept && (in_state_reg == ST_IDLE);
   wire accept_data = accept && (in_state_reg == ST_DATA);
   wire accept_drop = accept && (in_state_reg == ST_DROP);
@@ -380,6 +399,12 @@ module ekt_encoder #(
   );
 
   // Output gearbox
+  wire square_out_valid;
+  wire square_out_ready;
+  wire [BEAT_W-1:0] square_out_data;
+  wire square_out_last;
+  wire square_out_user;
+
   ekt_enc_output u_output (
       .clk(clk),
       .rst_n(rst_n),
@@ -393,13 +418,72 @@ module ekt_encoder #(
       .parity_final(parity_final),
       .parity_lenerr(parity_lenerr),
       .parity_pop(parity_pop),
-      .m_enc_axis_tvalid(m_enc_axis_tvalid),
-      .m_enc_axis_tready(m_enc_axis_tready),
-      .m_enc_axis_tdata(m_enc_axis_tdata),
-      .m_enc_axis_tlast(m_enc_axis_tlast),
-      .m_enc_axis_tuser(m_enc_axis_tuser)
+      .m_enc_axis_tvalid(square_out_valid),
+      .m_enc_axis_tready(square_out_ready),
+      .m_enc_axis_tdata(square_out_data),
+      .m_enc_axis_tlast(square_out_last),
+      .m_enc_axis_tuser(square_out_user)
   );
 
-  assign s_enc_axis_tready = in_ready;
+  // Three-dimensional code
+  wire cube_out_valid;
+  wire cube_out_ready;
+  wire [BEAT_W-1:0] cube_out_data;
+  wire cube_out_last;
+  wire cube_out_user;
+
+  ekt_enc_cube #(
+      .QUEUE_DEPTH(CUBE_QUEUE_DEPTH)
+  ) u_cube (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_tvalid(cube_valid),
+      .s_tready(cube_ready),
+      .s_tdata(s_enc_axis_tdata),
+      .s_tlast(s_enc_axis_tlast),
+      .first_scol(named_scol[3:0]),
+      .first_srow(named_srow[3:0]),
+      .in_busy(cube_busy),
+      .m_tvalid(cube_out_valid),
+      .m_tready(cube_out_ready),
+      .m_tdata(cube_out_data),
+      .m_tlast(cube_out_last),
+      .m_tuser(cube_out_user)
+  );
+
+  // Frame order
+  wire order_empty;
+  wire order_cube;
+  wire order_push = accept_first || cube_first;
+  wire order_pop = m_enc_axis_tvalid && m_enc_axis_tready && m_enc_axis_tlast;
+  // The count is watched by the checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [$clog2(ORDER_DEPTH+1)-1:0] order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ekt_fifo #(
+      .WIDTH(1),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(order_push),
+      .push_data(cube_first),
+      .pop(order_pop),
+      .head_data(order_cube),
+      .empty(order_empty),
+      .full(order_full),
+      .count(order_count)
+  );
+
+  assign square_out_ready = m_enc_axis_tready && !order_empty && !order_cube;
+  assign cube_out_ready = m_enc_axis_tready && !order_empty && order_cube;
+
+  assign m_enc_axis_tvalid = !order_empty && (order_cube ? cube_out_valid : square_out_valid);
+  assign m_enc_axis_tdata = order_cube ? cube_out_data : square_out_data;
+  assign m_enc_axis_tlast = order_cube ? cube_out_last : square_out_last;
+  assign m_enc_axis_tuser = order_cube ? cube_out_user : square_out_user;
+
+  assign s_enc_axis_tready = (to_square && in_ready) || (to_cube && cube_ready);
 
 endmodule

@@ -1,4 +1,5 @@
-// Stream handshakes, row queue, snapshot, idle registers, stage loads and frame count of ekt_encoder
+// Stream handshakes, row queue, snapshot, idle registers, stage loads and frame count of ekt_encoder's
+// square path, and the cube path and frame order
 `include "ekt_defs.vh"
 
 module ekt_encoder_checker #(
@@ -273,13 +274,13 @@ bind ekt_encoder ekt_encoder_checker #(
 ) u_encoder_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .s_tvalid(s_enc_axis_tvalid),
-    .s_tready(s_enc_axis_tready),
-    .m_tvalid(m_enc_axis_tvalid),
-    .m_tready(m_enc_axis_tready),
-    .m_tdata(m_enc_axis_tdata),
-    .m_tlast(m_enc_axis_tlast),
-    .m_tuser(m_enc_axis_tuser),
+    .s_tvalid(square_valid),
+    .s_tready(in_ready),
+    .m_tvalid(square_out_valid),
+    .m_tready(square_out_ready),
+    .m_tdata(square_out_data),
+    .m_tlast(square_out_last),
+    .m_tuser(square_out_user),
     .in_state(in_state_reg),
     .offset(offset_reg),
     .frame_width(frame_width_reg),
@@ -344,4 +345,163 @@ bind ekt_encoder ekt_encoder_checker #(
       u_output.cur_last_reg
     }),
     .output_state({u_output.out_data_reg, u_output.out_last_reg, u_output.out_user_reg})
+);
+
+// Frame order between the two paths, at the encoder's ports
+module ekt_enc_order_checker #(
+    parameter int ORDER_DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s_tvalid,
+    input logic s_tready,
+    input logic m_tvalid,
+    input logic m_tready,
+    input logic [31:0] m_tdata,
+    input logic m_tlast,
+    input logic m_tuser,
+    input logic square_idle,
+    input logic cube_busy,
+    input logic cube_first,
+    input logic [`EKT_SHORT_W-1:0] named_scol,
+    input logic [`EKT_SHORT_W-1:0] named_srow,
+    input logic order_push,
+    input logic order_pop,
+    input logic order_full,
+    input logic order_empty
+);
+
+  a_no_input_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_tready);
+  a_no_output_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_tvalid);
+  a_output_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && !m_tready |=> m_tvalid && $stable(
+      m_tdata
+  ) && $stable(
+      m_tlast
+  ) && $stable(
+      m_tuser
+  ));
+  a_user_on_last_only :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && !m_tlast |-> !m_tuser);
+
+  // One path owns the input between a first beat and its frame's end
+  a_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cube_busy && !square_idle));
+  // The register block keeps a cube profile's shortening at 12 or less
+  a_cube_shortening :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cube_first |-> named_scol <= `EKT_SMAX3 && named_srow <= `EKT_SMAX3);
+  a_order_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> !order_full);
+  a_order_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) order_pop |-> !order_empty);
+  a_output_has_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid |-> !order_empty);
+
+  c_enc_cube_first :
+  cover property (@(posedge clk) disable iff (!rst_n) cube_first);
+  c_enc_order_full :
+  cover property (@(posedge clk) disable iff (!rst_n) order_full);
+
+endmodule
+
+bind ekt_encoder ekt_enc_order_checker #(
+    .ORDER_DEPTH(ORDER_DEPTH)
+) u_order_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_tvalid(s_enc_axis_tvalid),
+    .s_tready(s_enc_axis_tready),
+    .m_tvalid(m_enc_axis_tvalid),
+    .m_tready(m_enc_axis_tready),
+    .m_tdata(m_enc_axis_tdata),
+    .m_tlast(m_enc_axis_tlast),
+    .m_tuser(m_enc_axis_tuser),
+    .square_idle(square_idle),
+    .cube_busy(cube_busy),
+    .cube_first(cube_first),
+    .named_scol(named_scol),
+    .named_srow(named_srow),
+    .order_push(order_push),
+    .order_pop(order_pop),
+    .order_full(order_full),
+    .order_empty(order_empty)
+);
+
+// Bit buffers, stage order and queue of the cube path
+module ekt_enc_cube_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic busy,
+    input logic [6:0] fill,
+    input logic [1:0] setup,
+    input logic beat_step,
+    input logic frame_ends,
+    input logic [1:0] y_pairs,
+    input logic b_take,
+    input logic parity_busy,
+    input logic row_take,
+    input logic queue_push,
+    input logic queue_full,
+    input logic queue_pop,
+    input logic queue_empty,
+    input logic [7:0] pack_fill,
+    input logic [127:0] pack_buffer,
+    input logic pack_end
+);
+
+  a_input_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) fill <= 7'd96);
+  a_input_empty_between_frames :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> fill == 7'd0);
+  // The last beat's index is ready three cycles after the first beat, before
+  // the third beat can arrive
+  a_last_beat_known :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_step && setup != 2'b00 |-> !frame_ends);
+  a_y_rows_first :
+  assert property (@(posedge clk) disable iff (!rst_n) y_pairs != 2'd0 |-> !b_take);
+  a_z_planes_first :
+  assert property (@(posedge clk) disable iff (!rst_n) parity_busy |-> !row_take);
+  a_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full);
+  a_queue_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_empty);
+  a_pack_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_fill <= 8'd128);
+  a_pack_zero_above_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_fill != 8'd0 |-> (pack_buffer >> pack_fill) == '0);
+  a_pack_end_has_bits :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_end |-> pack_fill != 8'd0);
+
+  c_enc_cube_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_full);
+  c_enc_cube_y_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) y_pairs == 2'd1);
+  c_enc_cube_z_planes :
+  cover property (@(posedge clk) disable iff (!rst_n) parity_busy);
+
+endmodule
+
+bind ekt_enc_cube ekt_enc_cube_checker u_cube_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .busy(busy_reg),
+    .fill(fill_reg),
+    .setup(setup_reg),
+    .beat_step(accept_data || fill_beat),
+    .frame_ends(frame_ends),
+    .y_pairs(y_pairs_reg),
+    .b_take(b_take),
+    .parity_busy(u_planes.parity_busy_reg),
+    .row_take(u_planes.row_take),
+    .queue_push(u_packer.row_pop),
+    .queue_full(u_packer.queue_full),
+    .queue_pop(u_packer.queue_pop),
+    .queue_empty(u_packer.queue_empty),
+    .pack_fill(u_packer.fill_reg),
+    .pack_buffer(u_packer.buffer_reg),
+    .pack_end(u_packer.end_reg)
 );

@@ -101,3 +101,38 @@ function [ROW_W-1:0] overall_mask;
     end
   end
 endfunction
+
+// Cube lines: X and Y over GF(2^5) on x^5 + x^2 + 1, Z over GF(2^4) on x^4 + x + 1
+/* verilator lint_off UNUSEDPARAM */
+localparam integer LINE_W = `EKT_N3;
+localparam integer LINE_K = 26;
+localparam integer LINE_CHECKS = `EKT_GF3_W;
+localparam integer PLANES = `EKT_NZ;
+localparam integer PLANES_K = 11;
+localparam integer Z_CHECKS = `EKT_GFZ_W;
+localparam [LINE_CHECKS:0] LINE_GEN = 6'b100101;
+localparam [LINE_CHECKS-1:0] LINE_FEEDBACK = LINE_GEN[LINE_CHECKS-1:0];
+localparam [Z_CHECKS-1:0] Z_FEEDBACK = 4'b0011;
+/* verilator lint_on UNUSEDPARAM */
+
+// Information columns of an X-line whose x^(30-j) mod g has check bit bit_index
+// set, or, with overall set, that flip the line's overall parity
+function [LINE_K-1:0] line_mask;
+  input overall;
+  input [2:0] bit_index;
+  reg [LINE_CHECKS:0] power;
+  integer column;
+  begin
+    power = {{LINE_CHECKS{1'b0}}, 1'b1};
+    line_mask = {LINE_K{1'b0}};
+    for (column = LINE_W - 2; column >= 0; column = column - 1) begin
+      if (column < LINE_K) begin
+        line_mask[column] = overall ? !(^power) : power[bit_index];
+      end
+      power = power << 1;
+      if (power[LINE_CHECKS]) begin
+        power = power ^ LINE_GEN;
+      end
+    end
+  end
+endfunction

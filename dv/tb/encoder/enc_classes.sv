@@ -9,20 +9,77 @@ package enc_tb_pkg;
     return (code == 0) ? 106 : (code == 1) ? 113 : 120;
   endfunction
 
+  // Code 3 is the cube: 26 x 26 x 11 information bits, 32 x 32 x 16 coded
   function automatic int info_beats(int code, int srow, int scol);
+    if (code == 3) return ((26 - srow) * (26 - scol) * 11 + 31) / 32;
     return ((code_k(code) - srow) * (code_k(code) - scol) + 31) / 32;
   endfunction
 
-  function automatic int coded_beats(int srow, int scol);
+  function automatic int coded_beats(int code, int srow, int scol);
+    if (code == 3) return ((32 - srow) * (32 - scol) * 16 + 31) / 32;
     return ((128 - srow) * (128 - scol) + 31) / 32;
   endfunction
 
+  function automatic int max_shortening(int code);
+    return (code == 3) ? 12 : 48;
+  endfunction
+
   // Shortening with the ends of the range drawn often
-  function automatic int random_shortening();
+  function automatic int random_shortening(int code = 0);
     int pick = $urandom_range(99, 0);
     if (pick < 30) return 0;
-    if (pick < 60) return 48;
-    return $urandom_range(48, 0);
+    if (pick < 60) return max_shortening(code);
+    return $urandom_range(max_shortening(code), 0);
+  endfunction
+
+  // Every X-, Y- and Z-line of a coded cube is a codeword: remainder zero
+  // over the first n - 1 positions and even parity over all n
+  function automatic bit line_ok(bit line[32], int length);
+    int degree = (length == 32) ? 5 : 4;
+    int generator = (length == 32) ? 'b100101 : 'b10011;
+    int remainder = 0;
+    bit parity = 0;
+    for (int j = 0; j < length; j++) begin
+      parity ^= line[j];
+      if (j < length - 1) begin
+        remainder = (remainder << 1) | line[j];
+        if (remainder[degree]) remainder ^= generator;
+      end
+    end
+    return remainder == 0 && parity == 0;
+  endfunction
+
+  function automatic int cube_lines_bad(int data[$], int srow, int scol);
+    bit cube[16][32][32];
+    bit line[32];
+    int n = 0;
+    int bad = 0;
+    for (int z = 0; z < 16; z++) begin
+      for (int y = 0; y < 32; y++) begin
+        for (int x = 0; x < 32; x++) begin
+          cube[z][y][x] = 0;
+          if (y >= srow && x >= scol) begin
+            cube[z][y][x] = (data[n/32] >> (n % 32)) & 1;
+            n++;
+          end
+        end
+      end
+    end
+    for (int z = 0; z < 16; z++) begin
+      for (int a = 0; a < 32; a++) begin
+        for (int j = 0; j < 32; j++) line[j] = cube[z][a][j];
+        if (!line_ok(line, 32)) bad++;
+        for (int j = 0; j < 32; j++) line[j] = cube[z][j][a];
+        if (!line_ok(line, 32)) bad++;
+      end
+    end
+    for (int y = 0; y < 32; y++) begin
+      for (int x = 0; x < 32; x++) begin
+        for (int j = 0; j < 16; j++) line[j] = cube[j][y][x];
+        if (!line_ok(line, 16)) bad++;
+      end
+    end
+    return bad;
   endfunction
 
   class enc_settings;
@@ -40,6 +97,10 @@ package enc_tb_pkg;
     int first_change_pct = 0;
     int reset_interval = 0;
     bit rate = 0;
+    // Share of profile draws that give the cube code, and the codes each test must send
+    int cube_pct = 0;
+    bit need_square = 1;
+    bit need_cube = 0;
   endclass
 
   class enc_source;
@@ -246,13 +307,17 @@ package enc_tb_pkg;
     bit last_was_max;
     int worst_idle;
     longint worst_max_interval;
+    longint interval_by[string];
+    int idle_by[string];
+    int frames_by[string];
 
     // Counts and cover points
     int errors;
     int frames_checked;
     int beats_checked;
     int resets;
-    int per_code[3];
+    int per_code[4];
+    int cube_lines_checked;
     int max_row_short;
     int max_col_short;
     int no_short;
@@ -309,12 +374,13 @@ package enc_tb_pkg;
       end
       ekt_dpi_enc_end();
       for (int n = 0; n < ekt_dpi_enc_beats(); n++) frame.data.push_back(ekt_dpi_enc_data(n));
-      if (frame.data.size() != coded_beats(in_srow, in_scol))
-        fail($sformatf("model gives %0d beats, the interface chapter %0d", frame.data.size(), coded_beats(in_srow, in_scol)));
+      if (frame.data.size() != coded_beats(in_code, in_srow, in_scol))
+        fail($sformatf("model gives %0d beats, the interface chapter %0d", frame.data.size(),
+                       coded_beats(in_code, in_srow, in_scol)));
 
       per_code[in_code]++;
-      if (in_srow == 48) max_row_short++;
-      if (in_scol == 48) max_col_short++;
+      if (in_srow == max_shortening(in_code)) max_row_short++;
+      if (in_scol == max_shortening(in_code)) max_col_short++;
       if (in_srow == 0 && in_scol == 0) no_short++;
       if (in_words.size() < beats) early++;
       if (in_words.size() == 1) early_single++;
@@ -338,6 +404,11 @@ package enc_tb_pkg;
               break;
             end
           end
+        end
+        if (want.code == 3 && got.data.size() == want.data.size()) begin
+          int bad = cube_lines_bad(got.data, want.srow, want.scol);
+          if (bad != 0) fail($sformatf("%s: %0d lines of the cube are not codewords", label, bad));
+          cube_lines_checked++;
         end
         if (got.lenerr != want.lenerr) fail($sformatf("%s: length error %0d, expected %0d", label, got.lenerr, want.lenerr));
         frames_checked++;
@@ -426,6 +497,15 @@ package enc_tb_pkg;
       end
       if (out_fire && vif.m_tlast) begin
         bit is_max = (out_words.size() + 1 == 512);
+        longint interval = vif.cycle - last_tlast_cycle;
+        if (rate_armed && !out_exempt && expected.size() != 0) begin
+          string key = $sformatf("code %0d, s_r %2d, s_c %2d, %3d beats", expected[0].code, expected[0].srow,
+                                 expected[0].scol, out_words.size() + 1);
+          if (interval > 516) fail($sformatf("%s: %0d cycles since the previous frame", key, interval));
+          if (!interval_by.exists(key) || interval > interval_by[key]) interval_by[key] = interval;
+          if (!idle_by.exists(key) || idle_cycles > idle_by[key]) idle_by[key] = idle_cycles;
+          frames_by[key] = frames_by.exists(key) ? frames_by[key] + 1 : 1;
+        end
         if (rate_armed && !out_exempt && is_max && last_was_max && vif.cycle - last_tlast_cycle > worst_max_interval)
           worst_max_interval = vif.cycle - last_tlast_cycle;
         last_was_max = is_max;
@@ -436,10 +516,11 @@ package enc_tb_pkg;
     endfunction
 
     function string summary();
-      return $sformatf({"%0d frames, %0d beats checked; codes %0d/%0d/%0d, s_r=48 %0d, s_c=48 %0d, ",
+      return $sformatf({"%0d frames, %0d beats checked; codes %0d/%0d/%0d/%0d, cubes with every line a codeword %0d, ",
+                        "largest s_r %0d, largest s_c %0d, ",
                         "unshortened %0d, early %0d (single beat %0d), late %0d, commits at a first beat %0d, ",
                         "resets %0d, first beats after reset %0d"}, frames_checked, beats_checked, per_code[0],
-                       per_code[1], per_code[2], max_row_short, max_col_short, no_short, early, early_single, late,
+                       per_code[1], per_code[2], per_code[3], cube_lines_checked, max_row_short, max_col_short, no_short, early, early_single, late,
                        first_beat_changes, resets, first_after_reset);
     endfunction
   endclass

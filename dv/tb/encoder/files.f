@@ -1,6 +1,9 @@
 ../../../rtl/ekt_fifo.v
 ../../../rtl/ekt_enc_columns.v
 ../../../rtl/ekt_enc_output.v
+../../../rtl/ekt_enc_planes.v
+../../../rtl/ekt_enc_packer.v
+../../../rtl/ekt_enc_cube.v
 ../../../rtl/ekt_encoder.v
 ../../sva/ekt_encoder_checker.sv
 ../../sva/ekt_fifo_checker.sv

@@ -54,6 +54,9 @@ module tb_encoder #(
   enc_sink sink;
   enc_scoreboard scoreboard;
 
+  localparam int CUBE_RATE_SCOL[3] = '{0, 1, 12};
+  localparam int CUBE_RATE_SROW[2] = '{0, 12};
+
   int seed = 1;
   string test_name = "enc_rand";
   longint watchdog_cycles = 1_000_000;
@@ -71,9 +74,10 @@ module tb_encoder #(
   end
 
   function automatic void randomize_profile(int p, bit unshortened, int code = -1);
-    bus.code[p] <= (code < 0) ? 2'($urandom_range(2, 0)) : 2'(code);
-    bus.srow[p] <= unshortened ? 6'd0 : 6'(random_shortening());
-    bus.scol[p] <= unshortened ? 6'd0 : 6'(random_shortening());
+    if (code < 0) code = ($urandom_range(99, 0) < cfg.cube_pct) ? 3 : $urandom_range(2, 0);
+    bus.code[p] <= 2'(code);
+    bus.srow[p] <= unshortened ? 6'd0 : 6'(random_shortening(code));
+    bus.scol[p] <= unshortened ? 6'd0 : 6'(random_shortening(code));
   endfunction
 
   function automatic void configure();
@@ -149,6 +153,74 @@ module tb_encoder #(
         cfg.first_change_pct = 25;
         cfg.reset_interval = 3000;
       end
+      // Cube frames only, every one against the model and the line check
+      "enc_cube": begin
+        cfg.frames = 120;
+        cfg.gap_pct = 20;
+        cfg.max_gap = 3;
+        cfg.ready_pct = 70;
+        cfg.stall_pct = 2;
+        cfg.max_stall = 40;
+        cfg.change_pct = 2;
+        cfg.first_change_pct = 25;
+        cfg.cube_pct = 100;
+        cfg.need_square = 0;
+        cfg.need_cube = 1;
+      end
+      "enc_cube_lenerr": begin
+        cfg.frames = 120;
+        cfg.gap_pct = 10;
+        cfg.max_gap = 3;
+        cfg.ready_pct = 80;
+        cfg.early_pct = 25;
+        cfg.late_pct = 25;
+        cfg.cube_pct = 100;
+        cfg.need_square = 0;
+        cfg.need_cube = 1;
+      end
+      // Back-to-back cube frames at each shortening, output always ready
+      "enc_cube_rate": begin
+        cfg.rate = 1;
+        cfg.frames = 0;
+        cfg.need_square = 0;
+        cfg.need_cube = 1;
+        foreach (CUBE_RATE_SCOL[c]) begin
+          foreach (CUBE_RATE_SROW[r]) begin
+            for (int n = 0; n < 6; n++) begin
+              source.add_plan(cfg.frames % 2, 3, CUBE_RATE_SROW[r], CUBE_RATE_SCOL[c], 0);
+              cfg.frames++;
+            end
+          end
+        end
+      end
+      // Square and cube frames in one stream under backpressure
+      "enc_mixed": begin
+        cfg.frames = 200;
+        cfg.gap_pct = 30;
+        cfg.max_gap = 6;
+        cfg.ready_pct = 50;
+        cfg.stall_pct = 2;
+        cfg.max_stall = 60;
+        cfg.early_pct = 5;
+        cfg.late_pct = 5;
+        cfg.change_pct = 2;
+        cfg.first_change_pct = 25;
+        cfg.cube_pct = 40;
+        cfg.need_cube = 1;
+      end
+      "enc_cube_reset": begin
+        cfg.frames = 120;
+        cfg.gap_pct = 10;
+        cfg.max_gap = 3;
+        cfg.ready_pct = 80;
+        cfg.early_pct = 5;
+        cfg.late_pct = 5;
+        cfg.change_pct = 2;
+        cfg.first_change_pct = 25;
+        cfg.reset_interval = 1500;
+        cfg.cube_pct = 60;
+        cfg.need_cube = 1;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     void'($value$plusargs("frames=%d", cfg.frames));
@@ -161,8 +233,21 @@ module tb_encoder #(
       $display("checked %0d frames of %0d", scoreboard.frames_checked, cfg.frames);
       missed++;
     end
-    if (scoreboard.per_code[0] == 0 || scoreboard.per_code[1] == 0 || scoreboard.per_code[2] == 0) begin
-      $display("not every code was sent");
+    if (cfg.need_square && (scoreboard.per_code[0] == 0 || scoreboard.per_code[1] == 0 || scoreboard.per_code[2] == 0)) begin
+      $display("not every square code was sent");
+      missed++;
+    end
+    if (cfg.need_cube && scoreboard.per_code[3] == 0) begin
+      $display("no cube frame was sent");
+      missed++;
+    end
+    if (cfg.need_cube && cfg.reset_interval == 0 && scoreboard.cube_lines_checked != scoreboard.per_code[3]) begin
+      $display("the lines of %0d cube frames were checked, of %0d", scoreboard.cube_lines_checked,
+               scoreboard.per_code[3]);
+      missed++;
+    end
+    if (test_name == "enc_cube_rate" && scoreboard.frames_by.size() != $size(CUBE_RATE_SCOL) * $size(CUBE_RATE_SROW)) begin
+      $display("figures for %0d shortenings", scoreboard.frames_by.size());
       missed++;
     end
     if (cfg.rate && test_name != "enc_rate_sweep" && scoreboard.worst_max_interval == 0) begin
@@ -216,7 +301,9 @@ module tb_encoder #(
 
     for (int w = 0; w < $bits(filler); w += 32) filler[w+:32] = $urandom;
     // Every code from the start; in the rate test, half the profiles unshortened
-    for (int p = 0; p < `EKT_NPROF; p++) randomize_profile(p, cfg.rate && p < 4, p % 3);
+    for (int p = 0; p < `EKT_NPROF; p++) begin
+      randomize_profile(p, cfg.rate && p < 4, (cfg.cube_pct == 100) ? 3 : (cfg.cube_pct != 0) ? p % 4 : p % 3);
+    end
 
     bus.rst_n <= 1'b0;
     bus.m_tready <= 1'b0;
@@ -273,6 +360,10 @@ module tb_encoder #(
                scoreboard.worst_idle, scoreboard.worst_max_interval);
       $display("%0d frames started after a pause, shortest latency from first input beat to first output beat %0d cycles",
                scoreboard.delayed_starts, scoreboard.least_latency);
+      foreach (scoreboard.interval_by[key]) begin
+        $display("%s: %0d frames, worst interval %0d cycles, worst idle cycles before the frame %0d", key,
+                 scoreboard.frames_by[key], scoreboard.interval_by[key], scoreboard.idle_by[key]);
+      end
     end
     if (scoreboard.errors == 0 && missed_covers() == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
