@@ -509,6 +509,22 @@ row i. The shortened rows and columns are zeros and are not sent. The checks
 on checks (rows and columns k to 127) are the same whether they are computed
 from the rows or from the columns, because both codes are linear.
 
+A 3D frame (CODE = 3) expects N_i = (26 - s_x)(26 - s_y) x 11 bits, and
+information bit n is placed at x = s_x + n mod (26 - s_x), then y from s_y
+and z from 0 in turn, as in the output order of a decoded 3D frame. Every
+X-line of planes 0 to 10 at y = s_y to 25 is completed with the X code
+(positions 26 to 30 are the checks of the polynomial with coefficient c_j at
+x^(30-j) over GF(2^5) on x^5 + x^2 + 1, and position 31 makes the parity
+even). Rows 26 to 31 of planes 0 to 10 are the Y checks of every column x
+by the same rule, and planes 11 to 15 are the Z checks of every line (x, y)
+over GF(2^4) on x^4 + x + 1, with plane 15 the parity. Every X-, Y- and
+Z-line of the coded cube is then a codeword, because the codes are linear.
+The coded frame is the cube in the decoder's input order, (32 - s_x)
+(32 - s_y) x 16 bits, packed as for a square frame. For example, an
+unshortened 3D frame takes 7,436 bits in 233 beats and sends 16,384 bits in
+512 beats, and one with s_x = s_y = 12 takes 2,156 bits in 68 beats and
+sends 6,400 bits in 200 beats.
+
 Length errors follow the rules of the decoder input:
 
 * TLAST on beat b < E_i. The bits of beats 1 to b are used and every later
@@ -520,12 +536,14 @@ In both cases the full coded frame of E_c beats is sent, and TUSER of its
 TLAST beat is 1. A frame of exactly E_i beats with TLAST on beat E_i has
 TUSER 0 on every beat.
 
-Coded frames leave in the order their first beats were accepted, and the
-input can be throttled by TREADY low on any beat. When the input offers
-every beat as soon as it is accepted and the output is always ready, the
+Coded frames leave in the order their first beats were accepted, whatever
+their codes, and the input can be throttled by TREADY low on any beat. When
+the input offers every beat as soon as it is accepted and the output is
+always ready, the
 output sends a beat in every cycle from a frame's first beat to its TLAST
 beat, and leaves at most 4 idle cycles between the TLAST beat of one frame
 and the first beat of the next. Back-to-back frames of the largest size
-(512 output beats) therefore leave one every 516 cycles or fewer. The
+(512 output beats) therefore leave one every 516 cycles or fewer. This
+holds for runs of 3D frames at every shortening as for square frames. The
 latency from the first input beat to the first output beat is not
 specified.

@@ -45,7 +45,7 @@ class tb_top_enc_frame;
     s_rows = prof.s_rows;
     s_cols = prof.s_cols;
     this.length_kind = length_kind;
-    info_bits = (prof.k() - s_rows) * (prof.k() - s_cols);
+    info_bits = prof.info_bits();
     expected_beats = (info_bits + 31) / 32;
 
     case (length_kind)
@@ -350,7 +350,7 @@ class tb_top_enc_scoreboard;
       in_record.code = prof.code;
       in_record.s_rows = prof.s_rows;
       in_record.s_cols = prof.s_cols;
-      in_record.in_expected_beats = ((prof.k() - prof.s_rows) * (prof.k() - prof.s_cols) + 31) / 32;
+      in_record.in_expected_beats = (prof.info_bits() + 31) / 32;
       records.push_back(in_record);
       in_gap = 0;
 
@@ -362,6 +362,7 @@ class tb_top_enc_scoreboard;
       in_last_profile = in_record.profile_idx;
       hit($sformatf("enc_code_%0d", prof.code));
       if (prof.s_rows == 48 && prof.s_cols == 48) hit("enc_max_shortening");
+      if (prof.cube() && prof.s_rows == 12 && prof.s_cols == 12) hit("enc_cube_max_shortening");
       if (prof.s_rows == 0 && prof.s_cols == 0) hit("enc_no_shortening");
     end
 

@@ -621,6 +621,189 @@ class tb_top_test_enc_throughput extends tb_top_enc_test;
   endtask
 endclass
 
+// Cube frames beside square ones through the encoder, with gaps, output
+// stalls and length errors, every beat against the model
+class tb_top_test_enc_cube extends tb_top_enc_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{
+        "enc_code_3",
+        "enc_code_0",
+        "enc_cube_max_shortening",
+        "enc_no_shortening",
+        "enc_profile_switch",
+        "enc_length_early",
+        "enc_length_late",
+        "enc_frame_lenerr",
+        "enc_output_stall_100"
+    };
+  endfunction
+
+  virtual function int default_frames();
+    return 24;
+  endfunction
+
+  virtual task body();
+    // Profiles 1 to 4 are cubes (s_y and s_x 0/0, 12/12, 0/1 and 12/1),
+    // 5 to 7 square
+    int cube_srow[4] = '{0, 12, 0, 12};
+    int cube_scol[4] = '{0, 12, 1, 1};
+    for (int p = 1; p <= 7; p++) begin
+      tb_top_profile prof = random_profile(1);
+      if (p <= 4) begin
+        prof.make_cube(2);
+        prof.s_rows = cube_srow[p-1];
+        prof.s_cols = cube_scol[p-1];
+      end else begin
+        prof.code = p - 5;
+      end
+      program_profile(p, prof);
+    end
+    commit(8'hFE);
+
+    for (int i = 0; i < frames; i++) begin
+      int p = (i % 3 == 2) ? $urandom_range(7, 5) : $urandom_range(4, 1);
+      tb_top_length_e length = (i % 8 == 3) ? LEN_EARLY : (i % 8 == 6) ? LEN_LATE : LEN_EXACT;
+      if (i % 6 == 0) set_enc_traffic($urandom_range(30, 0), $urandom_range(8, 1), $urandom_range(100, 30), 5, 400);
+      while (!env.enc.source.idle()) @(posedge env.vif.clk);
+      enc_send(make_enc_frame(p, length));
+    end
+    while (!env.enc.source.idle()) @(posedge env.vif.clk);
+    set_enc_traffic(0, 1, 100, 0, 1);
+    wait_enc_delivered(frames, longint'(frames) * 5000 + 20000);
+    drain();
+    enc_report();
+  endtask
+endclass
+
+// Cube frames from the encoder, mapped to full-reliability samples with a
+// few flipped bits at distinct x, y and z, go through the decoder and must
+// come back equal to the encoder input
+class tb_top_test_enc_cube_loopback extends tb_top_enc_test;
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"loopback_code_3", "loopback_flipped", "enc_cube_max_shortening", "enc_no_shortening"};
+  endfunction
+
+  virtual function int default_frames();
+    return 6;
+  endfunction
+
+  function tb_top_frame decoder_frame(tb_top_enc_record rec, int flips);
+    tb_top_frame frame = new(q, rec.profile_idx);
+    int rmax = (1 << (q - 1)) - 1;
+    int width = 32 - rec.s_cols;
+    int rows = 32 - rec.s_rows;
+    int flip_at[int];
+    int used_x[int];
+    int used_y[int];
+    int used_z[int];
+
+    frame.code = rec.code;
+    frame.s_rows = rec.s_rows;
+    frame.s_cols = rec.s_cols;
+    frame.noise = NOISE_CLEAN;
+    frame.hard_errors = flips;
+    frame.length_kind = LEN_EXACT;
+    frame.samples = rows * width * 16;
+    frame.expected_beats = (frame.samples + 31) / 32;
+
+    while (flip_at.size() < flips) begin
+      int x = $urandom_range(width - 1, 0);
+      int y = $urandom_range(rows - 1, 0);
+      int z = $urandom_range(15, 0);
+      if (!used_x.exists(x) && !used_y.exists(y) && !used_z.exists(z)) begin
+        used_x[x] = 1;
+        used_y[y] = 1;
+        used_z[z] = 1;
+        flip_at[(z*rows+y)*width+x] = 1;
+      end
+    end
+
+    for (int b = 0; b < frame.expected_beats; b++) begin
+      logic [tb_top_frame::MAX_DATA_W-1:0] word = '0;
+      for (int n = 0; n < 32; n++) begin
+        int index = b * 32 + n;
+        int value = $urandom_range((1 << q) - 1, 0);
+        if (index < frame.samples) begin
+          bit coded = rec.got_data[b][n];
+          if (flip_at.exists(index)) coded = !coded;
+          value = (int'(coded) << (q - 1)) | rmax;
+        end
+        frame.put_sample(word, n, value);
+      end
+      frame.data.push_back(word);
+      frame.user.push_back((b == 0) ? 3'(rec.profile_idx) : 3'($urandom_range(7, 0)));
+    end
+    return frame;
+  endfunction
+
+  virtual task body();
+    tb_top_enc_frame sent[$];
+    int flips[$];
+    int first = env.enc.sb.history.size();
+    int cube_srow[3] = '{0, 12, 5};
+    int cube_scol[3] = '{0, 12, 1};
+
+    for (int p = 1; p <= 3; p++) begin
+      tb_top_profile prof = new(q);
+      prof.make_cube(2);
+      prof.limit  = 2;
+      prof.s_rows = cube_srow[p-1];
+      prof.s_cols = cube_scol[p-1];
+      program_profile(p, prof);
+    end
+    commit(8'h0E);
+    set_traffic(10, 3, 80, 0, 1);
+    set_enc_traffic(10, 3, 80, 0, 1);
+    env.enc.sb.capture_decoder = 1;
+
+    for (int i = 0; i < frames; i++) begin
+      tb_top_enc_frame frame = make_enc_frame(1 + i % 3);
+      sent.push_back(frame);
+      enc_send(frame);
+    end
+
+    for (int i = 0; i < frames; i++) begin
+      int count = (i % 3 == 0) ? 0 : 1 + i % 3;
+      wait_enc_delivered(i + 1, 20000);
+      flips.push_back(count);
+      send(decoder_frame(env.enc.sb.history[first+i], count));
+    end
+    env.wait_drained(longint'(frames + 2) * 6 * 4096 * (8 / mpar) * (8 / mpar) + 50000, "cube loopback frames");
+
+    if (env.enc.sb.dec_frames.size() != frames)
+      fail_case($sformatf(
+                "%0d decoded frames captured for %0d sent", env.enc.sb.dec_frames.size(), frames));
+    foreach (sent[i]) begin
+      tb_top_dec_capture got;
+      int bits = sent[i].info_bits;
+      if (i >= env.enc.sb.dec_frames.size()) break;
+      got = env.enc.sb.dec_frames[i];
+      if (got.user[`EKT_ST_FAIL_BIT] || got.user[`EKT_ST_LENERR_BIT])
+        fail_case($sformatf(
+                  "cube loopback frame %0d (%s, %0d flips): status 0x%08h", i, sent[i].image(), flips[i], got.user));
+      if (got.data.size() != (bits + 31) / 32) begin
+        fail_case($sformatf(
+                  "cube loopback frame %0d: %0d beats decoded for %0d information bits", i, got.data.size(), bits));
+        continue;
+      end
+      for (int n = 0; n < bits; n++) begin
+        if (got.data[n/32][n%32] !== sent[i].info_bit(n)) begin
+          fail_case($sformatf(
+                    "cube loopback frame %0d (%s, %0d flips): information bit %0d is %0d, sent %0d",
+                    i, sent[i].image(), flips[i], n, got.data[n/32][n%32], sent[i].info_bit(n)));
+          break;
+        end
+      end
+      env.sb.hit($sformatf("loopback_code_%0d", sent[i].code));
+      if (flips[i] != 0) env.sb.hit("loopback_flipped");
+    end
+    drain();
+    enc_report();
+  endtask
+endclass
+
 function automatic tb_top_test tb_top_select_enc_test(tb_top_env env, string name);
   tb_top_test_enc_random enc_random;
   tb_top_test_enc_length_errors enc_length_errors;
@@ -628,6 +811,8 @@ function automatic tb_top_test tb_top_select_enc_test(tb_top_env env, string nam
   tb_top_test_enc_commit_first_beat enc_commit_first_beat;
   tb_top_test_enc_loopback enc_loopback;
   tb_top_test_enc_throughput enc_throughput;
+  tb_top_test_enc_cube enc_cube;
+  tb_top_test_enc_cube_loopback enc_cube_loopback;
   string base = name;
 
   // Variants such as top_enc_loopback_m8 share their base test
@@ -659,6 +844,14 @@ function automatic tb_top_test tb_top_select_enc_test(tb_top_env env, string nam
     "top_enc_throughput": begin
       enc_throughput = new(env, name);
       return enc_throughput;
+    end
+    "top_enc_cube": begin
+      enc_cube = new(env, name);
+      return enc_cube;
+    end
+    "top_enc_cube_loopback": begin
+      enc_cube_loopback = new(env, name);
+      return enc_cube_loopback;
     end
     default: return null;
   endcase
