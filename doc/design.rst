@@ -966,6 +966,99 @@ TLAST and TUSER are reset, and data registers are not.
 While ``rst_n`` is low TREADY and TVALID are low, and a frame in flight is
 lost.
 
+Three-dimensional code
+  A first beat whose profile has CODE = 3 goes to a path of its own
+  (``ekt_enc_cube``), and every other frame to the square path above, which
+  is unchanged. A first beat waits while the other path is inside an input
+  frame or while the order queue is full. The order queue (``ORDER_DEPTH`` =
+  8 entries of one bit) records the kind of each accepted frame, and the
+  output takes its beats from the path at the queue's head and pops it with
+  the TLAST beat. The square path never holds more than 3 frames (the bound
+  checker asserts it), so square traffic alone never fills the queue and
+  gives the same beats in the same cycles as before.
+
+  ================  ============================================  ==========================================
+  stage             registers                                     work
+  ================  ============================================  ==========================================
+  input control     state, beat count, last beat, s_x, s_y        TREADY, zero fill and drop as above
+  bit buffer        96 bits and fill level                        up to two rows of 26 - s_x bits a cycle
+  rows              two 26-bit rows at their columns              X checks, Y step, Y parity rows
+  plane stage       two 32-bit rows, 1,024 Z lines of 5 bits      Z step, Z parity planes
+  packer            queue of 8 pairs, 128-bit buffer, fill level  32 bits a beat from one to three rows
+  output            TDATA, TLAST, TUSER                           held while TREADY is low
+  ================  ============================================  ==========================================
+
+  The index of the frame's last input beat is (26 - s_x)(26 - s_y) x 11 - 1
+  divided by 32, a 5 by 5 bit product and two shifted adds, which we register
+  in the two cycles after the first beat. The third beat cannot arrive
+  earlier and every 3D frame has at least 68 beats, so the stale value is
+  never compared (a checker assertion).
+
+  The bit buffer takes a beat whenever it holds 64 bits or fewer, so TREADY
+  depends on registers only. Each cycle it gives the next one or two
+  information rows of a plane, never a pair across a plane's end, shifted to
+  their columns s_x to 25. With s_x = 12 one beat can complete three 14-bit
+  rows, and the third simply waits a cycle in the buffer.
+
+  The X checks come from constant masks over the 26 information columns, as
+  for the square rows, with GF(2^5) on x^5 + x^2 + 1. The two coded rows then
+  step the plane's 32 Y check registers (5 bits and a parity bit each) twice
+  in one cycle, row 0 of the plane from zero. After the row y = 25 the path
+  sends the Y parity rows 26 to 31 as three pairs from these registers (row
+  26 + i is check bit 4 - i of every column, row 31 the column parities),
+  and the next plane's rows wait meanwhile, so the registers need no
+  snapshot.
+
+  The plane stage holds the Z check state of all 32 x 32 lines, 4 bits and a
+  running parity each (GF(2^4) on x^4 + x + 1). It is kept in two banks by
+  the parity of y, 16 entries of 32 lines each, because the two rows of a
+  pair are always rows y and y + 1 of one plane and so update one entry of
+  each bank. Every row of planes 0 to 10 steps its entry as it passes,
+  the Y parity rows included, and plane 0 steps from zero. After the
+  frame's last row of plane 10 the stage sends the five parity planes, rows
+  s_y to 31 two a cycle, reading one entry of each bank: row y of plane
+  11 + p is check bit 3 - p of the lines (x, y), and plane 15 is their
+  overall parity. The next frame's rows wait until the last parity row has
+  been read. We keep the banks in plain flops rather than behind
+  ``ekt_ram_1r1w``, because every cycle reads and writes an entry of each
+  bank, and at 2,560 bits a bank is below the size at which the wrapper
+  would use a macro anyway.
+
+  The parity rows of each plane are X codewords, and the parity planes are
+  X and Y codewords, without any encoding of their own, because each is an
+  XOR of codewords. The unit testbench checks every X-, Y- and Z-line of
+  every 3D frame besides comparing it with the model.
+
+  The packer cuts each pair to columns s_x to 31 and packs it into one queue
+  entry of up to 64 bits. A 128-bit buffer behind the queue takes an entry
+  while it will hold 64 bits or fewer after the cycle's beat, and sends the
+  low 32 bits. Both placements of the entry are formed from registers, and
+  TREADY only selects one. Bits above the fill level are always zero, so the
+  last beat of a frame is padded without a mask, and the next frame's first
+  entry is taken in the cycle of that beat.
+
+  The output sets the pace. With s_x = s_y = 12, for example, a plane is 20
+  rows of 20 bits, 12.5 output beats, and the path makes it in 7 cycles of
+  information pairs and 3 of Y parity pairs, and a parity plane in 10
+  cycles. Back-to-back 3D frames with the output always ready leave with no
+  idle cycle inside a frame and at most one between frames
+  (``enc_cube_rate``, seed 1):
+
+  ======  ======  ============  ===============  ==============================
+  s_y     s_x     beats         worst interval   worst idle cycles before frame
+  ======  ======  ============  ===============  ==============================
+  0       0       512           512              0
+  0       1       496           497              1
+  0       12      320           320              0
+  12      0       320           320              0
+  12      1       310           311              1
+  12      12      200           200              0
+  ======  ======  ============  ===============  ==============================
+
+  The Z lines take 5,120 flops, the rest of the path about 1,300. Like the
+  square path, the cube path loads a data register only when its stage
+  moves.
+
 Reset
 -----
 
