@@ -220,9 +220,10 @@ the engine. For each band, in order:
 
 1. Read. The words are read from the slot and R' is formed for each sample
    (the algorithm's step 1). Every word also enters the band-delay FIFO, a
-   1R1W RAM behind the wrapper, which holds the word until emit takes it.
-   From there the word's R, y and old D wait for write-back in a small ring
-   of registers, written once and read ``LANE_EMIT_LAT`` cycles later.
+   1R1W RAM behind the wrapper, which holds the word exactly as it was read
+   (R, V and old D) until emit takes it. From there the whole word and the
+   sign y of each sample's R' wait for write-back in a small ring of
+   registers, written once and read ``LANE_EMIT_LAT`` cycles later.
 2. Word check. There is one word check for each of the band's m words,
    part of iteration control and never clock-gated. It accumulates S1, S3,
    S5, the parity and the smallest ``|R'|`` of its word, and at the band's
@@ -237,9 +238,10 @@ the engine. For each band, in order:
    a lane that gets no word of the band keeps its gates closed.
 4. Process. Algebraic decoding takes one test pattern a cycle, 16 cycles a
    band, and select scores one candidate a cycle.
-5. Emit. Emit takes the band's R' and old D again from the band-delay FIFO,
-   m positions a cycle, each lane those of the word it received, and forms
-   W, V and D.
+5. Emit. The emit feed pops the band's words from the band-delay FIFO and
+   forms R' = sat(R + V) again, with the same forcing of shortened positions
+   as the R' stage. Each lane gets the R' and old D of the word it received,
+   m positions a cycle, and forms W, V and D.
 6. Write-back. Each word is written back to its own address at a fixed
    latency after it was read, with V and D taken from the lane it was
    steered to. The samples of a skipped word come from the skip path, which
@@ -253,24 +255,74 @@ with no flush between them. The fields wait in the band ring, a small array
 of band records written when the band starts. The receive, emit and
 write-back stages each follow the ring with a stage follower
 (``ekt_stage_follower``), which fires a fixed number of cycles after the
-band's start time, reads the band's record and walks its 128/m words. The
+band's start time, reads the band's record and walks its reads 0 to span
+(the record's ``band_span``, 128/m - 1 for a square band). The
 receive and emit followers also delay the band's steering (used lanes and
 src) by the RAM read latency, to meet the read data. Each of these registers
 loads only as the band's first word passes it, once a band, so they stay
 still while the engine is idle.
+
+In the 3D code a band record names its pass (``band_pass``: row or X,
+column or Y, Z), its component (``band_comp``: the square code, X and Y
+lines of 32, Z lines of 16), whether the frame is 3D (``band_cube``), its index, its last read count
+``band_span`` and a mask ``band_whole`` of its lines that are shortened
+throughout. The R' stage reads the pass and tile row r with every read, and
+write-back addresses its writes through ``ekt_band_addr`` with the band's own
+pass, cube, index and read count, as the sequencer does for the reads.
+
+Every sample stream inside the engine (check, receive and emit) carries a
+valid mask of m bits, common to all lanes. Square, X and Y words set every
+bit. In a Z band, read z gives lane c sample (r, c) of the word at slot
+z mod m and sets only that bit, so for m = 8 reads 0 to 7 set bits 0 to 7 and
+read 9 sets bit 1 again. The R' stage and the emit feed put the lane's
+sample in every slot of a Z cycle. Only the slot in the mask counts, and the
+other slots carry copies rather than zeros because the copies cost no logic.
+Note that the skip path's changed flag of a Z line ORs over every slot, which
+is right only because every slot holds the same sample.
+
+The band-delay FIFO holds each word exactly as it was read, in lane order for
+row and column bands and in tile order for Z bands. A Z band has to write
+back the m - 1 tile rows it did not decode, and their V cannot be rebuilt
+from R' once R + V has saturated. (With Q = 5, R = 15 and V = 31 give R' =
+31, and R' - R would store V = 16.) The emit feed therefore forms R' again
+at the FIFO's output, and the ring of held words carries whole samples with
+their y. Write-back builds every word from the held copy. A row word is line
+i at tile row i, a column word line i at tile column i, and a Z word is the
+held word with sample (r, c) replaced by line c's V and D at the read's slot,
+taken from its lane or from the skip path. The skip path works on the lines
+of the band as before, so in a Z band it sees sample (r, c) of the held word
+in every slot of line c.
+
+Holding whole words and forming R' twice adds these registers at m = 8 and
+Q = 5. The FIFO keeps its width of 2Q + 2 bits a sample.
+
+=========================================  =======  ==========================
+register                                   flops    reason
+=========================================  =======  ==========================
+held-word ring and its input register      2,304    6 more bits a sample
+(6 words of 64 samples)                             (whole sample and y)
+R' stage output R' word                    384      R' beside the word as read
+R' stage tile row of a Z read              96       Z sample pick
+band ring (8 records)                      96       pass, cube, index, span,
+                                                    component, line mask
+emit feed payload, read count, mask        42       Z pick and forcing
+spans, masks, Z flags, write-back fields   56       span walk, Z merge
+=========================================  =======  ==========================
 
 =========================  ==================================================
 module                     contents
 =========================  ==================================================
 ``ekt_engine``             band ring, steer stage, lanes and the units below
 ``ekt_sequencer``          contexts, slot take, band issue and read addresses
-``ekt_rprime_stage``       read data, transpose and R'
+``ekt_rprime_stage``       read data, transpose, Z sample pick, R' and the
+                           valid mask
 ``ekt_iteration_control``  word checks, skip rule, stopping rule, skip counts
 ``ekt_lane_steer``         lane permutation of one band's skip mask
 ``ekt_receive_feed``       receive delay and the lanes' receive inputs
-``ekt_emit_feed``          band-delay FIFO, the lanes' emit inputs, ring of
-                           held R, y and old D
-``ekt_write_back``         skip path, merge, transpose back and write
+``ekt_emit_feed``          band-delay FIFO, R' formed again, the lanes' emit
+                           inputs, ring of held words and y
+``ekt_write_back``         skip path, merge, transpose back, Z row merge and
+                           write
 ``ekt_stage_follower``     ring walk of the receive, emit and merge stages,
                            and the steering delayed with the band
 ``ekt_word_check``         S1, S3, S5, parity and smallest ``|R'|`` of one
