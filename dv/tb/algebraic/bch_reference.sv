@@ -233,4 +233,85 @@ package bch_reference_pkg;
     endfunction
   endclass
 
+  // GF(2^5) on x^5 + x^2 + 1 and GF(2^4) on x^4 + x + 1 for the lines of the
+  // three-dimensional code, chosen by the line length 32 or 16
+  class line_math;
+    static int exp_table[2][31];
+    static int log_table[2][32];
+    static bit tables_built = 0;
+
+    static function int field(int length);
+      return length == 32 ? 0 : 1;
+    endfunction
+
+    static function void build_tables();
+      int widths[2] = '{5, 4};
+      int polys[2] = '{'h25, 'h13};
+      if (tables_built) return;
+      for (int f = 0; f < 2; f++) begin
+        int element = 1;
+        int order = (1 << widths[f]) - 1;
+        for (int e = 0; e < order; e++) begin
+          exp_table[f][e] = element;
+          log_table[f][element] = e;
+          element = element << 1;
+          if ((element >> widths[f]) != 0) element = element ^ polys[f];
+        end
+      end
+      tables_built = 1;
+    endfunction
+
+    // S1 term of position pos, which holds x^(n-2-pos); nothing for the parity bit
+    static function int syndrome(int length, int pos);
+      build_tables();
+      if (pos >= length - 1) return 0;
+      return exp_table[field(length)][length - 2 - pos];
+    endfunction
+
+    static function int position_of(int length, int s1);
+      build_tables();
+      return length - 2 - log_table[field(length)][s1];
+    endfunction
+
+    // t = 1 decoding of every test pattern
+    static function void decode_patterns(int length, int shortening, int s1, int least[5], ref bit ok[NPATTERNS],
+                                         ref int nerr[NPATTERNS], ref int errors[NPATTERNS][3]);
+      for (int n = 0; n < NPATTERNS; n++) begin
+        int z1 = s1;
+        int flips[2] = '{PATTERN_FIRST[n], PATTERN_SECOND[n]};
+        foreach (flips[f]) if (flips[f] >= 0) z1 = z1 ^ syndrome(length, least[flips[f]]);
+        errors[n] = '{-1, -1, -1};
+        ok[n] = 1;
+        nerr[n] = 0;
+        if (z1 != 0) begin
+          errors[n][0] = position_of(length, z1);
+          ok[n] = errors[n][0] >= shortening;
+          nerr[n] = ok[n] ? 1 : 0;
+        end
+      end
+    endfunction
+
+    // Random information at positions shortening to k-1, then the parity
+    // positions from the generator x^m + ..., which is alpha's minimal polynomial
+    static function void random_codeword(int length, int shortening, ref bit word[128]);
+      int m = length == 32 ? 5 : 4;
+      int poly = length == 32 ? 'h25 : 'h13;
+      int k = length - 1 - m;
+      bit dividend[31];
+      bit parity = 0;
+      dividend = '{default: 0};
+      for (int j = 0; j < 128; j++) word[j] = 1'b0;
+      for (int j = shortening; j < k; j++) word[j] = 1'($urandom_range(1, 0));
+      for (int j = 0; j < k; j++) dividend[length-2-j] = word[j];
+      for (int degree = length - 2; degree >= m; degree--) begin
+        if (dividend[degree]) begin
+          for (int i = 0; i <= m; i++) dividend[degree-m+i] ^= 1'((poly >> i) & 1);
+        end
+      end
+      for (int j = k; j < length - 1; j++) word[j] = dividend[length-2-j];
+      for (int j = 0; j < length - 1; j++) parity ^= word[j];
+      word[length-1] = parity;
+    endfunction
+  endclass
+
 endpackage

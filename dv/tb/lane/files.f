@@ -7,6 +7,7 @@
 ../../sva/ekt_select_checker.sv
 ../../sva/ekt_emit_checker.sv
 ../algebraic/bch_reference.sv
+lane_cube_dpi.sv
 lane_if.sv
 lane_classes.sv
 tb_lane.sv

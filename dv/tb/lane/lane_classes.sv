@@ -2,6 +2,7 @@
 package lane_tb_pkg;
   import bch_reference_pkg::*;
   `include "ekt_dpi.svh"
+  import lane_cube_dpi_pkg::*;
 
   localparam int NPOS = 128;
 
@@ -26,6 +27,11 @@ package lane_tb_pkg;
     int q;
     int code;
     int shortening;
+
+    // Word length 128, or 32 (X and Y) and 16 (Z) with code 3. A Z line
+    // comes as one valid sample a cycle.
+    int length = NPOS;
+    bit zband = 0;
     int alpha;
     int coef;
     bit adapt;
@@ -71,17 +77,27 @@ package lane_tb_pkg;
     endfunction
 
     function string describe();
-      return $sformatf("band %0d (%s) code %0d s %0d alpha %0d A %0d adapt %0d beta %0d least {%0d %0d %0d %0d %0d}", index, kind,
-                       code, shortening, alpha, coef, adapt, beta, least[0], least[1], least[2], least[3], least[4]);
+      return $sformatf("band %0d (%s) code %0d n %0d s %0d alpha %0d A %0d adapt %0d beta %0d least {%0d %0d %0d %0d %0d}", index, kind,
+                       code, length, shortening, alpha, coef, adapt, beta, least[0], least[1], least[2], least[3], least[4]);
+    endfunction
+
+    // Words of the band: m positions a cycle, or one for a Z line
+    function int words(int mpar);
+      return zband ? length : length / mpar;
+    endfunction
+
+    // Component in the band information
+    function int comp();
+      return length == 32 ? 3 : length == 16 ? 4 : code;
     endfunction
 
     // Five least reliable, lower position first on ties
-    static function void least_positions(const ref int rp[NPOS], int shortening, ref int least[5]);
+    static function void least_positions(const ref int rp[NPOS], int shortening, ref int least[5], input int length = NPOS);
       int chosen[NPOS];
       chosen = '{default: 0};
       for (int i = 0; i < 5; i++) begin
         int best = -1;
-        for (int j = shortening; j < NPOS; j++) begin
+        for (int j = shortening; j < length; j++) begin
           if (!chosen[j] && (best < 0 || magnitude(rp[j]) < magnitude(rp[best]))) best = j;
         end
         least[i] = best;
@@ -101,24 +117,36 @@ package lane_tb_pkg;
       syn5 = 0;
       parity = 0;
       for (int j = 0; j < NPOS; j++) begin
+        if (j >= length) begin
+          rp[j] = 0;
+          dold[j] = 0;
+          y[j] = 0;
+          continue;
+        end
         if (rp[j] < -vmax || rp[j] > vmax) fail($sformatf("%s: stimulus R' %0d out of range at %0d", describe(), rp[j], j));
         if (j < shortening && (rp[j] != vmax || dold[j])) fail($sformatf("%s: shortened position %0d not +VMAX", describe(), j));
         y[j] = rp[j] < 0;
         parity ^= y[j];
-        if (y[j] && j < 127) begin
+        if (y[j] && length < NPOS) begin
+          syn1 ^= line_math::syndrome(length, j);
+        end else if (y[j] && j < 127) begin
           syn1 ^= ekt_dpi_pos_syndrome(j, 1);
           syn3 ^= ekt_dpi_pos_syndrome(j, 3);
           syn5 ^= ekt_dpi_pos_syndrome(j, 5);
         end
       end
-      least_positions(rp, shortening, least);
+      least_positions(rp, shortening, least, length);
 
-      for (int j = 0; j < NPOS; j++) begin
+      for (int j = 0; j < length; j++) begin
         ekt_dpi_word_rprime(j, rp[j]);
         ekt_dpi_word_dold(j, int'(dold[j]));
       end
-      ekt_dpi_word_decode_coef(q, code, shortening, beta, coef);
-      for (int j = 0; j < NPOS; j++) begin
+      if (length == NPOS) begin
+        ekt_dpi_word_decode_coef(q, code, shortening, beta, coef);
+      end else begin
+        ekt_dpi_word_decode_len(q, code, length, shortening, beta, coef);
+      end
+      for (int j = 0; j < length; j++) begin
         w[j] = ekt_dpi_word_w(j);
         v[j] = ekt_dpi_word_v(j);
         d[j] = ekt_dpi_word_d(j) != 0;
@@ -133,7 +161,8 @@ package lane_tb_pkg;
         if (ekt_dpi_word_least(i) != least[i])
           fail($sformatf("%s: model p%0d is %0d, testbench reference %0d", describe(), i, ekt_dpi_word_least(i), least[i]));
       end
-      bch_peterson::decode_patterns(code, shortening, syn1, syn3, syn5, least, ref_ok, ref_nerr, ref_errors);
+      if (length == NPOS) bch_peterson::decode_patterns(code, shortening, syn1, syn3, syn5, least, ref_ok, ref_nerr, ref_errors);
+      else line_math::decode_patterns(length, shortening, syn1, least, ref_ok, ref_nerr, ref_errors);
       for (int n = 0; n < NPATTERNS; n++) begin
         int model_errors[3] = '{-1, -1, -1};
         bit model_ok = ekt_dpi_word_cand_ok(n) != 0;
@@ -151,7 +180,7 @@ package lane_tb_pkg;
     function void check_statistics();
       int wsum = 0;
       int bcount = 0;
-      for (int word = 0; word < NPOS; word++) begin
+      for (int word = 0; word < length; word++) begin
         int word_wsum;
         int word_bcount;
         word_statistics(word, 1, word_wsum, word_bcount);
@@ -215,8 +244,8 @@ package lane_tb_pkg;
         word = y;
         foreach (flips[f]) if (flips[f] >= 0) word[least[flips[f]]] ^= 1'b1;
         for (int i = 0; i < nerr[n]; i++) word[errors[n][i]] ^= 1'b1;
-        for (int j = 0; j < 127; j++) word_parity ^= word[j];
-        word[127] = word_parity;
+        for (int j = 0; j < length - 1; j++) word_parity ^= word[j];
+        word[length-1] = word_parity;
         metric[n] = 0;
         for (int j = 0; j < NPOS; j++) if (word[j] != y[j]) metric[n] += magnitude(rp[j]);
         words[n] = word;
@@ -259,7 +288,7 @@ package lane_tb_pkg;
         if (ref_d[j] != dold[j]) ref_changed = 1;
       end
 
-      for (int j = 0; j < NPOS; j++) begin
+      for (int j = 0; j < length; j++) begin
         if (ref_w[j] != w[j] || ref_v[j] != v[j] || ref_d[j] != d[j])
           fail($sformatf("%s position %0d: model W %0d V %0d D %0d, testbench reference W %0d V %0d D %0d", describe(), j, w[j], v[j],
                          d[j], ref_w[j], ref_v[j], ref_d[j]));
@@ -523,6 +552,55 @@ package lane_tb_pkg;
       return null;
     endfunction
 
+    // A line of the three-dimensional code: X or Y (length 32, shortened up
+    // to 12) or Z (length 16, one sample a cycle)
+    function lane_band line(int length, string kind);
+      int shortening = 0;
+      int noise = noise_levels[$urandom_range(5, 0)];
+      int base = $urandom_range(vmax / 2, 0);
+      bit word[NPOS];
+      lane_band band;
+      if (length == 32) begin
+        case ($urandom_range(3, 0))
+          0: shortening = 0;
+          1: shortening = 12;
+          default: shortening = $urandom_range(12, 0);
+        endcase
+      end
+      band = new_band($sformatf("%s line, %s", length == 32 ? "X" : "Z", kind), 3, shortening);
+      band.length = length;
+      band.zband = length == 16;
+      line_math::random_codeword(length, shortening, word);
+      for (int j = shortening; j < length; j++) begin
+        case (kind)
+          "one codeword": band.rp[j] = signed_value(word[j], $urandom_range(vmax, 1));
+          "near VMAX": band.rp[j] = signed_value(word[j] ^ ($urandom_range(1023, 0) < 64), $urandom_range(vmax, vmax - 3));
+          "ties": begin
+            if ($urandom_range(1023, 0) < 48) band.rp[j] = signed_value(!word[j], base);
+            else band.rp[j] = signed_value(word[j], base + $urandom_range(1, 0));
+          end
+          default: begin
+            if ($urandom_range(1023, 0) < noise) band.rp[j] = signed_value(!word[j], $urandom_range(vmax / 2, 0));
+            else band.rp[j] = signed_value(word[j], $urandom_range(vmax, 0));
+          end
+        endcase
+      end
+      fill_dold(band);
+      for (int j = length; j < NPOS; j++) band.dold[j] = 0;
+      band.finish();
+      return band;
+    endfunction
+
+    function lane_band random_line();
+      int length = $urandom_range(1, 0) ? 32 : 16;
+      case ($urandom_range(9, 0))
+        0: return line(length, "one codeword");
+        1: return line(length, "near VMAX");
+        2, 3: return line(length, "ties");
+        default: return line(length, "noise");
+      endcase
+    endfunction
+
     function lane_band random_noisy();
       return noisy($urandom_range(2, 0), noise_levels[$urandom_range(5, 0)]);
     endfunction
@@ -571,6 +649,8 @@ package lane_tb_pkg;
     int adaptive = 0;
     int stat_words = 0;
     int fine_coef = 0;
+    int x_lines = 0;
+    int z_lines = 0;
 
     function new(virtual lane_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif);
       this.vif = vif;
@@ -592,21 +672,39 @@ package lane_tb_pkg;
       vif.emit_dold = MPAR'($urandom);
     endfunction
 
+    // Position of sample k of word n, and whether the sample is valid
+    function int sample_position(lane_band band, int word, int k);
+      return band.zband ? word : word * MPAR + k;
+    endfunction
+
+    function bit sample_valid(lane_band band, int word, int k);
+      return !band.zband || (word % MPAR) == k;
+    endfunction
+
+    function logic [MPAR-1:0] sample_mask(lane_band band, int word);
+      logic [MPAR-1:0] mask;
+      for (int k = 0; k < MPAR; k++) mask[k] = sample_valid(band, word, k);
+      return mask;
+    endfunction
+
     function void drive_receive(lane_band band, int word);
       vif.rcv_valid = 1'b1;
       vif.rcv_first = word == 0;
-      vif.rcv_last = word == TILES - 1;
-      vif.rcv_mask = {MPAR{1'b1}};
-      for (int k = 0; k < MPAR; k++) vif.rcv_rp[k*RP_W+:RP_W] = RP_W'(band.rp[word*MPAR+k]);
+      vif.rcv_last = word == band.words(MPAR) - 1;
+      vif.rcv_mask = sample_mask(band, word);
+      for (int k = 0; k < MPAR; k++) begin
+        if (sample_valid(band, word, k)) vif.rcv_rp[k*RP_W+:RP_W] = RP_W'(band.rp[sample_position(band, word, k)]);
+        else vif.rcv_rp[k*RP_W+:RP_W] = RP_W'($urandom);
+      end
       if (word == 0) begin
         vif.rcv_info = '0;
         vif.rcv_info[BI_S1_LSB+:7] = 7'(band.syn1);
         vif.rcv_info[BI_S3_LSB+:7] = 7'(band.syn3);
         vif.rcv_info[BI_S5_LSB+:7] = 7'(band.syn5);
-        if (band.unused_noise && band.code >= 1) vif.rcv_info[BI_S5_LSB+:7] = 7'($urandom);
+        if (band.unused_noise && band.code >= 1 && band.code <= 2) vif.rcv_info[BI_S5_LSB+:7] = 7'($urandom);
         if (band.unused_noise && band.code == 2) vif.rcv_info[BI_S3_LSB+:7] = 7'($urandom);
         vif.rcv_info[BI_PAR_BIT] = band.parity;
-        vif.rcv_info[BI_COMP_LSB+:`EKT_COMP_W] = `EKT_COMP_W'(band.code);
+        vif.rcv_info[BI_COMP_LSB+:`EKT_COMP_W] = `EKT_COMP_W'(band.comp());
         vif.rcv_info[BI_SHORT_LSB+:6] = 6'(band.shortening);
         vif.rcv_info[BI_COEF_LSB+:`EKT_COEF_W] = `EKT_COEF_W'(band.coef);
         vif.rcv_info[BI_ADAPT_BIT] = band.adapt;
@@ -618,10 +716,15 @@ package lane_tb_pkg;
 
     function void drive_emit(lane_band band, int word);
       vif.emit_valid = 1'b1;
-      vif.emit_mask = {MPAR{1'b1}};
+      vif.emit_mask = sample_mask(band, word);
       for (int k = 0; k < MPAR; k++) begin
-        vif.emit_rp[k*RP_W+:RP_W] = RP_W'(band.rp[word*MPAR+k]);
-        vif.emit_dold[k] = band.dold[word*MPAR+k];
+        if (sample_valid(band, word, k)) begin
+          vif.emit_rp[k*RP_W+:RP_W] = RP_W'(band.rp[sample_position(band, word, k)]);
+          vif.emit_dold[k] = band.dold[sample_position(band, word, k)];
+        end else begin
+          vif.emit_rp[k*RP_W+:RP_W] = RP_W'($urandom);
+          vif.emit_dold[k] = 1'($urandom);
+        end
       end
     endfunction
 
@@ -634,6 +737,8 @@ package lane_tb_pkg;
       if (band.changed) changed_words++;
       if (band.adapt) adaptive++;
       if (band.coef % 8 != 0) fine_coef++;
+      if (band.length == 32) x_lines++;
+      if (band.length == 16) z_lines++;
       foreach (band.w[j]) if (magnitude(band.w[j]) > largest_w) largest_w = magnitude(band.w[j]);
     endfunction
 
@@ -641,12 +746,13 @@ package lane_tb_pkg;
       string where = $sformatf("%s word %0d cycle %0d", band.describe(), word, cycle);
       if (vif.out_valid !== 1'b1) fail($sformatf("%s: out_valid is %b", where, vif.out_valid));
       if (vif.out_first !== (word == 0)) fail($sformatf("%s: out_first is %b", where, vif.out_first));
-      if (vif.out_last !== (word == TILES - 1)) fail($sformatf("%s: out_last is %b", where, vif.out_last));
+      if (vif.out_last !== (word == band.words(MPAR) - 1)) fail($sformatf("%s: out_last is %b", where, vif.out_last));
       for (int k = 0; k < MPAR; k++) begin
-        int position = word * MPAR + k;
+        int position = sample_position(band, word, k);
         int got_w = int'($signed(vif.out_w[k*W_W+:W_W]));
         int got_v = int'($signed(vif.out_v[k*V_W+:V_W]));
         int got_d = int'(vif.out_d[k]);
+        if (!sample_valid(band, word, k)) continue;
         if (got_w != band.w[position] || got_v != band.v[position] || got_d != int'(band.d[position]))
           fail($sformatf("%s position %0d: expected W %0d V %0d D %0d, got W %0d V %0d D %0d", where, position, band.w[position],
                          band.v[position], band.d[position], got_w, got_v, got_d));
@@ -654,13 +760,20 @@ package lane_tb_pkg;
       begin
         int wsum = 0;
         int bcount = 0;
-        if (band.adapt) band.word_statistics(word, MPAR, wsum, bcount);
+        if (band.adapt) begin
+          for (int k = 0; k < MPAR; k++) begin
+            int position = sample_position(band, word, k);
+            if (!sample_valid(band, word, k) || position < band.shortening) continue;
+            if (band.from_competitor[position]) wsum += magnitude(band.w[position]);
+            if (band.from_beta[position]) bcount++;
+          end
+        end
         if (int'(vif.out_wsum) != wsum || int'(vif.out_bcount) != bcount)
           fail($sformatf("%s: expected |W| sum %0d beta count %0d, got %0d %0d", where, wsum, bcount, vif.out_wsum,
                          vif.out_bcount));
         if (band.adapt && wsum > 0) stat_words++;
       end
-      if (word == TILES - 1 && (vif.out_codeword !== band.codeword || vif.out_changed !== band.changed))
+      if (word == band.words(MPAR) - 1 && (vif.out_codeword !== band.codeword || vif.out_changed !== band.changed))
         fail($sformatf("%s: expected codeword %0d changed %0d, got %b %b", where, band.codeword, band.changed, vif.out_codeword,
                        vif.out_changed));
     endfunction
@@ -668,10 +781,11 @@ package lane_tb_pkg;
     // Outputs of this cycle, before this cycle's inputs are applied
     function void check_cycle(longint cycle);
       bit expected = 0;
-      while (active.size() > 0 && cycle > active[0].start_cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + TILES - 1) void'(active.pop_front());
+      while (active.size() > 0 && cycle > active[0].start_cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + active[0].words(MPAR) - 1)
+        void'(active.pop_front());
       foreach (active[i]) begin
         longint word = cycle - (active[i].start_cycle + LANE_EMIT_OFS + LANE_EMIT_LAT);
-        if (word >= 0 && word < TILES) begin
+        if (word >= 0 && word < active[i].words(MPAR)) begin
           check_word(active[i], int'(word), cycle);
           expected = 1;
         end
@@ -732,16 +846,16 @@ package lane_tb_pkg;
         if (receiving != null) begin
           drive_receive(receiving, receive_word);
           receive_word++;
-          if (receive_word == TILES) begin
+          if (receive_word == receiving.words(MPAR)) begin
+            wait_cycles = BAND_CYCLES - receiving.words(MPAR) + (bands.size() > 0 ? bands[0].gap : 0);
             receiving = null;
-            wait_cycles = BAND_CYCLES - TILES + (bands.size() > 0 ? bands[0].gap : 0);
           end
         end else idle_receive();
 
         idle_emit();
         foreach (active[i]) begin
           longint word = vif.cycle - (active[i].start_cycle + LANE_EMIT_OFS);
-          if (word >= 0 && word < TILES) drive_emit(active[i], int'(word));
+          if (word >= 0 && word < active[i].words(MPAR)) drive_emit(active[i], int'(word));
         end
 
         @(negedge vif.clk);
@@ -762,8 +876,8 @@ package lane_tb_pkg;
       return $sformatf({"%0d bands: %0d without candidate, %0d with beta only, %0d with three competitors, ",
                         "%0d decided by pattern 12 to 15, %0d changed, largest |W| %0d; %0d resets, ",
                         "%0d cycles with a gate open; %0d adaptive, %0d words with a |W| sum, %0d with A not a ",
-                        "multiple of 8"}, decoded, no_candidate, beta_only, three_competitors, late_decision, changed_words,
-                       largest_w, resets, gate_open_cycles, adaptive, stat_words, fine_coef);
+                        "multiple of 8; %0d X and %0d Z lines"}, decoded, no_candidate, beta_only, three_competitors, late_decision, changed_words,
+                       largest_w, resets, gate_open_cycles, adaptive, stat_words, fine_coef, x_lines, z_lines);
     endfunction
   endclass
 

@@ -119,6 +119,16 @@ module tb_lane #(
     end
   endtask
 
+  // Square bands among X and Z lines of the three-dimensional code
+  task automatic cube_bands();
+    for (int i = 0; i < nbands; i++) begin
+      lane_band band = with_gap(($urandom_range(2, 0) == 0) ? generator.mixed() : generator.random_line(), random_gap());
+      if (i > 0 && $urandom_range(199, 0) == 0) band.reset_cycles = $urandom_range(8, 4);
+      if ($urandom_range(49, 0) == 0) band.test_mode = 1;
+      agent.bands.push_back(band);
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("mode=%s", mode));
@@ -142,6 +152,10 @@ module tb_lane #(
           default: agent.bands.push_back(generator.mixed());
         endcase
       end
+    end else if (mode == "cube") begin
+      generator.random_coef = 1;
+      cube_bands();
+      agent.bands[0].gap = 0;
     end else begin
       generator.random_coef = 1;
       random_bands();
@@ -157,6 +171,8 @@ module tb_lane #(
       $fatal(1, "directed test missed a case: %s", agent.summary());
     if (mode == "random" && nbands >= 100 && (agent.fine_coef == 0 || agent.adaptive == 0 || agent.stat_words == 0))
       $fatal(1, "random test missed a case: %s", agent.summary());
+    if (mode == "cube" && nbands >= 100 && (agent.x_lines == 0 || agent.z_lines == 0 || agent.adaptive == 0 || agent.stat_words == 0))
+      $fatal(1, "cube test missed a case: %s", agent.summary());
     $display("TEST PASSED");
     $finish;
   end
