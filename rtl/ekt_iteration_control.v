@@ -16,6 +16,7 @@ module ekt_iteration_control (
     check_last,
     check_rp,
     check_mask,
+    check_band_comp,
     check_comp,
     check_thr,
     check_pass,
@@ -93,6 +94,7 @@ module ekt_iteration_control (
   input wire check_last;
   input wire [MPAR*MPAR*RP_W-1:0] check_rp;
   input wire [MPAR-1:0] check_mask;
+  input wire [COMP_W-1:0] check_band_comp;
   input wire [COMP_W-1:0] check_comp;
   input wire [THR_W-1:0] check_thr;
   input wire [PASS_W-1:0] check_pass;
@@ -136,7 +138,9 @@ module ekt_iteration_control (
   output wire [HALF_W-1:0] dec_half;
   output wire dec_fail;
 
-  // Word checks, one per lane
+  // Word checks, one per lane. They take the component of the band on the
+  // check stream, because a band's first words arrive two cycles before the
+  // previous band's release moves check_comp on to it.
   wire [MPAR-1:0] check_done;
   wire [MPAR*GF_W-1:0] s1_bus;
   wire [MPAR*GF_W-1:0] s3_bus;
@@ -157,7 +161,7 @@ module ekt_iteration_control (
           .in_valid  (check_valid),
           .in_first  (check_first),
           .in_last   (check_last),
-          .in_comp   (check_comp),
+          .in_comp   (check_band_comp),
           .in_mask   (check_mask),
           .in_rp     (check_rp[lane*MPAR*RP_W+:MPAR*RP_W]),
           .out_valid (check_done[lane]),
