@@ -393,6 +393,41 @@ sorted by metric. Emit handles m positions a cycle. The constant tables are
 produced by ``scripts/gen_gf_tables.py``, and each generated file says so on
 its first line.
 
+Lines of the three-dimensional code run on the same lanes. The band
+information carries the band's component, which gives the word length n
+(128, or 32 for X and Y lines and 16 for Z lines) and the field. A receive
+and an emit word come with a mask of their valid samples, all ones for square,
+X and Y bands and one bit for a Z band, whose lane gets one sample a cycle.
+The position of sample k is base + k, where the base starts at 0 and grows by
+m after every word whose mask has bit m-1 set, so a Z sample read in cycle z
+sits at position z. Receive keeps invalid samples out of the five-least
+search and writes only valid samples into the magnitude banks, which hold one
+entry per position with a write enable per sample. Emit counts the ``|W|``
+sum, the beta count and the changed flag over valid samples only, and a
+band's last emit word is the one that holds position n-1. The V, W and D of an
+invalid sample are left as they come out, because write-back takes only the
+valid one.
+
+We start every band at the time a band of 128/m words would start, counted
+from its first receive word, whatever its length. Bands of 4, 8, 16 or 128/m
+words can then follow each other every ``BAND_CYCLES`` on one schedule, and
+a short band cannot overtake the patterns of the band before it in
+algebraic. The receive stage therefore times the band start from
+``rcv_first`` and no longer reads ``rcv_last``, which the lane checker still
+checks.
+
+A line has t = 1, so algebraic takes the square code's t = 1 path with
+sigma1 = S1. At the start it looks up the S1 terms of the five positions in
+the line's own field, and S1 of the word comes zero-extended in the 7-bit
+field with S3 and S5 at zero. The one root is at n - 2 - log S1, from the
+line's log table in the stage before the result, and it is rejected when it
+falls below the shortening. Select keeps the parity bit of a line at mask
+position n-1 and looks up its magnitude there, so mask positions from n
+upwards stay clear. For example, an X line with S1 = 1 has its root at
+position 30, and with S1 = alpha^30 at position 0, which is rejected for any
+shortening above 0. The word checks use the same position rule and S1 terms,
+selected by their ``in_comp`` input.
+
 =========================  ==================================================
 module                     contents
 =========================  ==================================================
@@ -412,6 +447,10 @@ module                     contents
 ``ekt_gf_quadratic_rom``   root of u^2 + u = c, indexed by log c
 ``ekt_gf_cubic_rom``       roots of v^3 + v = c, indexed by log c
 ``ekt_gf_locator_rom``     position of an error locator
+``ekt_gf5_position_rom``   S1 term of a position of a line of 32, GF(2^5)
+``ekt_gf5_log_rom``        log table of GF(2^5) on x^5 + x^2 + 1
+``ekt_gf4_position_rom``   S1 term of a position of a line of 16, GF(2^4)
+``ekt_gf4_log_rom``        log table of GF(2^4) on x^4 + x + 1
 =========================  ==================================================
 
 The lane's timing is fixed by two constants in ``ekt_params.vh``:
