@@ -247,6 +247,7 @@ module ekt_engine (
   wire                 check_first;
   wire                 check_last;
   wire [     MPAR-1:0] check_mask;
+  wire [   COMP_W-1:0] check_band_comp;
   wire [   WORD_W-1:0] check_data;
   wire [RP_WORD_W-1:0] check_rp;
 
@@ -261,6 +262,7 @@ module ekt_engine (
       .read_last    (read_last),
       .read_word    (read_word),
       .read_pass    (band_pass),
+      .read_comp    (band_comp),
       .read_tile_row(band_index[BAND_W-1-:LANE_W]),
       .read_short   (band_short),
       .rd_data      (eng_rd_data),
@@ -268,6 +270,7 @@ module ekt_engine (
       .check_first  (check_first),
       .check_last   (check_last),
       .check_mask   (check_mask),
+      .check_comp   (check_band_comp),
       .check_data   (check_data),
       .check_rp     (check_rp)
   );
@@ -390,6 +393,7 @@ module ekt_engine (
       .check_last     (check_last),
       .check_rp       (check_rp),
       .check_mask     (check_mask),
+      .check_band_comp(check_band_comp),
       .check_comp     (check_comp_reg),
       .check_thr      (check_thr_reg),
       .check_pass     (check_pass_reg),

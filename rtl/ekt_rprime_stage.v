@@ -6,7 +6,8 @@
 // in a Z pass). Every lane gets R' = sat(R + V) of its m samples, or in a Z
 // band the one sample (r, i) of its line at slot z mod m, and shortened
 // positions get R' = +VMAX. The word itself leaves unchanged beside R', so
-// the band-delay FIFO holds R, V and D exactly as they were read.
+// the band-delay FIFO holds R, V and D exactly as they were read. The band's
+// component travels with its words to the word checks.
 module ekt_rprime_stage (
     clk,
     rst_n,
@@ -15,6 +16,7 @@ module ekt_rprime_stage (
     read_last,
     read_word,
     read_pass,
+    read_comp,
     read_tile_row,
     read_short,
     rd_data,
@@ -22,6 +24,7 @@ module ekt_rprime_stage (
     check_first,
     check_last,
     check_mask,
+    check_comp,
     check_data,
     check_rp
 );
@@ -33,6 +36,7 @@ module ekt_rprime_stage (
 
   localparam integer SHORT_W = `EKT_SHORT_W;
   localparam integer PASS_W = `EKT_PASS_W;
+  localparam integer COMP_W = `EKT_COMP_W;
   localparam integer LINE_W = `EKT_POS_W;
   localparam integer LANE_W = $clog2(MPAR);
   localparam integer SAMPLES = MPAR * MPAR;
@@ -47,6 +51,7 @@ module ekt_rprime_stage (
   input wire read_last;
   input wire [TILE_W-1:0] read_word;
   input wire [PASS_W-1:0] read_pass;
+  input wire [COMP_W-1:0] read_comp;
   input wire [LANE_W-1:0] read_tile_row;
   input wire [SHORT_W-1:0] read_short;
   input wire [WORD_W-1:0] rd_data;
@@ -54,6 +59,7 @@ module ekt_rprime_stage (
   output wire check_first;
   output wire check_last;
   output wire [MPAR-1:0] check_mask;
+  output wire [COMP_W-1:0] check_comp;
   output wire [WORD_W-1:0] check_data;
   output wire [RP_WORD_W-1:0] check_rp;
 
@@ -62,6 +68,7 @@ module ekt_rprime_stage (
   reg [ RD_LAT-1:0] read_first_pipe;
   reg [ RD_LAT-1:0] read_last_pipe;
   reg [ PASS_W-1:0] read_pass_pipe    [0:RD_LAT-1];
+  reg [ COMP_W-1:0] read_comp_pipe    [0:RD_LAT-1];
   reg [ LANE_W-1:0] read_tile_row_pipe[0:RD_LAT-1];
   reg [ TILE_W-1:0] read_word_pipe    [0:RD_LAT-1];
   reg [SHORT_W-1:0] read_short_pipe   [0:RD_LAT-1];
@@ -79,11 +86,13 @@ module ekt_rprime_stage (
     read_first_pipe       <= {read_first_pipe[RD_LAT-2:0], read_first};
     read_last_pipe        <= {read_last_pipe[RD_LAT-2:0], read_last};
     read_pass_pipe[0]     <= read_pass;
+    read_comp_pipe[0]     <= read_comp;
     read_tile_row_pipe[0] <= read_tile_row;
     read_word_pipe[0]     <= read_word;
     read_short_pipe[0]    <= read_short;
     for (stage = 1; stage < RD_LAT; stage = stage + 1) begin
       read_pass_pipe[stage]     <= read_pass_pipe[stage-1];
+      read_comp_pipe[stage]     <= read_comp_pipe[stage-1];
       read_tile_row_pipe[stage] <= read_tile_row_pipe[stage-1];
       read_word_pipe[stage]     <= read_word_pipe[stage-1];
       read_short_pipe[stage]    <= read_short_pipe[stage-1];
@@ -104,6 +113,7 @@ module ekt_rprime_stage (
   reg  [ TILE_W-1:0] fetch_word_reg;
   reg  [SHORT_W-1:0] fetch_short_reg;
   reg  [   MPAR-1:0] fetch_mask_reg;
+  reg  [ COMP_W-1:0] fetch_comp_reg;
   reg  [ WORD_W-1:0] fetch_data_reg;
   reg  [  ROW_W-1:0] fetch_row_reg;
 
@@ -142,6 +152,7 @@ module ekt_rprime_stage (
       fetch_word_reg  <= data_word;
       fetch_short_reg <= read_short_pipe[RD_LAT-1];
       fetch_mask_reg  <= data_mask;
+      fetch_comp_reg  <= read_comp_pipe[RD_LAT-1];
       fetch_data_reg  <= lane_word;
       fetch_row_reg   <= tile_row;
     end
@@ -154,6 +165,7 @@ module ekt_rprime_stage (
   reg                  check_first_reg;
   reg                  check_last_reg;
   reg  [     MPAR-1:0] check_mask_reg;
+  reg  [   COMP_W-1:0] check_comp_reg;
   reg  [   WORD_W-1:0] check_data_reg;
   reg  [RP_WORD_W-1:0] check_rp_reg;
 
@@ -200,6 +212,7 @@ module ekt_rprime_stage (
       check_first_reg <= fetch_first_reg;
       check_last_reg  <= fetch_last_reg;
       check_mask_reg  <= fetch_mask_reg;
+      check_comp_reg  <= fetch_comp_reg;
       check_data_reg  <= fetch_data_reg;
       check_rp_reg    <= rp_word;
     end
@@ -209,6 +222,7 @@ module ekt_rprime_stage (
   assign check_first = check_first_reg;
   assign check_last  = check_last_reg;
   assign check_mask  = check_mask_reg;
+  assign check_comp  = check_comp_reg;
   assign check_data  = check_data_reg;
   assign check_rp    = check_rp_reg;
 

@@ -11,6 +11,7 @@ module tb_rprime_stage;
 
   localparam integer SHORT_W = `EKT_SHORT_W;
   localparam integer PASS_W = `EKT_PASS_W;
+  localparam integer COMP_W = `EKT_COMP_W;
   localparam integer LANE_W = $clog2(MPAR);
   localparam integer RD_LAT = `EKT_RAM_RD_LAT;
   localparam integer SAMPLES = MPAR * MPAR;
@@ -26,6 +27,7 @@ module tb_rprime_stage;
   reg                  read_last;
   reg  [   TILE_W-1:0] read_word;
   reg  [   PASS_W-1:0] read_pass;
+  reg  [   COMP_W-1:0] read_comp;
   reg  [   LANE_W-1:0] read_tile_row;
   reg  [  SHORT_W-1:0] read_short;
   reg  [   WORD_W-1:0] rd_data;
@@ -34,6 +36,7 @@ module tb_rprime_stage;
   wire                 check_first;
   wire                 check_last;
   wire [     MPAR-1:0] check_mask;
+  wire [   COMP_W-1:0] check_comp;
   wire [   WORD_W-1:0] check_data;
   wire [RP_WORD_W-1:0] check_rp;
 
@@ -48,6 +51,7 @@ module tb_rprime_stage;
       .read_last    (read_last),
       .read_word    (read_word),
       .read_pass    (read_pass),
+      .read_comp    (read_comp),
       .read_tile_row(read_tile_row),
       .read_short   (read_short),
       .rd_data      (rd_data),
@@ -55,6 +59,7 @@ module tb_rprime_stage;
       .check_first  (check_first),
       .check_last   (check_last),
       .check_mask   (check_mask),
+      .check_comp   (check_comp),
       .check_data   (check_data),
       .check_rp     (check_rp)
   );
@@ -73,6 +78,8 @@ module tb_rprime_stage;
   reg     [   WORD_W-1:0] exp_data        [0:HISTORY-1];
   reg     [RP_WORD_W-1:0] exp_rp          [0:HISTORY-1];
   reg     [     MPAR-1:0] exp_mask        [0:HISTORY-1];
+  reg     [   COMP_W-1:0] req_comp        [0:HISTORY-1];
+  reg     [   COMP_W-1:0] exp_comp        [0:HISTORY-1];
 
   integer                 start_seed;
   integer                 seed;
@@ -177,6 +184,7 @@ module tb_rprime_stage;
         if (check_last !== exp_last[slot]) fail("check_last", exp_last[slot], check_last);
         if (check_data !== exp_data[slot]) fail("check_data", exp_data[slot], check_data);
         if (check_mask !== exp_mask[slot]) fail("check_mask", exp_mask[slot], check_mask);
+        if (check_comp !== exp_comp[slot]) fail("check_comp", exp_comp[slot], check_comp);
         if (^check_rp === 1'bx) fail("check_rp X or Z", 0, check_rp);
         if (masked(check_rp, exp_mask[slot]) !== masked(exp_rp[slot], exp_mask[slot]))
           fail("check_rp", masked(exp_rp[slot], exp_mask[slot]), masked(check_rp, exp_mask[slot]));
@@ -240,6 +248,7 @@ module tb_rprime_stage;
       read_last = $random(seed);
       read_word = $random(seed);
       read_pass = $unsigned($random(seed)) % 3;
+      read_comp = $unsigned($random(seed)) % 5;
       read_tile_row = $random(seed);
       read_short = ($unsigned($random(seed)) % 4 == 0) ? {SHORT_W{1'b0}} : $random(seed);
       req_valid[slot] = rd_en && rst_n;
@@ -247,6 +256,7 @@ module tb_rprime_stage;
       req_last[slot] = read_last;
       req_word[slot] = read_word;
       req_pass[slot] = read_pass;
+      req_comp[slot] = read_comp;
       req_tile_row[slot] = read_tile_row;
       req_short[slot] = read_short;
 
@@ -260,6 +270,7 @@ module tb_rprime_stage;
       exp_data[slot] = lane_order(rd_data, req_pass[index]);
       exp_rp[slot] = model_rp(rd_data, req_pass[index], req_tile_row[index], req_word[index],
                               req_short[index]);
+      exp_comp[slot] = req_comp[index];
       exp_mask[slot] = (req_pass[index] == `EKT_PASS_Z) ?
           {{(MPAR - 1) {1'b0}}, 1'b1} << (req_word[index] % MPAR) : {MPAR{1'b1}};
       if (req_valid[index]) begin
