@@ -500,20 +500,46 @@ Iteration control
 -----------------
 
 Iteration control is one unit per engine. It makes the skip decision for
-each word of a band, collects the codeword and changed flags of each
-half-iteration per context, decides after each half-iteration's last
-write-back whether the frame continues or stops (the algorithm's stopping
-rule), and writes the half-iterations used and the failure flag into the
-descriptor. It counts skipped row and column decodes.
+each word of a band, collects the codeword and changed flags of each pass
+per context, decides after each pass's last write-back whether the frame
+continues or stops (the algorithm's stopping rule), and writes the passes
+used and the failure flag into the descriptor. It counts skipped words of
+row passes and 3D X passes together, of column and Y passes together, and
+of Z passes on their own (``skip_z_inc``).
+
+The word checks take the samples of the check stream with their valid mask
+and the component of the band on the stream (``check_band_comp``). That is
+not the band being decided (``check_comp``), because a band's first words
+arrive two cycles before the previous band's skip decision. A band of TILES
+words has its word-check result WCHK_LAT cycles after its last word, which
+is the time the ring's receive, emit and merge offsets were built for. A
+shorter band (an X or Y band has 32/m words) has its result earlier, so we
+hold it and release the skip decision at the same time after the band's
+first word as for a band of TILES words. A shift register of the first-word
+strobe, TILES + 2 bits long, gives that time. The held result cannot be
+overwritten before its release, because the next band's result comes at
+least BAND_CYCLES + 3 cycles after the first word.
 
 The skip value magnitude is min(VMAX, (A x beta[h] + 64) >> 7), formed from
 the A that the check stage reads by the band's context. It is registered a
 cycle after the skip mask, to keep the 8 by Q+1 bit multiply out of the word
 check path, and goes into the band's record with the lane steering. For a
 band of an adaptive frame iteration control also reports the band's beta
-positions from skipped words, 128 - s for each skipped word that is not
-wholly shortened, two cycles after the mask and tagged with the band's
-context and sequence number.
+positions from skipped words, n - s for each skipped word that is not
+wholly shortened (n = 128, 32 or 16 by the band's component), two cycles
+after the mask and tagged with the band's context and sequence number.
+
+Each context keeps the codeword and changed flags of its last three passes.
+The sequencer tells iteration control which contexts hold a 3D frame
+(``ctx_cube``), which stays valid for every flag of a pass because a context
+takes its next frame only after the stop. A square frame has converged
+after pass h (h of 2 or more) when passes h-1 and h decoded to codewords
+with no D bit changed, and stops at pass 2L. A 3D frame needs passes h-2,
+h-1 and h (h of 3 or more), and stops at pass 3L. At the limit a 3D frame's
+failure flag is clear only when passes h-2, h-1 and h decoded to codewords
+and passes h-1 and h changed no D bit. Checking only the last two passes
+would pass a frame whose last Y pass moved a Y-by-Z grid of bits and left
+X lines with odd parity.
 
 Adaptive coefficient
 --------------------
@@ -878,6 +904,35 @@ leaves (proved, egress_drain and frame_order), and its own TLAST beat leaves
 G cycles later at most. With N older frames not yet sent when its TLAST beat
 is accepted, at most 3 x NENG, this adds at most N(G + 1), with L taken as
 the largest limit among those frames.
+
+3D frames and mixed engines
+  A 3D pass has 512/m X or Y bands or 1,024/m Z bands, and its last band is
+  written back D' = D - T + span + 1 cycles after it starts, where span is
+  its last read count (32/m - 1 for X and Y, 15 for Z). The wait of a ready
+  context is set by the other context's longest pass, W = (T' + 1) B - 1,
+  with T' = T while the other context holds square frames and T' = 1,024/m
+  once it holds a 3D frame. Each pass then lasts at most its wait, its own
+  bands less one times B, its D' and 3 cycles. At m = 8 the waits are 271
+  and 2,063 cycles, and the passes last as follows.
+
+  ==============================  =====================  ===================
+  pass                            other context square   other context 3D
+  ==============================  =====================  ===================
+  square (16 bands, D' = 91)      605                    2,397
+  X or Y (64 bands, D' = 79)      1,361                  3,153
+  Z (128 bands, D' = 91)          2,397                  4,189
+  ==============================  =====================  ===================
+
+  A square frame beside a 3D frame is therefore DECODING for at most
+  2L x 2,397 + 1 cycles, 19,177 at L = 4, against 4,841 in an engine that
+  holds only square frames. A 3D frame's iteration takes at most 5,119
+  cycles beside square frames and 10,495 beside a 3D frame (41,981 at
+  L = 4). A READY slot waits at most the longest frame that a context can
+  still run, which in an engine that holds a 3D frame during the wait is
+  5 x 10,495 + 2 = 52,477 cycles at m = 8. The square figures of the table
+  above hold only for engines with square frames alone. The exit_bound
+  proof, ``a_wait_bound``, ``a_frame_time`` and ``a_exit_bound`` take each
+  pass's wait from the code of the frame the other context held meanwhile.
 
 CSR
 ---
