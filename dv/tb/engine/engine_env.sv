@@ -6,6 +6,9 @@ class engine_band;
   int h;
   int band;
   int words[$];
+  // Emit words of the band, and for a Z band the one valid sample of each
+  int span;
+  bit z_band;
 endclass
 
 class engine_env #(
@@ -42,6 +45,7 @@ class engine_env #(
   int seq_next;
   int exp_skip_rows;
   int exp_skip_cols;
+  int exp_skip_z;
 
   // Monitor state
   int cycle;
@@ -58,8 +62,10 @@ class engine_env #(
   int max_decoding;
   int skip_rows;
   int skip_cols;
+  int skip_z;
   bit gates_seen;
   int choices;
+  int mixed_seen;
   int takes[$];
   bit out_of_reset;
 
@@ -90,8 +96,10 @@ class engine_env #(
     seq_next = $urandom_range(255);
     exp_skip_rows = 0;
     exp_skip_cols = 0;
+    exp_skip_z = 0;
     stall_limit = 40 * (NWORDS + 400);
     choices = 0;
+    mixed_seen = 0;
     adaptive_stop = -100;
     for (int s = 0; s < NSLOT; s++) begin
       reads[s] = new[NWORDS];
@@ -151,15 +159,30 @@ class engine_env #(
     $fatal(1, "%s", message);
   endfunction
 
+  // Array position of sample (r, c) of a tile word. The cube sits as 512
+  // rows (32 z + y) by 32 columns in the same tile words.
+  function void word_position(engine_frame f, int addr, int r, int c, output int row, output int col);
+    if (f.prof.cube()) begin
+      int flat = 32 * (MPAR * (addr / TILES3) + r) + MPAR * (addr % TILES3) + c;
+      row = flat / 128;
+      col = flat % 128;
+    end else begin
+      row = MPAR * (addr / TILES) + r;
+      col = MPAR * (addr % TILES) + c;
+    end
+  endfunction
+
   // Tile word of a loaded frame: R, V = 0, D = sign(R)
   function logic [WORD_W-1:0] build_word(engine_frame f, int addr);
     logic [WORD_W-1:0] word = '0;
-    int tile_row = addr / TILES;
-    int tile_col = addr % TILES;
     for (int r = 0; r < MPAR; r++)
       for (int c = 0; c < MPAR; c++) begin
-        int value = f.r[MPAR*tile_row+r][MPAR*tile_col+c];
+        int row;
+        int col;
+        int value;
         logic [SAMPLE_W-1:0] sample = '0;
+        word_position(f, addr, r, c, row, col);
+        value = f.r[row][col];
         sample[SMP_R_LSB+:R_W] = value[R_W-1:0];
         sample[SMP_D_BIT] = value < 0;
         word[(r*MPAR+c)*SAMPLE_W+:SAMPLE_W] = sample;
@@ -169,16 +192,19 @@ class engine_env #(
 
   // Final R, V and D of one word against the model
   function void check_word(engine_frame f, int addr, logic [WORD_W-1:0] word);
-    int tile_row = addr / TILES;
-    int tile_col = addr % TILES;
     for (int r = 0; r < MPAR; r++)
       for (int c = 0; c < MPAR; c++) begin
-        int row = MPAR * tile_row + r;
-        int col = MPAR * tile_col + c;
-        logic [SAMPLE_W-1:0] sample = word[(r*MPAR+c)*SAMPLE_W+:SAMPLE_W];
-        int got_r = to_signed(int'(sample[SMP_R_LSB+:R_W]), R_W);
-        int got_v = to_signed(int'(sample[SMP_V_LSB+:V_W]), V_W);
-        int got_d = int'(sample[SMP_D_BIT]);
+        int row;
+        int col;
+        logic [SAMPLE_W-1:0] sample;
+        int got_r;
+        int got_v;
+        int got_d;
+        word_position(f, addr, r, c, row, col);
+        sample = word[(r*MPAR+c)*SAMPLE_W+:SAMPLE_W];
+        got_r = to_signed(int'(sample[SMP_R_LSB+:R_W]), R_W);
+        got_v = to_signed(int'(sample[SMP_V_LSB+:V_W]), V_W);
+        got_d = int'(sample[SMP_D_BIT]);
         if (got_r != f.r[row][col] || got_v != f.exp_v[row][col] || got_d != int'(f.exp_d[row][col]))
           fail($sformatf(
                "%s, word %0d, row %0d col %0d: expected R %0d V %0d D %0d, got R %0d V %0d D %0d",
@@ -406,6 +432,7 @@ class engine_env #(
       slot_frame[f.slot] = null;
       exp_skip_rows += f.exp_skip_rows;
       exp_skip_cols += f.exp_skip_cols;
+      exp_skip_z += f.exp_skip_z;
       frames_done++;
       $display("[%0d] frame seq %0d (%s) slot %0d: half %0d fail %0d, matches the model", cycle,
                f.seq, f.kind, f.slot, f.exp_half, f.exp_fail);
@@ -429,6 +456,7 @@ class engine_env #(
     last_change = cycle;
     skip_rows = 0;
     skip_cols = 0;
+    skip_z = 0;
     out_of_reset = 0;
     for (int s = 0; s < NSLOT; s++) read_count[s] = 0;
     band_queue.delete();
@@ -566,6 +594,16 @@ class engine_env #(
     // Contexts, busy and clock gates
     if (decoding > 2) fail($sformatf("%0d slots DECODING, the engine has two contexts", decoding));
     if (decoding > max_decoding) max_decoding = decoding;
+    begin
+      int cubes = 0;
+      int squares = 0;
+      for (int s = 0; s < NSLOT; s++)
+        if (state[s] == `EKT_SLOT_DECODING && slot_frame[s] != null) begin
+          if (slot_frame[s].prof.cube()) cubes++;
+          else squares++;
+        end
+      if (cubes != 0 && squares != 0) mixed_seen++;
+    end
     idle_cycles = (held == 0) ? idle_cycles + 1 : 0;
     if (idle_cycles > IDLE_LIMIT && (vif.busy !== 1'b0 || vif.lane_gate_en !== '0))
       fail($sformatf("engine holds no frame for %0d cycles but busy %b lane_gate_en %b", idle_cycles,
@@ -577,6 +615,7 @@ class engine_env #(
     if (vif.lane_gate_en != '0) gates_seen = 1;
     skip_rows += vif.skip_row_inc;
     skip_cols += vif.skip_col_inc;
+    skip_z += vif.skip_z_inc;
 
     if (cycle - last_change > stall_limit)
       fail($sformatf("no slot changed state for %0d cycles", stall_limit));
@@ -604,15 +643,54 @@ class engine_env #(
   function void note_band_read(int slot);
     int n = read_count[slot]++;
     engine_band b;
+    engine_frame f = slot_frame[slot];
+    if (f == null) fail($sformatf("engine reads slot %0d, which holds no frame", slot));
+    if (f.prof.cube()) begin
+      note_cube_read(f, n);
+      return;
+    end
     if (n % TILES != 0) return;
     b = new();
-    b.f = slot_frame[slot];
+    b.f = f;
     b.h = n / NWORDS + 1;
     b.band = (n % NWORDS) / TILES;
-    if (b.f == null) fail($sformatf("engine reads slot %0d, which holds no frame", slot));
+    b.span = TILES;
+    b.z_band = 0;
     if (b.h <= b.f.exp_half)
       for (int i = 0; i < MPAR; i++)
         if (!b.f.word_skipped[b.h][b.band*MPAR+i]) b.words.push_back(b.band * MPAR + i);
+    band_queue.push_back(b);
+  endfunction
+
+  // An iteration of a cube frame reads every word in its X and Y passes and
+  // m times in its Z pass. The model's word index is 32 z + y (X), 32 z + x
+  // (Y) or 32 y + x (Z).
+  function void note_cube_read(engine_frame f, int n);
+    int iteration = n / (NWORDS * (MPAR + 2));
+    int offset = n % (NWORDS * (MPAR + 2));
+    int pass = (offset < NWORDS) ? 0 : (offset < 2 * NWORDS) ? 1 : 2;
+    int span = (pass == 2) ? `EKT_NZ : TILES3;
+    engine_band b;
+    offset -= (pass == 2) ? 2 * NWORDS : pass * NWORDS;
+    if (offset % span != 0) return;
+    b = new();
+    b.f = f;
+    b.h = 3 * iteration + pass + 1;
+    b.band = offset / span;
+    b.span = span;
+    b.z_band = pass == 2;
+    if (b.h <= f.exp_half)
+      for (int i = 0; i < MPAR; i++) begin
+        int index;
+        if (pass == 2) begin
+          int x = MPAR * (b.band % TILES3) + i;
+          int y = MPAR * ((b.band / TILES3) % TILES3) + b.band / (TILES3 * TILES3);
+          index = 32 * y + x;
+        end else begin
+          index = 32 * (b.band / TILES3) + MPAR * (b.band % TILES3) + i;
+        end
+        if (!f.word_skipped[b.h][index]) b.words.push_back(index);
+      end
     band_queue.push_back(b);
   endfunction
 
@@ -640,18 +718,22 @@ class engine_env #(
     if (vif.lane_out_valid !== used)
       fail($sformatf("%s half %0d band %0d word %0d: lanes %b valid, expected %b", band_out.f.describe(), band_out.h,
                      band_out.band, band_word, vif.lane_out_valid, used));
+    // A Z band's word z carries its one valid sample at z mod m
     foreach (band_out.words[lane])
       for (int k = 0; k < MPAR; k++) begin
-        int position = band_word * MPAR + k;
-        int expected = band_out.f.word_w[band_out.h*128+band_out.words[lane]][position];
-        int got = to_signed(int'(vif.lane_out_w[(lane*MPAR+k)*W_W+:W_W]), W_W);
+        int position = band_out.z_band ? band_word : band_word * MPAR + k;
+        int expected;
+        int got;
+        if (band_out.z_band && k != band_word % MPAR) continue;
+        expected = band_out.f.word_w[band_out.h*1024+band_out.words[lane]][position];
+        got = to_signed(int'(vif.lane_out_w[(lane*MPAR+k)*W_W+:W_W]), W_W);
         if (got != expected)
-          fail($sformatf("%s half %0d %s %0d position %0d on lane %0d: expected W %0d, got %0d",
-                         band_out.f.describe(), band_out.h, (band_out.h % 2) ? "row" : "column",
-                         band_out.words[lane], position, lane, expected, got));
+          fail($sformatf("%s pass %0d word %0d position %0d on lane %0d: expected W %0d, got %0d",
+                         band_out.f.describe(), band_out.h, band_out.words[lane], position, lane,
+                         expected, got));
       end
     w_words += band_out.words.size();
-    if (++band_word == TILES) begin
+    if (++band_word == band_out.span) begin
       band_out = null;
       w_bands++;
     end
@@ -671,11 +753,15 @@ class engine_env #(
     end
   endfunction
 
+  // A Z pass reads and writes every word once for each tile row
   function void check_write_counts(int slot);
+    int expected = done_half[slot];
+    if (slot_frame[slot] != null && slot_frame[slot].prof.cube())
+      expected += (MPAR - 1) * (done_half[slot] / 3);
     for (int a = 0; a < NWORDS; a++)
-      if (reads[slot][a] != done_half[slot] || writes[slot][a] != done_half[slot])
-        fail($sformatf("slot %0d word %0d read %0d and written %0d times in %0d half-iterations",
-                       slot, a, reads[slot][a], writes[slot][a], done_half[slot]));
+      if (reads[slot][a] != expected || writes[slot][a] != expected)
+        fail($sformatf("slot %0d word %0d read %0d and written %0d times in %0d passes, expected %0d",
+                       slot, a, reads[slot][a], writes[slot][a], done_half[slot], expected));
   endfunction
 
   task monitor_run();
@@ -731,6 +817,18 @@ class engine_env #(
     p.code = $urandom_range(2);
     p.s_rows = $urandom_range(48);
     p.s_cols = $urandom_range(48);
+    return p;
+  endfunction
+
+  // A 3D profile with shortening of 0 to 12 on either side, maximum
+  // shortening now and then, and one to three iterations (one or two at m = 2)
+  function engine_profile cube_profile(int idx, int q);
+    engine_profile p = new(idx, q);
+    int short_choice[5] = '{0, 1, 5, 12, 12};
+    p.code = `EKT_CODE_3D;
+    p.s_rows = ($urandom_range(1) == 0) ? short_choice[$urandom_range(4)] : $urandom_range(`EKT_SMAX3);
+    p.s_cols = ($urandom_range(1) == 0) ? short_choice[$urandom_range(4)] : $urandom_range(`EKT_SMAX3);
+    p.limit = $urandom_range((MPAR == 2) ? 2 : 3, 1);
     return p;
   endfunction
 
@@ -986,19 +1084,83 @@ class engine_env #(
           add(profile, rough[$urandom_range(3)]);
         end
       end
+      "eng_cube": begin
+        // 3D frames, clean and noisy, shortened, early termination on
+        string kinds[6] = '{"clean", "light", "medium", "one_flip", "heavy", "random"};
+        long_drains = 1;
+        for (int i = 0; i < 4; i++) begin
+          p[i] = cube_profile(i, Q);
+          p[i].threshold = (i == 3) ? VMAX : $urandom_range(8, 2);
+        end
+        p[0].s_rows = 0;
+        p[0].s_cols = 0;
+        p[1].s_rows = `EKT_SMAX3;
+        p[1].s_cols = `EKT_SMAX3;
+        for (int n = 0; n < ((MPAR == 2) ? 4 : 10); n++) add(p[n%4], kinds[n%6]);
+      end
+      "eng_cube_et_off": begin
+        // Early termination off runs every frame to 3L passes, L = 1 and 5
+        p[1] = cube_profile(1, Q);
+        p[1].early_term = 0;
+        p[1].limit = 1;
+        p[2] = cube_profile(2, Q);
+        p[2].early_term = 0;
+        p[2].limit = (MPAR == 2) ? 2 : `EKT_LIMIT3_MAX;
+        p[3] = cube_profile(3, Q);
+        p[3].limit = `EKT_LIMIT3_MAX;
+        for (int n = 0; n < ((MPAR == 2) ? 3 : 6); n++) add(p[n%3+1], noisy[$urandom_range(3)]);
+      end
+      "eng_cube_adapt": begin
+        for (int i = 0; i < 3; i++) begin
+          p[i] = cube_profile(i, Q);
+          adaptive(p[i]);
+        end
+        p[1].early_term = 0;
+        p[2].alpha[3] = 0;
+        for (int n = 0; n < ((MPAR == 2) ? 3 : 6); n++) add(p[n%3], rough[n%4]);
+      end
+      "eng_mixed": begin
+        // Square and 3D frames in turn, so that the two contexts hold one of each
+        burst_start = 1;
+        long_drains = 1;
+        p[1] = random_profile(1, Q);
+        p[1].limit = $urandom_range(4, 2);
+        p[2] = cube_profile(2, Q);
+        p[3] = random_profile(3, Q);
+        p[3].early_term = 0;
+        p[3].limit = 2;
+        p[4] = cube_profile(4, Q);
+        p[4].early_term = 0;
+        p[4].limit = 1;
+        adaptive(p[4]);
+        for (int n = 0; n < ((MPAR == 2) ? 4 : 8); n++) add(p[(n%2) ? ((n%4 == 1) ? 2 : 4) : ((n%4 == 0) ? 1 : 3)], noisy[$urandom_range(3)]);
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
     // Early termination off always runs the limit
     foreach (load_queue[i])
-      if (!load_queue[i].prof.early_term && load_queue[i].exp_half != 2 * load_queue[i].prof.limit)
+      if (!load_queue[i].prof.early_term && load_queue[i].exp_half != load_queue[i].prof.passes())
         $fatal(1, "seed %0d: model gives half %0d with early termination off for %s", seed,
                load_queue[i].exp_half, load_queue[i].describe());
+
+    // A cube frame's passes last up to 1,024/m bands, and a frame beside one
+    // waits for them
+    foreach (load_queue[i])
+      if (load_queue[i].prof.cube())
+        stall_limit = max_int(stall_limit, 4 * (load_queue[i].exp_half + 2) * (BANDS_Z * BAND_CYCLES + 400));
+  endfunction
+
+  function int max_int(int a, int b);
+    return (a > b) ? a : b;
   endfunction
 
   function int cycle_budget();
     int budget = 4 * NWORDS + 2000;
-    foreach (load_queue[i]) budget += 3 * NWORDS + (load_queue[i].exp_half + 2) * (NWORDS + 400);
+    foreach (load_queue[i])
+      if (load_queue[i].prof.cube())
+        budget += 3 * NWORDS + (load_queue[i].exp_half + 2) * 2 * (BANDS_Z * BAND_CYCLES + 400);
+      else budget += 3 * NWORDS + (load_queue[i].exp_half + 2) * (NWORDS + 400);
     return 2 * budget;
   endfunction
 
@@ -1033,11 +1195,12 @@ class engine_env #(
 
     // Idle engine and skip counts
     repeat (IDLE_LIMIT + 8) @(negedge vif.clk);
-    if (skip_rows != exp_skip_rows || skip_cols != exp_skip_cols)
-      fail($sformatf("skipped words: expected rows %0d columns %0d, got rows %0d columns %0d",
-                     exp_skip_rows, exp_skip_cols, skip_rows, skip_cols));
-    if (name == "eng_two_contexts" && max_decoding < 2)
+    if (skip_rows != exp_skip_rows || skip_cols != exp_skip_cols || skip_z != exp_skip_z)
+      fail($sformatf("skipped words: expected rows %0d columns %0d Z %0d, got rows %0d columns %0d Z %0d",
+                     exp_skip_rows, exp_skip_cols, exp_skip_z, skip_rows, skip_cols, skip_z));
+    if ((name == "eng_two_contexts" || name == "eng_mixed") && max_decoding < 2)
       fail("the two contexts were never active together");
+    if (name == "eng_mixed" && mixed_seen == 0) fail("a square and a 3D frame never decoded together");
     if (!gates_seen) fail("no lane clock gate ever opened");
     foreach (band_queue[i])
       if (band_queue[i].words.size() != 0)
@@ -1054,8 +1217,9 @@ class engine_env #(
     $display("W checked on %0d bands, %0d lane words", w_bands, w_words);
     $display("A checked on %0d updates, %0d adapted away from the table, %0d clamped, %0d zero estimates, %0d table takes after an adaptive stop",
              coef_updates, coef_adapted, coef_clamped, zero_estimates, stop_then_table);
-    $display("%0d frames, %0d cycles, skipped rows %0d columns %0d, %0d takes with a choice of slot",
-             frames_done, cycle, skip_rows, skip_cols, choices);
+    $display("%0d frames, %0d cycles, skipped rows %0d columns %0d Z %0d, %0d takes with a choice of slot",
+             frames_done, cycle, skip_rows, skip_cols, skip_z, choices);
+    if (mixed_seen != 0) $display("%0d cycles with a square and a 3D frame decoding together", mixed_seen);
     $display("TEST PASSED");
     $finish;
   endtask

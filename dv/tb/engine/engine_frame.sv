@@ -42,6 +42,15 @@ class engine_profile;
     return (1 << (q - 1)) - 1;
   endfunction
 
+  // The 3D code, whose passes run X, Y, Z in turn
+  function bit cube();
+    return code == `EKT_CODE_3D;
+  endfunction
+
+  function int passes();
+    return (cube() ? 3 : 2) * limit;
+  endfunction
+
   function int info_size();
     case (code)
       0: return 106;
@@ -71,7 +80,7 @@ class engine_profile;
   endfunction
 
   function string describe();
-    return $sformatf("profile %0d (code %0d, s_r %0d, s_c %0d, L %0d, ET %0d, thr %0d, ADAPT %0d)", idx,
+    return $sformatf("profile %0d (code %0d, s_r/s_y %0d, s_c/s_x %0d, L %0d, ET %0d, thr %0d, ADAPT %0d)", idx,
                      code, s_rows, s_cols, limit, early_term, threshold, adapt);
   endfunction
 endclass
@@ -91,14 +100,17 @@ class engine_frame;
   int exp_fail;
   int exp_skip_rows;
   int exp_skip_cols;
+  int exp_skip_z;
   // S_R in the descriptor (the model's sum unless sr_override is set) and A
   // of every half-iteration
   int sr;
   int sr_override;
   int exp_coef[17];
   int coef_seen;
-  // Model skip decision of every word and W of every decoded word, per half-iteration
-  bit word_skipped[17][128];
+  // Model skip decision of every word and W of every decoded word, per pass.
+  // A cube frame keeps sample (x, y, z) at row 8z + y / 4, column 32 (y % 4) + x
+  // of the arrays, the model's flat index 1024 z + 32 y + x.
+  bit word_skipped[17][1024];
   shortint word_w[int][];
 
   function new(engine_profile prof, string kind);
@@ -116,7 +128,29 @@ class engine_frame;
   endfunction
 
   function bit shortened(int row, int col);
+    if (prof.cube()) return cube_x(row, col) < prof.s_cols || cube_y(row, col) < prof.s_rows;
     return row < prof.s_rows || col < prof.s_cols;
+  endfunction
+
+  // Cube coordinates of an array position and back
+  function int cube_x(int row, int col);
+    return (row * 128 + col) % 32;
+  endfunction
+
+  function int cube_y(int row, int col);
+    return ((row * 128 + col) / 32) % 32;
+  endfunction
+
+  function int cube_z(int row, int col);
+    return (row * 128 + col) / 1024;
+  endfunction
+
+  function int flat_row(int x, int y, int z);
+    return (1024 * z + 32 * y + x) / 128;
+  endfunction
+
+  function int flat_col(int x, int y, int z);
+    return (1024 * z + 32 * y + x) % 128;
   endfunction
 
   function string describe();
@@ -130,6 +164,10 @@ class engine_frame;
     int total = (128 - prof.s_rows) * width;
     int beats;
     int data;
+    if (prof.cube()) begin
+      encode_cube();
+      return;
+    end
     ekt_dpi_enc_begin(prof.code, prof.s_rows, prof.s_cols);
     for (int n = 0; n < (k - prof.s_rows) * (k - prof.s_cols); n++) ekt_dpi_enc_bit($urandom & 1);
     ekt_dpi_enc_end();
@@ -142,6 +180,26 @@ class engine_frame;
     end
   endfunction
 
+  // Cube codeword, coded bits plane by plane, row by row, x fastest
+  function void encode_cube();
+    int width = 32 - prof.s_cols;
+    int plane = (32 - prof.s_rows) * width;
+    int total = 16 * plane;
+    int data;
+    ekt_dpi_enc_begin(prof.code, prof.s_rows, prof.s_cols);
+    for (int n = 0; n < (26 - prof.s_rows) * (26 - prof.s_cols) * 11; n++) ekt_dpi_enc_bit($urandom & 1);
+    ekt_dpi_enc_end();
+    if (ekt_dpi_enc_beats() != (total + 31) / 32)
+      $fatal(1, "encoder gave %0d beats for %0d cube samples (%s)", ekt_dpi_enc_beats(), total, prof.describe());
+    for (int n = 0; n < total; n++) begin
+      int x = prof.s_cols + (n % plane) % width;
+      int y = prof.s_rows + (n % plane) / width;
+      int z = n / plane;
+      if (n % 32 == 0) data = ekt_dpi_enc_data(n / 32);
+      bits[flat_row(x, y, z)][flat_col(x, y, z)] = data[n%32];
+    end
+  endfunction
+
   function int clip(int value);
     if (value > prof.rmax()) return prof.rmax();
     if (value < -prof.rmax()) return -prof.rmax();
@@ -151,29 +209,32 @@ class engine_frame;
   // Codeword plus Gaussian noise, amplitude and sigma in R units
   function void fill_noisy(real amplitude, real sigma);
     encode();
-    for (int row = prof.s_rows; row < 128; row++)
-      for (int col = prof.s_cols; col < 128; col++)
-        r[row][col] = clip(int'((bits[row][col] ? -amplitude : amplitude) + sigma * gauss()));
+    for (int row = 0; row < 128; row++)
+      for (int col = 0; col < 128; col++)
+        if (!shortened(row, col))
+          r[row][col] = clip(int'((bits[row][col] ? -amplitude : amplitude) + sigma * gauss()));
   endfunction
 
   function void fill_random();
-    for (int row = prof.s_rows; row < 128; row++)
-      for (int col = prof.s_cols; col < 128; col++)
-        r[row][col] = $urandom_range(2 * prof.rmax()) - prof.rmax();
+    for (int row = 0; row < 128; row++)
+      for (int col = 0; col < 128; col++)
+        if (!shortened(row, col)) r[row][col] = $urandom_range(2 * prof.rmax()) - prof.rmax();
   endfunction
 
   // Strong codeword with wrong bits at random unshortened positions
   function void fill_flips(int count);
     encode();
-    for (int row = prof.s_rows; row < 128; row++)
-      for (int col = prof.s_cols; col < 128; col++)
-        r[row][col] = bits[row][col] ? -prof.rmax() : prof.rmax();
+    for (int row = 0; row < 128; row++)
+      for (int col = 0; col < 128; col++)
+        if (!shortened(row, col)) r[row][col] = bits[row][col] ? -prof.rmax() : prof.rmax();
     for (int n = 0; n < count; n++) begin
       int row;
       int col;
       int magnitude;
-      row = $urandom_range(127, prof.s_rows);
-      col = $urandom_range(127, prof.s_cols);
+      do begin
+        row = $urandom_range(127, prof.cube() ? 0 : prof.s_rows);
+        col = $urandom_range(127, prof.cube() ? 0 : prof.s_cols);
+      end while (shortened(row, col));
       magnitude = $urandom_range(prof.rmax(), 1);
       r[row][col] = bits[row][col] ? magnitude : -magnitude;
     end
@@ -239,32 +300,53 @@ class engine_frame;
   function void predict();
     prof.to_model();
     ekt_dpi_matrix_begin(q, prof.idx);
-    for (int row = prof.s_rows; row < 128; row++)
-      for (int col = prof.s_cols; col < 128; col++) ekt_dpi_matrix_r(row, col, r[row][col]);
+    for (int row = 0; row < 128; row++)
+      for (int col = 0; col < 128; col++)
+        if (!shortened(row, col)) begin
+          if (prof.cube()) ekt_dpi_cube_r(cube_x(row, col), cube_y(row, col), cube_z(row, col), r[row][col]);
+          else ekt_dpi_matrix_r(row, col, r[row][col]);
+        end
     if (sr_override >= 0) ekt_dpi_matrix_sr(sr_override);
     ekt_dpi_matrix_decode();
     sr = ekt_dpi_frame_sr();
     for (int row = 0; row < 128; row++)
       for (int col = 0; col < 128; col++) begin
-        exp_d[row][col] = ekt_dpi_matrix_d(row, col) != 0;
-        exp_v[row][col] = ekt_dpi_matrix_v(row, col);
+        if (prof.cube()) begin
+          exp_d[row][col] = ekt_dpi_cube_d(cube_x(row, col), cube_y(row, col), cube_z(row, col)) != 0;
+          exp_v[row][col] = ekt_dpi_cube_v(cube_x(row, col), cube_y(row, col), cube_z(row, col));
+        end else begin
+          exp_d[row][col] = ekt_dpi_matrix_d(row, col) != 0;
+          exp_v[row][col] = ekt_dpi_matrix_v(row, col);
+        end
       end
     exp_half = ekt_dpi_frame_half();
     exp_fail = ekt_dpi_frame_failure();
     for (int h = 1; h <= exp_half; h++) exp_coef[h] = ekt_dpi_frame_coef(h);
     exp_skip_rows = 0;
     exp_skip_cols = 0;
+    exp_skip_z = 0;
     for (int h = 1; h <= exp_half; h++)
-      if (h % 2 == 1) exp_skip_rows += ekt_dpi_frame_skipped(h);
+      if (prof.cube() && h % 3 == 0) exp_skip_z += ekt_dpi_frame_skipped(h);
+      else if (h % (prof.cube() ? 3 : 2) == 1) exp_skip_rows += ekt_dpi_frame_skipped(h);
       else exp_skip_cols += ekt_dpi_frame_skipped(h);
     for (int h = 1; h <= exp_half; h++)
-      for (int index = 0; index < 128; index++) begin
+      for (int index = 0; index < words(h); index++) begin
         word_skipped[h][index] = ekt_dpi_frame_word_skipped(h, index) != 0;
         if (!word_skipped[h][index]) begin
-          word_w[h*128+index] = new[128];
-          for (int pos = 0; pos < 128; pos++) word_w[h*128+index][pos] = shortint'(ekt_dpi_frame_word_w(h, index, pos));
+          word_w[h*1024+index] = new[length(h)];
+          for (int pos = 0; pos < length(h); pos++)
+            word_w[h*1024+index][pos] = shortint'(ekt_dpi_frame_word_w(h, index, pos));
         end
       end
+  endfunction
+
+  // Words of pass h and their length
+  function int words(int h);
+    return prof.cube() ? 1024 : 128;
+  endfunction
+
+  function int length(int h);
+    return !prof.cube() ? 128 : (h % 3 == 0) ? 16 : 32;
   endfunction
 
   // Weak samples put chosen rows and columns below the skip threshold. Each

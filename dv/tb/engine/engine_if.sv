@@ -58,6 +58,7 @@ interface engine_if #(
   logic busy;
   logic [3:0] skip_row_inc;
   logic [3:0] skip_col_inc;
+  logic [3:0] skip_z_inc;
   logic [3*MPAR-1:0] lane_gate_en;
 
   // Lane outputs inside the engine, for the W check

@@ -3,6 +3,11 @@ package engine_pkg;
   `include "ekt_defs.vh"
   `include "ekt_dpi.svh"
 
+  // Cube frames of the reference model
+  import "DPI-C" function void ekt_dpi_cube_r(input int x, input int y, input int z, input int r_value);
+  import "DPI-C" function int ekt_dpi_cube_d(input int x, input int y, input int z);
+  import "DPI-C" function int ekt_dpi_cube_v(input int x, input int y, input int z);
+
   int seed;
   string test_name;
 

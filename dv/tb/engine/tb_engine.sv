@@ -98,6 +98,7 @@ module tb_engine #(
       .busy(bus.busy),
       .skip_row_inc(bus.skip_row_inc),
       .skip_col_inc(bus.skip_col_inc),
+      .skip_z_inc(bus.skip_z_inc),
       .lane_gate_en(bus.lane_gate_en)
   );
 
