@@ -287,6 +287,7 @@ module exit_bound_prop #(
       .check_last(1'b0),
       .check_rp({MPAR * MPAR * RP_W{1'b0}}),
       .check_mask({MPAR{1'b1}}),
+      .check_band_comp(3'd0),
       .check_comp(3'd0),
       .check_thr({THR_W{1'b0}}),
       .check_pass(ROW),
