@@ -271,9 +271,10 @@ the engine. For each band, in order:
 
 1. Read. The words are read from the slot and R' is formed for each sample
    (the algorithm's step 1). Every word also enters the band-delay FIFO, a
-   1R1W RAM behind the wrapper, which holds the word until emit takes it.
-   From there the word's R, y and old D wait for write-back in a small ring
-   of registers, written once and read ``LANE_EMIT_LAT`` cycles later.
+   1R1W RAM behind the wrapper, which holds the word exactly as it was read
+   (R, V and old D) until emit takes it. From there the whole word and the
+   sign y of each sample's R' wait for write-back in a small ring of
+   registers, written once and read ``LANE_EMIT_LAT`` cycles later.
 2. Word check. There is one word check for each of the band's m words,
    part of iteration control and never clock-gated. It accumulates S1, S3,
    S5, the parity and the smallest ``|R'|`` of its word, and at the band's
@@ -288,9 +289,10 @@ the engine. For each band, in order:
    a lane that gets no word of the band keeps its gates closed.
 4. Process. Algebraic decoding takes one test pattern a cycle, 16 cycles a
    band, and select scores one candidate a cycle.
-5. Emit. Emit takes the band's R' and old D again from the band-delay FIFO,
-   m positions a cycle, each lane those of the word it received, and forms
-   W, V and D.
+5. Emit. The emit feed pops the band's words from the band-delay FIFO and
+   forms R' = sat(R + V) again, with the same forcing of shortened positions
+   as the R' stage. Each lane gets the R' and old D of the word it received,
+   m positions a cycle, and forms W, V and D.
 6. Write-back. Each word is written back to its own address at a fixed
    latency after it was read, with V and D taken from the lane it was
    steered to. The samples of a skipped word come from the skip path, which
@@ -304,24 +306,74 @@ with no flush between them. The fields wait in the band ring, a small array
 of band records written when the band starts. The receive, emit and
 write-back stages each follow the ring with a stage follower
 (``ekt_stage_follower``), which fires a fixed number of cycles after the
-band's start time, reads the band's record and walks its 128/m words. The
+band's start time, reads the band's record and walks its reads 0 to span
+(the record's ``band_span``, 128/m - 1 for a square band). The
 receive and emit followers also delay the band's steering (used lanes and
 src) by the RAM read latency, to meet the read data. Each of these registers
 loads only as the band's first word passes it, once a band, so they stay
 still while the engine is idle.
+
+In the 3D code a band record names its pass (``band_pass``: row or X,
+column or Y, Z), its component (``band_comp``: the square code, X and Y
+lines of 32, Z lines of 16), whether the frame is 3D (``band_cube``), its index, its last read count
+``band_span`` and a mask ``band_whole`` of its lines that are shortened
+throughout. The R' stage reads the pass and tile row r with every read, and
+write-back addresses its writes through ``ekt_band_addr`` with the band's own
+pass, cube, index and read count, as the sequencer does for the reads.
+
+Every sample stream inside the engine (check, receive and emit) carries a
+valid mask of m bits, common to all lanes. Square, X and Y words set every
+bit. In a Z band, read z gives lane c sample (r, c) of the word at slot
+z mod m and sets only that bit, so for m = 8 reads 0 to 7 set bits 0 to 7 and
+read 9 sets bit 1 again. The R' stage and the emit feed put the lane's
+sample in every slot of a Z cycle. Only the slot in the mask counts, and the
+other slots carry copies rather than zeros because the copies cost no logic.
+Note that the skip path's changed flag of a Z line ORs over every slot, which
+is right only because every slot holds the same sample.
+
+The band-delay FIFO holds each word exactly as it was read, in lane order for
+row and column bands and in tile order for Z bands. A Z band has to write
+back the m - 1 tile rows it did not decode, and their V cannot be rebuilt
+from R' once R + V has saturated. (With Q = 5, R = 15 and V = 31 give R' =
+31, and R' - R would store V = 16.) The emit feed therefore forms R' again
+at the FIFO's output, and the ring of held words carries whole samples with
+their y. Write-back builds every word from the held copy. A row word is line
+i at tile row i, a column word line i at tile column i, and a Z word is the
+held word with sample (r, c) replaced by line c's V and D at the read's slot,
+taken from its lane or from the skip path. The skip path works on the lines
+of the band as before, so in a Z band it sees sample (r, c) of the held word
+in every slot of line c.
+
+Holding whole words and forming R' twice adds these registers at m = 8 and
+Q = 5. The FIFO keeps its width of 2Q + 2 bits a sample.
+
+=========================================  =======  ==========================
+register                                   flops    reason
+=========================================  =======  ==========================
+held-word ring and its input register      2,304    6 more bits a sample
+(6 words of 64 samples)                             (whole sample and y)
+R' stage output R' word                    384      R' beside the word as read
+R' stage tile row of a Z read              96       Z sample pick
+band ring (8 records)                      96       pass, cube, index, span,
+                                                    component, line mask
+emit feed payload, read count, mask        42       Z pick and forcing
+spans, masks, Z flags, write-back fields   56       span walk, Z merge
+=========================================  =======  ==========================
 
 =========================  ==================================================
 module                     contents
 =========================  ==================================================
 ``ekt_engine``             band ring, steer stage, lanes and the units below
 ``ekt_sequencer``          contexts, slot take, band issue and read addresses
-``ekt_rprime_stage``       read data, transpose and R'
+``ekt_rprime_stage``       read data, transpose, Z sample pick, R' and the
+                           valid mask
 ``ekt_iteration_control``  word checks, skip rule, stopping rule, skip counts
 ``ekt_lane_steer``         lane permutation of one band's skip mask
 ``ekt_receive_feed``       receive delay and the lanes' receive inputs
-``ekt_emit_feed``          band-delay FIFO, the lanes' emit inputs, ring of
-                           held R, y and old D
-``ekt_write_back``         skip path, merge, transpose back and write
+``ekt_emit_feed``          band-delay FIFO, R' formed again, the lanes' emit
+                           inputs, ring of held words and y
+``ekt_write_back``         skip path, merge, transpose back, Z row merge and
+                           write
 ``ekt_stage_follower``     ring walk of the receive, emit and merge stages,
                            and the steering delayed with the band
 ``ekt_word_check``         S1, S3, S5, parity and smallest ``|R'|`` of one
@@ -392,6 +444,41 @@ sorted by metric. Emit handles m positions a cycle. The constant tables are
 produced by ``scripts/gen_gf_tables.py``, and each generated file says so on
 its first line.
 
+Lines of the three-dimensional code run on the same lanes. The band
+information carries the band's component, which gives the word length n
+(128, or 32 for X and Y lines and 16 for Z lines) and the field. A receive
+and an emit word come with a mask of their valid samples, all ones for square,
+X and Y bands and one bit for a Z band, whose lane gets one sample a cycle.
+The position of sample k is base + k, where the base starts at 0 and grows by
+m after every word whose mask has bit m-1 set, so a Z sample read in cycle z
+sits at position z. Receive keeps invalid samples out of the five-least
+search and writes only valid samples into the magnitude banks, which hold one
+entry per position with a write enable per sample. Emit counts the ``|W|``
+sum, the beta count and the changed flag over valid samples only, and a
+band's last emit word is the one that holds position n-1. The V, W and D of an
+invalid sample are left as they come out, because write-back takes only the
+valid one.
+
+We start every band at the time a band of 128/m words would start, counted
+from its first receive word, whatever its length. Bands of 4, 8, 16 or 128/m
+words can then follow each other every ``BAND_CYCLES`` on one schedule, and
+a short band cannot overtake the patterns of the band before it in
+algebraic. The receive stage therefore times the band start from
+``rcv_first`` and no longer reads ``rcv_last``, which the lane checker still
+checks.
+
+A line has t = 1, so algebraic takes the square code's t = 1 path with
+sigma1 = S1. At the start it looks up the S1 terms of the five positions in
+the line's own field, and S1 of the word comes zero-extended in the 7-bit
+field with S3 and S5 at zero. The one root is at n - 2 - log S1, from the
+line's log table in the stage before the result, and it is rejected when it
+falls below the shortening. Select keeps the parity bit of a line at mask
+position n-1 and looks up its magnitude there, so mask positions from n
+upwards stay clear. For example, an X line with S1 = 1 has its root at
+position 30, and with S1 = alpha^30 at position 0, which is rejected for any
+shortening above 0. The word checks use the same position rule and S1 terms,
+selected by their ``in_comp`` input.
+
 =========================  ==================================================
 module                     contents
 =========================  ==================================================
@@ -411,6 +498,10 @@ module                     contents
 ``ekt_gf_quadratic_rom``   root of u^2 + u = c, indexed by log c
 ``ekt_gf_cubic_rom``       roots of v^3 + v = c, indexed by log c
 ``ekt_gf_locator_rom``     position of an error locator
+``ekt_gf5_position_rom``   S1 term of a position of a line of 32, GF(2^5)
+``ekt_gf5_log_rom``        log table of GF(2^5) on x^5 + x^2 + 1
+``ekt_gf4_position_rom``   S1 term of a position of a line of 16, GF(2^4)
+``ekt_gf4_log_rom``        log table of GF(2^4) on x^4 + x + 1
 =========================  ==================================================
 
 The lane's timing is fixed by two constants in ``ekt_params.vh``:
@@ -460,20 +551,46 @@ Iteration control
 -----------------
 
 Iteration control is one unit per engine. It makes the skip decision for
-each word of a band, collects the codeword and changed flags of each
-half-iteration per context, decides after each half-iteration's last
-write-back whether the frame continues or stops (the algorithm's stopping
-rule), and writes the half-iterations used and the failure flag into the
-descriptor. It counts skipped row and column decodes.
+each word of a band, collects the codeword and changed flags of each pass
+per context, decides after each pass's last write-back whether the frame
+continues or stops (the algorithm's stopping rule), and writes the passes
+used and the failure flag into the descriptor. It counts skipped words of
+row passes and 3D X passes together, of column and Y passes together, and
+of Z passes on their own (``skip_z_inc``).
+
+The word checks take the samples of the check stream with their valid mask
+and the component of the band on the stream (``check_band_comp``). That is
+not the band being decided (``check_comp``), because a band's first words
+arrive two cycles before the previous band's skip decision. A band of TILES
+words has its word-check result WCHK_LAT cycles after its last word, which
+is the time the ring's receive, emit and merge offsets were built for. A
+shorter band (an X or Y band has 32/m words) has its result earlier, so we
+hold it and release the skip decision at the same time after the band's
+first word as for a band of TILES words. A shift register of the first-word
+strobe, TILES + 2 bits long, gives that time. The held result cannot be
+overwritten before its release, because the next band's result comes at
+least BAND_CYCLES + 3 cycles after the first word.
 
 The skip value magnitude is min(VMAX, (A x beta[h] + 64) >> 7), formed from
 the A that the check stage reads by the band's context. It is registered a
 cycle after the skip mask, to keep the 8 by Q+1 bit multiply out of the word
 check path, and goes into the band's record with the lane steering. For a
 band of an adaptive frame iteration control also reports the band's beta
-positions from skipped words, 128 - s for each skipped word that is not
-wholly shortened, two cycles after the mask and tagged with the band's
-context and sequence number.
+positions from skipped words, n - s for each skipped word that is not
+wholly shortened (n = 128, 32 or 16 by the band's component), two cycles
+after the mask and tagged with the band's context and sequence number.
+
+Each context keeps the codeword and changed flags of its last three passes.
+The sequencer tells iteration control which contexts hold a 3D frame
+(``ctx_cube``), which stays valid for every flag of a pass because a context
+takes its next frame only after the stop. A square frame has converged
+after pass h (h of 2 or more) when passes h-1 and h decoded to codewords
+with no D bit changed, and stops at pass 2L. A 3D frame needs passes h-2,
+h-1 and h (h of 3 or more), and stops at pass 3L. At the limit a 3D frame's
+failure flag is clear only when passes h-2, h-1 and h decoded to codewords
+and passes h-1 and h changed no D bit. Checking only the last two passes
+would pass a frame whose last Y pass moved a Y-by-Z grid of bits and left
+X lines with odd parity.
 
 Adaptive coefficient
 --------------------
@@ -838,6 +955,35 @@ leaves (proved, egress_drain and frame_order), and its own TLAST beat leaves
 G cycles later at most. With N older frames not yet sent when its TLAST beat
 is accepted, at most 3 x NENG, this adds at most N(G + 1), with L taken as
 the largest limit among those frames.
+
+3D frames and mixed engines
+  A 3D pass has 512/m X or Y bands or 1,024/m Z bands, and its last band is
+  written back D' = D - T + span + 1 cycles after it starts, where span is
+  its last read count (32/m - 1 for X and Y, 15 for Z). The wait of a ready
+  context is set by the other context's longest pass, W = (T' + 1) B - 1,
+  with T' = T while the other context holds square frames and T' = 1,024/m
+  once it holds a 3D frame. Each pass then lasts at most its wait, its own
+  bands less one times B, its D' and 3 cycles. At m = 8 the waits are 271
+  and 2,063 cycles, and the passes last as follows.
+
+  ==============================  =====================  ===================
+  pass                            other context square   other context 3D
+  ==============================  =====================  ===================
+  square (16 bands, D' = 91)      605                    2,397
+  X or Y (64 bands, D' = 79)      1,361                  3,153
+  Z (128 bands, D' = 91)          2,397                  4,189
+  ==============================  =====================  ===================
+
+  A square frame beside a 3D frame is therefore DECODING for at most
+  2L x 2,397 + 1 cycles, 19,177 at L = 4, against 4,841 in an engine that
+  holds only square frames. A 3D frame's iteration takes at most 5,119
+  cycles beside square frames and 10,495 beside a 3D frame (41,981 at
+  L = 4). A READY slot waits at most the longest frame that a context can
+  still run, which in an engine that holds a 3D frame during the wait is
+  5 x 10,495 + 2 = 52,477 cycles at m = 8. The square figures of the table
+  above hold only for engines with square frames alone. The exit_bound
+  proof, ``a_wait_bound``, ``a_frame_time`` and ``a_exit_bound`` take each
+  pass's wait from the code of the frame the other context held meanwhile.
 
 CSR
 ---
