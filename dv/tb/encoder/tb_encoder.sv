@@ -201,7 +201,7 @@ module tb_encoder #(
         cfg.ready_pct = 50;
         cfg.stall_pct = 2;
         cfg.max_stall = 60;
-        cfg.early_pct = 5;
+        cfg.early_pct = 12;
         cfg.late_pct = 5;
         cfg.change_pct = 2;
         cfg.first_change_pct = 25;
@@ -213,7 +213,7 @@ module tb_encoder #(
         cfg.gap_pct = 10;
         cfg.max_gap = 3;
         cfg.ready_pct = 80;
-        cfg.early_pct = 5;
+        cfg.early_pct = 12;
         cfg.late_pct = 5;
         cfg.change_pct = 2;
         cfg.first_change_pct = 25;
