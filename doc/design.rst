@@ -1144,7 +1144,9 @@ Three-dimensional code
   depends on registers only. Each cycle it gives the next one or two
   information rows of a plane, never a pair across a plane's end, shifted to
   their columns s_x to 25. With s_x = 12 one beat can complete three 14-bit
-  rows, and the third simply waits a cycle in the buffer.
+  rows, and the third simply waits a cycle in the buffer. The frame's first
+  extraction waits for two rows, because a frame that started in the packer
+  with a single 31-bit row (s_x = 1) would leave an idle output cycle.
 
   The X checks come from constant masks over the 26 information columns, as
   for the square rows, with GF(2^5) on x^5 + x^2 + 1. The two coded rows then
@@ -1187,19 +1189,21 @@ Three-dimensional code
   rows of 20 bits, 12.5 output beats, and the path makes it in 7 cycles of
   information pairs and 3 of Y parity pairs, and a parity plane in 10
   cycles. Back-to-back 3D frames with the output always ready leave with no
-  idle cycle inside a frame and at most one between frames
-  (``enc_cube_rate``, seed 1):
+  idle cycle inside a frame or between frames (``enc_cube_rate``, seed 1):
 
   ======  ======  ============  ===============  ==============================
   s_y     s_x     beats         worst interval   worst idle cycles before frame
   ======  ======  ============  ===============  ==============================
   0       0       512           512              0
-  0       1       496           497              1
+  0       1       496           496              0
   0       12      320           320              0
   12      0       320           320              0
-  12      1       310           311              1
+  12      1       310           310              0
   12      12      200           200              0
   ======  ======  ============  ===============  ==============================
+
+  ``enc_cube_rate_all`` runs three frames at each of the 169 shortenings and
+  finds no idle cycle either (seed 1).
 
   The Z lines take 5,120 flops, the rest of the path about 1,300. Like the
   square path, the cube path loads a data register only when its stage

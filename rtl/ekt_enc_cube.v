@@ -99,7 +99,10 @@ module ekt_enc_cube #(
   wire a_free = !a_valid_reg || b_take;
   wire has_one = busy_reg && (fill_reg >= {2'b00, width_reg});
   wire has_two = (fill_reg >= {1'b0, width2_reg}) && (y_reg != LAST_INFO_ROW);
-  wire extract = has_one && a_free;
+  // A frame's first extraction waits for two rows, so that the packer never
+  // starts a frame from a single row of 31 bits and idles a cycle.
+  wire frame_first = (plane_reg == 4'd0) && (y_reg == {1'b0, srow_reg});
+  wire extract = has_one && a_free && (has_two || !frame_first);
   wire pair_ends_plane = has_two ? (y_reg == LAST_INFO_ROW - 1'b1) : (y_reg == LAST_INFO_ROW);
   wire pair_ends_frame = pair_ends_plane && (plane_reg == LAST_INFO_PLANE);
 

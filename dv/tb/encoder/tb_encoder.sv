@@ -193,6 +193,21 @@ module tb_encoder #(
           end
         end
       end
+      // Every cube shortening, three frames each
+      "enc_cube_rate_all": begin
+        cfg.rate = 1;
+        cfg.frames = 0;
+        cfg.need_square = 0;
+        cfg.need_cube = 1;
+        for (int scol = 0; scol <= 12; scol++) begin
+          for (int srow = 0; srow <= 12; srow++) begin
+            for (int n = 0; n < 3; n++) begin
+              source.add_plan(cfg.frames % 2, 3, srow, scol, 0);
+              cfg.frames++;
+            end
+          end
+        end
+      end
       // Square and cube frames in one stream under backpressure
       "enc_mixed": begin
         cfg.frames = 200;
@@ -201,7 +216,7 @@ module tb_encoder #(
         cfg.ready_pct = 50;
         cfg.stall_pct = 2;
         cfg.max_stall = 60;
-        cfg.early_pct = 12;
+        cfg.early_pct = 20;
         cfg.late_pct = 5;
         cfg.change_pct = 2;
         cfg.first_change_pct = 25;
@@ -247,6 +262,10 @@ module tb_encoder #(
       missed++;
     end
     if (test_name == "enc_cube_rate" && scoreboard.frames_by.size() != $size(CUBE_RATE_SCOL) * $size(CUBE_RATE_SROW)) begin
+      $display("figures for %0d shortenings", scoreboard.frames_by.size());
+      missed++;
+    end
+    if (test_name == "enc_cube_rate_all" && scoreboard.frames_by.size() != 13 * 13) begin
       $display("figures for %0d shortenings", scoreboard.frames_by.size());
       missed++;
     end
