@@ -662,7 +662,7 @@ class tb_top_test_enc_cube extends tb_top_enc_test;
     commit(8'hFE);
 
     for (int i = 0; i < frames; i++) begin
-      int p = (i % 3 == 2) ? $urandom_range(7, 5) : $urandom_range(4, 1);
+      int p = (i % 3 == 2) ? $urandom_range(7, 5) : 1 + i % 4;
       tb_top_length_e length = (i % 8 == 3) ? LEN_EARLY : (i % 8 == 6) ? LEN_LATE : LEN_EXACT;
       if (i % 6 == 0) set_enc_traffic($urandom_range(30, 0), $urandom_range(8, 1), $urandom_range(100, 30), 5, 400);
       while (!env.enc.source.idle()) @(posedge env.vif.clk);
