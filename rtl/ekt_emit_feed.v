@@ -131,14 +131,14 @@ module ekt_emit_feed (
   );
 
   // Read count within the band
-  reg  [TILE_W-1:0] word_reg;
-  wire [TILE_W-1:0] in_word;
+  reg  [TILE_W-1:0] read_count_reg;
+  wire [TILE_W-1:0] in_read_count;
 
-  assign in_word = in_first ? {TILE_W{1'b0}} : word_reg;
+  assign in_read_count = in_first ? {TILE_W{1'b0}} : read_count_reg;
 
   always @(posedge clk) begin
     if (in_valid) begin
-      word_reg <= in_word + 1'b1;
+      read_count_reg <= in_read_count + 1'b1;
     end
   end
 
@@ -156,7 +156,7 @@ module ekt_emit_feed (
       wire [LINE_W-1:0] position;
       wire              shortened;
 
-      assign position  = {in_word, SAMPLE[LINE_W-TILE_W-1:0]};
+      assign position  = {in_read_count, SAMPLE[LINE_W-TILE_W-1:0]};
       assign shortened = ({1'b0, position} < {2'b00, in_short});
 
       for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_lane
@@ -221,7 +221,7 @@ module ekt_emit_feed (
     integer sample;
     reg [LANE_W-1:0] line;
     if (in_valid) begin
-      mask_reg <= in_z ? ({{(MPAR - 1) {1'b0}}, 1'b1} << in_word[LANE_W-1:0]) : {MPAR{1'b1}};
+      mask_reg <= in_z ? ({{(MPAR - 1) {1'b0}}, 1'b1} << in_read_count[LANE_W-1:0]) : {MPAR{1'b1}};
       for (lane_index = 0; lane_index < MPAR; lane_index = lane_index + 1) begin
         line = in_src[lane_index*LANE_W+:LANE_W];
         for (sample = 0; sample < MPAR; sample = sample + 1) begin

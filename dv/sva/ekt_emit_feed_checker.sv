@@ -166,7 +166,7 @@ bind ekt_emit_feed ekt_emit_feed_checker #(
     .in_tile_row    (in_tile_row),
     .in_short       (in_short),
     .in_src         (in_src),
-    .in_word        (in_word),
+    .in_word        (in_read_count),
     .band_fifo_data (band_fifo_data),
     .lane_emit_valid(lane_emit_valid),
     .lane_emit_mask (lane_emit_mask),
