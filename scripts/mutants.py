@@ -63,6 +63,7 @@ UNITS = {
     "ekt_ram_1r1w": ("frame_store", "eng_two_contexts_m8"),
     "ekt_engine": ("engine", "eng_two_contexts_m8"),
     "ekt_sequencer": ("engine", "eng_two_contexts_m8"),
+    "ekt_band_addr": ("engine", "eng_cube_m8"),
     "ekt_skip_path": ("engine", "eng_two_contexts_m8"),
     "ekt_band_delay": ("engine", "eng_two_contexts_m8"),
     "ekt_stage_follower": ("engine", "eng_two_contexts_m8"),
@@ -85,6 +86,9 @@ UNITS = {
     "ekt_encoder": ("encoder", "top_enc_random"),
     "ekt_enc_columns": ("encoder", "top_enc_random"),
     "ekt_enc_output": ("encoder", "top_enc_random"),
+    "ekt_enc_cube": ("encoder", "enc_cube"),
+    "ekt_enc_planes": ("encoder", "enc_cube"),
+    "ekt_enc_packer": ("encoder", "enc_cube"),
 }
 CONTROL_WORDS = re.compile(
     r"state|valid|ready|_en\b|enable|count|last|first|owner|slot|take|done|busy|start|"

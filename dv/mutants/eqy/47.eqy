@@ -19,8 +19,8 @@ gold-nomatch u_write_back.g_merge_short*position,u_write_back.merge_short_mask,u
 gold-nomatch u_write_back.u_skip_path.g_lane*zero,u_write_back.u_skip_path.g_lane*lane_d,u_write_back.u_skip_path.changed_word
 gold-nomatch u_write_back.u_skip_path.skip_v,u_write_back.u_skip_path.skip_d,u_write_back.u_skip_path.skip_changed
 gold-nomatch u_write_back.skip_v,u_write_back.skip_d,u_write_back.skip_changed
-gold-nomatch u_write_back.g_merge_lane*v_value,u_write_back.g_merge_lane*d_value,u_write_back.g_merge_lane*sample
-gold-nomatch u_write_back.merge_data,u_write_back.merge_data_column
+gold-nomatch u_write_back.merge_slot,u_write_back.merge_addr,u_write_back.u_band_addr.*
+gold-nomatch u_write_back.line_v,u_write_back.line_d,u_write_back.g_tile_row*,u_write_back.merge_data
 
 # The counters agree only while a band is active, so we never cut the band
 # strobes into partition inputs and a partition keeps the logic behind them.
