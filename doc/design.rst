@@ -1116,7 +1116,8 @@ Three-dimensional code
   A first beat whose profile has CODE = 3 goes to a path of its own
   (``ekt_enc_cube``), and every other frame to the square path above, which
   is unchanged. A first beat waits while the other path is inside an input
-  frame or while the order queue is full. The order queue (``ORDER_DEPTH`` =
+  frame, and is taken only when both paths and the order queue could take
+  it, so that TREADY does not depend on TUSER. The order queue (``ORDER_DEPTH`` =
   8 entries of one bit) records the kind of each accepted frame, and the
   output takes its beats from the path at the queue's head and pops it with
   the TLAST beat. The square path never holds more than 3 frames (the bound

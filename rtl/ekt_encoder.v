@@ -86,22 +86,24 @@ module ekt_encoder #(
   wire frame_ends = row_ends && (rows_left_reg == 7'd1);
 
   // Input steering
-  // A first beat goes to the path of its code once both paths are between
-  // frames and the order queue has room. Later beats go to the path that took
-  // the first.
+  // A first beat goes to the path of its code, and later beats to the path
+  // that took the first. A first beat is taken only when both paths and the
+  // order queue could take it, so TREADY does not depend on TUSER.
   wire cube_busy;
   wire cube_ready;
   wire order_full;
+  wire in_ready;
   wire cube_named = (named_code == `EKT_CODE_3D);
   wire square_idle = (in_state_reg == ST_IDLE);
-  wire to_cube = cube_busy || (square_idle && cube_named && !order_full);
-  wire to_square = !cube_busy && (!square_idle || (!cube_named && !order_full));
+  wire first_open = !order_full && in_ready && cube_ready;
+  wire to_cube = cube_busy || (square_idle && cube_named && first_open);
+  wire to_square = !cube_busy && (!square_idle || (!cube_named && first_open));
   wire square_valid = s_enc_axis_tvalid && to_square;
   wire cube_valid = s_enc_axis_tvalid && to_cube;
   wire cube_first = cube_valid && cube_ready && !cube_busy;
 
   wire takes_beat = (in_state_reg == ST_IDLE) || (in_state_reg == ST_DATA);
-  wire in_ready = rst_n && ((in_state_reg == ST_DROP) || (takes_beat && advance));
+  assign in_ready = rst_n && ((in_state_reg == ST_DROP) || (takes_beat && advance));
   wire accept = square_valid && in_ready;
   wire accept_first = accept && (in_state_reg == ST_IDLE);
   wire accept_data = accept && (in_state_reg == ST_DATA);
@@ -484,6 +486,6 @@ module ekt_encoder #(
   assign m_enc_axis_tlast = order_cube ? cube_out_last : square_out_last;
   assign m_enc_axis_tuser = order_cube ? cube_out_user : square_out_user;
 
-  assign s_enc_axis_tready = (to_square && in_ready) || (to_cube && cube_ready);
+  assign s_enc_axis_tready = cube_busy ? cube_ready : !square_idle ? in_ready : first_open;
 
 endmodule
