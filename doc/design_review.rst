@@ -9,8 +9,9 @@ the test or run that covers it. Test names are those of
 in ``dv/sva``. Rows 10 to 12 come from the second review, rows 13 and
 14 from the review of the lane steering, which moves every band's decoded
 words onto the lowest lanes, rows S1 to S5 from the review of the soft
-output stream, and rows A1 to A3 from the review of the adaptive
-coefficient. The last two reviews were made on the plan before any of the
+output stream, rows A1 to A3 from the review of the adaptive
+coefficient, and rows D1 to D4 from the review of the three-dimensional
+code. The last three reviews were made on the plan before any of the
 feature's RTL was written.
 
 .. list-table::
@@ -260,3 +261,51 @@ feature's RTL was written.
        top_adapt_stop_table, top_adapt_stop_table_m8, top_adapt_reset and
        top_adapt_reset_m8; the A check of every half-iteration; a_first_coef,
        a_update_current and a_snapshot_sums in the alpha adapt checker
+   * - D1
+     - A 3D frame with early termination off stops at h = 3L, and the failure
+       flag looks only at passes h-1 and h. The last Y pass moves four Y-lines
+       at x0 to other Y codewords differing in the same four rows, at the four
+       z of a weight-4 Z codeword. Every Y-line and Z-line is a codeword and
+       the Z pass changes nothing, so FAIL = 0, while the 16 X-lines through
+       the grid have odd parity.
+     - false status, converged-frame invariant broken
+     - FAIL of a 3D frame is clear only when passes h-2, h-1 and h all
+       decoded to codewords and passes h-1 and h changed no D bit. Early
+       termination waits for three quiet passes.
+     - top_3d_grid and top_3d_grid_m8 (the grid built in the Y pass of an
+       L = 1 frame, FAIL checked against the model); the converged-frame
+       assertion over X, Y and Z lines in the convergence checker
+   * - D2
+     - A Z band rewrites the other m - 1 rows of each word from its copy in
+       the band-delay FIFO, which held {D, R', R}. R' cannot give V back once
+       R + V has saturated (R = 15, V = 31 gives 16), so after a Z pass every
+       row but the one decoded would hold a wrong V.
+     - data corruption
+     - The FIFO holds each word as it was read (R, V and old D), the emit
+       feed forms R' again at its output, and the held-word ring carries
+       whole samples.
+     - top_3d_vsat_q4 and top_3d_vsat_q6 (large alpha, V near saturation),
+       eng_cube_m8, eng_cube_m4_q6, lane_cube_m8; a_merge_word in the
+       write-back checker and the emit feed checker's recomputed R'
+   * - D3
+     - Encoder at s_x = 12: a frame is 320 output beats, but a Z parity RAM
+       with one word per y needs 352 read-modify-writes and 160 parity
+       reads, and one input beat can finish three 14-bit information rows.
+     - stated rate missed
+     - The row path finishes up to two rows a cycle, and the Z parity sits in
+       two banks by the parity of y, kept in flops.
+     - enc_cube_rate and enc_cube_rate_all (back-to-back cube frames, output
+       always ready, interval and idle cycles checked); top_enc_cube_loopback
+   * - D4
+     - m = 8, L = 4, a square frame in one context and a 3D frame in the
+       other. Each square half-iteration waits behind a 3D pass of 1,024 or
+       2,048 cycles, so the square slot is DECODING for about 11,700 cycles
+       against an exit bound of 4,841 and a READY limit of 9,682.
+     - assertion and proof failures, figure misstated
+     - The exit bound's longest wait is taken per engine over the longest
+       pass either context can run, and the checkers, the READY limit and
+       the exit_bound proof use the other context's code. The design chapter
+       gives the square frame's bound in a mixed engine.
+     - top_3d_engine_mix and top_3d_engine_mix_m8, eng_mixed_m2, eng_mixed_m8
+       and eng_mixed_m4_q4; the exit_bound proof with a 3D context; the wait
+       and frame bounds of the engine and frame store checkers
