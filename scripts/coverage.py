@@ -55,7 +55,12 @@ PLAN_POINTS = [
     "adapt_estimate_zero", "adapt_coef_clamp", "adapt_alpha_zero",
     "adapt_update_context_alone", "adapt_stop_then_table_take", "reset_mid_division",
     "adapt_flip_meets_first_beat", "adapt_flip_mid_input", "adapt_flip_frame_held", "adapt_flip_mid_output",
-] + [f"adapt_code_{n}" for n in range(3)]
+] + [f"adapt_code_{n}" for n in range(3)] + [
+    "cube_frame_converged", "cube_frame_failed", "cube_stop_early", "cube_stop_limit", "cube_half_3",
+    "cube_half_15", "cube_max_shortening", "cube_lenerr", "cube_skip_x", "cube_skip_y", "cube_skip_z",
+    "cube_soft_frame", "cube_soft_vmax", "cube_adapt_frame", "cube_grid_checked", "cube_younger_held",
+    "enc_cube_max_shortening",
+]
 
 # Bound-checker cover properties that named tests must hit in their own run
 TEST_COVERS = {
