@@ -203,3 +203,73 @@ carries it today.
        random part of ``top_soft_export_commit`` leaves the stream of each
        frame to the scoreboard alone. The byte adders of the soft unit are
        held at zero during hard frames, but no power run measures egress.
+   * - planted faults 61 and 67 survive
+     - Row 61 sets a stopped context's active flag in the adaptive
+       coefficient unit instead of clearing it. No decision ever names a
+       stopped context, so the flag is read only by guards that cannot be
+       reached, and an eqy proof of the unit alone fails on its free
+       decision inputs. Row 67 resets iteration control's decision pass
+       number to all ones instead of zero. The sequencer and the adaptive unit
+       read that number only with ``dec_valid``, and the register is loaded in
+       the cycle that sets it, so no test can see the fault. An eqy proof
+       through a wrapper that shows the number only with ``dec_valid`` failed,
+       because its partition starts from any state, not from reset. Both rows
+       stay out of CI, neither killed nor proved.
+   * - three-dimensional code not synthesized or laid out
+     - ``make synth``, ``make gates`` and ``make pnr`` have not been run with
+       the 3D code. Unit timing estimates (``make timing``, no wires) were
+       made for the lane, the word check, the emit and receive feeds, the R'
+       stage, write-back and egress, and all have positive slack. Ingress
+       gained a path from the gearbox's row emit into TREADY for 3D frames,
+       the sequencer a whole-line compare on its band start path and the
+       encoder a 3D path (check trees feeding two Y register steps a cycle,
+       a 16-to-1 read of the Z parity banks, 96-bit and 128-bit shifters),
+       none of which has been timed.
+   * - 3D frames leave in bursts
+     - ``perf_throughput_3d`` measures a mean interval of 4,096.0 cycles
+       against the 4,300 target, but the worst single interval is 27,133
+       cycles. With identical frames the eight contexts of the four engines
+       run in step, so frames finish in groups. A reading of the target that
+       bounds every single interval is not met.
+   * - D1 case checked through the status only
+     - ``top_3d_grid`` builds the Y-by-Z grid of the review and checks that
+       the model and the RTL give HALF 3, FAIL 1 and CORR 0. No DPI call
+       returns the model's per-pass codeword and changed flags, so the claim
+       that the Z pass changed nothing rests on the construction, not on a
+       check.
+   * - egress drain of 3D frames proved at MPAR = 2 only
+     - The egress_drain proof covers 3D frames at MPAR = 2. Run at MPAR = 4
+       with 3D frames its induction does not close, because nothing pins the
+       extraction inside an information plane when a band of 8 words ends
+       while the previous band's rows are still extracted. At MPAR = 4 and 8
+       the 3D drain bound rests on ``a_cube_drain_time`` in simulation.
+   * - 3D ingress loses cycles at a few shortenings
+     - At MPAR = 8 ingress takes one beat a cycle for 3D frames when a plane
+       has at least 512 samples, except at 7 of the 148 shortenings, where it
+       loses one or two cycles over two frames near a frame's end. A 3D frame
+       occupies an engine for 16,384 cycles, so this has no effect on the
+       frame interval.
+   * - encoder with mixed codes at full rate not measured
+     - ``enc_cube_rate`` measures back-to-back 3D frames of one shortening at
+       a time. Back-to-back square and 3D frames mixed, with the output
+       always ready, are tested for data but their idle output cycles are not
+       measured. The encoder's 8-entry frame order queue never held more than
+       two frames in a test, and its depth is not derived from a bound.
+   * - word check and 3D power not measured on their own
+     - The word check has no testbench of its own, so its GF(2^5) and
+       GF(2^4) syndromes are checked only through the engine and top-level
+       tests. ``make power`` runs square frames only, and its testbench does
+       not count Z-line skips, so it prints that they are not counted. The C model's duty prediction for 3D frames reuses the square
+       code's lone-band span and was not compared with the RTL.
+   * - 3D BER point from a short sweep
+     - The fixed-point crossing at 2.41 dB sits next to a point with no bit
+       errors in 3,000 frames, so it is an upper bound. Near the waterfall
+       many 3D frames are flagged FAIL with no bit errors (254 of 3,000 at
+       2.50 dB), because the three-pass rule needs three quiet passes. The
+       3D alpha and beta table was chosen from single Eb/N0 points.
+   * - 3D tests at two seeds
+     - The new 3D tests ran at seeds 1 and 11, and the engine's 3D tests at
+       MPAR = 4 and 8 also at seeds 2 and 3. The exit_bound proof with 3D
+       contexts runs at MPAR = 8 only, and the frame store checker treats an
+       engine as mixed when any other slot held a 3D frame since the slot's
+       last state change, which is looser than needed.

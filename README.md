@@ -3,8 +3,10 @@
 Elkford-TPC is a soft-in, soft-out turbo product-code decoder for the square
 of the extended BCH(128,106,8) code, with a per-frame switch to the
 (128,113,6) or (128,120,4) component code and shortening of up to 48 rows
-and columns, together with the matching encoder. Frames leave as hard
-decisions or, per profile, as soft values for an outer code. It decodes
+and columns, together with the matching encoder. A profile can also select
+a three-dimensional product code of extended BCH(32,26) and BCH(16,11)
+lines in the same 16,384-sample frame. Frames leave as hard decisions or,
+per profile, as soft values for an outer code. It decodes
 with the Chase-Pyndiah algorithm (five least reliable positions, 16 test
 patterns, a decision and three competitors) on 5-bit samples, in
 Verilog-2005 for one 450 MHz clock on ASAP7.
@@ -52,6 +54,13 @@ Verilog-2005 for one 450 MHz clock on ASAP7.
   half-iteration, so its alpha table is read in normalized units and one
   schedule serves every code and Eb/N0. Frames with ADAPT clear decode
   exactly as before.
+- Three-dimensional product code (CODE = 3): a 32 x 32 x 16 cube of
+  extended BCH(32,26) lines in X and Y over GF(2^5) and extended BCH(16,11)
+  lines in Z over GF(2^4), 7,436 information bits a frame, shortening of up
+  to 12 in X and Y and up to five iterations of an X, a Y and a Z pass. It
+  runs on the same lanes and frame store, a 3D and a square frame can share
+  an engine, and it works with the soft output and the adaptive
+  coefficient. The encoder takes 3D frames too.
 - An encoder on its own pair of 32-bit streams, with the same profiles: rows
   encoded at one beat a cycle, column checks accumulated as the rows pass,
   and parity rows sent while the next frame is encoded, so back-to-back
@@ -76,6 +85,7 @@ the ports and registers. The register header for software is
 | `make ber EBN0=3.0 FRAMES=20000` | BER, FER and iterations of the C and floating-point models |
 | `make ber SWEEP=1 FRAMES=3000` | the Eb/N0 sweep for the 1e-5 points of both models (`BER_ARGS` passes further options to `dv/py/ber.py`) |
 | `make ber SWEEP=1 FRAMES=3000 ADAPT=1 SCHEDULE=published CODE=0` | the same in adaptive mode with the published alpha schedule, with the ideal floating-point point beside it (`CODE` picks the component code, `IDEAL=0` leaves the ideal mode out) |
+| `make ber SWEEP=1 FRAMES=3000 CODE=3` | the same for the three-dimensional code with its own alpha and beta table |
 | `make power SEED=3` | 64 frames on one engine: clock-enable duty and skipped decodes |
 | `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound, the egress drain time, the GF(2^7) inverse and the divider of the adaptive coefficient |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
@@ -106,11 +116,14 @@ cycles, because wall-clock timings on the development machines are noisy.
 | the same, (128,113) and (128,120) hard | mean 513.0 and 513.0, worst 657 and 549 | 560 or fewer (mean) | `make test TEST=perf_throughput_code1 SEED=1` (and `_code2`) |
 | the same, every frame exported on `m_soft_axis`, (128,106), (128,113) and (128,120) | mean 513.0, 513.0 and 513.0, worst 741, 657 and 549 | 560 or fewer (mean) | `make test TEST=perf_throughput_soft SEED=1` (and `_soft_code1`, `_soft_code2`) |
 | the same, every frame adaptive, (128,106) | mean 513.0 cycles, worst 741 | 560 or fewer (mean) | `make test TEST=perf_throughput_adapt SEED=1` |
+| frame interval of unshortened 3D frames, NENG=4, MPAR=8, L = 4 (12 passes), early termination off | mean 4,096.0 cycles, worst 27,133 (the eight contexts run in step, so frames leave in bursts) | 4,300 or fewer (mean) | `make test TEST=perf_throughput_3d SEED=1` |
 | Eb/N0 for BER 1e-5 after four iterations | float 3.41 dB, fixed 3.49 dB, distance 0.09 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000` |
 | the same in adaptive mode with the published alpha schedule, (128,106) | float 3.27 dB, fixed 3.31 dB, distance 0.03 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000 ADAPT=1 SCHEDULE=published BER_ARGS="--start 3.1 --stop 3.8 --step 0.05"` |
+| Eb/N0 for BER 1e-5 of the 3D code after four iterations (12 passes), with its own table | float 2.38 dB, fixed 2.41 dB, distance 0.03 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000 CODE=3` |
 | fixed-point 1e-5 point of the tuned reset table, of the adaptive mode with the published schedule, and of the ideal floating-point mode, for (128,106), (128,113) and (128,120) | 3.43, 3.31 and 3.28 dB; 3.56, 3.45 and 3.41 dB; 4.19, 4.28 and 4.24 dB | none | `make ber SWEEP=1 FRAMES=3000 CODE=0` (and `ADAPT=1 SCHEDULE=published`, `CODE=1`, `CODE=2`, ranges in the reference model chapter) |
 | BER, FER and iterations at 3.0 dB, 20,000 frames | fixed 4.66e-2, 0.957, 4.00; float 4.32e-2, 0.913, 4.00 | none | `make ber EBN0=3.0 FRAMES=20000` |
 | encoder frame interval, back-to-back largest frames, output always ready | 512 cycles, no idle cycle between frames | none (the interface chapter allows 516) | `make test TEST=enc_rate SEED=1` |
+| encoder frame interval, back-to-back 3D frames at s_x = 0, 1, 12 and s_y = 0, 12, output always ready | each interval equals the frame's beats (512, 496, 320, 320, 310 and 200 cycles), no idle output cycle | at most 516, no idle cycle inside a frame | `make test TEST=enc_cube_rate SEED=1` |
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | lane clock-enable duty of the same frames with ADAPT set on the power profile | 47.3% at seed 3 | none | `make power SEED=3` |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
@@ -161,23 +174,29 @@ models, the proofs and the flow scripts, at commit 3ffad09. Every target of
 the requirements was measured there, and the known issues listed no data
 corruption and no hang.
 
-Main has since gained the soft-value export and the adaptive feedback
-coefficient. Both are in the RTL, the models, the proofs and the top-level
-tests, and the frame interval is measured with them. Main has no release
-number yet.
+Main has since gained the soft-value export, the adaptive feedback
+coefficient and the three-dimensional product code, in the decoder and the
+encoder. All three are in the RTL, the models, the proofs and the
+top-level tests, and the frame interval is measured with them. Main has no
+release number yet.
 
 What did not pass or was not run:
 
-- With the adaptive coefficient, `make pnr` has not been run again for
-  `ekt_lane`, `ekt_receive_feed`, `ekt_write_back` and `ekt_frame_store`,
-  whose RTL changed. The logic of the engine and the top themselves (the
+- `make synth` and `make gates` have not been run with the
+  three-dimensional code, and `make pnr` has not been run again for any unit
+  whose RTL it changed (the lane and its stages, the engine units, ingress,
+  egress, the register block and the encoder), nor, since the adaptive
+  coefficient, for `ekt_lane`, `ekt_receive_feed`, `ekt_write_back` and
+  `ekt_frame_store`. The timing and layout figures above are those of the
+  RTL before the three-dimensional code. The logic of the engine and the top themselves (the
   lane feeds' muxes, the band ring, the order FIFO) is in no layout, and the
   frame store and egress layouts each need a 24 GB machine to themselves.
-- Planted-fault row 61 on the adaptive coefficient unit survives its test
-  and is neither killed nor proved (see the known issues).
+- Planted-fault row 61 on the adaptive coefficient unit and row 67 on the
+  iteration control survive their tests and are neither killed nor proved
+  (see the known issues).
 - The frame interval target is met on the mean for every code, hard and
-  exported, and with every frame adaptive. Single intervals reach 741
-  cycles.
+  exported, with every frame adaptive and for 3D frames. Single intervals
+  reach 741 cycles for the square codes and 27,133 for 3D frames.
 - `.ci/run` pinned to two cores took 65 minutes at the code of version 1.0
   with other runs on the machine, more than the hour it should stay well
   inside. It has not been measured on two cores since.
