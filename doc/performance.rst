@@ -141,8 +141,68 @@ gives 0.367, a little below the measured figures. The model does not follow
 the alternation of the two contexts or the drain gaps while only one context
 is active, which we take to be the difference, but we have not measured that.
 
+Three-dimensional code
+----------------------
+
+``perf_throughput_3d`` measures the frame interval of the cube (CODE = 3) on
+the same testbench and build as the other throughput tests, with ``+code=3``.
+Profile 0 is an unshortened cube at L = 4 (twelve passes) with early
+termination off, EXPORT clear and the output always ready, at NENG = 4 and
+MPAR = 8. The source sends back-to-back frames of 16,384 random samples, 512
+beats each, and every output beat and status word is checked against the C
+model. A cube frame keeps an engine far longer than a square one, so the test
+takes 8 frames of warm-up and the mean interval between TLAST beats over the
+next 16, and fails when the mean is above 4,300 cycles.
+
+======================  =======  ======  ======  ======================================================
+test                    mean     worst   target  make target
+======================  =======  ======  ======  ======================================================
+``perf_throughput_3d``  4,096.0  27,133  4,300   ``make test TEST=perf_throughput_3d SEED=1``
+======================  =======  ======  ======  ======================================================
+
+Seed 11 gives the same figures. At m = 8 an iteration of a cube reads 64 X
+bands, 64 Y bands and 128 Z bands of 16 cycles, so one engine needs 4 x 4,096
+cycles for a frame at L = 4, and four engines give exactly the mean of 4,096
+cycles. Because every frame takes the same time, the eight contexts run in
+step and frames leave in bursts, so single intervals reach several times the
+mean while the mean meets the target. As for the square code, the target is
+judged on the mean.
+
+An engine that holds a cube frame also makes the square frame beside it wait
+through whole Z passes. The exit bound of a square frame in such a mixed
+engine is given in the exit bound section of the design chapter, under 3D
+frames and mixed engines.
+
+The encoder's rate on cube frames is measured by ``enc_cube_rate`` (``make
+test TEST=enc_cube_rate SEED=1``) in the encoder's unit testbench. It sends
+six back-to-back frames at each s_x of 0, 1 and 12 and s_y of 0 and 12, with
+no input gap and the output always ready, and the target is an interval of at
+most 516 cycles between frames of 512 beats. Every interval equals the
+frame's beat count, so no output cycle inside or between frames is idle.
+
+=====  =====  ================  =================
+s_x    s_y    beats a frame     interval (cycles)
+=====  =====  ================  =================
+0      0      512               512
+1      0      496               496
+0      12     320               320
+12     0      320               320
+1      12     310               310
+12     12     200               200
+=====  =====  ================  =================
+
+The BER of the cube is measured with ``make ber SWEEP=1 FRAMES=3000
+CODE=3``. After four iterations (12 passes) the floating-point model reaches
+a BER of 1e-5 at 2.38 dB and the fixed-point model at 2.41 dB, 0.03 dB apart
+against the target of 0.3 dB. The reference model chapter gives the sweep
+and the alpha and beta tables that it uses.
+
 Synthesis and timing
 --------------------
+
+``make synth`` and ``make pnr`` have not been run with the three-dimensional
+code, so the timing and area figures of this section and of the layout
+section are those of the RTL before it.
 
 ``make synth`` runs the synthesis step of the OpenROAD flow (Yosys with the
 slang front end) from ``syn/config.mk`` and ``syn/constraint.sdc``, the same
@@ -197,7 +257,7 @@ budgets taken from the assembled top and the clock on the lane stages'
 section).
 
 ================================  ===============  ===============  ===============
-figure                            release 1.0      with soft export with adaptive A
+figure                            release 1.0      soft export      adaptive A
 ================================  ===============  ===============  ===============
 cells, macros included            2,179,680        2,294,594        2,384,294
 fakeregfile_128x64 macros         360              360              360

@@ -109,11 +109,12 @@ frame order, loss, duplication         expected frames are kept in acceptance or
                                        beat, a missing frame or a frame left at the end fails
 PSLVERR                                predicted for every access (unmapped address, write to a
                                        read-only register, partial PSTRB, out-of-range field)
-register read data                     predicted for every read except STATUS, SKIP_ROWS and
-                                       SKIP_COLS, which are predicted only when no frame is in flight
+register read data                     predicted for every read except STATUS, SKIP_ROWS,
+                                       SKIP_COLS and SKIP_Z, which are predicted only when no frame
+                                       is in flight
 counters and histogram                 FRAMES, FAILURES, LENERRS and HIST from frames delivered on
                                        either stream,
-                                       SKIP_ROWS and SKIP_COLS from the model's skip counts
+                                       SKIP_ROWS, SKIP_COLS and SKIP_Z from the model's skip counts
 irq                                    every cycle out of reset, equal to the OR of the bits set in
                                        both IRQ_STATUS and IRQ_ENABLE of the model in the same cycle,
                                        and low in every reset cycle after the first
@@ -505,6 +506,378 @@ passed, and it gave lines 2,994 of 3,055 (98.0%), branches 1,654 of 1,675
 (98.7%), scoreboard cover points 146 of 146 and cover properties 44 of 44,
 with c_stop_then_table_take hit 5 times in ``top_adapt_stop_table`` and 3
 times in ``top_adapt_stop_table_m8``.
+
+Three-dimensional code
+----------------------
+
+A profile with CODE = 3 selects the cube of the algorithm chapter, and the
+testbench treats it like any other profile. The register model accepts code 3
+with L of 1 to 5 and s_x and s_y of 12 or less, checks a write of CTRL against
+the staged SHORTEN and the other way round as the interface chapter gives, and
+keeps SKIP_Z beside SKIP_ROWS and SKIP_COLS with the same rule for reads while
+frames are in flight. The source builds a cube frame from the model's cube
+encoder, plane by plane with x fastest, and sends (32 - s_x)(32 - s_y) x 16
+samples. The scoreboard needs nothing new for the output, because the model
+decodes the cube at the TLAST beat and queues its beats and status as for a
+square frame. It adds the model's X, Y and Z skips of each pass to the three
+skip counters. ``top_rand_profiles`` takes ``+cube_pct=N`` and then turns N
+percent of its random profiles into cubes.
+
+These tests run at NENG=1 and MPAR=2 unless the table says otherwise, and the
+suffixes select parameters as in the list of tests below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - test
+     - what it does
+     - cover points it must hit
+   * - top_3d_frames
+     - Cube frames alone, from clean to random data, under random traffic:
+       unshortened at L = 2 with ET on and a skip threshold of 2, s_x = 9 and
+       s_y = 5 at L = 1 with ET off, and a random shortening at L = 2 with ET
+       on. Also at MPAR=8 with 8 frames (``_m8``).
+     - code_3, cube_frame_converged, cube_stop_early, cube_stop_limit,
+       cube_skip_x, cube_skip_y, cube_skip_z
+   * - top_3d_mixed
+     - Profiles 0 to 2 are square of codes 0 to 2 and profiles 3 to 7 random
+       cubes, and square and cube frames alternate under random backpressure
+       on both outputs, about half of the profiles exported. Also at NENG=2
+       with MPAR=4 (``_m4``), at MPAR=8 with 12 frames (``_m8``) and at NENG=4
+       with MPAR=8 with 16 frames (``_e4``).
+     - code_0 to code_3, profile_switch
+   * - top_3d_max_shorten
+     - Cubes at s_x = s_y = 12 (L = 1 with ET off and L = 2 with ET on)
+       alternate with square frames of the three codes at s_r = s_c = 48.
+       Also at MPAR=8 with 10 frames (``_m8``).
+     - cube_max_shortening, max_shortening, profile_switch
+   * - top_3d_limits
+     - L = 1 and L = 5 with ET on and off. The frame of L = 5 with ET off
+       runs 15 passes and uses alpha[16], so it is sent at MPAR=8 only
+       (``_m8``), where passes are short.
+     - cube_half_3, cube_stop_limit, cube_stop_early, and at MPAR=8
+       cube_half_15
+   * - top_3d_soft_adapt
+     - Exported, adaptive and exported adaptive cube profiles (one with the
+       published alpha schedule) beside an exported square profile, with
+       independent backpressure on the two outputs. Also at MPAR=8 with 10
+       frames (``_m8``).
+     - cube_soft_frame, cube_adapt_frame, adapt_frame, soft_frame,
+       adapt_soft_frame, hard_then_soft, soft_then_hard
+   * - top_3d_length
+     - Early, late and single-beat TLAST on cube frames, one of them a clean
+       frame one beat short. At s_x = 2 a row is 30 samples, so a beat carries
+       parts of up to three rows.
+     - length_exact, length_early, length_late, length_single, cube_lenerr
+   * - top_3d_commit_switch
+     - A commit switches profile 1 from a square code at s = 40 to a cube and
+       back while a frame naming it is part way in and older frames of the
+       old copy are still held. The square code and the shortenings change
+       every round.
+     - commit_mid_input, commit_frame_held, code_0 to code_3
+   * - top_3d_reset_z
+     - A reset halfway through the first Z pass of a cube frame (two passes
+       of 512/m bands after its last input beat), with a frame and a read of
+       SKIP_Z in the first cycle after it. Two rounds, then a cube frame that
+       must decode to the end. Also at MPAR=8 (``_m8``).
+     - reset_in_traffic, first_cycle_beat, apb_first_cycle, code_3
+   * - top_3d_pslverr
+     - The CTRL and SHORTEN cross-checks in both write orders: code 3 over a
+       staged s = 40, over s_x or s_y of 13, and at L = 6 and 8 must fail,
+       SHORTEN above 12 under a staged code 3 must fail, and the way back to a
+       square code at s = 40 works only with CTRL first. Each outcome is
+       stated in the test as well as predicted by the register model, and a
+       cube frame is decoded between.
+     - apb_write_error, code_3
+   * - top_3d_held_younger
+     - A leading frame is held on its TLAST beat, and behind it a cube frame
+       is followed by two square frames that stop after two half-iterations.
+       Half an iteration later STATUS is read, and the younger frames must
+       wait while the cube frame still decodes and then leave after it. Two
+       rounds. Also at MPAR=8 (``_m8``).
+     - cube_younger_held, code_3
+   * - top_3d_grid
+     - The directed case of the three-pass failure rule, described below.
+       Also at MPAR=8 (``_m8``).
+     - cube_frame_failed, cube_frame_converged, cube_grid_checked
+   * - top_3d_vsat
+     - Runs at LLR_WIDTH 4 and 6 (``_q4``, ``_q6``). Alpha 16 in every pass,
+       the largest beta and heavy noise or random data, so V and R'_out reach
+       VMAX. Half of the frames are exported and one profile is adaptive.
+     - cube_soft_vmax, cube_soft_frame, cube_stop_limit
+   * - top_3d_engine_mix
+     - Square and cube frames in the two contexts of one engine, with the
+       input saturated so that all three slots stay held, and output stalls
+       of up to 3,000 cycles. Also at MPAR=8 (``_m8``), where the cubes run
+       L = 4.
+     - all_slots_held, profile_switch, code_3, output_stall_2000
+   * - top_3d_rand_e4
+     - ``top_rand_profiles`` at NENG=4 and MPAR=8 with ``+cube_pct=30``, 24
+       frames and limits up to 3.
+     - as top_rand_profiles
+   * - top_enc_cube
+     - The encoder ports with cube profiles at s_y and s_x of 0 and 0, 12
+       and 12, 0 and 1, and 12 and 1 beside three square profiles, with
+       input gaps, output stalls and length errors, every beat against the
+       model.
+     - enc_cube_max_shortening, as the other encoder tests
+   * - top_enc_cube_loopback
+     - Runs at MPAR=8 with 6 frames. Cube frames from the encoder at three
+       shortenings, mapped to full-reliability samples with a few flipped
+       bits at distinct x, y and z, go through the decoder and must come
+       back equal to the encoder input.
+     - loopback_code_3, loopback_flipped, enc_cube_max_shortening,
+       enc_no_shortening
+   * - perf_throughput_3d
+     - Back-to-back unshortened cube frames at NENG=4 and MPAR=8 (see the
+       performance chapter).
+     - none
+
+The scoreboard hits these cover points at the delivery of a cube frame, and
+the tests hit cube_grid_checked and cube_younger_held themselves:
+
+=============================  ==================================================================
+cover point                    hit when
+=============================  ==================================================================
+cube_frame_converged,          a cube frame is delivered with FAIL clear or set
+cube_frame_failed
+cube_stop_early                a cube frame is delivered with HALF below 3L of its copy
+cube_stop_limit                a cube frame is delivered with HALF = 3L
+cube_half_N                    a cube frame is delivered with HALF = N (3 to 15)
+cube_skip_x, cube_skip_y,      the model skipped more X, Y or Z words of a cube frame than the
+cube_skip_z                    wholly shortened ones
+cube_max_shortening            a cube frame with s_x = s_y = 12 is accepted
+cube_soft_frame                an exported cube frame is delivered
+cube_adapt_frame               an adaptive cube frame is delivered
+cube_soft_vmax                 an exported cube frame has a byte with MAG at VMAX
+cube_lenerr                    a cube frame ended before or after its expected beat
+cube_grid_checked              the model gave the expected status for the grid frame
+cube_younger_held              with four frames outstanding half an iteration after the square
+                               frames behind a cube frame went in, STATUS showed an engine
+                               decoding
+enc_cube_max_shortening        an encoder frame is accepted for a cube at s_x = s_y = 12
+loopback_code_3                a cube loopback frame came back equal to its information
+=============================  ==================================================================
+
+The three-pass failure rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A rule that looked at the last two passes only, as the square code does,
+would call some cube frames decoded whose X lines are not codewords. Random
+frames reach that case too rarely to rely on, so ``top_3d_grid`` builds one
+by hand. The cube is all zero, received as a strong 0 everywhere except a
+grid of 16 samples at one column x0, rows y1 to y4 and planes z1 to z4, which
+are received as a weak 1. The rows are the support of a weight-4 Y codeword
+and the planes that of a weight-4 Z codeword, which the test finds in
+GF(2^5) and GF(2^4) itself. The profile runs L = 1 with ET off and
+alpha[2] = 0. The X pass corrects each of the 16 X lines through the grid
+back to zero, but with alpha[2] = 0 it leaves V = 0, so the Y pass reads the
+channel again. The Y pass finds the four Y lines through the grid to be
+codewords and sets the grid again, which changes D. The Z pass finds every Z
+line a codeword and changes nothing. Passes 2 and 3 therefore decoded to
+codewords and the last one changed no D bit, while the 16 X lines through the
+grid have odd parity. The three-pass rule must set FAIL, and CORR is 0 because
+D ends equal to the received signs.
+
+Before the frame is sent, the test decodes it with the model and requires
+HALF 3, FAIL 1 and CORR 0. The model gives exactly that, and the RTL matches
+it. A second frame on a
+profile with alpha[2] = 16 carries the X pass's correction into the Y pass
+and must converge. The claim that the Z pass changes nothing rests on the
+construction, because no DPI call returns the flags of a single pass.
+
+Unit tests of the code
+~~~~~~~~~~~~~~~~~~~~~~
+
+The engine, lane, algebraic, register block and encoder testbenches each have
+their own cube tests. The engine testbench places a cube in the tile words as
+512 rows (32z + y) of 32 columns, and for every pass compares each lane's W
+with the model's, X, Y and Z lanes alike, counts the reads and writes of every
+Z pass (each word once for each of its m tile rows) and checks the Z skip
+count against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - test
+     - what it does
+   * - eng_cube
+     - Four cube profiles, unshortened, at s_x = s_y = 12 and two at random
+       shortening, with thresholds of VMAX or 2 to 8 and ET on. The frames are
+       clean, light, medium, one flip, heavy and random. At MPAR = 2, 8 and at
+       MPAR = 4 with LLR_WIDTH = 6 (``eng_cube_m4_q6``).
+   * - eng_cube_et_off
+     - ET off at L = 1 and at L = 2 (MPAR = 2) or 5, where the model must give
+       3L passes, beside a third profile at L = 5. At MPAR = 2 and 8.
+   * - eng_cube_adapt
+     - Three adaptive cube profiles, one with ET off and one with
+       alpha[3] = 0. At MPAR = 2 and 8.
+   * - eng_mixed
+     - Square and cube frames in turn from a burst, so that the two contexts
+       hold one of each. The test fails if a square and a cube frame never
+       decoded together. At MPAR = 2, 8 and at MPAR = 4 with LLR_WIDTH = 4
+       (``eng_mixed_m4_q4``).
+   * - lane_cube_m2, lane_cube_q4, lane_cube_q6, lane_cube_m8
+     - 1,000 bands at MPAR = 2, 2,000 at MPAR = 4 with LLR_WIDTH 4 and 6, and
+       4,000 at MPAR = 8, mixing X and Z lines of both fields with square
+       bands, against the model's word decode. A Z line comes as one valid
+       sample a cycle. The testbench checks the model with its own GF(2^5)
+       and GF(2^4) reference.
+   * - alg_lines
+     - Every pattern of 2,000 X, Y and Z line cases generated from galois's
+       BCH(31,26) and BCH(15,11) (``dv/py/gen_alg_cases.py --seed 3``), with
+       random square cases among them.
+   * - csr_cube
+     - Code 3 at L = 1 and 5 accepted and at 6 to 8 refused, square to cube
+       from s = 40 in both write orders, each of s_x and s_y one above 12,
+       cube back to square, cross-checks against the staged and never the
+       active copy, another profile's code ignored, and writes at a reset.
+       At NENG=1, at NENG=2 with LLR_WIDTH 4 (``_q4``) and at NENG=4 with
+       LLR_WIDTH 6 (``_e4``).
+   * - enc_cube
+     - 120 cube frames with input gaps, 70% output ready, stalls of up to 40
+       cycles and profile changes, one of them at a first beat.
+   * - enc_cube_lenerr
+     - 120 cube frames, a quarter early and a quarter late.
+   * - enc_cube_rate
+     - Six back-to-back frames at each s_x of 0, 1 and 12 and s_y of 0 and
+       12, with the output always ready (see the performance chapter).
+   * - enc_cube_rate_all
+     - The same with three frames at every s_x and s_y from 0 to 12.
+   * - enc_mixed
+     - 200 frames, 40% of them cubes, with gaps, 50% output ready, stalls of
+       up to 60 cycles and 25% length errors.
+   * - enc_cube_reset
+     - 120 frames, 60% of them cubes, with a reset every 1,500 cycles or so.
+
+The encoder scoreboard compares every coded cube with the model and also
+checks on its own that every X, Y and Z line of it is a codeword (zero
+remainder over the first n - 1 positions and even parity over all n).
+
+``make galois`` checks the model's cube code against galois. It takes
+GF(2^5) and GF(2^4) with galois's default polynomials, checks every product,
+inverse and position syndrome of both fields, line encodings against
+BCH(31,26) and BCH(15,11) with an even parity bit, and the 16 patterns of
+words of both lengths with 0 to 3 errors. The cube encoder must equal a
+galois cube encoded X, Y, Z and Z, Y, X at five shortenings and with early,
+single-beat and late frames. The model chapter gives the counts.
+
+Assertions and cover properties of the code
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Most checkers learned the cube's passes, and some gained assertions of their
+own. The checker named in each row is bound as in the sections above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - assertions (checker)
+     - what they say
+   * - a_read_after_write (engine)
+     - No address of a slot is read while a write to it is pending, in every
+       pass of both codes. A Z band rewrites whole words, so a read in
+       between would lose another tile row's update.
+   * - a_half_complete, a_decision_time, a_wait_bound, a_frame_time
+       (engine)
+     - A pass is decided with every word written (m times each in a Z pass),
+       a fixed time after its last band starts plus that band's span. The
+       wait and the frame time use the period of each pass kind and the code
+       of the frame that the other context held meanwhile.
+   * - a_pass_order (engine)
+     - Square passes alternate rows and columns, and cube passes run X, Y
+       and Z in turn.
+   * - a_exit_bound (frame store)
+     - READY and DECODING within the bounds of the design chapter, with the
+       longer waits of an engine that holds a cube frame.
+   * - a_stop_converged, a_converged_codewords (convergence)
+     - An early stop needs a whole iteration (three cube passes) of codewords
+       with no D changed, and a frame delivered without failure has every X,
+       Y and Z line a codeword in GF(2^5) or GF(2^4).
+   * - a_skip_release, a_skip_result, a_result_once, a_square_on_time
+       (iteration control)
+     - Every skip decision leaves at the time a band of TILES words has its
+       word-check result, whatever the band's length, with a result of its
+       own that no later band has overwritten.
+   * - a_start_small_field, a_start_comp_known (algebraic)
+     - A cube line starts with S1 of its own field and positions inside the
+       line, and with a known component.
+   * - a_rcv_mask_shape, a_emit_mask_shape (lane)
+     - Every sample of a cycle is valid, or one sample of a Z line.
+   * - a_rprime_word_as_read, a_rprime_mask (R')
+     - The word leaves as read, lane i sample k at i m + k or, in a Z band,
+       sample (r, i), and the valid mask is the one of the read.
+   * - a_emit_rprime, a_hold_word (emit feed)
+     - The R' that the emit feed forms again from the band-delay FIFO is
+       sat(R + V) of the word as read, and the held word is that word.
+   * - a_merge_word (write-back)
+     - A Z word is the held word with sample (r, i) replaced by line i's V
+       and D. Row and column words as before.
+   * - a_half_refill, a_half_open (ingress)
+     - A cube half refilled early is full again only after its last word
+       was read, and a half is opened early only at m = 8 and only while it
+       is full.
+   * - a_length_last, a_lenerr_value (ingress)
+     - Beat E of the frame, from (32 - s_x)(32 - s_y) x 16 samples for a
+       cube, is the last expected beat and no other, and the length-error
+       flag handed over is the one that the beats give.
+   * - a_word_once, a_word_sample, a_words_all (ingress)
+     - Every tile word of a frame is written once, with the R that a
+       reference built from the accepted beats gives each position, and the
+       frame is READY only after all of them.
+   * - a_cube_drain_time (egress)
+     - A cube frame's TLAST beat leaves within the drain bound of the design
+       chapter while the stream at the head of the output queue stays ready.
+   * - a_claim_profile (top)
+     - A claimed cube profile has s_x and s_y of 12 or less and L of 1 to 5.
+   * - a_one_owner, a_order_no_overflow, a_order_no_underflow,
+       a_output_has_frame, a_cube_shortening (encoder)
+     - One of the encoder's two paths owns the input between a first beat
+       and its frame's end, the frame order queue between the paths neither
+       overflows nor underflows, every output beat has a frame, and a cube
+       profile's shortening is 12 or less.
+   * - a_input_fill, a_input_empty_between_frames, a_last_beat_known,
+       a_y_rows_first, a_z_planes_first, a_queue_no_overflow,
+       a_queue_no_underflow, a_pack_fill, a_pack_zero_above_fill,
+       a_pack_end_has_bits (encoder)
+     - The cube path's bit buffers, its stage order (Y parity rows and Z
+       parity planes after their information), its queue and its packer.
+
+The new cover properties are c_mixed_contexts (a square and a cube frame
+decode in one engine), c_z_rewrite (a Z pass reads a word again after it has
+written as many words as the slot holds), c_cube_converged (an early stop
+without failure) and c_cube_limit_fail (FAIL at the limit), c_merge_z (a Z
+word merged from skipped and decoded lines), c_rprime_z and c_rcv_one_sample
+(a partial sample mask), c_result_held (a skip decision released in a cycle
+without a word-check result), c_half_open_fill (a segment written into an
+early opened half), c_row_pair (two rows in one gearbox cycle),
+c_cube_drain_ready (a cube frame's drain judged by a_cube_drain_time), and
+the encoder's c_enc_cube_first, c_enc_order_full, c_enc_cube_queue_full,
+c_enc_cube_y_rows and c_enc_cube_z_planes.
+
+Runs and limits
+~~~~~~~~~~~~~~~
+
+The new tests passed at seed 1. At seed 11 they passed in a run of the whole
+list with coverage (``python3 dv/run_tests.py --seed 11 --coverage``), made
+before ``top_enc_cube`` and ``top_enc_cube_loopback`` were added. They have
+run at no other seed, and the coverage figures of the results section predate
+the cube. These are not checked:
+
+* The word check (``ekt_word_check``) has no unit testbench. Its cube lines
+  are checked through the skip decisions and the convergence checker in the
+  engine and top-level tests.
+* The egress drain of a cube frame is proved only at m = 2 (see the formal
+  section). At m = 4 and 8 it rests on a_cube_drain_time, which judges only
+  frames during whose drain the output stayed ready.
+* The flags of a single pass are not visible to the testbench, because no
+  DPI call returns them, so the pass-by-pass story of ``top_3d_grid`` is
+  checked only through HALF, FAIL and CORR.
+* Square and cube frames mixed through the encoder with the output always
+  ready are not measured. ``enc_cube_rate`` sends cubes only, and
+  ``enc_mixed`` keeps the output ready half of the time.
 
 Tests
 -----
