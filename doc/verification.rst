@@ -2659,6 +2659,30 @@ flag's other reader is a guard that cannot fire. A proof of the unit alone
 fails on its free decision inputs, so the row is listed in the known issues
 and stays out of CI.
 
+The three-dimensional code rewrote the lines of rows 7, 33, 35, 36 and 41,
+so those rows left the table and their faults came back as rows 62 to 66 on
+the lines that now do the same jobs: the reset of emit's last-word flags,
+the sequencer's last-band compare, the follower's last-word compare, the
+emit feed's pick of a lane's word and the R' stage's read-word pipe. Rows
+67 to 74 were then drawn with ``scripts/mutants.py draw --count 8 --since``
+on the RTL lines that the decoder's 3D code added or changed, and rows 75 to
+78 with ``--count 4 --unit encoder`` on the encoder's, and the table was
+committed before any of them ran. Rows whose line serves 3D bands only name
+a 3D test (``eng_cube_m8``, ``top_3d_max_shorten`` or ``enc_cube``). Every
+new row but two is killed by its test. Row 74 narrows the slice that feeds
+the GF(2^5) position table of the word check to the table's own five bits,
+which the port truncates anyway. Its own eqy script
+(``dv/mutants/eqy/74.eqy``) reads the word check with the tables it
+instantiates and proves it equivalent, and the same script fails on a copy
+that shifts the slice by one position. Row 67 resets iteration control's
+decision pass number to all ones. The sequencer and the adaptive unit read
+it only with ``dec_valid``, which is set in the cycle that loads it, so no
+test can see the fault. An eqy proof through a wrapper that shows the
+number only with ``dec_valid`` failed, because the partition starts from
+any state rather than from reset. The row is listed in the known issues
+and stays out of CI. Row 47's eqy script now also leaves the write-back's
+new line view and address unit unmatched, and it passes again.
+
 Results
 -------
 
