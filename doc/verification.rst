@@ -2686,25 +2686,30 @@ new line view and address unit unmatched, and it passes again.
 Results
 -------
 
-The clean-clone run of ``.ci/run`` described under CI time, made with the
-adaptive coefficient, passed every stage with these figures.
+A clean-clone run of ``.ci/run`` with an empty HOME on eight cores, made
+with the three-dimensional code, gave these figures. It failed only in its
+mutant stage, where row 21 was applied to the first of the two lines that
+read ``found = 1'b0;`` in ``ekt_algebraic.v``, because the line of its fault
+had moved below the other one. The table's line numbers now follow the
+moved lines, and the mutant stage, run again alone in a clean clone, gave
+the figures of the last row.
 
 =====================================  ===================================================
 target                                 result
 =====================================  ===================================================
-``make lint``                          seven builds clean in Verilator and slang
-``make elab``                          default size clean
-``make galois``                        44,241 passed, 0 failed
-``make test SEED=11``                  177 of 177 passed
+``make lint``                          seven builds clean in Verilator and slang (77 s)
+``make elab``                          default size clean (74 s)
+``make galois``                        59,939 passed, 0 failed (45 s)
+``make test SEED=11``                  230 of 230 passed (802 s)
 ``make power SEED=3``                  duty 37.7%, every check passed, 47.3% with
                                        ADAPT set (no target)
-``make coverage``                      lines 2,994 of 3,055 (98.0%), branches 1,654 of
-                                       1,675 (98.7%), scoreboard cover points 146 of 146,
-                                       cover properties 44 of 44, encoder register loads
+``make coverage``                      lines 3,560 of 3,637 (97.9%), branches 2,080 of
+                                       2,111 (98.5%), scoreboard cover points 163 of 163,
+                                       cover properties 68 of 68, encoder register loads
                                        within their bound in every test
-``make formal``                        6 of 6 PASS
-``make mutants``                       47 rows: 39 killed by their test, 6 proved
-                                       equivalent by eqy (rows 7, 22, 24, 47, 51 and 57),
+``make formal``                        6 of 6 PASS (145 s)
+``make mutants``                       58 rows (751 s): 50 killed by their test, 6 proved
+                                       equivalent by eqy (rows 22, 24, 47, 51, 57 and 74),
                                        2 waived (rows 18 and 38, each a loop that hangs
                                        the simulator inside one evaluation)
 =====================================  ===================================================

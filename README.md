@@ -97,10 +97,13 @@ the ports and registers. The register header for software is
 CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python packages and
 runs lint, elab, galois, `make test SEED=11`, `make power SEED=3`, coverage,
 formal and the mutants, and prints the time of each stage. In a clean clone
-of main with an empty HOME on an 8-core machine, it passed in 23 minutes
-with the adaptive coefficient, while a unit layout and `make gates` shared
-the machine for most of the run (21 minutes with the soft output stream on
-an otherwise idle machine). Pinned to two cores, at the code of version 1.0 and with
+of main with an empty HOME on an 8-core machine, with the three-dimensional
+code, it took 31.5 minutes (the test stage 13.4 minutes), and every stage
+passed but the mutants, where row 21 was applied to the wrong one of two
+identical lines. With the table's line numbers corrected, the mutant stage
+was run again alone in a clean clone and passed (see the verification
+chapter). With the adaptive coefficient the whole run had passed in 23
+minutes. Pinned to two cores, at the code of version 1.0 and with
 other test runs on the other cores, it passed in 65 minutes (118
 CPU-minutes), which is not within the hour (see the known issues).
 `make synth`, `make gates` and `make pnr` run outside CI.
@@ -127,16 +130,16 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | lane clock-enable duty of the same frames with ADAPT set on the power profile | 47.3% at seed 3 | none | `make power SEED=3` |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
-| C model against galois | 44,241 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 177 passed, 0 failed | all pass | `make test SEED=11` |
-| line and branch coverage of `rtl/` | lines 98.0% (2,994 of 3,055), branches 98.7% (1,654 of 1,675) | 90% each | `make coverage` |
-| test plan cover points and checker cover properties | 146 of 146 and 44 of 44 hit | all hit | `make coverage` |
+| C model against galois, square codes, the GF(2^5) and GF(2^4) lines and the cube encoder | 59,939 passed, 0 failed | all pass | `make galois` |
+| unit and top-level tests | 230 passed, 0 failed | all pass | `make test SEED=11` |
+| line and branch coverage of `rtl/` | lines 97.9% (3,560 of 3,637), branches 98.5% (2,080 of 2,111) | 90% each | `make coverage` |
+| test plan cover points and checker cover properties | 163 of 163 and 68 of 68 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
-| formal proofs (k-induction, unbounded) | 6 of 6 PASS: slot_owner, frame_order and egress_drain (both over both output streams), exit_bound, gf_inv, and coef_divide (the adaptive coefficient's divider at reduced widths) | all PASS | `make formal` |
+| formal proofs (k-induction, unbounded) | 6 of 6 PASS: slot_owner, frame_order and egress_drain (both over both output streams and with 3D frames), exit_bound (with 3D passes and mixed engines), gf_inv, and coef_divide (the adaptive coefficient's divider at reduced widths) | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +298 ps, 2,384,294 cells, 400,374 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
 | layout at WC and BC, unit by unit | 17 layouts in the list; with the adaptive coefficient `ekt_emit`, the new `ekt_alpha_adapt`, `ekt_csr`, `ekt_sequencer`, `ekt_iteration_control` at MPAR=4 and `ekt_ingress` at MPAR=2 pass again (worst WC setup +16.9 ps, worst BC hold +8.4 ps, both in ingress); `ekt_lane`, `ekt_receive_feed`, `ekt_write_back` and `ekt_frame_store`, whose RTL also changed, pass only at the RTL before it; the other units pass unchanged (`ekt_algebraic`, `ekt_word_check`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_encoder`, `ekt_emit_feed` and `ekt_egress` with its soft path at MPAR=2, 19.0 GB) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 12 control outputs known after reset from X (3,696 checks), with the adaptive coefficient | pass | `make gates JOBS=2` |
-| planted faults (48 rows of `dv/mutants/mutants.tsv`, 4 of them on the encoder, 7 on the soft output stream's lines and 7 on the adaptive coefficient's) | of the 47 rows in CI, 39 killed by their test, 6 proved equivalent by eqy, 2 waived with reasons; row 61 survives and is out of CI (see the known issues) | every row killed or proved, at most two waived | `make mutants` |
+| planted faults (60 rows of `dv/mutants/mutants.tsv`, 8 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's and 17 on the three-dimensional code's) | of the 58 rows in CI, 50 killed by their test, 6 proved equivalent by eqy, 2 waived with reasons; rows 61 and 67 survive and are out of CI (see the known issues) | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
