@@ -213,7 +213,7 @@ feature's RTL was written.
    * - A1
      - Q = 5 with the published schedule, S_R = 131,072, and half-iterations
        4 and 5 skipping every word. Scaling half-iteration 5 by the whole
-       |W| sum of half-iteration 4 (16,384 x 18) gives A = 49 where its own
+       ``|W|`` sum of half-iteration 4 (16,384 x 18) gives A = 49 where its own
        statistics give 40, so skipped words write V = 8 instead of 7.
        Because most positions carry beta, a lagged sum multiplies the
        schedule by beta[h] / beta[h-1], so the normalized schedule depends
