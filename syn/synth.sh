@@ -26,7 +26,7 @@ for unit in sequencer rprime_stage lane_steer iteration_control receive_feed emi
   keep_engine+=" ekt_$unit@ekt_engine.u_$unit"
 done
 for ((lane = 0; lane < mpar; lane++)); do
-  keep_engine+=" ekt_word_check@ekt_engine.u_iteration_control.g_lane[$lane].u_word_check"
+  keep_engine+=" ekt_word_check@ekt_engine.u_iteration_control.g_check[$lane].u_word_check"
 done
 keep_top="ekt_ingress@ekt_top.u_ingress ekt_egress@ekt_top.u_egress ekt_csr@ekt_top.u_csr"
 keep_top+=" ekt_encoder@ekt_top.u_encoder ekt_enc_columns@ekt_top.u_encoder.u_columns"
