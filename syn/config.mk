@@ -45,6 +45,10 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
+# The emit feed's held-word ring (LANE_EMIT_LAT words of 832 bits at MPAR=8)
+# is inferred as a memory and built from flops, as intended
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 # Slow corner for synthesis, both corners for layout
 export CORNER = WC
 export CORNERS = WC BC
