@@ -255,10 +255,8 @@ carries it today.
        always ready, are tested for data but their idle output cycles are not
        measured. The encoder's 8-entry frame order queue never held more than
        two frames in a test, and its depth is not derived from a bound.
-   * - word check and 3D power not measured on their own
-     - The word check has no testbench of its own, so its GF(2^5) and
-       GF(2^4) syndromes are checked only through the engine and top-level
-       tests. ``make power`` runs square frames only, and its testbench does
+   * - 3D power not measured
+     - ``make power`` runs square frames only, and its testbench does
        not count Z-line skips, so it prints that they are not counted. The C model's duty prediction for 3D frames reuses the square
        code's lone-band span and was not compared with the RTL.
    * - 3D BER point from a short sweep

@@ -690,12 +690,12 @@ construction, because no DPI call returns the flags of a single pass.
 Unit tests of the code
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The engine, lane, algebraic, register block and encoder testbenches each have
-their own cube tests. The engine testbench places a cube in the tile words as
-512 rows (32z + y) of 32 columns, and for every pass compares each lane's W
-with the model's, X, Y and Z lanes alike, counts the reads and writes of every
-Z pass (each word once for each of its m tile rows) and checks the Z skip
-count against the model.
+The engine, lane, algebraic, word check, register block and encoder
+testbenches each have their own cube tests. The engine testbench places a
+cube in the tile words as 512 rows (32z + y) of 32 columns, and for every
+pass compares each lane's W with the model's, X, Y and Z lanes alike, counts
+the reads and writes of every Z pass (each word once for each of its m tile
+rows) and checks the Z skip count against the model.
 
 .. list-table::
    :header-rows: 1
@@ -729,6 +729,27 @@ count against the model.
      - Every pattern of 2,000 X, Y and Z line cases generated from galois's
        BCH(31,26) and BCH(15,11) (``dv/py/gen_alg_cases.py --seed 3``), with
        random square cases among them.
+   * - word_check_directed_m8, word_check_directed_m2
+     - The word check testbench (``dv/tb/word_check``) drives one
+       ``ekt_word_check`` with band words shaped as the R' stage sends them
+       and compares S1, S3, S5, the parity, the smallest ``|R'|`` and the
+       codeword verdict of every band with the model's word check, which it
+       first checks against its own syndromes. A result must come exactly
+       3 cycles (WCHK_LAT) after the band's last word. The directed tests
+       send a codeword, one, two and three errors, all zeros, all ones,
+       zeros at RMAX and a random word at every shortening of the three
+       square codes (0 to 48) and of X and Y lines (0 to 12), eight of each
+       on Z lines, and one error at every position of every kind of line,
+       all back to back in random order. A reset right after a band must
+       lose its result, and a reset that cuts a band must give no result.
+   * - word_check_rand_m8, word_check_rand_m2, word_check_q4, word_check_q6
+     - 50,000 random words at MPAR = 8 and 20,000 at MPAR = 2, half of them
+       square and half X, Y and Z lines. Half follow the previous band with
+       no gap and the rest after idle cycles whose inputs carry noise. One
+       band in 20 has idle cycles between its words, and about one in 50
+       meets a reset before it or in its middle. ``word_check_q4`` (MPAR = 8,
+       20,000 words) and ``word_check_q6`` (MPAR = 2, 10,000 words) run the
+       same at LLR_WIDTH 4 and 6.
    * - csr_cube
      - Code 3 at L = 1 and 5 accepted and at 6 to 8 refused, square to cube
        from s = 40 in both write orders, each of s_x and s_y one above 12,
@@ -866,8 +887,9 @@ before ``top_enc_cube`` and ``top_enc_cube_loopback`` were added. They have
 run at no other seed, and the coverage figures of the results section predate
 the cube. These are not checked:
 
-* The word check (``ekt_word_check``) has no unit testbench. Its cube lines
-  are checked through the skip decisions and the convergence checker in the
+* The word check testbench drives one ``ekt_word_check`` alone. The m word
+  checks of iteration control and the release of their results are
+  checked only through the skip decisions and the convergence checker in the
   engine and top-level tests.
 * The egress drain of a cube frame is proved only at m = 2 (see the formal
   section). At m = 4 and 8 it rests on a_cube_drain_time, which judges only
