@@ -36,6 +36,7 @@ tb_top_enc.sv
 tb_top_env.sv
 tb_top_tests.sv
 tb_top_enc_tests.sv
+tb_top_enc_rate_tests.sv
 tb_top_flight_tests.sv
 tb_top_status_tests.sv
 tb_top_exit_tests.sv

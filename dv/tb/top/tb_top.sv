@@ -122,6 +122,7 @@ module tb_top #(
     if (test == null) test = tb_top_select_soft_test(env, test_name);
     if (test == null) test = tb_top_select_adapt_test(env, test_name);
     if (test == null) test = tb_top_select_cube_test(env, test_name);
+    if (test == null) test = tb_top_select_enc_rate_test(env, test_name);
     if (test == null) $fatal(1, "unknown test %s", test_name);
 
     fork
