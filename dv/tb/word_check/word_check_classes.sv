@@ -66,7 +66,7 @@ package word_check_tb_pkg;
     return line <= LINE_T1 ? NPOS : line == LINE_Z ? 16 : 32;
   endfunction
 
-  // The verdict of the skip rule: the syndromes of the line's code are zero and the parity is even
+  // Codeword verdict of the skip rule, as the model's frame decode forms it
   function automatic bit is_codeword(line_e line, int s1, int s3, int s5, bit parity);
     if (parity || s1 != 0) return 0;
     if (line == LINE_T3) return s3 == 0 && s5 == 0;
