@@ -748,7 +748,7 @@ rows) and checks the Z skip count against the model.
        no gap and the rest after idle cycles whose inputs carry noise. One
        band in 20 has idle cycles between its words, and about one in 50
        meets a reset before it or in its middle. ``word_check_q4`` (MPAR = 8,
-       20,000 words) and ``word_check_q6`` (MPAR = 2, 10,000 words) run the
+       20,000 words) and ``word_check_q6`` (MPAR = 4, 10,000 words) run the
        same at LLR_WIDTH 4 and 6.
    * - csr_cube
      - Code 3 at L = 1 and 5 accepted and at 6 to 8 refused, square to cube
