@@ -249,12 +249,18 @@ carries it today.
        loses one or two cycles over two frames near a frame's end. A 3D frame
        occupies an engine for 16,384 cycles, so this has no effect on the
        frame interval.
-   * - encoder with mixed codes at full rate not measured
-     - ``enc_cube_rate`` measures back-to-back 3D frames of one shortening at
-       a time. Back-to-back square and 3D frames mixed, with the output
-       always ready, are tested for data but their idle output cycles are not
-       measured. The encoder's 8-entry frame order queue never held more than
-       two frames in a test, and its depth is not derived from a bound.
+   * - encoder order queue never more than two frames deep
+     - ``top_enc_mixed_rate`` sends square and 3D frames mixed back to back
+       with the output always ready, every ordered pair of eight extreme
+       profiles among them, and found no idle output cycle inside or between
+       frames at seeds 1 to 11 at NENG = 1 and MPAR = 2, and at seed 1 at
+       NENG = 4 and MPAR = 8. Frames with a late TLAST are left out, because
+       a long tail holds back the next frame's input. The test never sees
+       more than two encoder frames in flight at the ports. With the output
+       stalled the encoder takes in one frame (13 beats of the smallest
+       square frame) and then holds its input. So the 8-entry frame order
+       queue never held more than two frames in a test, and its depth is not
+       derived from a bound.
    * - 3D power not measured
      - ``make power`` runs square frames only, and its testbench does
        not count Z-line skips, so it prints that they are not counted. The C model's duty prediction for 3D frames reuses the square
@@ -265,9 +271,14 @@ carries it today.
        many 3D frames are flagged FAIL with no bit errors (254 of 3,000 at
        2.50 dB), because the three-pass rule needs three quiet passes. The
        3D alpha and beta table was chosen from single Eb/N0 points.
-   * - 3D tests at two seeds
+   * - 3D tests at few seeds
      - The new 3D tests ran at seeds 1 and 11, and the engine's 3D tests at
-       MPAR = 4 and 8 also at seeds 2 and 3. The exit_bound proof with 3D
-       contexts runs at MPAR = 8 only, and the frame store checker treats an
-       engine as mixed when any other slot held a 3D frame since the slot's
-       last state change, which is looser than needed.
+       MPAR = 4 and 8 also at seeds 2 and 3. Every ``top_3d_*`` test,
+       ``top_enc_cube`` and ``top_enc_cube_loopback`` also ran at seeds 2 to
+       5 at their listed builds, 112 runs. All passed except
+       ``top_3d_engine_mix_m8`` at seeds 2 and 5, which delivered all six
+       frames as the model expected but never held an output beat for 2,000
+       cycles, so its cover point output_stall_2000 was missed. The
+       exit_bound proof with 3D contexts runs at MPAR = 8 only, and the frame
+       store checker treats an engine as mixed when any other slot held a 3D
+       frame since the slot's last state change, which is looser than needed.

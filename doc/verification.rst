@@ -1236,6 +1236,27 @@ variant runs the same test class.
        profiles get the same idle checks.
      - enc_no_shortening, enc_max_shortening, enc_code_0, enc_code_1,
        enc_code_2
+   * - top_enc_mixed_rate
+     - Square and 3D frames mixed back to back, with the input always
+       offered and the output always ready. Eight profiles hold the
+       extremes of both codes (the three square codes unshortened, (128,113)
+       at s_r = s_c = 48, (128,120) at s_r = 48, and 3D frames at s_y and
+       s_x of 0 and 0, 12 and 12, 0 and 1, and 12 and 0). Each first sends
+       one frame into an idle encoder. Then 65 frames follow in which every
+       ordered pair of the eight profiles occurs once, and 24 frames of
+       which half end with an early TLAST. Three rounds of 24 frames with
+       four square and four 3D profiles of random code and shortening
+       follow. The test fails on an idle output cycle inside a frame or on
+       more than 4 idle cycles between frames, and prints the idle cycles
+       by pair of codes, the first-beat latency of the lone frames and the
+       most frames in flight at the ports. Last, the output is held low
+       while 12 small frames and then 12 single-beat frames are offered, and
+       the test prints how many the encoder takes before its input stops.
+     - enc_code_0 to enc_code_3, enc_no_shortening, enc_max_shortening,
+       enc_cube_max_shortening, enc_profile_switch, enc_input_throttled,
+       enc_frame_lenerr, enc_rate_square_after_square,
+       enc_rate_cube_after_square, enc_rate_square_after_cube,
+       enc_rate_cube_after_cube
 
 The soft output tests below are directed cases of the soft output stream.
 The scoreboard judges every soft byte, TUSER, the status and the order over
@@ -1433,6 +1454,8 @@ enc_commit_meets_first_beat    a commit and an encoder first beat naming its pro
 enc_commit_before_first_beat   the commit lands one cycle before the encoder's first beat
 enc_commit_after_first_beat    the commit lands one cycle after the encoder's first beat
 enc_commit_mid_frame           a commit lands while an encoder frame naming its profile is in flight
+enc_rate_K_after_J             in ``top_enc_mixed_rate``, a frame of kind K (square or cube) left
+                               right after one of kind J with the output always ready
 loopback_code_N                a loopback frame of code N came back equal to its information
 loopback_flipped               such a frame had flipped bits
 apb_first_cycle_write          the APB setup phase in the first cycle after a reset is a write
