@@ -256,24 +256,24 @@ budgets taken from the assembled top and the clock on the lane stages'
 ``clk_gated`` port matter only to the layout of units (see the layout
 section).
 
-================================  ===============  ===============  ===============
-figure                            release 1.0      soft export      adaptive A
-================================  ===============  ===============  ===============
-cells, macros included            2,179,680        2,294,594        2,384,294
-fakeregfile_128x64 macros         360              360              360
-registers (OpenSTA count)         253,512          271,450          278,909
-area (um^2, macros included)      373,401          388,442          400,374
-worst setup slack                 +277 ps          +277 ps          +298 ps
-total negative slack              0                0                0
-lane part, wall time and peak     1 min 44 s,      1 min 10 s,      1 min 13 s,
-                                  0.2 GB           0.2 GB           0.2 GB
-engine part, wall time and peak   3 min 48 s,      3 min 00 s,      2 min 51 s,
-                                  2.9 GB           2.9 GB           2.9 GB
-top part, wall time and peak      9 min 05 s,      11 min 02 s,     9 min 31 s,
-                                  4.7 GB           5.1 GB           5.0 GB
-linked timing, wall time, peak    4 min 08 s,      3 min 44 s,      3 min 32 s,
-                                  7.6 GB           8.0 GB           8.3 GB
-================================  ===============  ===============  ===============
+================================  ===============  ===============  ===============  ===============
+figure                            release 1.0      soft export      adaptive A       3D code
+================================  ===============  ===============  ===============  ===============
+cells, macros included            2,179,680        2,294,594        2,384,294        2,661,423
+fakeregfile_128x64 macros         360              360              360              360
+registers (OpenSTA count)         253,512          271,450          278,909          301,988
+area (um^2, macros included)      373,401          388,442          400,374          432,914
+worst setup slack                 +277 ps          +277 ps          +298 ps          +282 ps
+total negative slack              0                0                0                0
+lane part, wall time and peak     1 min 44 s,      1 min 10 s,      1 min 13 s,      1 min 29 s,
+                                  0.2 GB           0.2 GB           0.2 GB           0.2 GB
+engine part, wall time and peak   3 min 48 s,      3 min 00 s,      2 min 51 s,      3 min 24 s,
+                                  2.9 GB           2.9 GB           2.9 GB           2.3 GB
+top part, wall time and peak      9 min 05 s,      11 min 02 s,     9 min 31 s,      12 min 20 s,
+                                  4.7 GB           5.1 GB           5.0 GB           5.1 GB
+linked timing, wall time, peak    4 min 08 s,      3 min 44 s,      3 min 32 s,      4 min 21 s,
+                                  7.6 GB           8.0 GB           8.3 GB           9.2 GB
+================================  ===============  ===============  ===============  ===============
 
 Every column is ``make synth`` at NENG = 4, MPAR = 8. The first was
 measured at the RTL of release 1.0 on an 8-core machine that a layout and a
@@ -281,8 +281,21 @@ CI run also used. The second was measured with the soft output stream, with
 no layout or other synthesis on the machine (the mutant runs of two small
 top-level tests shared it), and the whole target took 15 minutes. The third
 was measured with the adaptive coefficient, with no layout or other
-synthesis on the machine, and took 17 minutes. The part times are Yosys's own, and the three parts ran side by
-side.
+synthesis on the machine, and took 17 minutes. The fourth was measured with
+the three-dimensional code in the decoder and the encoder, with no layout or
+other synthesis on the machine (unit test builds and a small proof shared
+it), and took 17 minutes. The part times are Yosys's own, and the three
+parts ran side by side.
+
+The three-dimensional code adds 277,129 cells, 23,079 registers and
+32,540 um^2. The worst path is still PENABLE to PSLVERR (+282 ps). The
+next are the encoder's new 3D input path, from the first beat's TUSER into
+the cube's bit buffer and plane counter (+577 ps), and then the encoder's
+order queue (+615 ps) and ingress (+645 ps). Of the units that gained a new
+path, the sequencer has +1,491 ps, the iteration control +1,327 ps, the word
+check +1,498 ps and the encoder's plane stage +1,291 ps. The run printed a
+worst hold slack of -13 ps, which means nothing before the clock tree is
+built.
 
 The adaptive coefficient adds 89,700 cells, 7,459 registers and
 11,932 um^2. Most of it is in the lanes, whose 64 multipliers per engine
