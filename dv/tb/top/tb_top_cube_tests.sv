@@ -680,6 +680,11 @@ class tb_top_test_cube_engine_mix extends tb_top_cube_test;
     random_soft_traffic();
     for (int i = 0; i < frames; i++)
       send(make_frame((i % 2 == 1) ? 2 : 1 + 2 * ((i / 2) % 2), NOISE_LIGHT, $urandom_range(2, 0)));
+
+    // One long stall at the first output beat, which the random stalls
+    // reach only at some seeds when MPAR = 8
+    @(posedge env.vif.clk iff env.vif.m_axis_tvalid);
+    env.sink.stall_left = 2500;
   endtask
 endclass
 
