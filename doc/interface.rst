@@ -544,6 +544,8 @@ output sends a beat in every cycle from a frame's first beat to its TLAST
 beat, and leaves at most 4 idle cycles between the TLAST beat of one frame
 and the first beat of the next. Back-to-back frames of the largest size
 (512 output beats) therefore leave one every 516 cycles or fewer. This
-holds for runs of 3D frames at every shortening as for square frames. The
-latency from the first input beat to the first output beat is not
-specified.
+holds for square and 3D frames at every shortening, alone or mixed. It
+covers frames whose TLAST comes on or before beat E_i. A frame that runs
+past E_i holds its input for the beats that are dropped, and the output can
+go idle while they arrive. The latency from the first input beat to the
+first output beat is not specified.

@@ -883,9 +883,13 @@ Runs and limits
 
 The new tests passed at seed 1. At seed 11 they passed in a run of the whole
 list with coverage (``python3 dv/run_tests.py --seed 11 --coverage``), made
-before ``top_enc_cube`` and ``top_enc_cube_loopback`` were added. They have
-run at no other seed, and the coverage figures of the results section predate
-the cube. These are not checked:
+before ``top_enc_cube`` and ``top_enc_cube_loopback`` were added. Every
+``top_3d_*`` test and both ``top_enc_cube`` tests then ran at seeds 2 to 5.
+All passed except ``top_3d_engine_mix_m8`` at seeds 2 and 5, which delivered
+every frame correctly but missed its cover point of a 2,000-cycle output
+stall, because its random stalls are short beside a frame at m = 8. The test
+now stalls the output for 2,500 cycles at its first beat and passes at seeds
+1, 2 and 5. These are not checked:
 
 * The word check testbench drives one ``ekt_word_check`` alone. The m word
   checks of iteration control and the release of their results are
@@ -897,9 +901,9 @@ the cube. These are not checked:
 * The flags of a single pass are not visible to the testbench, because no
   DPI call returns them, so the pass-by-pass story of ``top_3d_grid`` is
   checked only through HALF, FAIL and CORR.
-* Square and cube frames mixed through the encoder with the output always
-  ready are not measured. ``enc_cube_rate`` sends cubes only, and
-  ``enc_mixed`` keeps the output ready half of the time.
+* The encoder's rate with a frame whose TLAST comes after its last
+  information beat is not measured. ``top_enc_mixed_rate`` leaves such frames
+  out of its rate check, as the interface chapter does.
 
 Tests
 -----
