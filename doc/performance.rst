@@ -191,6 +191,17 @@ s_x    s_y    beats a frame     interval (cycles)
 12     12     200               200
 =====  =====  ================  =================
 
+Square and cube frames mixed are measured at the top level by
+``top_enc_mixed_rate`` (``make test TEST=top_enc_mixed_rate SEED=1``). It
+sends 169 frames of eight profiles (the three square codes unshortened and
+at their largest shortenings, and cubes at s_y/s_x of 0/0, 12/12, 0/1 and
+12/0), with every ordered pair of profiles following once, with no input gap
+and the output always ready. No output cycle inside a frame is idle, and no
+cycle between two frames is idle either, whatever the pair, so every
+interval equals the frame's beat count. At most two frames were in flight at
+the ports. The test passed at seeds 1 to 11 at NENG = 1, MPAR = 2 and at seed
+1 at NENG = 4, MPAR = 8, with the same figures.
+
 The BER of the cube is measured with ``make ber SWEEP=1 FRAMES=3000
 CODE=3``. After four iterations (12 passes) the floating-point model reaches
 a BER of 1e-5 at 2.38 dB and the fixed-point model at 2.41 dB, 0.03 dB apart
