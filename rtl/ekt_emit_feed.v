@@ -2,9 +2,9 @@
 `include "ekt_defs.vh"
 
 // EMIT_HIT cycles after a band's start we pop its span + 1 words from the
-// band-delay FIFO, which holds them exactly as read, and form R' = sat(R + V)
-// again with the R' stage's shortened forcing. Used lane j gets the R', old D
-// and valid mask of line src[j], the line it received (in a Z band sample
+// band-delay FIFO, which holds them exactly as read, and form R' again with
+// ekt_rprime_word, as the R' stage does. Used lane j gets the R', old D and
+// valid mask of line src[j], the line it received (in a Z band sample
 // (r, src[j]) at slot z mod m). Every word and the sign of its R' are held
 // for LANE_EMIT_LAT cycles more, until write-back.
 module ekt_emit_feed (
@@ -40,10 +40,10 @@ module ekt_emit_feed (
 
   localparam integer RD_LAT = `EKT_RAM_RD_LAT;
   localparam integer SHORT_W = `EKT_SHORT_W;
-  localparam integer LINE_W = `EKT_POS_W;
   localparam integer SAMPLES = MPAR * MPAR;
   localparam integer RP_WORD_W = SAMPLES * RP_W;
   localparam integer HOLD_W = SAMPLES * (SAMPLE_W + 1);
+  localparam integer ROW_W = MPAR * SAMPLE_W;
   localparam integer LANE_W = $clog2(MPAR);
   localparam integer STEER_W = 1 + LANE_W + SHORT_W + MPAR + MPAR * LANE_W;
 
@@ -142,57 +142,37 @@ module ekt_emit_feed (
     end
   end
 
-  // R' of every sample as held, then the line view of each lane
-  wire [RP_WORD_W-1:0] held_rp;
+  // R' in lane order, and the held word with the sign y of every sample
+  wire [    ROW_W-1:0] z_row;
   wire [RP_WORD_W-1:0] line_rp;
-  wire [SAMPLES-1:0] line_dold;
-  wire [HOLD_W-1:0] hold_word;
+  wire [  SAMPLES-1:0] line_dold;
+  wire [     MPAR-1:0] line_mask;
+  wire [  SAMPLES-1:0] held_sign;
+  wire [   HOLD_W-1:0] hold_word;
 
-  genvar lane;
-  genvar k;
+  assign z_row = band_fifo_data[in_tile_row*ROW_W+:ROW_W];
+
+  ekt_rprime_word #(
+      .MPAR     (MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_rprime_word (
+      .word      (band_fifo_data),
+      .count     (in_read_count),
+      .shortening(in_short),
+      .z         (in_z),
+      .z_row     (z_row),
+      .rp        (line_rp),
+      .mask      (line_mask),
+      .word_sign (held_sign),
+      .line_d    (line_dold)
+  );
+
+  genvar s;
   generate
-    for (k = 0; k < MPAR; k = k + 1) begin : g_position
-      localparam integer SAMPLE = k;
-      wire [LINE_W-1:0] position;
-      wire              shortened;
-
-      assign position  = {in_read_count, SAMPLE[LINE_W-TILE_W-1:0]};
-      assign shortened = ({1'b0, position} < {2'b00, in_short});
-
-      for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_lane
-        localparam integer S = lane * MPAR + k;
-        wire [SAMPLE_W-1:0] sample;
-        wire signed [V_W:0] sum;
-        wire [RP_W-1:0] rp;
-
-        assign sample = band_fifo_data[S*SAMPLE_W+:SAMPLE_W];
-        assign sum = $signed(
-            {{2{sample[SMP_R_LSB+R_W-1]}}, sample[SMP_R_LSB+:R_W]}
-        ) + $signed(
-            {sample[SMP_V_LSB+V_W-1], sample[SMP_V_LSB+:V_W]}
-        );
-        assign rp = shortened ? VMAX[RP_W-1:0] : (sum > $signed(
-            VMAX[V_W:0]
-        )) ? VMAX[RP_W-1:0] : (sum < -$signed(
-            VMAX[V_W:0]
-        )) ? -VMAX[RP_W-1:0] : sum[RP_W-1:0];
-        assign held_rp[S*RP_W+:RP_W] = rp;
-        assign hold_word[S*(SAMPLE_W+1)+:SAMPLE_W+1] = {rp[RP_W-1], sample};
-      end
-    end
-
-    // A Z band's lane i takes sample (r, i) in every slot
-    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_line
-      for (k = 0; k < MPAR; k = k + 1) begin : g_sample
-        localparam integer S = lane * MPAR + k;
-        localparam integer LANE = lane;
-        wire [LANE_W+LANE_W-1:0] z_sample;
-
-        assign z_sample = {in_tile_row, LANE[LANE_W-1:0]};
-        assign line_rp[S*RP_W+:RP_W] = in_z ? held_rp[z_sample*RP_W+:RP_W] : held_rp[S*RP_W+:RP_W];
-        assign line_dold[S] = in_z ? band_fifo_data[z_sample*SAMPLE_W+SMP_D_BIT]
-            : band_fifo_data[S*SAMPLE_W+SMP_D_BIT];
-      end
+    for (s = 0; s < SAMPLES; s = s + 1) begin : g_hold
+      assign hold_word[s*(SAMPLE_W+1)+:SAMPLE_W+1] = {
+        held_sign[s], band_fifo_data[s*SAMPLE_W+:SAMPLE_W]
+      };
     end
   endgenerate
 
@@ -221,7 +201,7 @@ module ekt_emit_feed (
     integer sample;
     reg [LANE_W-1:0] line;
     if (in_valid) begin
-      mask_reg <= in_z ? ({{(MPAR - 1) {1'b0}}, 1'b1} << in_read_count[LANE_W-1:0]) : {MPAR{1'b1}};
+      mask_reg <= line_mask;
       for (lane_index = 0; lane_index < MPAR; lane_index = lane_index + 1) begin
         line = in_src[lane_index*LANE_W+:LANE_W];
         for (sample = 0; sample < MPAR; sample = sample + 1) begin

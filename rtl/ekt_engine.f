@@ -5,6 +5,7 @@ ekt_band_delay.v
 ekt_band_addr.v
 ekt_sequencer.v
 ekt_stage_follower.v
+ekt_rprime_word.v
 ekt_rprime_stage.v
 ekt_skip_path.v
 ekt_iteration_control.v

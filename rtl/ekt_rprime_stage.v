@@ -3,11 +3,10 @@
 
 // We take the read data of the engine's slot port and put it in lane order
 // (tile row i in a row pass, tile column i in a column pass, the tile as read
-// in a Z pass). Every lane gets R' = sat(R + V) of its m samples, or in a Z
-// band the one sample (r, i) of its line at slot z mod m, and shortened
-// positions get R' = +VMAX. The word itself leaves unchanged beside R', so
-// the band-delay FIFO holds R, V and D exactly as they were read. The band's
-// component travels with its words to the word checks.
+// in a Z pass), with tile row r of a Z read registered beside it. R' and the
+// valid mask come from ekt_rprime_word, which the emit feed uses as well. The
+// word leaves unchanged beside R', so the band-delay FIFO holds R, V and D
+// exactly as they were read.
 module ekt_rprime_stage (
     clk,
     rst_n,
@@ -37,7 +36,6 @@ module ekt_rprime_stage (
   localparam integer SHORT_W = `EKT_SHORT_W;
   localparam integer PASS_W = `EKT_PASS_W;
   localparam integer COMP_W = `EKT_COMP_W;
-  localparam integer LINE_W = `EKT_POS_W;
   localparam integer LANE_W = $clog2(MPAR);
   localparam integer SAMPLES = MPAR * MPAR;
   localparam integer RP_WORD_W = SAMPLES * RP_W;
@@ -105,14 +103,12 @@ module ekt_rprime_stage (
   wire [ TILE_W-1:0] data_word;
   wire [ WORD_W-1:0] lane_word;
   wire [  ROW_W-1:0] tile_row;
-  wire [   MPAR-1:0] data_mask;
   reg                fetch_valid_reg;
   reg                fetch_first_reg;
   reg                fetch_last_reg;
   reg                fetch_z_reg;
   reg  [ TILE_W-1:0] fetch_word_reg;
   reg  [SHORT_W-1:0] fetch_short_reg;
-  reg  [   MPAR-1:0] fetch_mask_reg;
   reg  [ COMP_W-1:0] fetch_comp_reg;
   reg  [ WORD_W-1:0] fetch_data_reg;
   reg  [  ROW_W-1:0] fetch_row_reg;
@@ -121,8 +117,6 @@ module ekt_rprime_stage (
   assign data_tile_row = read_tile_row_pipe[RD_LAT-1];
   assign data_word = read_word_pipe[RD_LAT-1];
   assign tile_row = rd_data[data_tile_row*ROW_W+:ROW_W];
-  assign data_mask     = (data_pass == `EKT_PASS_Z) ? ({{(MPAR - 1) {1'b0}}, 1'b1} << data_word[LANE_W-1:0])
-      : {MPAR{1'b1}};
 
   genvar lane;
   genvar k;
@@ -151,16 +145,20 @@ module ekt_rprime_stage (
       fetch_z_reg     <= (data_pass == `EKT_PASS_Z);
       fetch_word_reg  <= data_word;
       fetch_short_reg <= read_short_pipe[RD_LAT-1];
-      fetch_mask_reg  <= data_mask;
       fetch_comp_reg  <= read_comp_pipe[RD_LAT-1];
       fetch_data_reg  <= lane_word;
       fetch_row_reg   <= tile_row;
     end
   end
 
-  // R'. In a Z band lane i takes sample (r, i) in every slot, and only the
-  // slot in the mask counts.
+  // R' and the valid mask
   wire [RP_WORD_W-1:0] rp_word;
+  wire [     MPAR-1:0] rp_mask;
+  // The word checks take R' alone, the emit feed uses the rest
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  SAMPLES-1:0] rp_word_sign;
+  wire [  SAMPLES-1:0] rp_line_d;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg                  check_valid_reg;
   reg                  check_first_reg;
   reg                  check_last_reg;
@@ -169,35 +167,20 @@ module ekt_rprime_stage (
   reg  [   WORD_W-1:0] check_data_reg;
   reg  [RP_WORD_W-1:0] check_rp_reg;
 
-  generate
-    for (k = 0; k < MPAR; k = k + 1) begin : g_position
-      localparam integer SAMPLE = k;
-      wire [LINE_W-1:0] position;
-      wire              shortened;
-
-      assign position  = {fetch_word_reg, SAMPLE[LINE_W-TILE_W-1:0]};
-      assign shortened = ({1'b0, position} < {2'b00, fetch_short_reg});
-
-      for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_lane
-        localparam integer S = lane * MPAR + k;
-        wire [SAMPLE_W-1:0] sample;
-        wire signed [V_W:0] sum;
-
-        assign sample = fetch_z_reg ? fetch_row_reg[lane*SAMPLE_W+:SAMPLE_W]
-            : fetch_data_reg[S*SAMPLE_W+:SAMPLE_W];
-        assign sum = $signed(
-            {{2{sample[SMP_R_LSB+R_W-1]}}, sample[SMP_R_LSB+:R_W]}
-        ) + $signed(
-            {sample[SMP_V_LSB+V_W-1], sample[SMP_V_LSB+:V_W]}
-        );
-        assign rp_word[S*RP_W+:RP_W] = shortened ? VMAX[RP_W-1:0] : (sum > $signed(
-            VMAX[V_W:0]
-        )) ? VMAX[RP_W-1:0] : (sum < -$signed(
-            VMAX[V_W:0]
-        )) ? -VMAX[RP_W-1:0] : sum[RP_W-1:0];
-      end
-    end
-  endgenerate
+  ekt_rprime_word #(
+      .MPAR     (MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_rprime_word (
+      .word      (fetch_data_reg),
+      .count     (fetch_word_reg),
+      .shortening(fetch_short_reg),
+      .z         (fetch_z_reg),
+      .z_row     (fetch_row_reg),
+      .rp        (rp_word),
+      .mask      (rp_mask),
+      .word_sign (rp_word_sign),
+      .line_d    (rp_line_d)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -211,7 +194,7 @@ module ekt_rprime_stage (
     if (fetch_valid_reg) begin
       check_first_reg <= fetch_first_reg;
       check_last_reg  <= fetch_last_reg;
-      check_mask_reg  <= fetch_mask_reg;
+      check_mask_reg  <= rp_mask;
       check_comp_reg  <= fetch_comp_reg;
       check_data_reg  <= fetch_data_reg;
       check_rp_reg    <= rp_word;

@@ -68,6 +68,7 @@ UNITS = {
     "ekt_band_delay": ("engine", "eng_two_contexts_m8"),
     "ekt_stage_follower": ("engine", "eng_two_contexts_m8"),
     "ekt_rprime_stage": ("engine", "eng_two_contexts_m8"),
+    "ekt_rprime_word": ("engine", "eng_two_contexts_m8"),
     "ekt_lane_steer": ("engine", "eng_steer_m8"),
     "ekt_receive_feed": ("engine", "eng_two_contexts_m8"),
     "ekt_emit_feed": ("engine", "eng_two_contexts_m8"),
