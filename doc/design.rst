@@ -290,9 +290,10 @@ the engine. For each band, in order:
 4. Process. Algebraic decoding takes one test pattern a cycle, 16 cycles a
    band, and select scores one candidate a cycle.
 5. Emit. The emit feed pops the band's words from the band-delay FIFO and
-   forms R' = sat(R + V) again, with the same forcing of shortened positions
-   as the R' stage. Each lane gets the R' and old D of the word it received,
-   m positions a cycle, and forms W, V and D.
+   forms R' = sat(R + V) again. It uses the same module as the R' stage
+   (``ekt_rprime_word``), so the two apply one rule for saturation and for
+   shortened positions. Each lane gets the R' and old D of the word it
+   received, m positions a cycle, and forms W, V and D.
 6. Write-back. Each word is written back to its own address at a fixed
    latency after it was read, with V and D taken from the lane it was
    steered to. The samples of a skipped word come from the skip path, which
@@ -325,9 +326,13 @@ Every sample stream inside the engine (check, receive and emit) carries a
 valid mask of m bits, common to all lanes. Square, X and Y words set every
 bit. In a Z band, read z gives lane c sample (r, c) of the word at slot
 z mod m and sets only that bit, so for m = 8 reads 0 to 7 set bits 0 to 7 and
-read 9 sets bit 1 again. The R' stage and the emit feed put the lane's
-sample in every slot of a Z cycle. Only the slot in the mask counts, and the
-other slots carry copies rather than zeros because the copies cost no logic.
+read 9 sets bit 1 again. The R' stage and the emit feed both take R' and
+the mask from ``ekt_rprime_word``, which puts the lane's sample in every slot
+of a Z cycle. It is given tile row r of the word as well as the whole word.
+The R' stage registers that row beside the word after the read, while the
+emit feed selects it at the FIFO's output. Only the slot in the mask counts,
+and the other slots carry copies rather than zeros because the copies cost no
+logic.
 Note that the skip path's changed flag of a Z line ORs over every slot, which
 is right only because every slot holds the same sample.
 
@@ -336,7 +341,8 @@ row and column bands and in tile order for Z bands. A Z band has to write
 back the m - 1 tile rows it did not decode, and their V cannot be rebuilt
 from R' once R + V has saturated. (With Q = 5, R = 15 and V = 31 give R' =
 31, and R' - R would store V = 16.) The emit feed therefore forms R' again
-at the FIFO's output, and the ring of held words carries whole samples with
+at the FIFO's output with ``ekt_rprime_word``, which also gives the y of
+every sample in place, and the ring of held words carries whole samples with
 their y. Write-back builds every word from the held copy. A row word is line
 i at tile row i, a column word line i at tile column i, and a Z word is the
 held word with sample (r, c) replaced by line c's V and D at the read's slot,
@@ -365,13 +371,16 @@ module                     contents
 =========================  ==================================================
 ``ekt_engine``             band ring, steer stage, lanes and the units below
 ``ekt_sequencer``          contexts, slot take, band issue and read addresses
-``ekt_rprime_stage``       read data, transpose, Z sample pick, R' and the
-                           valid mask
+``ekt_rprime_stage``       read data, transpose, tile row of a Z read, and
+                           the registers around ``ekt_rprime_word``
+``ekt_rprime_word``        R', Z sample pick and valid mask of one word, in
+                           the R' stage and again in the emit feed
 ``ekt_iteration_control``  word checks, skip rule, stopping rule, skip counts
 ``ekt_lane_steer``         lane permutation of one band's skip mask
 ``ekt_receive_feed``       receive delay and the lanes' receive inputs
-``ekt_emit_feed``          band-delay FIFO, R' formed again, the lanes' emit
-                           inputs, ring of held words and y
+``ekt_emit_feed``          band-delay FIFO, R' formed again by
+                           ``ekt_rprime_word``, the lanes' emit inputs, ring
+                           of held words and y
 ``ekt_write_back``         skip path, merge, transpose back, Z row merge and
                            write
 ``ekt_stage_follower``     ring walk of the receive, emit and merge stages,
