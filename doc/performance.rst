@@ -363,40 +363,66 @@ Gate-level test
 ---------------
 
 ``make gates JOBS=2`` synthesizes NENG = 1, MPAR = 2 with ``make synth`` and
-runs two tests on the netlist. For ``top_smoke`` in Verilator, Yosys rebuilds
-every ASAP7 cell from its Liberty function and flattens the netlist, because
-Verilator cannot run the sequential primitives of the cell models, and our
-own ``fakeregfile_128x64`` model stands in for the macro. A small shell named
-``ekt_top`` gives the netlist the parameters that the testbench sets, and the
-bound checkers are left out because their signals no longer exist, so the
-scoreboard does not count the A updates of each frame in this build. The second
-test runs the netlist in Icarus with the ASAP7 cell models, starting from X
-in every register. It holds reset for eight cycles and then checks for 300
-cycles that every control output is 0 or 1, that TREADY, TVALID and PREADY
-are low in reset, and that an APB read in the first cycle after reset
-completes. It checks ``s_axis_tready``, ``m_axis_tvalid``, ``m_axis_tlast``,
-``m_soft_axis_tvalid``, ``m_soft_axis_tlast``, ``s_apb_pready``,
-``s_apb_pslverr``, ``irq``, ``s_enc_axis_tready``, ``m_enc_axis_tvalid``,
-``m_enc_axis_tlast`` and ``m_enc_axis_tuser``, and prints each name. The list is one task in ``dv/tb/gates/tb_gates_reset.v``.
+runs three tests on the netlist. Two top-level tests run in Verilator on one
+build, ``top_smoke`` and then ``top_3d_pslverr``. The second one writes CTRL
+and SHORTEN of a code 3 profile in both orders, checks PSLVERR on every write,
+and decodes a noisy 3D frame (s_x = s_y = 12, L = 5, early termination on)
+and a square frame. We chose it because it is the shortest top-level test with a 3D frame
+(about 107,000 cycles, twice ``top_smoke``), its input has no gaps and its
+outputs are always ready. A test passes when its log has a ``TEST PASSED``
+line and no ``TEST FAILED`` or ``%Error``. For the Verilator build, Yosys
+rebuilds every ASAP7 cell from its Liberty function and flattens the netlist,
+because Verilator cannot run the sequential primitives of the cell models,
+and our own ``fakeregfile_128x64`` model stands in for the macro. A small
+shell named ``ekt_top`` gives the netlist the parameters that the testbench
+sets, and the bound checkers are left out because their signals no longer
+exist, so the scoreboard does not count the A updates of each frame in this
+build. The third test runs the netlist in Icarus with the ASAP7 cell models,
+starting from X in every register. It holds reset for eight cycles and then
+checks for 300 cycles that every control output is 0 or 1, that TREADY,
+TVALID and PREADY are low in reset, and that an APB read in the first cycle
+after reset completes. It checks ``s_axis_tready``, ``m_axis_tvalid``,
+``m_axis_tlast``, ``m_soft_axis_tvalid``, ``m_soft_axis_tlast``,
+``s_apb_pready``, ``s_apb_pslverr``, ``irq``, ``s_enc_axis_tready``,
+``m_enc_axis_tvalid``, ``m_enc_axis_tlast`` and ``m_enc_axis_tuser``, and
+prints each name. The list is one task in ``dv/tb/gates/tb_gates_reset.v``.
 
-=========================================  ==========
-step (NENG = 1, MPAR = 2, seed 1)          result
-=========================================  ==========
-``top_smoke`` on the flattened netlist     passed
-reset from X in Icarus, 3,696 checks       passed
-synthesis and timing                       4 min
-netlist flattening, Verilator build, run   7 min
-Icarus build and run                       1 min
-=========================================  ==========
+With the three-dimensional code the netlist has 339,177 cells, 45,490
+registers and 98 macros (71,123 um^2), with a worst setup slack of +299 ps
+at the slow corner before placement. All three tests passed at seed 1.
 
-The table's times are wall-clock times that ``make gates`` printed with the
-soft output stream, on an 8-core machine that nothing else used but editing,
-and the whole target took 13 minutes and 5.8 GB. With the adaptive
-coefficient both tests passed again, with the same 3,696 checks, and the
-steps took 4, 11 and 1 minutes on a machine that a layout and a CI run
-shared. At the RTL of release 1.0, with 10 outputs
-and 3,080 checks, it had taken 14 minutes and 4.7 GB on a shared machine. The netlist is the linked netlist of ``make synth`` (lane,
-engine and top joined).
+============================================  ======
+test (NENG = 1, MPAR = 2, seed 1)             result
+============================================  ======
+``top_smoke`` on the flattened netlist        passed
+``top_3d_pslverr`` on the flattened netlist   passed
+reset from X in Icarus, 3,696 checks          passed
+============================================  ======
+
+``top_3d_pslverr`` hit the same cover points on the netlist as on the RTL,
+and its 3D frame stopped early after pass 4. ``make gates`` prints the wall
+time and the peak resident memory of every step (from ``/usr/bin/time -v``).
+
+=============================================  =========  ===========
+step                                           wall time  peak memory
+=============================================  =========  ===========
+synthesis and timing (three parts, OpenSTA)    404 s      1.3 GB
+flattening in Yosys                            103 s      3.1 GB
+Verilator build at -O0                         546 s      7.1 GB
+``top_smoke``                                  40 s       25 MB
+``top_3d_pslverr``                             62 s       25 MB
+Icarus build                                   36 s       3.2 GB
+reset from X in Icarus                         47 s       1.2 GB
+=============================================  =========  ===========
+
+The whole target took 20 minutes 38 seconds with a peak of 7.1 GB, in the
+Verilator build, on the 8-core machine while other test, proof and layout
+runs shared it. Before the three-dimensional code ``make gates`` ran
+``top_smoke`` alone. With the adaptive coefficient its steps took 4, 11 and
+1 minutes on a shared machine, and with the soft output stream the whole
+target took 13 minutes and 5.8 GB on a machine that nothing else used but
+editing. The netlist is the linked netlist of ``make
+synth`` (lane, engine and top joined).
 
 Layout
 ------

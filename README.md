@@ -90,7 +90,7 @@ the ports and registers. The register header for software is
 | `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound, the egress drain time, the GF(2^7) inverse and the divider of the adaptive coefficient |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 | `make synth` | OpenROAD flow synthesis of the lane, the engine and the top, linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given, about 15 minutes) |
-| `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` in Verilator and reset from X in Icarus (about 15 minutes) |
+| `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` and the 3D test `top_3d_pslverr` in Verilator, reset from X in Icarus (about 21 minutes and 7.1 GB) |
 | `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
 | `make pnr UNIT=ekt_write_back PARAMS=MPAR=8` | layout of one unit at the given size (9 minutes to about four hours for 200 to 64,000 cells on two to eight cores) |
 
