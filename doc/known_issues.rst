@@ -138,10 +138,13 @@ carries it today.
      - The platform gives one OpenRCX rules file, so the WC and BC timing of
        a layout use the same extracted parasitics.
    * - gate-level test at one size and seed
-     - ``make gates`` runs ``top_smoke`` only, at NENG = 1, MPAR = 2 and seed
-       1. The Verilator run uses cells rebuilt from their Liberty functions,
-       and only the Icarus run uses the ASAP7 cell models. The reset test
-       holds every input at a known idle value.
+     - ``make gates`` runs ``top_smoke`` and ``top_3d_pslverr`` only, at
+       NENG = 1, MPAR = 2 and seed 1. The netlist thus decodes five square
+       frames and one 3D frame, which stops after pass 4, so it runs a single
+       Z pass. No exported or adaptive frame and no reset in traffic is
+       simulated on it. The Verilator run uses cells rebuilt from their
+       Liberty functions, and only the Icarus run uses the ASAP7 cell models.
+       The reset test holds every input at a known idle value.
    * - RAM macro branch simulated at one size
      - ``top_rand_profiles_macros`` builds the ``EKT_ASAP7_MACROS`` branch of
        the RAM wrapper at NENG = 1 and MPAR = 8 only, with our own model of
