@@ -136,9 +136,9 @@ cycles, because wall-clock timings on the development machines are noisy.
 | test plan cover points and checker cover properties | 163 of 163 and 68 of 68 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 6 of 6 PASS: slot_owner, frame_order and egress_drain (both over both output streams and with 3D frames), exit_bound (with 3D passes and mixed engines), gf_inv, and coef_divide (the adaptive coefficient's divider at reduced widths) | all PASS | `make formal` |
-| worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +298 ps, 2,384,294 cells, 400,374 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
+| worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +282 ps with the three-dimensional code, 2,661,423 cells, 432,914 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
 | layout at WC and BC, unit by unit | 17 layouts in the list; with the adaptive coefficient `ekt_emit`, the new `ekt_alpha_adapt`, `ekt_csr`, `ekt_sequencer`, `ekt_iteration_control` at MPAR=4 and `ekt_ingress` at MPAR=2 pass again (worst WC setup +16.9 ps, worst BC hold +8.4 ps, both in ingress); `ekt_lane`, `ekt_receive_feed`, `ekt_write_back` and `ekt_frame_store`, whose RTL also changed, pass only at the RTL before it; the other units pass unchanged (`ekt_algebraic`, `ekt_word_check`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_encoder`, `ekt_emit_feed` and `ekt_egress` with its soft path at MPAR=2, 19.0 GB) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
-| netlist simulation, NENG=1, MPAR=2 | `top_smoke` passed, 12 control outputs known after reset from X (3,696 checks), with the adaptive coefficient | pass | `make gates JOBS=2` |
+| netlist simulation, NENG=1, MPAR=2 | `top_smoke` and `top_3d_pslverr` (a 3D frame and a square frame) passed, 12 control outputs known after reset from X (3,696 checks), with the three-dimensional code | pass | `make gates JOBS=2` |
 | planted faults (60 rows of `dv/mutants/mutants.tsv`, 8 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's and 17 on the three-dimensional code's) | of the 58 rows in CI, 50 killed by their test, 6 proved equivalent by eqy, 2 waived with reasons; rows 61 and 67 survive and are out of CI (see the known issues) | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
