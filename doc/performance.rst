@@ -429,9 +429,10 @@ Layout
 
 ``make pnr`` lays out the design with the stock OpenROAD flow on ASAP7, from
 synthesis to the final report, using the same ``syn/config.mk`` and
-``syn/constraint.sdc`` as ``make synth``. The whole ``ekt_top`` is 216,959
-cells at NENG = 1, MPAR = 2 and 696,216 at NENG = 1, MPAR = 8 (``make
-synth``), while the flow took 32 to 91 minutes and up to 4.8 GB for each
+``syn/constraint.sdc`` as ``make synth``. The whole ``ekt_top`` was 216,959
+cells at NENG = 1, MPAR = 2 and 696,216 at NENG = 1, MPAR = 8 in release
+1.0 (``make synth``), and is 339,177 at NENG = 1, MPAR = 2 with the
+three-dimensional code (``make gates``), while the flow took 32 to 91 minutes and up to 4.8 GB for each
 unit of 7,600 to 11,900 cells that passed below. So we lay it out unit by
 unit. The configuration takes the top module and its parameters from
 ``UNIT`` and ``UNIT_PARAMS`` (``ekt_top`` and NENG, MPAR, LLR_WIDTH by
