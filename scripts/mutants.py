@@ -21,8 +21,9 @@ HEADER = [
     "# watchdog). A build error or a wall-clock time-out is not a kill. Rows are drawn by",
     "# 'scripts/mutants.py draw' and only added. A fault whose line has gone comes back as a new row on",
     "# the line that now does the same job, and a row leaves only if it does not build.",
-    "# ci = yes once the unit's own tests pass in CI. A test of 'eqy' means the row is proved",
-    "# equivalent by eqy in every run, and 'waived' rows (two at most) give their reason as a note.",
+    "# ci = yes once the unit's own tests pass in CI. A test of 'eqy' or 'sby' means the row is proved",
+    "# equivalent by eqy, or by its own SymbiYosys script, in every run, and 'waived' rows (two at",
+    "# most) give their reason as a note.",
 ]
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci", "note"]
 
@@ -254,6 +255,9 @@ EQY_SLOTS = threading.BoundedSemaphore(2)
 EQY_JOBS = 3
 
 
+PROOFS = {"eqy", "sby"}
+
+
 def prove_equivalent(row, work):
     # A row may bring its own eqy script (dv/mutants/eqy/ROW.eqy) to prove a
     # large module at a reduced size; @GOLD@ and @GATE@ name the two rtl folders.
@@ -280,6 +284,27 @@ def prove_equivalent(row, work):
     output = result.stdout.decode(errors="replace")
     if result.returncode == 0 and "Successfully proved designs equivalent" in output:
         return "equivalent (eqy)"
+    return "not proved equivalent"
+
+
+# A row may instead bring a SymbiYosys script (dv/mutants/sby/ROW.sby),
+# with the same @GOLD@ and @GATE@ names, that proves the two copies equal
+# from reset. Anything but a PASS fails the row.
+def prove_sby(row, work):
+    custom = os.path.join(ROOT, "dv", "mutants", "sby", f"{row['id']}.sby")
+    if not os.path.exists(custom):
+        return "not proved equivalent, no sby script"
+    text = open(custom).read().replace("@GOLD@", os.path.join(ROOT, "rtl"))
+    text = text.replace("@GATE@", os.path.join(work, "rtl"))
+    config = os.path.join(work, "mutant.sby")
+    with open(config, "w") as handle:
+        handle.write(text)
+    result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "sby"), config],
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=work,
+                            env=dict(os.environ, TMPDIR="/tmp"))
+    output = result.stdout.decode(errors="replace")
+    if result.returncode == 0 and "DONE (PASS" in output:
+        return "equivalent (sby)"
     return "not proved equivalent"
 
 
@@ -326,7 +351,7 @@ def run_unmodified(tests, jobs, seed):
 def run_row(row, jobs, seed, unmodified):
     if row["test"] == "waived":
         return row, "waived: " + row["note"]
-    if row["test"] != "eqy" and row["test"] not in unmodified.result():
+    if row["test"] not in PROOFS and row["test"] not in unmodified.result():
         return row, f"not judged, {row['test']} fails without the fault"
     work = tempfile.mkdtemp(prefix=f"ekt-mutant-{row['id']}-")
     try:
@@ -335,6 +360,8 @@ def run_row(row, jobs, seed, unmodified):
             return row, "line gone"
         if row["test"] == "eqy":
             return row, prove_equivalent(row, work)
+        if row["test"] == "sby":
+            return row, prove_sby(row, work)
         result = subprocess.run(test_command(work, [row["test"]], jobs, seed),
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT)
         output = result.stdout.decode(errors="replace")
@@ -370,14 +397,14 @@ def run(jobs, seed, only_ci, units, ids=None):
             history = json.load(handle)
     except (OSError, ValueError):
         history = {}
-    # The eqy proofs take minutes each, so they start first, beside the run
-    # of the unmodified copy, which every simulated row waits for. The pool
+    # The proofs take minutes each, so they start first, beside the run of
+    # the unmodified copy, which every simulated row waits for. The pool
     # takes tasks in order, so that run has started before any row.
-    rows.sort(key=lambda r: (r["test"] != "eqy", -history.get("run " + r["test"], 0)))
+    rows.sort(key=lambda r: (r["test"] not in PROOFS, -history.get("run " + r["test"], 0)))
     # One task a core, so that an eqy proof or a simulation, which runs on one
     # core, leaves no other core idle
     killed = proved = failed = waived = 0
-    tests = sorted({r["test"] for r in rows} - {"eqy", "waived"})
+    tests = sorted({r["test"] for r in rows} - PROOFS - {"waived"})
     workers = max(1, min(len(rows) + 1, jobs))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         unmodified = pool.submit(run_unmodified, tests, 1, seed)
@@ -387,7 +414,7 @@ def run(jobs, seed, only_ci, units, ids=None):
             print(f"mutant {row['id']:>3} {row['unit']:<18} {row['test']:<22} {outcome}", flush=True)
             if outcome == "killed":
                 killed += 1
-            elif outcome == "equivalent (eqy)":
+            elif outcome in ("equivalent (eqy)", "equivalent (sby)"):
                 proved += 1
             elif outcome.startswith("waived") and row["note"]:
                 waived += 1
