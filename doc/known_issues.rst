@@ -206,18 +206,6 @@ carries it today.
        random part of ``top_soft_export_commit`` leaves the stream of each
        frame to the scoreboard alone. The byte adders of the soft unit are
        held at zero during hard frames, but no power run measures egress.
-   * - planted faults 61 and 67 survive
-     - Row 61 sets a stopped context's active flag in the adaptive
-       coefficient unit instead of clearing it. No decision ever names a
-       stopped context, so the flag is read only by guards that cannot be
-       reached, and an eqy proof of the unit alone fails on its free
-       decision inputs. Row 67 resets iteration control's decision pass
-       number to all ones instead of zero. The sequencer and the adaptive unit
-       read that number only with ``dec_valid``, and the register is loaded in
-       the cycle that sets it, so no test can see the fault. An eqy proof
-       through a wrapper that shows the number only with ``dec_valid`` failed,
-       because its partition starts from any state, not from reset. Both rows
-       stay out of CI, neither killed nor proved.
    * - three-dimensional code not synthesized or laid out
      - ``make synth``, ``make gates`` and ``make pnr`` have not been run with
        the 3D code. Unit timing estimates (``make timing``, no wires) were

@@ -2609,9 +2609,10 @@ joined CI. Each row is a one-line fault that ``scripts/mutants.py`` applies
 to a copy of the RTL, and its named test must then fail by a mismatch, an
 assertion or its cycle watchdog. A build error or a wall-clock time-out is
 not a kill. A row whose test is ``eqy`` must instead be proved equivalent to
-the original by eqy, and a waived row carries its reason in the table. The
-script finds each row's line by its old text, nearest to the recorded line
-number, so rows survive edits above them.
+the original by eqy, one whose test is ``sby`` by its own SymbiYosys script,
+and a waived row carries its reason in the table. The script finds each
+row's line by its old text, nearest to the recorded line number, so rows
+survive edits above them.
 
 Before the simulated rows, the script builds and runs their tests on an
 unmodified copy of the tree. A row is judged only if its test passes there,
@@ -2621,10 +2622,10 @@ relative to the model folder, so the copies generate the same C++ text
 except where the fault is. The unmodified copy fills the compiler cache,
 and a row then compiles only the one or two files that its fault changes.
 A fault that changes the model's header recompiles every file that
-includes it. The eqy rows start first, beside the unmodified copy, because
-each of them takes minutes. The run prints how many rows were killed,
-proved and waived, and fails if any row is none of these or more than two
-are waived.
+includes it. The eqy and sby rows start first, beside the unmodified copy,
+because the eqy proofs take minutes each. The run prints how many rows were
+killed, proved and waived, and fails if any row is none of these or more
+than two are waived.
 
 The table has changed in these ways since its first draw of 30 rows. Rows
 16, 19 and 39 did not build and left, and rows 31, 32 and 41 were drawn in
@@ -2702,11 +2703,8 @@ versions loaded them alike. Its own eqy script (``dv/mutants/eqy/57.eqy``)
 leaves the held registers unmatched and proves the coefficient registers
 by PDR from their initial state and the rest by induction. The same script
 fails on a copy that loads them only at a take without a result. Row 61
-leaves a context's active flag set after its stop. It survives its test,
-because iteration control never decides for a stopped context and the
-flag's other reader is a guard that cannot fire. A proof of the unit alone
-fails on its free decision inputs, so the row is listed in the known issues
-and stays out of CI.
+leaves a context's active flag set after its stop. No test can kill it, and
+it is proved equivalent with SymbiYosys instead, as described below.
 
 The three-dimensional code rewrote the lines of rows 7, 33, 35, 36 and 41,
 so those rows left the table and their faults came back as rows 62 to 66 on
@@ -2724,13 +2722,79 @@ which the port truncates anyway. Its own eqy script
 (``dv/mutants/eqy/74.eqy``) reads the word check with the tables it
 instantiates and proves it equivalent, and the same script fails on a copy
 that shifts the slice by one position. Row 67 resets iteration control's
-decision pass number to all ones. The sequencer and the adaptive unit read
-it only with ``dec_valid``, which is set in the cycle that loads it, so no
-test can see the fault. An eqy proof through a wrapper that shows the
-number only with ``dec_valid`` failed, because the partition starts from
-any state rather than from reset. The row is listed in the known issues
-and stays out of CI. Row 47's eqy script now also leaves the write-back's
-new line view and address unit unmatched, and it passes again.
+decision pass number to all ones, which no test can see, and it is proved
+equivalent with SymbiYosys as described below. Row 47's eqy script now also
+leaves the write-back's new line view and address unit unmatched, and it
+passes again.
+
+Rows 61 and 67 need a proof from reset, which eqy does not give, because
+its partitions start from any state. Each has its own SymbiYosys script
+(``dv/mutants/sby/ROW.sby``), and ``scripts/mutants.py`` runs a row whose
+test is ``sby`` through that script with the two RTL folders in place of
+``@GOLD@`` and ``@GATE@``. Anything but a PASS fails the row. The script
+reads a miter, kept beside it, that places the original unit and the
+changed copy side by side on the same inputs. The copy's files are included
+inside a wrapper module, so their module names stay apart from the
+original's. Both copies start with one reset cycle and equal power-up
+state, and k-induction of depth 2 with bitwuzla proves that their ports
+agree. Helper assertions state that every register of the two copies is
+equal except the one the fault changes. Both proofs run at the default
+size, MPAR = 8 and LLR_WIDTH = 5.
+
+Row 61 (``ekt_alpha_adapt_miter.sv``) changes the flag that is read by two
+guards, the continue decision and the check that a result still belongs to
+its context. Neither can see a stopped context. A decision always names a
+context that holds a frame, and a result leaves at most 16 cycles after its
+continue decision, long before that context's next decision. The proof
+assumes three rules of the engine, which the bound checker
+``ekt_decision_checker`` asserts in simulation with the same spacing of 17
+cycles:
+
+==============================================  ==========================================
+rule                                            why the engine keeps it
+==============================================  ==========================================
+a take names a context that holds no frame      the sequencer takes into the first context
+                                                whose active flag is clear in its
+                                                registers, so never into a context that
+                                                stops in the same cycle
+a decision names a context that holds a frame   iteration control decides after the last
+                                                band of a pass, which the sequencer issues
+                                                only for an active context (a helper
+                                                invariant of the ``exit_bound`` proof)
+two decisions are at least 17 cycles apart      a pass has at least 16 bands, which start
+                                                at least 16 cycles apart, so decisions
+                                                are at least 244 cycles apart at m = 8
+==============================================  ==========================================
+
+The first two rules also hold in the first cycle of a reset, when a
+decision loaded just before it can still arrive. With the checker bound,
+``eng_adapt_random_profiles_m8``, ``eng_adapt_reset_m8``,
+``eng_reset_take_m8``, ``eng_cube_adapt_m8``,
+``eng_adapt_take_collision_m8``, ``top_adapt_reset_m8``,
+``top_3d_mixed_m8`` and ``top_rand_resets_m8`` passed at seed 1. A copy of
+the checker with a spacing of 300 fails ``eng_adapt_random_profiles_m8`` at
+a decision 282 cycles after the one before. The helper assertions add
+that the two flags differ only for a context whose frame has stopped, and
+that each stage of the decision pipeline (the wait, snapshot, products,
+estimate, the divider's count and the held result) belongs to a context
+that holds its frame and is exactly as old as its stage. The proof takes
+about 20 seconds. A cover run of the same miter at depth 40 reached states
+in which the two flags differ while a table result, a division result and
+a ``coef_update`` of the other context are under way, so the rules leave
+those cases open. The script fails on a copy whose take clears the flag.
+
+Row 67 (``ekt_iteration_control_miter.sv``) changes the reset value of the
+pass number that comes with each decision. The sequencer reads it only
+inside ``if (dec_valid)``, and the adaptive unit only through its continue
+decision. The proof needs no rule of the engine. It shows that every other
+port agrees in every cycle, that ``dec_valid`` stays low from a reset to the
+first load of the number, and that the two numbers agree from that load on.
+The helper assertion compares every register of the two copies but the
+number, the word checks' included. The script reads the RTL with
+``--no-proc`` and runs ``proc -norom``, so that the position tables stay
+logic, because a table turned into a memory would be free state in the
+induction step. The proof takes about 35 seconds, and the script fails on a
+copy whose ``dec_valid`` resets to one.
 
 Results
 -------
