@@ -15,6 +15,7 @@
 ../../sva/ekt_rprime_checker.sv
 ../../sva/ekt_iteration_control_checker.sv
 ../../sva/ekt_alpha_adapt_checker.sv
+../../sva/ekt_decision_checker.sv
 ../../sva/ekt_convergence_checker.sv
 ../../sva/ekt_select_checker.sv
 ../../sva/ekt_emit_checker.sv

@@ -3,6 +3,7 @@
 ../../sva/ekt_coef_pkg.sv
 ../../sva/ekt_coef_checker.sv
 ../../sva/ekt_alpha_adapt_checker.sv
+../../sva/ekt_decision_checker.sv
 ../../sva/ekt_frame_store_checker.sv
 ../../sva/ekt_engine_checker.sv
 ../../sva/ekt_skip_path_checker.sv

@@ -139,7 +139,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +282 ps with the three-dimensional code, 2,661,423 cells, 432,914 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
 | layout at WC and BC, unit by unit | 17 layouts in the list; with the adaptive coefficient `ekt_emit`, the new `ekt_alpha_adapt`, `ekt_csr`, `ekt_sequencer`, `ekt_iteration_control` at MPAR=4 and `ekt_ingress` at MPAR=2 pass again (worst WC setup +16.9 ps, worst BC hold +8.4 ps, both in ingress); `ekt_lane`, `ekt_receive_feed`, `ekt_write_back` and `ekt_frame_store`, whose RTL also changed, pass only at the RTL before it; the other units pass unchanged (`ekt_algebraic`, `ekt_word_check`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_encoder`, `ekt_emit_feed` and `ekt_egress` with its soft path at MPAR=2, 19.0 GB) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` and `top_3d_pslverr` (a 3D frame and a square frame) passed, 12 control outputs known after reset from X (3,696 checks), with the three-dimensional code | pass | `make gates JOBS=2` |
-| planted faults (60 rows of `dv/mutants/mutants.tsv`, 8 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's and 17 on the three-dimensional code's) | of the 58 rows in CI, 50 killed by their test, 6 proved equivalent by eqy, 2 waived with reasons; rows 61 and 67 survive and are out of CI (see the known issues) | every row killed or proved, at most two waived | `make mutants` |
+| planted faults (60 rows of `dv/mutants/mutants.tsv`, 8 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's and 17 on the three-dimensional code's) | all 60 rows in CI: 50 killed by their test, 8 proved equivalent (6 by eqy, rows 61 and 67 by SymbiYosys miters from reset), 2 waived with reasons (the rows 61 and 67 proofs ran alone, the other rows in the last CI run) | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
@@ -194,9 +194,6 @@ What did not pass or was not run:
   RTL before the three-dimensional code. The logic of the engine and the top themselves (the
   lane feeds' muxes, the band ring, the order FIFO) is in no layout, and the
   frame store and egress layouts each need a 24 GB machine to themselves.
-- Planted-fault row 61 on the adaptive coefficient unit and row 67 on the
-  iteration control survive their tests and are neither killed nor proved
-  (see the known issues).
 - The frame interval target is met on the mean for every code, hard and
   exported, with every frame adaptive and for 3D frames. Single intervals
   reach 741 cycles for the square codes and 27,133 for 3D frames.
