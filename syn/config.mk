@@ -96,8 +96,9 @@ export HOLD_SLACK_MARGIN = 20
 # stalled on one register each (a tag register, and the engine index of the
 # slot writes at -1.6 ps) while spending the whole allowance. These units aim
 # at 10 ps, at which a trial repair of ingress at the BC corner cleared every
-# endpoint with 2,743 buffers. Their routed hold slack is checked against
-# zero like every other.
-ifneq ($(filter $(UNIT),ekt_egress ekt_encoder ekt_emit_feed ekt_ingress),)
+# endpoint with 2,743 buffers. The R' stage, with its wide read pipeline,
+# stopped at the limit after 3,235 buffers with one endpoint at -3.7 ps.
+# Their routed hold slack is checked against zero like every other.
+ifneq ($(filter $(UNIT),ekt_egress ekt_encoder ekt_emit_feed ekt_ingress ekt_rprime_stage),)
 export HOLD_SLACK_MARGIN = 10
 endif
