@@ -819,3 +819,40 @@ the RTL before it. In the lane and the receive feed the change is the wider
 band field and, in emit, the 8-bit multiply and the word statistics. In
 write-back it is the merging band's tag, and in the frame store the S_R
 field of the descriptor.
+
+Layouts with the three-dimensional code
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The three-dimensional code changed the RTL of every listed unit but
+``ekt_lane_steer``, ``ekt_alpha_adapt`` and ``ekt_frame_store``, and the R'
+stage and the emit feed now share ``ekt_rprime_word``. The units below were
+laid out again from the same ``syn/config.mk`` and SDC, on an 8-core machine
+shared with other layouts, test runs and ``make gates``. Each flow ran on two cores, and the lane's detailed router
+on four. Each run was made in two parts, the flow's own targets up to
+global routing and then ``make pnr`` from there, and run time is the sum of
+the two parts' wall-clock times.
+
+=========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
+unit                       cells   area  DRC   WC setup  WC hold  BC setup  BC hold  run time  memory
+=========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
+``ekt_lane`` (MPAR = 4)    48,338  5953  0     +0.0      +85.6    +24.8     +17.2    86 min    13.5 GB
+``ekt_sequencer``          2,137   240   0     +472.4    +90.8    +558.7    +20.0    11 min    1.6 GB
+``ekt_iteration_control``  15,411  1791  0     +15.6     +49.1    +209.7    +17.6    77 min    5.1 GB
+``ekt_csr``                24,223  3355  0     +77.2     +65.6    +249.4    +17.4    78 min    7.2 GB
+``ekt_write_back``         18,703  2082  0     +361.5    +91.3    +835.1    +19.5    90 min    7.7 GB
+``ekt_receive_feed``       15,246  3346  0     +664.9    +76.1    +975.2    +18.0    44 min    5.1 GB
+=========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
+
+Every row routes every net with no router DRC violation and non-negative
+slack at WC and BC, at the first attempt. The lane (MPAR = 4) grew from
+44,321 to 48,338 cells with the adaptive coefficient's 8-bit multiply and
+word statistics and the 3D code's band component, and ends, as before, at
+exactly zero WC setup slack, where the flow's repair stops. The receive
+feed's cell count excludes its 6 macros. These rows replace the earlier
+rows of the same units in the tables above, and the lane, the receive feed
+and write-back now pass with the adaptive coefficient as well.
+
+The first attempt at ``ekt_rprime_stage`` stopped in clock tree synthesis
+at the hold buffer limit, after 3,235 buffers with one endpoint at -3.7 ps.
+Its earlier layout predates the 20 ps hold aim. Its second attempt aims at
+10 ps, as egress, the encoder, the emit feed and ingress do.
