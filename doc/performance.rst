@@ -827,7 +827,8 @@ The three-dimensional code changed the RTL of every listed unit but
 ``ekt_lane_steer``, ``ekt_alpha_adapt`` and ``ekt_frame_store``, and the R'
 stage and the emit feed now share ``ekt_rprime_word``. The units below were
 laid out again from the same ``syn/config.mk`` and SDC, on an 8-core machine
-shared with other layouts, test runs and ``make gates``. Each flow ran on two cores, and the lane's detailed router
+shared with other layouts, test runs, ``make gates`` and, for the R' stage
+and ingress, a CI run. Each flow ran on two cores, and the lane's detailed router
 on four. Each run was made in two parts, the flow's own targets up to
 global routing and then ``make pnr`` from there, and run time is the sum of
 the two parts' wall-clock times.
@@ -841,10 +842,11 @@ unit                       cells   area  DRC   WC setup  WC hold  BC setup  BC h
 ``ekt_csr``                24,223  3355  0     +77.2     +65.6    +249.4    +17.4    78 min    7.2 GB
 ``ekt_write_back``         18,703  2082  0     +361.5    +91.3    +835.1    +19.5    90 min    7.7 GB
 ``ekt_receive_feed``       15,246  3346  0     +664.9    +76.1    +975.2    +18.0    44 min    5.1 GB
+``ekt_rprime_stage``       16,907  2179  0     +974.9    +52.1    +1135.3   +7.4     36 min    4.9 GB
 =========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
 
 Every row routes every net with no router DRC violation and non-negative
-slack at WC and BC, at the first attempt. The lane (MPAR = 4) grew from
+slack at WC and BC, at the first attempt except the R' stage. The lane (MPAR = 4) grew from
 44,321 to 48,338 cells with the adaptive coefficient's 8-bit multiply and
 word statistics and the 3D code's band component, and ends, as before, at
 exactly zero WC setup slack, where the flow's repair stops. The receive
@@ -855,4 +857,17 @@ and write-back now pass with the adaptive coefficient as well.
 The first attempt at ``ekt_rprime_stage`` stopped in clock tree synthesis
 at the hold buffer limit, after 3,235 buffers with one endpoint at -3.7 ps.
 Its earlier layout predates the 20 ps hold aim. Its second attempt aims at
-10 ps, as egress, the encoder, the emit feed and ingress do.
+10 ps, as egress, the encoder, the emit feed and ingress do, and passes with
++7.4 ps of BC hold slack. Its run time is that of the second attempt, from
+clock tree synthesis on.
+
+The other units have not been laid out with the three-dimensional code.
+``ekt_emit``, ``ekt_emit_feed`` and ``ekt_encoder`` ran up to global
+routing (9, 45 and 77 minutes, at most 2.6 GB) and were not routed, because
+their detailed routers did not fit in memory beside the runs above.
+Ingress (NENG = 4, MPAR = 2) ran up to global routing in 39 minutes, and its
+detailed router, started beside the CI run, had not finished when these
+figures were written. ``ekt_algebraic``, ``ekt_word_check``, ``ekt_egress``
+and ``ekt_frame_store`` were not started. Their rows above are of the RTL
+before the three-dimensional code (and for the frame store, before the
+adaptive coefficient).
