@@ -98,12 +98,9 @@ CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python pack
 runs lint, elab, galois, `make test SEED=11`, `make power SEED=3`, coverage,
 formal and the mutants, and prints the time of each stage. In a clean clone
 of main with an empty HOME on an 8-core machine, with the three-dimensional
-code, it took 31.5 minutes (the test stage 13.4 minutes), and every stage
-passed but the mutants, where row 21 was applied to the wrong one of two
-identical lines. With the table's line numbers corrected, the mutant stage
-was run again alone in a clean clone and passed (see the verification
-chapter). With the adaptive coefficient the whole run had passed in 23
-minutes. Pinned to two cores, at the code of version 1.0 and with
+code, it passed in 37.4 minutes (the test stage 19.0 minutes) while two
+layouts shared the machine. Before the three-dimensional code the whole run
+had passed in 23 minutes. Pinned to two cores, at the code of version 1.0 and with
 other test runs on the other cores, it passed in 65 minutes (118
 CPU-minutes), which is not within the hour (see the known issues).
 `make synth`, `make gates` and `make pnr` run outside CI.
@@ -131,15 +128,15 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty of the same frames with ADAPT set on the power profile | 47.3% at seed 3 | none | `make power SEED=3` |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois, square codes, the GF(2^5) and GF(2^4) lines and the cube encoder | 59,939 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 230 passed, 0 failed | all pass | `make test SEED=11` |
-| line and branch coverage of `rtl/` | lines 97.9% (3,560 of 3,637), branches 98.5% (2,080 of 2,111) | 90% each | `make coverage` |
+| unit and top-level tests | 237 passed, 0 failed | all pass | `make test SEED=11` |
+| line and branch coverage of `rtl/` | lines 97.9% (3,558 of 3,635), branches 98.5% (2,072 of 2,103) | 90% each | `make coverage` |
 | test plan cover points and checker cover properties | 163 of 163 and 68 of 68 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 6 of 6 PASS: slot_owner, frame_order and egress_drain (both over both output streams and with 3D frames), exit_bound (with 3D passes and mixed engines), gf_inv, and coef_divide (the adaptive coefficient's divider at reduced widths) | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +282 ps with the three-dimensional code, 2,661,423 cells, 432,914 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
-| layout at WC and BC, unit by unit | 17 layouts in the list; with the adaptive coefficient `ekt_emit`, the new `ekt_alpha_adapt`, `ekt_csr`, `ekt_sequencer`, `ekt_iteration_control` at MPAR=4 and `ekt_ingress` at MPAR=2 pass again (worst WC setup +16.9 ps, worst BC hold +8.4 ps, both in ingress); `ekt_lane`, `ekt_receive_feed`, `ekt_write_back` and `ekt_frame_store`, whose RTL also changed, pass only at the RTL before it; the other units pass unchanged (`ekt_algebraic`, `ekt_word_check`, `ekt_rprime_stage`, `ekt_lane_steer`, `ekt_encoder`, `ekt_emit_feed` and `ekt_egress` with its soft path at MPAR=2, 19.0 GB) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
+| layout at WC and BC, unit by unit | 17 layouts in the list; with the three-dimensional code `ekt_lane` at MPAR=4, `ekt_sequencer`, `ekt_iteration_control` at MPAR=4, `ekt_csr`, `ekt_write_back`, `ekt_receive_feed` and `ekt_rprime_stage` (second attempt) pass (worst WC setup +0.0 ps in the lane, worst BC hold +7.4 ps in the R' stage); `ekt_ingress`, `ekt_emit`, `ekt_emit_feed`, `ekt_encoder`, `ekt_algebraic`, `ekt_word_check` and `ekt_egress` pass only at the RTL before the 3D code, and `ekt_frame_store` only before the adaptive coefficient; `ekt_lane_steer` and `ekt_alpha_adapt` pass unchanged | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` and `top_3d_pslverr` (a 3D frame and a square frame) passed, 12 control outputs known after reset from X (3,696 checks), with the three-dimensional code | pass | `make gates JOBS=2` |
-| planted faults (60 rows of `dv/mutants/mutants.tsv`, 8 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's and 17 on the three-dimensional code's) | all 60 rows in CI: 50 killed by their test, 8 proved equivalent (6 by eqy, rows 61 and 67 by SymbiYosys miters from reset), 2 waived with reasons (the rows 61 and 67 proofs ran alone, the other rows in the last CI run) | every row killed or proved, at most two waived | `make mutants` |
+| planted faults (60 rows of `dv/mutants/mutants.tsv`, 8 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's and 17 on the three-dimensional code's) | all 60 rows in CI: 50 killed by their test, 8 proved equivalent (6 by eqy, rows 61 and 67 by SymbiYosys miters from reset), 2 waived with reasons | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
@@ -185,15 +182,13 @@ release number yet.
 
 What did not pass or was not run:
 
-- `make synth` and `make gates` have not been run with the
-  three-dimensional code, and `make pnr` has not been run again for any unit
-  whose RTL it changed (the lane and its stages, the engine units, ingress,
-  egress, the register block and the encoder), nor, since the adaptive
-  coefficient, for `ekt_lane`, `ekt_receive_feed`, `ekt_write_back` and
-  `ekt_frame_store`. The timing and layout figures above are those of the
-  RTL before the three-dimensional code. The logic of the engine and the top themselves (the
-  lane feeds' muxes, the band ring, the order FIFO) is in no layout, and the
-  frame store and egress layouts each need a 24 GB machine to themselves.
+- `make pnr` has not been run with the three-dimensional code for
+  `ekt_ingress`, `ekt_emit`, `ekt_emit_feed`, `ekt_encoder`, `ekt_algebraic`,
+  `ekt_word_check` and `ekt_egress`, nor since the adaptive coefficient for
+  `ekt_frame_store`, so their layout figures are those of the RTL before.
+  The logic of the engine and the top themselves (the lane feeds' muxes, the
+  band ring, the order FIFO) is in no layout, and the frame store and egress
+  layouts each need a 24 GB machine to themselves.
 - The frame interval target is met on the mean for every code, hard and
   exported, with every frame adaptive and for 3D frames. Single intervals
   reach 741 cycles for the square codes and 27,133 for 3D frames.
