@@ -77,19 +77,20 @@ carries it today.
        code 0 and 657 for code 1, on either stream (549 for code 2), so a
        reading of the target that bounds every single interval is not
        met.
-   * - layouts not yet made with the adaptive coefficient
-     - The adaptive coefficient changed the RTL of nine listed units and
-       added ``ekt_alpha_adapt``. Emit, the new unit, the register block,
-       the sequencer, the iteration control and ingress were laid out again
+   * - layouts not yet made with the three-dimensional code
+     - The lane, sequencer, iteration control, register block,
+       write-back, receive feed and R' stage were laid out with the 3D code
        and pass (see the layout section of the performance chapter).
-       ``ekt_lane``, ``ekt_receive_feed``, ``ekt_write_back`` and
-       ``ekt_frame_store`` pass only at the RTL before the feature: the
-       receive feed's layout was stopped in its detailed router to leave
-       memory to a CI run, and the other three were not started. The
+       Ingress, emit, the emit feed and the encoder ran up to global routing
+       only, and the algebraic stage, the word check and egress were not
+       started, so they pass only at the RTL before the 3D code. The frame
+       store passes only at the RTL before the adaptive coefficient. The
        frame store (22.4 GB) and egress at MPAR = 2 with its soft path
        (19.0 GB) each need a 24 GB machine with no other layout, synthesis
        or large build beside them. Egress with its soft path is laid out at
-       MPAR = 2 only: at MPAR = 4 it is 82,618 cells.
+       MPAR = 2 only: at MPAR = 4 it is 82,618 cells. The full-size ``make
+       synth`` run with the 3D code passes at +282 ps, with +577 ps on the
+       encoder's new 3D input path.
    * - select and receive stages laid out only inside the lane
      - A lane stage laid out on its own gets separate trees for ``clk`` and
        ``clk_gated``, which the flow does not balance, so paths from its few
@@ -206,16 +207,6 @@ carries it today.
        random part of ``top_soft_export_commit`` leaves the stream of each
        frame to the scoreboard alone. The byte adders of the soft unit are
        held at zero during hard frames, but no power run measures egress.
-   * - three-dimensional code not synthesized or laid out
-     - ``make synth``, ``make gates`` and ``make pnr`` have not been run with
-       the 3D code. Unit timing estimates (``make timing``, no wires) were
-       made for the lane, the word check, the emit and receive feeds, the R'
-       stage, write-back and egress, and all have positive slack. Ingress
-       gained a path from the gearbox's row emit into TREADY for 3D frames,
-       the sequencer a whole-line compare on its band start path and the
-       encoder a 3D path (check trees feeding two Y register steps a cycle,
-       a 16-to-1 read of the Z parity banks, 96-bit and 128-bit shifters),
-       none of which has been timed.
    * - 3D frames leave in bursts
      - ``perf_throughput_3d`` measures a mean interval of 4,096.0 cycles
        against the 4,300 target, but the worst single interval is 27,133
