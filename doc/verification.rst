@@ -2800,38 +2800,32 @@ Results
 -------
 
 A clean-clone run of ``.ci/run`` with an empty HOME on eight cores, made
-with the three-dimensional code, gave these figures. It failed only in its
-mutant stage, where row 21 was applied to the first of the two lines that
-read ``found = 1'b0;`` in ``ekt_algebraic.v``, because the line of its fault
-had moved below the other one. The table's line numbers now follow the
-moved lines, and the mutant stage, run again alone in a clean clone, gave
-the figures of the last row.
+with the three-dimensional code in the decoder and the encoder, passed in
+37.4 minutes while two layouts shared the machine, with these figures.
 
 =====================================  ===================================================
 target                                 result
 =====================================  ===================================================
-``make lint``                          seven builds clean in Verilator and slang (77 s)
-``make elab``                          default size clean (74 s)
-``make galois``                        59,939 passed, 0 failed (45 s)
-``make test SEED=11``                  230 of 230 passed (802 s)
+``make lint``                          seven builds clean in Verilator and slang (87 s)
+``make elab``                          default size clean (86 s)
+``make galois``                        59,939 passed, 0 failed (47 s)
+``make test SEED=11``                  237 of 237 passed (1,139 s)
 ``make power SEED=3``                  duty 37.7%, every check passed, 47.3% with
-                                       ADAPT set (no target)
-``make coverage``                      lines 3,560 of 3,637 (97.9%), branches 2,080 of
-                                       2,111 (98.5%), scoreboard cover points 163 of 163,
+                                       ADAPT set (no target) (59 s)
+``make coverage``                      lines 3,558 of 3,635 (97.9%), branches 2,072 of
+                                       2,103 (98.5%), scoreboard cover points 163 of 163,
                                        cover properties 68 of 68, encoder register loads
-                                       within their bound in every test
-``make formal``                        6 of 6 PASS (145 s)
-``make mutants``                       58 rows (751 s): 50 killed by their test, 6 proved
-                                       equivalent by eqy (rows 22, 24, 47, 51, 57 and 74),
-                                       2 waived (rows 18 and 38, each a loop that hangs
-                                       the simulator inside one evaluation)
+                                       within their bound in every test (16 s)
+``make formal``                        6 of 6 PASS (116 s)
+``make mutants``                       60 rows (690 s): 50 killed by their test, 8 proved
+                                       equivalent (rows 22, 24, 47, 51, 57 and 74 by eqy,
+                                       rows 61 and 67 by SymbiYosys), 2 waived (rows 18
+                                       and 38, each a loop that hangs the simulator
+                                       inside one evaluation)
 =====================================  ===================================================
 
 The six lines and four branch arms of the ``EKT_ASAP7_MACROS`` branch are in
-the counts, and all of them were hit by ``top_rand_profiles_macros``. In this
-run ``c_drain_ready`` was hit 1,008 times, 18 of them in
-``top_commit_first_beat`` and 12 in ``top_first_cycle_m8``, the two tests
-that the coverage target names for it.
+the counts, and all of them were hit by ``top_rand_profiles_macros``.
 
 Before the exact ``irq`` and STATUS checks described below, every test of the
 top-level list, 62 tests at their listed builds (twelve parameter sets), also
