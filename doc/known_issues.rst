@@ -129,12 +129,11 @@ carries it today.
        minutes (118 CPU-minutes), at the code of the release with 118
        tests, while other test runs of two jobs shared the machine's other
        cores. The run was not repeated on an idle machine, so the share of
-       the load in the 65 minutes is not known. With the adaptive
-       coefficient the list holds 177 tests and CI runs 47 mutant rows, and
-       an eight-core run took 23 minutes while a layout and ``make gates``
-       shared the machine, so a two-core run would likely take over an
-       hour. The
-       two-core time has not been measured since the release.
+       the load in the 65 minutes is not known. With the three-dimensional
+       code the list holds 237 tests and CI runs 60 mutant rows, and an
+       eight-core clean-clone run took 37.4 minutes while two layouts shared
+       the machine, so a two-core run would likely take well over an hour.
+       The two-core time has not been measured since the release.
    * - one RC corner in layout timing
      - The platform gives one OpenRCX rules file, so the WC and BC timing of
        a layout use the same extracted parasitics.
