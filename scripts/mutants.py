@@ -258,6 +258,12 @@ EQY_JOBS = 3
 PROOFS = {"eqy", "sby"}
 
 
+# A row's own proof script with @GOLD@ and @GATE@ set to the two rtl folders
+def fill_script(path, work):
+    text = open(path).read().replace("@GOLD@", os.path.join(ROOT, "rtl"))
+    return text.replace("@GATE@", os.path.join(work, "rtl"))
+
+
 def prove_equivalent(row, work):
     # A row may bring its own eqy script (dv/mutants/eqy/ROW.eqy) to prove a
     # large module at a reduced size; @GOLD@ and @GATE@ name the two rtl folders.
@@ -266,8 +272,7 @@ def prove_equivalent(row, work):
     custom = os.path.join(ROOT, "dv", "mutants", "eqy", f"{row['id']}.eqy")
     config = os.path.join(work, "mutant.eqy")
     if os.path.exists(custom):
-        text = open(custom).read().replace("@GOLD@", os.path.join(ROOT, "rtl"))
-        text = text.replace("@GATE@", os.path.join(work, "rtl"))
+        text = fill_script(custom, work)
     else:
         text = ""
         for side, path in (("gold", os.path.join(ROOT, row["file"])),
@@ -294,11 +299,9 @@ def prove_sby(row, work):
     custom = os.path.join(ROOT, "dv", "mutants", "sby", f"{row['id']}.sby")
     if not os.path.exists(custom):
         return "not proved equivalent, no sby script"
-    text = open(custom).read().replace("@GOLD@", os.path.join(ROOT, "rtl"))
-    text = text.replace("@GATE@", os.path.join(work, "rtl"))
     config = os.path.join(work, "mutant.sby")
     with open(config, "w") as handle:
-        handle.write(text)
+        handle.write(fill_script(custom, work))
     result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "sby"), config],
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=work,
                             env=dict(os.environ, TMPDIR="/tmp"))
