@@ -98,7 +98,9 @@ export HOLD_SLACK_MARGIN = 20
 # at 10 ps, at which a trial repair of ingress at the BC corner cleared every
 # endpoint with 2,743 buffers. The R' stage, with its wide read pipeline,
 # stopped at the limit after 3,235 buffers with one endpoint at -3.7 ps.
+# The encoder's column and cube units, laid out apart since the cube path,
+# keep the encoder's aim.
 # Their routed hold slack is checked against zero like every other.
-ifneq ($(filter $(UNIT),ekt_egress ekt_encoder ekt_emit_feed ekt_ingress ekt_rprime_stage),)
+ifneq ($(filter $(UNIT),ekt_egress ekt_enc_columns ekt_enc_cube ekt_emit_feed ekt_ingress ekt_rprime_stage),)
 export HOLD_SLACK_MARGIN = 10
 endif

@@ -21,6 +21,10 @@ cores=${PNR_CORES:-2}
 # cells at MPAR=4 and is laid out at MPAR=2. Egress with its soft band buffer
 # and packer is 82,618 cells at MPAR=4 and 58,762 at MPAR=2, so it is laid
 # out at MPAR=2, the smallest size the block allows. Both have four engines.
+# With the cube path the encoder is about 96,000 cells, past what the
+# detailed router fits in 24 GB, so its column, cube and output units are
+# laid out on their own and the encoder's own input and queue logic is in no
+# layout.
 units=(
   "ekt_lane MPAR=4"
   "ekt_algebraic MPAR=8"
@@ -38,7 +42,9 @@ units=(
   "ekt_ingress NENG=4 MPAR=2"
   "ekt_egress NENG=4 MPAR=2"
   "ekt_csr NENG=4 MPAR=8"
-  "ekt_encoder MPAR=8"
+  "ekt_enc_columns"
+  "ekt_enc_cube"
+  "ekt_enc_output"
 )
 
 # abc hangs with a dumb terminal and a long TMPDIR
