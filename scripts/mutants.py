@@ -13,6 +13,8 @@ import sys
 import tempfile
 import threading
 
+import sby_miter
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 HEADER = [
@@ -259,9 +261,10 @@ PROOFS = {"eqy", "sby"}
 
 
 # A row's own proof script with @GOLD@ and @GATE@ set to the two rtl folders
+# and @WORK@ to the row's own folder
 def fill_script(path, work):
     text = open(path).read().replace("@GOLD@", os.path.join(ROOT, "rtl"))
-    return text.replace("@GATE@", os.path.join(work, "rtl"))
+    return text.replace("@GATE@", os.path.join(work, "rtl")).replace("@WORK@", work)
 
 
 def prove_equivalent(row, work):
@@ -294,14 +297,19 @@ def prove_equivalent(row, work):
 
 # A row may instead bring a SymbiYosys script (dv/mutants/sby/ROW.sby),
 # with the same @GOLD@ and @GATE@ names, that proves the two copies equal
-# from reset. Anything but a PASS fails the row.
+# from reset. Its miter section, if any, is written out as the miter by
+# sby_miter.py first. Anything but a PASS fails the row.
 def prove_sby(row, work):
     custom = os.path.join(ROOT, "dv", "mutants", "sby", f"{row['id']}.sby")
     if not os.path.exists(custom):
         return "not proved equivalent, no sby script"
+    try:
+        text = sby_miter.prepare(fill_script(custom, work))
+    except sby_miter.MiterError as error:
+        return f"not proved equivalent, no miter: {error}"
     config = os.path.join(work, "mutant.sby")
     with open(config, "w") as handle:
-        handle.write(fill_script(custom, work))
+        handle.write(text)
     result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "sby"), config],
                             stdout=subprocess.PIPE, stderr=subprocess.STDOUT, cwd=work,
                             env=dict(os.environ, TMPDIR="/tmp"))
