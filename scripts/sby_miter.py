@@ -88,7 +88,9 @@ def elaborate(unit, parameters, sources, include_dirs, folder):
         tail = result.stdout.decode(errors="replace").strip().split("\n")[-3:]
         raise MiterError(f"yosys cannot read {unit}: " + " / ".join(tail))
     with open(json_path) as handle:
-        module = json.load(handle)["modules"][unit]
+        module = json.load(handle)["modules"].get(unit)
+    if module is None:
+        raise MiterError(f"yosys gives no module {unit}")
 
     ports = []
     for name, port in module["ports"].items():
