@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Lane clock-enable duty on AWGN frames, for make power."""
+"""Lane clock-enable duty on AWGN frames of the square and the 3D code, for make power."""
 
 import argparse
 import os
@@ -9,19 +9,77 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "py"))
 import run_tests  # noqa: E402
+import awgn  # noqa: E402
+import ber  # noqa: E402
 
-# 0.5 dB above the 1e-5 point of the floating-point model at four iterations
-# (3.40 dB, from the measured results of the reference model chapter)
+# 0.5 dB above the 1e-5 point of the floating-point model at four iterations,
+# 3.40 dB for the (128,106) code and 2.38 dB for the cube with its own table
+# (from the measured results of the reference model chapter)
 POWER_EBN0 = 3.90
+POWER_EBN0_3D = 2.88
 TARGET_PCT = 40.0
+
+
+def write_frames(path, code, frames, ebn0, q, seed):
+    command = [sys.executable, os.path.join(ROOT, "dv", "py", "awgn.py"), "--out", path, "--code", str(code),
+               "--frames", str(frames), "--ebn0", str(ebn0), "--q", str(q), "--seed", str(seed)]
+    return subprocess.run(command).returncode == 0
+
+
+# Duty of the model's lane prediction for the power profile on the same frames
+def model_duty(cli, path, mpar, tables):
+    command = [cli, "ber", path, "--no-float", "--iter", "4", "--et", "1", "--thr", "0", "--mpar", str(mpar)]
+    for option, table in zip(("--alpha", "--beta"), tables):
+        if table:
+            command += [option, table]
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0:
+        return None
+    enabled = 0
+    reference = 0
+    for line in result.stdout.splitlines():
+        fields = [int(x) for x in line.split()]
+        enabled += fields[23]
+        reference += fields[24]
+    return 100.0 * enabled / reference if reference else None
+
+
+def simulate(name, build_root, key, seed, timeout, plusargs):
+    test = {"name": name, "area": "perf", "top": "tb_perf", "plusargs": plusargs}
+    passed, log, seconds, _ = run_tests.run(test, key, build_root, seed, timeout, None)
+    with open(log) as handle:
+        output = handle.read()
+
+    found = {"duty": [], "adaptive": [], "skips": []}
+    for line in output.splitlines():
+        if re.match(r"^(frames|power profile|fixed run|adaptive power profile|engine \d+|decoded words|all checks)",
+                    line):
+            print(line)
+        match = re.match(r"^engine (\d+): duty ([\d.]+)%", line)
+        if match:
+            found["duty"].append((int(match.group(1)), float(match.group(2))))
+        match = re.match(r"^engine (\d+): adaptive duty ([\d.]+)%", line)
+        if match:
+            found["adaptive"].append((int(match.group(1)), float(match.group(2))))
+        match = re.match(r"^engine (\d+): skipped (?:row|X-line) decodes (\d+), (?:column|Y-line) decodes (\d+)"
+                         r"(?:, Z-line decodes (\d+))?", line)
+        if match:
+            found["skips"].append(match.groups())
+    found["passed"] = passed
+    found["checked"] = re.search(r"^all checks passed", output, re.M) is not None
+    print(f"simulation {seconds:.0f} s, log {log}")
+    return found
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=64)
+    parser.add_argument("--frames-3d", type=int, default=8)
     parser.add_argument("--ebn0", type=float, default=POWER_EBN0)
+    parser.add_argument("--ebn0-3d", type=float, default=POWER_EBN0_3D)
     parser.add_argument("-p", "--param", action="append", default=[],
                         help="override NENG, MPAR or LLR_WIDTH, e.g. -p MPAR=2")
     parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "power"))
@@ -35,66 +93,68 @@ def main():
         if key not in params or not value:
             sys.exit(f"bad parameter override '{override}'")
         params[key] = value
+    q = int(params["LLR_WIDTH"])
+    mpar = int(params["MPAR"])
     build_root = os.path.abspath(args.build_root)
     os.makedirs(build_root, exist_ok=True)
 
     # Frames
-    frame_file = os.path.join(build_root, f"power_frames_seed{args.seed}.bin")
-    command = [sys.executable, os.path.join(ROOT, "dv", "py", "awgn.py"), "--out", frame_file,
-               "--frames", str(args.frames), "--ebn0", str(args.ebn0), "--q", params["LLR_WIDTH"],
-               "--seed", str(args.seed)]
-    if subprocess.run(command).returncode != 0:
+    square_file = os.path.join(build_root, f"power_frames_seed{args.seed}.bin")
+    cube_file = os.path.join(build_root, f"power_frames_3d_seed{args.seed}.bin")
+    if not (write_frames(square_file, 0, args.frames, args.ebn0, q, args.seed) and
+            write_frames(cube_file, awgn.CODE_3D, args.frames_3d, args.ebn0_3d, q, args.seed)):
         print("power: could not write the AWGN frames, FAILED")
         return 1
+    cube_tables = (ber.CUBE_ALPHA, ber.scaled_beta(ber.CUBE_BETA, q))
 
-    # Build and run
-    test = {"name": "perf_power", "area": "perf", "top": "tb_perf", "params": params,
-            "plusargs": [f"+frame_file={frame_file}", f"+frames={args.frames}"]}
+    # Build, once for both codes
+    test = {"name": "perf_power", "area": "perf", "top": "tb_perf", "params": params, "plusargs": []}
     key = run_tests.build_key(test)
     built, build_log, _ = run_tests.build(key, test, build_root, args.jobs, [], False,
                                           os.path.join(ROOT, "build", "ccache"))
     if not built:
         print(f"power: build failed, see {build_log}")
         return 1
-    passed, log, seconds, _ = run_tests.run(test, key, build_root, args.seed, args.timeout, None)
-    with open(log) as handle:
-        output = handle.read()
 
-    duties = []
-    adaptive = []
-    skips = []
-    for line in output.splitlines():
-        if re.match(r"^(frames|power profile|fixed run|adaptive power profile|engine \d+|decoded words|all checks)",
-                    line):
-            print(line)
-        found = re.match(r"^engine (\d+): duty ([\d.]+)%", line)
-        if found:
-            duties.append((int(found.group(1)), float(found.group(2))))
-        found = re.match(r"^engine (\d+): adaptive duty ([\d.]+)%", line)
-        if found:
-            adaptive.append((int(found.group(1)), float(found.group(2))))
-        found = re.match(r"^engine (\d+): skipped row decodes (\d+), column decodes (\d+)"
-                         r"(?:, Z-line decodes (\d+))?", line)
-        if found:
-            skips.append(found.groups())
+    print(f"square code (128,106): {args.frames} frames at {args.ebn0:.2f} dB")
+    square = simulate("perf_power", build_root, key, args.seed, args.timeout,
+                      [f"+frame_file={square_file}", f"+frames={args.frames}"])
+    print(f"3D code: {args.frames_3d} frames at {args.ebn0_3d:.2f} dB with the cube's own table")
+    cube = simulate("perf_power_3d", build_root, key, args.seed, args.timeout,
+                    [f"+frame_file={cube_file}", f"+frames={args.frames_3d}", "+adapt_pass=0",
+                     f"+alpha={cube_tables[0]}", f"+beta={cube_tables[1]}"])
 
-    # Z-line skips come from 3D frames only, and a run whose testbench does
-    # not count them says so rather than printing zero
-    for engine_id, rows, cols, lines in skips:
+    cli = ber.build_cli(os.path.join(build_root, "model"))
+    square["model"] = model_duty(cli, square_file, mpar, (None, None))
+    cube["model"] = model_duty(cli, cube_file, mpar, cube_tables)
+
+    # Z-lines exist only in 3D frames, and a 3D run without a Z count fails
+    for engine_id, rows, cols, lines in square["skips"]:
+        print(f"power: engine {engine_id} skipped {rows} row decodes and {cols} column decodes")
+    for engine_id, rows, cols, lines in cube["skips"]:
         z_text = f"{lines} Z-line decodes" if lines is not None else "Z-line decodes not counted"
-        print(f"power: engine {engine_id} skipped {rows} row decodes, {cols} column decodes, {z_text}")
-
-    print(f"simulation {seconds:.0f} s, log {log}")
-    checked = re.search(r"^all checks passed", output, re.M) is not None
-    if not duties or not adaptive or not checked:
-        print("power: FAILED, the run did not complete its checks")
+        print(f"power 3D: engine {engine_id} skipped {rows} X-line decodes, {cols} Y-line decodes, {z_text}")
+    square["complete"] = square["checked"] and square["duty"] and square["adaptive"]
+    cube["complete"] = (cube["passed"] and cube["checked"] and cube["duty"] and cube["skips"] and
+                        all(lines is not None for *_, lines in cube["skips"]))
+    failed = False
+    for name, run in (("", square), (" 3D", cube)):
+        if not run["complete"] or run["model"] is None:
+            print(f"power{name}: FAILED, the run did not complete its checks")
+            failed = True
+    if failed:
         return 1
-    engine, worst = max(duties, key=lambda item: item[1])
-    met = passed and worst <= TARGET_PCT
-    adaptive_engine, adaptive_worst = max(adaptive, key=lambda item: item[1])
+
+    engine, worst = max(square["duty"], key=lambda item: item[1])
+    met = square["passed"] and worst <= TARGET_PCT
+    adaptive_engine, adaptive_worst = max(square["adaptive"], key=lambda item: item[1])
     print(f"power: duty {worst:.1f}% (engine {engine}) at {args.ebn0:.2f} dB, "
           f"target {TARGET_PCT:.0f}%, {'met' if met else 'MISSED'}")
     print(f"power: duty with ADAPT set {adaptive_worst:.1f}% (engine {adaptive_engine}), no target")
+    print(f"power: the C model predicts {square['model']:.1f}%")
+    cube_engine, cube_worst = max(cube["duty"], key=lambda item: item[1])
+    print(f"power 3D: duty {cube_worst:.1f}% (engine {cube_engine}) at {args.ebn0_3d:.2f} dB, no target")
+    print(f"power 3D: the C model predicts {cube['model']:.1f}%")
     return 0 if met else 1
 
 

@@ -14,6 +14,7 @@ class perf_counters;
   longint decoder_on[4];
   longint skip_rows[4];
   longint skip_cols[4];
+  longint skip_z[4];
   longint rd_cycles[4];
   longint busy_cycles[4];
   int idle_cycles[4];
@@ -42,6 +43,7 @@ class perf_counters;
       decoder_on[e] = 0;
       skip_rows[e] = 0;
       skip_cols[e] = 0;
+      skip_z[e] = 0;
       rd_cycles[e] = 0;
       busy_cycles[e] = 0;
       runs[e] = 0;
@@ -77,6 +79,7 @@ class perf_counters;
       end
       skip_rows[e] += probe.skip_row_inc[4*e+:4];
       skip_cols[e] += probe.skip_col_inc[4*e+:4];
+      skip_z[e] += probe.skip_z_inc[4*e+:4];
       rd_cycles[e] += probe.engine_rd_en[e];
       busy_cycles[e] += probe.engine_busy[e];
 

@@ -8,7 +8,8 @@ interface perf_engine_probe_if #(
     input logic busy,
     input logic [3*MPAR-1:0] lane_gate_en,
     input logic [3:0] skip_row_inc,
-    input logic [3:0] skip_col_inc
+    input logic [3:0] skip_col_inc,
+    input logic [3:0] skip_z_inc
 );
 endinterface
 
@@ -20,7 +21,8 @@ bind ekt_engine perf_engine_probe_if #(
     .busy        (busy),
     .lane_gate_en(lane_gate_en),
     .skip_row_inc(skip_row_inc),
-    .skip_col_inc(skip_col_inc)
+    .skip_col_inc(skip_col_inc),
+    .skip_z_inc  (skip_z_inc)
 );
 
 // The engines' probes gathered for the counters, padded to four engines of eight lanes
@@ -32,4 +34,5 @@ interface perf_probe_if;
   logic [    MAX_ENG-1:0] engine_rd_en;
   logic [  4*MAX_ENG-1:0] skip_row_inc;
   logic [  4*MAX_ENG-1:0] skip_col_inc;
+  logic [  4*MAX_ENG-1:0] skip_z_inc;
 endinterface

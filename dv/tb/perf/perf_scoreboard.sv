@@ -8,6 +8,8 @@ class perf_expect;
   logic [255:0] soft_data[$];
   int skip_rows;
   int skip_cols;
+  int skip_z;
+  int words;
   byte info[];
 endclass
 
@@ -17,9 +19,11 @@ class perf_scoreboard;
   int seed;
   perf_source source;
   perf_expect expected[$];
+  int profile_code[8];
 
   // Input side
   bit in_frame;
+  int in_code;
   int accepted;
   perf_frame in_source_frame;
 
@@ -34,6 +38,8 @@ class perf_scoreboard;
   int failures;
   longint model_skip_rows;
   longint model_skip_cols;
+  longint model_skip_z;
+  longint model_words;
   longint info_errors;
   int info_frames;
 
@@ -51,6 +57,8 @@ class perf_scoreboard;
     failures = 0;
     model_skip_rows = 0;
     model_skip_cols = 0;
+    model_skip_z = 0;
+    model_words = 0;
     info_errors = 0;
     info_frames = 0;
   endfunction
@@ -76,6 +84,7 @@ class perf_scoreboard;
     if (!in_frame) begin
       in_frame = 1;
       in_source_frame = source.current;
+      in_code = profile_code[int'(vif.s_axis_tuser)];
       ekt_dpi_frame_begin(q, int'(vif.s_axis_tuser));
     end
     for (int n = 0; n < 32; n++) ekt_dpi_frame_sample(int'(data[n*q+:6]) & ((1 << q) - 1));
@@ -94,8 +103,20 @@ class perf_scoreboard;
           for (int w = 0; w < 8; w++) word[32*w+:32] = ekt_dpi_soft_data(b, w);
           exp.soft_data.push_back(word);
         end
-      for (int h = 1; h <= 16; h += 2) exp.skip_rows += ekt_dpi_frame_skipped(h);
-      for (int h = 2; h <= 16; h += 2) exp.skip_cols += ekt_dpi_frame_skipped(h);
+
+      // Cube X skips count with the rows, Y with the columns and Z on their own
+      for (int h = 1; h <= ekt_dpi_frame_half(); h++) begin
+        if (in_code == `EKT_CODE_3D) begin
+          exp.words += (h % 3 == 0) ? 1024 : 512;
+          if (h % 3 == 1) exp.skip_rows += ekt_dpi_frame_skipped(h);
+          else if (h % 3 == 2) exp.skip_cols += ekt_dpi_frame_skipped(h);
+          else exp.skip_z += ekt_dpi_frame_skipped(h);
+        end else begin
+          exp.words += 128;
+          if (h % 2 == 1) exp.skip_rows += ekt_dpi_frame_skipped(h);
+          else exp.skip_cols += ekt_dpi_frame_skipped(h);
+        end
+      end
       if (in_source_frame != null) exp.info = in_source_frame.info;
       expected.push_back(exp);
       in_frame = 0;
@@ -125,6 +146,8 @@ class perf_scoreboard;
     failures += exp.user[`EKT_ST_FAIL_BIT];
     model_skip_rows += exp.skip_rows;
     model_skip_cols += exp.skip_cols;
+    model_skip_z += exp.skip_z;
+    model_words += exp.words;
     if (exp.info.size() != 0) info_frames++;
   endfunction
 

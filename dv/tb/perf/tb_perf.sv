@@ -101,6 +101,23 @@ class perf_env;
     ekt_dpi_profile(idx, code, 0, 0, limit, early_term, threshold);
     ekt_dpi_profile_export(idx, export_soft);
     ekt_dpi_profile_adapt(idx, adapt);
+    scoreboard.profile_code[idx] = code;
+  endtask
+
+  // Staged alpha and beta tables, committed by the next program_profile
+  task stage_tables(int idx, int alpha[16], int beta[16]);
+    bit [11:0] base = `EKT_REG_PROF_BASE + idx * `EKT_REG_PROF_STRIDE;
+    for (int i = 0; i < 4; i++) begin
+      bit [31:0] alpha_word = 0;
+      bit [31:0] beta_word = 0;
+      for (int n = 0; n < 4; n++) begin
+        alpha_word[8*n+:8] = 8'(alpha[4*i+n]);
+        beta_word[8*n+:8] = 8'(beta[4*i+n]);
+      end
+      apb.write(base + `EKT_PROF_ALPHA0 + 4 * i, alpha_word);
+      apb.write(base + `EKT_PROF_BETA0 + 4 * i, beta_word);
+    end
+    for (int h = 1; h <= 16; h++) ekt_dpi_profile_table(idx, h, alpha[h-1], beta[h-1]);
   endtask
 
   task wait_delivered(int frames);
@@ -185,11 +202,13 @@ module tb_perf #(
         assign probe.engine_rd_en[ge] = dut.g_engine[ge].u_engine.u_perf_probe.rd_en;
         assign probe.skip_row_inc[4*ge+:4] = dut.g_engine[ge].u_engine.u_perf_probe.skip_row_inc;
         assign probe.skip_col_inc[4*ge+:4] = dut.g_engine[ge].u_engine.u_perf_probe.skip_col_inc;
+        assign probe.skip_z_inc[4*ge+:4] = dut.g_engine[ge].u_engine.u_perf_probe.skip_z_inc;
       end else begin : g_unused
         assign probe.engine_busy[ge] = 1'b0;
         assign probe.engine_rd_en[ge] = 1'b0;
         assign probe.skip_row_inc[4*ge+:4] = 4'd0;
         assign probe.skip_col_inc[4*ge+:4] = 4'd0;
+        assign probe.skip_z_inc[4*ge+:4] = 4'd0;
       end
     end
   endgenerate
@@ -311,27 +330,63 @@ module tb_perf #(
              env.probe.engine_busy, env.probe.lane_gate_en);
   endtask
 
+  // Row or X, column or Y, and Z skips against the model
   function automatic void check_skips(string pass);
     longint rows = 0;
     longint cols = 0;
+    longint lines = 0;
     for (int e = 0; e < NENG; e++) begin
       rows += env.counters.skip_rows[e];
       cols += env.counters.skip_cols[e];
+      lines += env.counters.skip_z[e];
     end
-    if (rows != env.scoreboard.model_skip_rows || cols != env.scoreboard.model_skip_cols)
-      $fatal(1, "seed %0d, %s: engines skipped %0d rows and %0d columns, the model %0d and %0d", seed,
-             pass, rows, cols, env.scoreboard.model_skip_rows, env.scoreboard.model_skip_cols);
+    if (rows != env.scoreboard.model_skip_rows || cols != env.scoreboard.model_skip_cols ||
+        lines != env.scoreboard.model_skip_z)
+      $fatal(1, "seed %0d, %s: engines skipped %0d rows, %0d columns and %0d Z-lines, the model %0d, %0d and %0d",
+             seed, pass, rows, cols, lines, env.scoreboard.model_skip_rows,
+             env.scoreboard.model_skip_cols, env.scoreboard.model_skip_z);
   endfunction
 
   function automatic real pct(longint part, longint whole);
     return (whole > 0) ? 100.0 * part / whole : 0.0;
   endfunction
 
+  // A table given as a comma list from h = 1, its last entry repeating to h = 16
+  function automatic void parse_table(string name, string text, output int values[16]);
+    int count = 0;
+    int value = 0;
+    bit digits = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i < text.len() && text[i] >= 8'h30 && text[i] <= 8'h39) begin
+        value = 10 * value + int'(text[i] - 8'h30);
+        digits = 1;
+      end else if (i < text.len() && text[i] != 8'h2c) begin
+        $fatal(1, "+%s=%s is not a comma list of numbers", name, text);
+      end else begin
+        if (!digits || count == 16 || value > 255)
+          $fatal(1, "+%s=%s must hold 1 to 16 numbers of 0 to 255", name, text);
+        values[count++] = value;
+        value = 0;
+        digits = 0;
+      end
+    end
+    for (int h = count; h < 16; h++) values[h] = values[count-1];
+  endfunction
+
   // The power profile (early termination on, skip threshold 0) against a
-  // fixed four-iteration run of the same AWGN frames
+  // fixed four-iteration run of the same AWGN frames, then the power profile
+  // with ADAPT set unless +adapt_pass=0
   task automatic test_power();
     string path;
+    string text;
     int count;
+    int adapt_pass;
+    int code;
+    bit cube;
+    string unit;
+    int alpha[16];
+    int beta[16];
+    longint frame_cycles;
     perf_frame_file file;
     perf_frame frames[$];
     longint length_power;
@@ -348,9 +403,11 @@ module tb_perf #(
     longint decoder_on[4];
     longint skip_rows[4];
     longint skip_cols[4];
+    longint skip_z[4];
     longint runs[4];
     int shortest_run[4];
     int half_power;
+    longint words_power;
     longint skipped_power;
     longint decoded;
     int fail_power;
@@ -361,19 +418,37 @@ module tb_perf #(
     if (!$value$plusargs("frame_file=%s", path)) $fatal(1, "perf_power needs +frame_file=PATH");
     file = new(path);
     file.open();
-    if (file.q != LLR_WIDTH || file.code != 0 || file.s_rows != 0 || file.s_cols != 0)
-      $fatal(1, "%s holds q %0d code %0d shortening %0d/%0d, expected q %0d code 0 unshortened",
+    if (file.q != LLR_WIDTH || (file.code != 0 && file.code != `EKT_CODE_3D) || file.s_rows != 0 ||
+        file.s_cols != 0)
+      $fatal(1, "%s holds q %0d code %0d shortening %0d/%0d, expected q %0d code 0 or 3 unshortened",
              path, file.q, file.code, file.s_rows, file.s_cols, LLR_WIDTH);
+    code = file.code;
+    cube = (code == `EKT_CODE_3D);
+    unit = cube ? "passes" : "half-iterations";
     if (!$value$plusargs("frames=%d", count)) count = 64;
+    if (!$value$plusargs("adapt_pass=%d", adapt_pass)) adapt_pass = 1;
     if (file.frames < count)
       $fatal(1, "%s holds %0d frames, %0d needed", path, file.frames, count);
     for (int n = 0; n < count; n++) frames.push_back(file.read(n, 0));
     file.close();
-    env.max_cycles = 64'(count) * 3 * 16 * HALF_CYCLES + 20000;
+    frame_cycles = cube ? 64'(4) * (2 * (512 / MPAR) + 1024 / MPAR) *
+        ((128 / MPAR > 16) ? 128 / MPAR : 16) : 64'(8) * HALF_CYCLES;
+    env.max_cycles = 64'(count) * 3 * 2 * frame_cycles + 20000;
 
-    env.program_profile(0, 4, 1, 0);
-    env.program_profile(1, 4, 0, VMAX);
-    env.program_profile(2, 4, 1, 0, 0, 0, 1);
+    // The reset tables ramp too fast for the cube, so its frames need their
+    // own table, given as +alpha and +beta
+    if ($value$plusargs("alpha=%s", text)) begin
+      parse_table("alpha", text, alpha);
+      if (!$value$plusargs("beta=%s", text)) $fatal(1, "+alpha given without +beta");
+      parse_table("beta", text, beta);
+      for (int p = 0; p < 3; p++) env.stage_tables(p, alpha, beta);
+    end else if (cube) begin
+      $fatal(1, "3D power frames need +alpha and +beta");
+    end
+
+    env.program_profile(0, 4, 1, 0, code);
+    env.program_profile(1, 4, 0, VMAX, code);
+    env.program_profile(2, 4, 1, 0, code, 0, 1);
 
     // Power profile
     power_pass(frames, 0, length_power);
@@ -386,13 +461,14 @@ module tb_perf #(
       decoder_on[e] = env.counters.decoder_on[e];
       skip_rows[e] = env.counters.skip_rows[e];
       skip_cols[e] = env.counters.skip_cols[e];
-    end
-    for (int e = 0; e < NENG; e++) begin
+      skip_z[e] = env.counters.skip_z[e];
       runs[e] = env.counters.runs[e];
       shortest_run[e] = env.counters.shortest_run[e];
     end
     half_power = env.scoreboard.half_total;
-    skipped_power = env.scoreboard.model_skip_rows + env.scoreboard.model_skip_cols;
+    words_power = env.scoreboard.model_words;
+    skipped_power = env.scoreboard.model_skip_rows + env.scoreboard.model_skip_cols +
+        env.scoreboard.model_skip_z;
     fail_power = env.scoreboard.failures;
     errors_power = env.scoreboard.info_errors;
 
@@ -402,38 +478,52 @@ module tb_perf #(
     errors_fixed = env.scoreboard.info_errors;
 
     // Power profile with ADAPT set, reported beside it without a target
-    power_pass(frames, 2, length_adapt);
-    check_skips("adaptive power profile");
-    for (int e = 0; e < NENG; e++) lane_on_adapt[e] = env.counters.lane_on[e];
-    half_adapt = env.scoreboard.half_total;
-    fail_adapt = env.scoreboard.failures;
-    errors_adapt = env.scoreboard.info_errors;
+    if (adapt_pass != 0) begin
+      power_pass(frames, 2, length_adapt);
+      check_skips("adaptive power profile");
+      for (int e = 0; e < NENG; e++) lane_on_adapt[e] = env.counters.lane_on[e];
+      half_adapt = env.scoreboard.half_total;
+      fail_adapt = env.scoreboard.failures;
+      errors_adapt = env.scoreboard.info_errors;
+    end
 
-    $display("frames %0d from %s, all three passes matched the C model bit for bit", count, path);
-    $display("power profile: %0d cycles, %.2f half-iterations a frame, %0d failed, %0d bit errors",
-             length_power, real'(half_power) / count, fail_power, errors_power);
+    $display("frames %0d of code %0d from %s, all %0d passes matched the C model bit for bit", count,
+             code, path, (adapt_pass != 0) ? 3 : 2);
+    $display("power profile: %0d cycles, %.2f %s a frame, %0d failed, %0d bit errors", length_power,
+             real'(half_power) / count, unit, fail_power, errors_power);
     $display("fixed run:     %0d cycles, %0d bit errors, %0d idle-gate checks passed", length_fixed,
              errors_fixed, env.counters.idle_checked);
-    $display("adaptive power profile: %0d cycles, %.2f half-iterations a frame, %0d failed, %0d bit errors",
-             length_adapt, real'(half_adapt) / count, fail_adapt, errors_adapt);
+    if (adapt_pass != 0)
+      $display("adaptive power profile: %0d cycles, %.2f %s a frame, %0d failed, %0d bit errors",
+               length_adapt, real'(half_adapt) / count, unit, fail_adapt, errors_adapt);
     for (int e = 0; e < NENG; e++) begin
       longint whole = MPAR * length_fixed;
-      $display("engine %0d: duty %.1f%% (%0d of %0d lane-cycles), target %0d%%", e,
-               pct(lane_on[e], whole), lane_on[e], whole, TARGET_DUTY_PCT);
+      // The duty target is stated for the square code only
+      if (cube)
+        $display("engine %0d: duty %.1f%% (%0d of %0d lane-cycles), no target", e,
+                 pct(lane_on[e], whole), lane_on[e], whole);
+      else
+        $display("engine %0d: duty %.1f%% (%0d of %0d lane-cycles), target %0d%%", e,
+                 pct(lane_on[e], whole), lane_on[e], whole, TARGET_DUTY_PCT);
       $display("engine %0d: receive %.1f%%, process %.1f%%, emit %.1f%%, process or emit %.1f%%", e,
                pct(rcv_on[e], whole), pct(proc_on[e], whole), pct(emit_on[e], whole),
                pct(decoder_on[e], whole));
-      $display("engine %0d: skipped row decodes %0d, column decodes %0d", e, skip_rows[e],
-               skip_cols[e]);
-      $display("engine %0d: adaptive duty %.1f%% (%0d of %0d lane-cycles), no target", e,
-               pct(lane_on_adapt[e], whole), lane_on_adapt[e], whole);
+      if (cube)
+        $display("engine %0d: skipped X-line decodes %0d, Y-line decodes %0d, Z-line decodes %0d", e,
+                 skip_rows[e], skip_cols[e], skip_z[e]);
+      else
+        $display("engine %0d: skipped row decodes %0d, column decodes %0d", e, skip_rows[e],
+                 skip_cols[e]);
+      if (adapt_pass != 0)
+        $display("engine %0d: adaptive duty %.1f%% (%0d of %0d lane-cycles), no target", e,
+                 pct(lane_on_adapt[e], whole), lane_on_adapt[e], whole);
       $display("engine %0d: %0d stretches of open lane gates, %.1f cycles on average, shortest %0d", e,
                runs[e], (runs[e] > 0) ? real'(lane_on[e]) / runs[e] : 0.0, shortest_run[e]);
-      if (pct(lane_on[e], whole) > TARGET_DUTY_PCT) missed = 1;
+      if (!cube && pct(lane_on[e], whole) > TARGET_DUTY_PCT) missed = 1;
     end
 
     // Lane-cycles each gate kind costs a decoded word, over all engines
-    decoded = 64'(half_power) * 128 - skipped_power;
+    decoded = words_power - skipped_power;
     begin
       longint rcv_sum = 0;
       longint proc_sum = 0;
@@ -449,7 +539,8 @@ module tb_perf #(
                decoded, skipped_power, real'(rcv_sum) / decoded, real'(proc_sum) / decoded,
                real'(emit_sum) / decoded, real'(any_sum) / decoded);
     end
-    $display("all checks passed: bit-exact output, skip counts and idle gates, in all three passes");
+    $display("all checks passed: bit-exact output, skip counts and idle gates, in all %0d passes",
+             (adapt_pass != 0) ? 3 : 2);
     if (missed) $fatal(1, "seed %0d: clock-enable duty above the target of %0d%%", seed, TARGET_DUTY_PCT);
   endtask
 
@@ -469,7 +560,7 @@ module tb_perf #(
     join_none
 
     if (test_name.len() >= 15 && test_name.substr(0, 14) == "perf_throughput") test_throughput();
-    else if (test_name == "perf_power") test_power();
+    else if (test_name == "perf_power" || test_name == "perf_power_3d") test_power();
     else $fatal(1, "unknown test %s", test_name);
 
     $display("TEST PASSED");
