@@ -42,7 +42,7 @@ static void usage(void)
             "  --words           print the output words in decode mode\n"
             "  --export          print the soft output beats instead, as eight words each\n"
             "  --mpar M          lanes of the duty prediction, 2, 4 or 8 (default 8)\n"
-            "  --span S          lone-band gate span in cycles (default that of the RTL at M)\n");
+            "  --span S          gate span of a lone band of 128/M reads (default that of the RTL at M)\n");
     exit(2);
 }
 
