@@ -299,6 +299,49 @@ int ekt_dpi_frame_word_w(int h, int index, int pos)
     return frame.word_w[h][(index & (pass.words - 1)) * pass.length + (pos & (pass.length - 1))];
 }
 
+/* Passes and words of the last frame that ran, h from 1 to frame_half; -1 outside */
+int ekt_dpi_frame_pass_codeword(int h)
+{
+    if (h < 1 || h > frame.half) {
+        return -1;
+    }
+    return frame.cw[h];
+}
+
+int ekt_dpi_frame_pass_changed(int h)
+{
+    if (h < 1 || h > frame.half) {
+        return -1;
+    }
+    return frame.chg[h];
+}
+
+int ekt_dpi_frame_word_codeword(int h, int index)
+{
+    ekt_pass_t pass;
+    if (h < 1 || h > frame.half) {
+        return -1;
+    }
+    ekt_pass(&frame.prof, h, &pass);
+    return frame.word_codeword[h][index & (pass.words - 1)];
+}
+
+int ekt_dpi_frame_word_changed(int h, int index)
+{
+    ekt_pass_t pass;
+    if (h < 1 || h > frame.half) {
+        return -1;
+    }
+    ekt_pass(&frame.prof, h, &pass);
+    return frame.word_changed[h][index & (pass.words - 1)];
+}
+
+/* D after pass h (0 before the first) of flat sample 128 row + col, or 1024 z + 32 y + x */
+int ekt_dpi_frame_pass_d(int h, int flat)
+{
+    return ekt_frame_pass_d(&frame, h, flat);
+}
+
 int ekt_dpi_frame_words(int h)
 {
     ekt_pass_t pass;

@@ -1060,6 +1060,27 @@ static int frame_window(const ekt_profile_t *prof)
     return prof->code == EKT_CODE_3D ? 3 : 2;
 }
 
+static void frame_keep_d(ekt_frame_t *frame, int h)
+{
+    const uint8_t *d = &frame->d[0][0];
+    uint8_t *kept = frame->pass_d[h];
+
+    memset(kept, 0, sizeof(frame->pass_d[h]));
+    for (int flat = 0; flat < EKT_SAMPLES; flat++) {
+        if (d[flat]) {
+            kept[flat >> 3] |= (uint8_t)(1u << (flat & 7));
+        }
+    }
+}
+
+int ekt_frame_pass_d(const ekt_frame_t *frame, int h, int flat)
+{
+    if (h < 0 || h > frame->half || flat < 0 || flat >= EKT_SAMPLES) {
+        return -1;
+    }
+    return (frame->pass_d[h][flat >> 3] >> (flat & 7)) & 1;
+}
+
 void ekt_frame_decode(ekt_frame_t *frame)
 {
     const ekt_profile_t *prof = &frame->prof;
@@ -1079,6 +1100,9 @@ void ekt_frame_decode(ekt_frame_t *frame)
     memset(frame->skipped, 0, sizeof(frame->skipped));
     memset(frame->decoded, 0, sizeof(frame->decoded));
     memset(frame->word_skipped, 0, sizeof(frame->word_skipped));
+    memset(frame->word_codeword, 0, sizeof(frame->word_codeword));
+    memset(frame->word_changed, 0, sizeof(frame->word_changed));
+    memset(frame->pass_d, 0, sizeof(frame->pass_d));
     memset(frame->nb, 0, sizeof(frame->nb));
     memset(frame->sc, 0, sizeof(frame->sc));
     memset(frame->coef, 0, sizeof(frame->coef));
@@ -1086,6 +1110,8 @@ void ekt_frame_decode(ekt_frame_t *frame)
     if (!frame->sr_given) {
         frame->sr = frame_sum_r(frame);
     }
+
+    frame_keep_d(frame, 0);
 
     word.q = frame->q;
     word.code = prof->code;
@@ -1114,12 +1140,14 @@ void ekt_frame_decode(ekt_frame_t *frame)
                     int flat = base + j * stride;
                     if (d[flat]) {
                         any_changed = 1;
+                        frame->word_changed[h][index] = 1;
                     }
                     d[flat] = 0;
                     v[flat] = 0;
                 }
                 frame->skipped[h]++;
                 frame->word_skipped[h][index] = 1;
+                frame->word_codeword[h][index] = 1;
                 continue;
             }
 
@@ -1150,12 +1178,15 @@ void ekt_frame_decode(ekt_frame_t *frame)
             }
             frame->nb[h] += word.bcount;
             frame->sc[h] += word.wsum;
+            frame->word_codeword[h][index] = (uint8_t)word.codeword;
+            frame->word_changed[h][index] = (uint8_t)word.changed;
             all_codewords &= word.codeword;
             any_changed |= word.changed;
         }
 
         frame->cw[h] = all_codewords;
         frame->chg[h] = any_changed;
+        frame_keep_d(frame, h);
         if (h >= window) {
             int quiet = 1;
             for (int i = 0; i < window; i++) {

@@ -128,6 +128,11 @@ typedef struct {
     /* by word index of the pass; W of decoded words only, at index x length + position */
     uint8_t word_skipped[EKT_NHALF + 1][EKT_MAX_WORDS];
     int16_t word_w[EKT_NHALF + 1][EKT_SAMPLES];
+    uint8_t word_codeword[EKT_NHALF + 1][EKT_MAX_WORDS];
+    uint8_t word_changed[EKT_NHALF + 1][EKT_MAX_WORDS];
+
+    /* D after each pass, one bit per flat sample; pass 0 is the D that ingress writes */
+    uint8_t pass_d[EKT_NHALF + 1][EKT_SAMPLES / 8];
 } ekt_frame_t;
 
 /* Words of one pass. Position j of word i is flat sample base + j x stride. */
@@ -202,6 +207,7 @@ void ekt_frame_set_cube_r(ekt_frame_t *frame, int x, int y, int z, int r_value);
 void ekt_frame_load_samples(ekt_frame_t *frame, const int *samples, long count);
 void ekt_frame_set_sr(ekt_frame_t *frame, int64_t sr);
 void ekt_frame_decode(ekt_frame_t *frame);
+int ekt_frame_pass_d(const ekt_frame_t *frame, int h, int flat);
 int ekt_coef_table(const ekt_profile_t *prof, int h);
 int ekt_coef_adaptive(const ekt_profile_t *prof, int h, int64_t sr, int64_t sc_prev, int64_t nb_prev);
 int ekt_frame_status(const ekt_frame_t *frame);
