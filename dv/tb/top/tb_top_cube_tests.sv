@@ -1,5 +1,12 @@
 // Top-level tests of the three-dimensional product code
 
+// Pass results of the model's last frame, beyond those in ekt_dpi.svh
+import "DPI-C" function int ekt_dpi_frame_pass_codeword(input int h);
+import "DPI-C" function int ekt_dpi_frame_pass_changed(input int h);
+import "DPI-C" function int ekt_dpi_frame_word_codeword(input int h, input int index);
+import "DPI-C" function int ekt_dpi_frame_word_changed(input int h, input int index);
+import "DPI-C" function int ekt_dpi_frame_pass_d(input int h, input int flat);
+
 class tb_top_cube_test extends tb_top_test;
   longint band_cycles;
   longint iteration_cycles;
@@ -485,30 +492,37 @@ class tb_top_test_cube_held_younger extends tb_top_cube_test;
   endtask
 endclass
 
-// Model-checked case of the three-pass failure rule. We built it by hand
-// on an all-zero cube: the 16 samples of a grid at x0, rows y1 to y4 (the
-// support of a weight-4 Y codeword) and planes z1 to z4 (that of a weight-4
-// Z codeword) are received as a weak 1, everything else as a strong 0. With
-// L = 1 and early termination off:
-//   - the X pass corrects each of the 16 X-lines back to zero, and with
-//     alpha[2] = 0 it leaves V = 0, so the Y pass reads the channel again
-//   - the Y pass finds the four Y-lines at x0 and z1 to z4 to be codewords
-//     and sets the grid again, changing D
-//   - the Z pass finds every Z-line a codeword and changes nothing.
-// The Y and Z passes decoded to codewords and the last one changed no D
-// bit, so a rule over the last two passes would report success, but the 16
-// X-lines through the grid have odd parity. The model's three-pass rule sets
-// FAIL, and the corrected count is 0 because D ends equal to the received
-// signs. A second frame with alpha[2] = 16 carries the X pass's correction
-// into the Y pass and converges with 16 corrected bits.
+// Case of the three-pass failure rule, built by hand on an all-zero cube.
+// The 16 samples of a grid at column x0, rows y1 to y4 (the support of a
+// weight-4 Y codeword) and planes z1 to z4 (that of a weight-4 Z codeword)
+// are received as a weak 1, everything else as a strong 0. With L = 1, early
+// termination off and alpha[2] = 0, the X pass clears the grid and leaves
+// V = 0, the Y pass reads the channel again and sets the grid, and the Z pass
+// changes nothing. The 16 X-lines through the grid are left with odd parity,
+// although the last two passes decoded to codewords and the last changed no
+// bit. With alpha[2] = 16 the X pass's correction carries into the Y pass and
+// the frame converges with 16 corrected bits.
+//
+// We check the model pass by pass before any frame goes in, because the
+// scoreboard streams every accepted beat into the same model frame. The
+// ports show no single pass, so the RTL is held to the final D, the status,
+// the soft bytes of an exported frame and the skip counters.
 class tb_top_test_cube_grid extends tb_top_cube_test;
+  int x0;
+  int ys[4];
+  int zs[4];
+  int power_xy[31];
+  int power_z[15];
+  int skips[4][4];
+
   function new(tb_top_env env, string name);
     super.new(env, name);
-    required = '{"cube_frame_failed", "cube_frame_converged", "cube_grid_checked"};
+    required = '{"cube_frame_failed", "cube_frame_converged", "cube_grid_checked",
+                 "cube_soft_frame"};
   endfunction
 
   virtual function int default_frames();
-    return 2;
+    return 3;
   endfunction
 
   // alpha^e in GF(2^5) on x^5 + x^2 + 1 (length 32) or GF(2^4) on x^4 + x + 1
@@ -540,7 +554,7 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
            limit - 1);
   endfunction
 
-  function tb_top_frame grid_frame(int p, tb_top_profile prof, int x0, int ys[4], int zs[4]);
+  function tb_top_frame grid_frame(int p, tb_top_profile prof);
     tb_top_frame frame = new(q, p);
     int width = 32 - prof.s_cols;
     int plane = (32 - prof.s_rows) * width;
@@ -569,45 +583,30 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
     return frame;
   endfunction
 
-  virtual task body();
-    tb_top_profile steered = cube_profile(3, 2, 1, 0);
-    tb_top_profile carried;
-    int ys[4];
-    int zs[4];
-    int x0 = $urandom_range(25, 2);
-    tb_top_frame frame;
-    int status;
+  // Sample (x, y, z) of the model's cube
+  function int flat(int x, int y, int z);
+    return (32 * z + y) * 32 + x;
+  endfunction
 
-    weight_four(32, 3 + $urandom_range(4, 0), 26, ys);
-    weight_four(16, $urandom_range(2, 0), 11, zs);
-    $display("grid at x0 %0d, y %p, z %p", x0, ys, zs);
-    steered.alpha[2] = 0;
-    steered.threshold = (1 << q) - 1;
-    carried = steered.clone();
-    carried.alpha[2] = 16;
-    program_profile(1, steered);
-    program_profile(2, carried);
-    commit(8'h06);
-    set_traffic(0, 1, 100, 0, 1);
+  function bit on_grid(int x, int y, int z);
+    bit in_rows = 0;
+    bit in_planes = 0;
+    foreach (ys[i]) if (ys[i] == y) in_rows = 1;
+    foreach (zs[i]) if (zs[i] == z) in_planes = 1;
+    return x == x0 && in_rows && in_planes;
+  endfunction
 
-    // The model's outcome is checked before the frames go in
-    frame = grid_frame(1, env.sb.regs.active[1], x0, ys, zs);
-    status = model_status(frame);
-    if ((status & 'h1F) != 3 || !status[`EKT_ST_FAIL_BIT] ||
-        ((status >> `EKT_ST_CORR_LSB) & 'h7FFF) != 0)
-      fail_case($sformatf({"grid frame: the model gives HALF %0d FAIL %0d CORR %0d, expected",
-                           " HALF 3, FAIL 1 and CORR 0"}, status & 'h1F,
-                          status[`EKT_ST_FAIL_BIT], (status >> `EKT_ST_CORR_LSB) & 'h7FFF));
-    env.sb.hit("cube_grid_checked");
-    send_next(frame);
-    frame = grid_frame(2, env.sb.regs.active[2], x0, ys, zs);
-    send_next(frame);
-    for (int i = 2; i < frames; i++) send_next(grid_frame(1 + i % 2, env.sb.regs.active[1 + i % 2],
-                                                         x0, ys, zs));
-  endtask
+  // Word `index` of pass h runs through the grid. X-lines are numbered
+  // 32z + y, Y-lines 32z + x and Z-lines 32y + x.
+  function bit word_on_grid(int h, int index);
+    case (h % 3)
+      1: return on_grid(x0, index % 32, index / 32);
+      2: return on_grid(index % 32, ys[0], index / 32);
+      default: return on_grid(index % 32, index / 32, zs[0]);
+    endcase
+  endfunction
 
-  // Status word of the model for a frame of the active profile, decoded
-  // before it is sent so that the scoreboard's own decode is not disturbed
+  // Status word of the model for a frame of the active profile
   function int model_status(tb_top_frame frame);
     ekt_dpi_frame_begin(q, frame.profile_idx);
     for (int index = 0; index < frame.samples; index++)
@@ -615,6 +614,196 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
     ekt_dpi_frame_end();
     return ekt_dpi_out_user();
   endfunction
+
+  // D after pass h holds the grid where grid_set[h] says and zeros
+  // elsewhere. A word changes when its pass moved the grid and the word runs
+  // through it, and every word of every pass decodes to a codeword.
+  function void check_passes(string what, bit grid_set[4]);
+    for (int h = 0; h <= 3; h++) begin
+      int wrong = 0;
+      for (int z = 0; z < 16; z++)
+        for (int y = 0; y < 32; y++)
+          for (int x = 0; x < 32; x++)
+            if (ekt_dpi_frame_pass_d(h, flat(x, y, z)) != int'(on_grid(x, y, z) && grid_set[h]))
+              wrong++;
+      if (wrong != 0)
+        fail_case($sformatf("%s: the model's D after pass %0d is wrong at %0d samples", what, h,
+                            wrong));
+    end
+
+    for (int h = 1; h <= 3; h++) begin
+      int words = (h % 3 == 0) ? 1024 : 512;
+      int changed = 0;
+      bit moved = grid_set[h] != grid_set[h-1];
+      for (int index = 0; index < words; index++) begin
+        bit expected = moved && word_on_grid(h, index);
+        if (ekt_dpi_frame_word_changed(h, index) != int'(expected))
+          fail_case($sformatf("%s: the model has word %0d of pass %0d changed %0d, expected %0d",
+                              what, index, h, ekt_dpi_frame_word_changed(h, index), expected));
+        if (ekt_dpi_frame_word_codeword(h, index) != 1)
+          fail_case($sformatf("%s: word %0d of pass %0d is not a codeword in the model", what,
+                              index, h));
+        changed += int'(expected);
+      end
+      if (ekt_dpi_frame_pass_changed(h) != int'(changed != 0) ||
+          ekt_dpi_frame_pass_codeword(h) != 1)
+        fail_case($sformatf("%s: the model's flags of pass %0d are changed %0d codeword %0d",
+                            what, h, ekt_dpi_frame_pass_changed(h),
+                            ekt_dpi_frame_pass_codeword(h)));
+      $display("%s: pass %0d changed %0d of %0d words, every word a codeword", what, h, changed,
+               words);
+    end
+  endfunction
+
+  // The final D line by line with our own S1 and parity. Every Y- and
+  // Z-line is a codeword, and an X-line has odd parity exactly when it runs
+  // through a grid that is set.
+  function void check_lines(string what, bit grid_final);
+    int odd_lines = 0;
+    for (int z = 0; z < 16; z++)
+      for (int y = 0; y < 32; y++) begin
+        int s1 = 0;
+        int parity = 0;
+        bit through = grid_final && on_grid(x0, y, z);
+        for (int x = 0; x < 32; x++)
+          if (ekt_dpi_frame_pass_d(3, flat(x, y, z)) == 1) begin
+            parity ^= 1;
+            if (x < 31) s1 ^= power_xy[30-x];
+          end
+        if (through && parity == 1) odd_lines++;
+        else if (through || s1 != 0 || parity != 0)
+          fail_case($sformatf("%s: X-line y %0d z %0d has S1 %0d parity %0d", what, y, z, s1,
+                              parity));
+      end
+
+    for (int z = 0; z < 16; z++)
+      for (int x = 0; x < 32; x++) begin
+        int s1 = 0;
+        int parity = 0;
+        for (int y = 0; y < 32; y++)
+          if (ekt_dpi_frame_pass_d(3, flat(x, y, z)) == 1) begin
+            parity ^= 1;
+            if (y < 31) s1 ^= power_xy[30-y];
+          end
+        if (s1 != 0 || parity != 0)
+          fail_case($sformatf("%s: Y-line x %0d z %0d has S1 %0d parity %0d", what, x, z, s1,
+                              parity));
+      end
+
+    for (int y = 0; y < 32; y++)
+      for (int x = 0; x < 32; x++) begin
+        int s1 = 0;
+        int parity = 0;
+        for (int z = 0; z < 16; z++)
+          if (ekt_dpi_frame_pass_d(3, flat(x, y, z)) == 1) begin
+            parity ^= 1;
+            if (z < 15) s1 ^= power_z[14-z];
+          end
+        if (s1 != 0 || parity != 0)
+          fail_case($sformatf("%s: Z-line x %0d y %0d has S1 %0d parity %0d", what, x, y, s1,
+                              parity));
+      end
+    $display("%s: %0d X-lines with odd parity, every Y- and Z-line a codeword", what, odd_lines);
+  endfunction
+
+  // Decodes the grid on profile p with the model and checks it pass by pass
+  function void check_model(int p, bit grid_set[4], int failed, int corrected);
+    tb_top_profile prof = env.sb.regs.active[p];
+    string what = $sformatf("grid frame of profile %0d", p);
+    int status = model_status(grid_frame(p, prof));
+    int half = status & 'h1F;
+    int failure = status[`EKT_ST_FAIL_BIT];
+    int corr = (status >> `EKT_ST_CORR_LSB) & 'h7FFF;
+    bit two_pass_clear;
+    bit three_pass_clear;
+
+    // Status
+    if (half != 3 || failure != failed || corr != corrected)
+      fail_case($sformatf("%s: the model gives HALF %0d FAIL %0d CORR %0d, expected 3, %0d, %0d",
+                          what, half, failure, corr, failed, corrected));
+
+    // Passes and lines
+    check_passes(what, grid_set);
+    check_lines(what, grid_set[3]);
+
+    // Only the three-pass rule sees the Y pass's change
+    two_pass_clear = ekt_dpi_frame_pass_codeword(2) == 1 && ekt_dpi_frame_pass_codeword(3) == 1 &&
+        ekt_dpi_frame_pass_changed(3) == 0;
+    three_pass_clear = two_pass_clear && ekt_dpi_frame_pass_codeword(1) == 1 &&
+        ekt_dpi_frame_pass_changed(2) == 0;
+    if (!two_pass_clear || int'(!three_pass_clear) != failure)
+      fail_case($sformatf("%s: two-pass rule clear %0d, three-pass rule clear %0d, FAIL %0d",
+                          what, two_pass_clear, three_pass_clear, failure));
+
+    // Only the wholly shortened words are skipped
+    skips[p][1] = 16 * prof.s_rows;
+    skips[p][2] = 16 * prof.s_cols;
+    skips[p][3] = 1024 - (32 - prof.s_cols) * (32 - prof.s_rows);
+    for (int h = 1; h <= 3; h++)
+      if (ekt_dpi_frame_skipped(h) != skips[p][h])
+        fail_case($sformatf("%s: the model skipped %0d words in pass %0d, expected %0d", what,
+                            ekt_dpi_frame_skipped(h), h, skips[p][h]));
+  endfunction
+
+  task read_counters(output bit [31:0] counts[4]);
+    read(`EKT_REG_FAILURES, counts[0]);
+    read(`EKT_REG_SKIP_ROWS, counts[1]);
+    read(`EKT_REG_SKIP_COLS, counts[2]);
+    read(`EKT_REG_SKIP_Z, counts[3]);
+  endtask
+
+  virtual task body();
+    tb_top_profile steered = cube_profile(3, 2, 1, 0);
+    tb_top_profile carried;
+    tb_top_profile exported;
+    bit [31:0] start_counts[4];
+    bit [31:0] end_counts[4];
+    int expected[4] = '{0, 0, 0, 0};
+    string names[4] = '{"FAILURES", "SKIP_ROWS", "SKIP_COLS", "SKIP_Z"};
+
+    x0 = $urandom_range(25, 2);
+    weight_four(32, 3 + $urandom_range(4, 0), 26, ys);
+    weight_four(16, $urandom_range(2, 0), 11, zs);
+    for (int e = 0; e < 31; e++) power_xy[e] = small_power(32, e);
+    for (int e = 0; e < 15; e++) power_z[e] = small_power(16, e);
+    $display("grid at x0 %0d, y %p, z %p", x0, ys, zs);
+
+    // Profiles
+    steered.alpha[2] = 0;
+    steered.threshold = (1 << q) - 1;
+    carried = steered.clone();
+    carried.alpha[2] = 16;
+    exported = steered.clone();
+    exported.soft_export = 1;
+    program_profile(1, steered);
+    program_profile(2, carried);
+    program_profile(3, exported);
+    commit(8'h0E);
+    set_traffic(0, 1, 100, 0, 1);
+
+    // Model, pass by pass
+    check_model(1, '{1, 0, 1, 1}, 1, 0);
+    check_model(2, '{1, 0, 0, 0}, 0, 16);
+    check_model(3, '{1, 0, 1, 1}, 1, 0);
+    env.sb.hit("cube_grid_checked");
+
+    // RTL
+    read_counters(start_counts);
+    for (int i = 0; i < frames; i++) begin
+      int p = 1 + i % 3;
+      send_next(grid_frame(p, env.sb.regs.active[p]));
+      expected[0] += (p == 2) ? 0 : 1;
+      for (int h = 1; h <= 3; h++) expected[h] += skips[p][h];
+    end
+
+    // With L = 1 each skip counter takes one pass of every frame
+    wait_delivered_cube(frames, 1);
+    read_counters(end_counts);
+    for (int n = 0; n < 4; n++)
+      if (end_counts[n] - start_counts[n] != expected[n])
+        fail_case($sformatf("%s rose by %0d, expected %0d", names[n],
+                            end_counts[n] - start_counts[n], expected[n]));
+  endtask
 endclass
 
 // Cube frames whose V values reach saturation: alpha 16 throughout, the
