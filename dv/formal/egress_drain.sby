@@ -1,12 +1,20 @@
+[tasks]
+m2 default
+m4
+
 [options]
 mode prove
-depth 24
+m2: depth 24
+# A square band at m = 4 is pinned only in its last 8 of 32 words, and the
+# induction does not close at depth 24.
+m4: depth 32
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -I include egress_drain_prop.sv ekt_fifo.v ekt_egress.v ekt_egress_soft.v --top egress_drain_prop
+m2: read_slang -I include egress_drain_prop.sv ekt_fifo.v ekt_egress.v ekt_egress_soft.v --top egress_drain_prop
+m4: read_slang -I include egress_drain_prop.sv ekt_fifo.v ekt_egress.v ekt_egress_soft.v -G MPAR=4 --top egress_drain_prop
 # The soft unit only carries data, so its beat output is cut and its byte
 # flops drop out of the model.
 cutpoint w:u_egress.u_soft.beat

@@ -225,6 +225,12 @@ module egress_drain_prop #(
   // once a band is QUIET words in (QUIET_CUBE for the shorter band of a 3D
   // frame), by which time the band before it has been cut into chunks. The
   // induction depth spans the cycles between.
+  //
+  // A 3D band at m = 4 is eight words, and the next band ends while its rows
+  // are still cut, so a 3D frame is also pinned at words 2 and 3 of every
+  // band. Then the band two back has been cut and the end of the band just
+  // read is still in the read pipeline, so the extractor is empty and points
+  // at the half of the band just read if that band holds information rows.
   localparam integer ENTRY_LAST_BIT = `EKT_SOFT_W;
   localparam integer ENTRY_PORT_BIT = `EKT_SOFT_W + 1 + `EKT_ST_W;
   localparam integer LOG2M = $clog2(MPAR);
@@ -233,6 +239,8 @@ module egress_drain_prop #(
   localparam [1:0] RUN = 2'd2;
   localparam integer QUIET = (MPAR == 2) ? 16 : 24;
   localparam integer QUIET_CUBE = 12;
+  localparam integer CUBE_CALM_FIRST = 2;
+  localparam integer CUBE_CALM_LAST = 3;
   localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
   localparam [TILE3_W-1:0] LAST_TILE3 = {TILE3_W{1'b1}};
   localparam integer PLANE_W = ADDR_W - 2 * TILE3_W;
@@ -347,6 +355,15 @@ module egress_drain_prop #(
   wire [TIMER_W-1:0] s = since_take_reg;
   wire reading = s >= 2 && s <= NWORDS + 1;
 
+  // 3D band just read and the extractor waiting for it
+  wire [TILE_W-1:0] read_column = band_column(read_address);
+  wire cube_calm = cube && reading && read_column >= CUBE_CALM_FIRST
+      && read_column <= CUBE_CALM_LAST;
+  wire [ADDR_W-1:0] previous_address = read_address - TILES3;
+  wire previous_info = band_order(read_address) != 0 && info_word(previous_address);
+  wire extract_calm = !row_valid && !chunk_valid && !u_egress.flush_reg && full == 2'b00
+      && u_egress.x_fresh_reg && u_egress.x_half_reg == (read_half ^ previous_info);
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_egress.head_ready_reg) assert (held_reg && held_done_reg);
@@ -409,6 +426,18 @@ module egress_drain_prop #(
           if (band_order(read_address) <= last_order)
             assert (extract_idle);
             else assert (chunk_waits);
+        end
+        // 3D band extraction between band ends
+        if (cube_calm) begin
+          if (band_order(read_address) > last_order + 1) begin
+            assert (chunk_waits);
+          end else begin
+            assert (extract_calm);
+            if (previous_info) begin
+              assert (u_egress.half_band_reg[!read_half] == band_key(previous_address));
+              assert (u_egress.half_final_reg[!read_half] == final_plane(previous_address));
+            end
+          end
         end
         if (s > NWORDS + 1 && s <= NWORDS + 8) assert (chunk_waits);
         if (s == NWORDS + 9) assert (u_egress.flush_reg && !chunk_valid && !row_valid);
