@@ -64,9 +64,18 @@ module ekt_encoder_checker #(
   localparam logic [1:0] ST_DROP = 2'd3;
   // Rows of the smallest frame before its last one
   localparam int MIN_ROWS_BEFORE_LAST = 57;
-  // The frame leaving, the frame whose last row waits for the snapshot, and
-  // one more in the input pipeline
-  localparam int MAX_IN_FLIGHT = 3;
+  // Rows ahead of the one being assembled that the path holds before any
+  // beat of their frame leaves: information and coded row, queue, gearbox
+  localparam int ROWS_HELD = QUEUE_DEPTH + 3;
+  // While ROWS_HELD is short of a frame, a frame's input ends only after its
+  // first beat has left, so the path holds the frame leaving and the one
+  // coming in. A queue of up to about two frames holds one more, whose last
+  // row may wait for the snapshot.
+  localparam int MAX_IN_FLIGHT = (ROWS_HELD < MIN_ROWS_BEFORE_LAST) ? 2 : 3;
+
+  initial
+    assert (ROWS_HELD < 2 * MIN_ROWS_BEFORE_LAST)
+    else $fatal(1, "no frame bound derived for QUEUE_DEPTH %0d", QUEUE_DEPTH);
 
   // Parity rows of a frame, the code's check rows and the overall parity row
   function automatic logic [4:0] parity_rows(logic [`EKT_CODE_W-1:0] code);
@@ -349,6 +358,8 @@ bind ekt_encoder ekt_encoder_checker #(
 
 // Frame order between the two paths, at the encoder's ports
 module ekt_enc_order_checker #(
+    parameter int QUEUE_DEPTH = 4,
+    parameter int CUBE_QUEUE_DEPTH = 8,
     parameter int ORDER_DEPTH = 8
 ) (
     input logic clk,
@@ -361,15 +372,41 @@ module ekt_enc_order_checker #(
     input logic m_tlast,
     input logic m_tuser,
     input logic square_idle,
+    input logic square_ready,
     input logic cube_busy,
+    input logic cube_ready,
     input logic cube_first,
     input logic [`EKT_SHORT_W-1:0] named_scol,
     input logic [`EKT_SHORT_W-1:0] named_srow,
     input logic order_push,
     input logic order_pop,
     input logic order_full,
-    input logic order_empty
+    input logic order_empty,
+    input logic [$clog2(ORDER_DEPTH+1)-1:0] order_count
 );
+
+  // Frames the order queue can hold
+  // A first beat is taken only after the frame before it has been taken in
+  // whole, and neither path can take in a whole frame before a beat of it
+  // has left, so by then the frame ahead has left too. The square path
+  // holds the rows counted in its own checker, and the cube path the
+  // queue's pairs, three pair stages and 160 bits in the packer, against
+  // the 57 and 154 rows of the smallest frames.
+  localparam int SQUARE_ROWS_HELD = QUEUE_DEPTH + 3;
+  localparam int SQUARE_ROWS_BEFORE_LAST = 57;
+  localparam int CUBE_ROWS_HELD = 2 * CUBE_QUEUE_DEPTH + 14;
+  localparam int CUBE_INFO_ROWS = 154;
+  localparam int ORDER_BOUND = (SQUARE_ROWS_HELD < SQUARE_ROWS_BEFORE_LAST) ? 2 : 3;
+
+  initial
+    assert (CUBE_ROWS_HELD < CUBE_INFO_ROWS && SQUARE_ROWS_HELD < 2 * SQUARE_ROWS_BEFORE_LAST)
+    else
+      $fatal(
+          1,
+          "no order bound derived for QUEUE_DEPTH %0d and CUBE_QUEUE_DEPTH %0d",
+          QUEUE_DEPTH,
+          CUBE_QUEUE_DEPTH
+      );
 
   a_no_input_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_tready);
@@ -403,8 +440,8 @@ module ekt_enc_order_checker #(
 
   c_enc_cube_first :
   cover property (@(posedge clk) disable iff (!rst_n) cube_first);
-  // Frames held in the order queue. The tests never hold more than two (a
-  // square and a cube frame), so that is the case we ask to see.
+
+  // Order queue occupancy
   int unsigned order_held;
 
   always_ff @(posedge clk) begin
@@ -412,12 +449,27 @@ module ekt_enc_order_checker #(
     else order_held <= order_held + int'(order_push) - int'(order_pop);
   end
 
-  c_enc_order_two :
-  cover property (@(posedge clk) disable iff (!rst_n) order_held >= 2);
+  a_order_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(order_count) == order_held);
+  a_order_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) order_held <= ORDER_BOUND);
+  // At the bound no first beat could be taken even with room in the queue,
+  // so a queue of ORDER_BOUND entries gives the same port behaviour
+  a_order_bound_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_held == ORDER_BOUND |-> !(square_idle && !cube_busy && square_ready && cube_ready));
+
+  c_enc_order_bound :
+  cover property (@(posedge clk) disable iff (!rst_n) order_held == ORDER_BOUND);
+  c_enc_order_bound_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      order_held == ORDER_BOUND && m_tvalid && !m_tready && s_tvalid && !s_tready);
 
 endmodule
 
 bind ekt_encoder ekt_enc_order_checker #(
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .CUBE_QUEUE_DEPTH(CUBE_QUEUE_DEPTH),
     .ORDER_DEPTH(ORDER_DEPTH)
 ) u_order_checker (
     .clk(clk),
@@ -430,18 +482,23 @@ bind ekt_encoder ekt_enc_order_checker #(
     .m_tlast(m_enc_axis_tlast),
     .m_tuser(m_enc_axis_tuser),
     .square_idle(square_idle),
+    .square_ready(in_ready),
     .cube_busy(cube_busy),
+    .cube_ready(cube_ready),
     .cube_first(cube_first),
     .named_scol(named_scol),
     .named_srow(named_srow),
     .order_push(order_push),
     .order_pop(order_pop),
     .order_full(order_full),
-    .order_empty(order_empty)
+    .order_empty(order_empty),
+    .order_count(order_count)
 );
 
 // Bit buffers, stage order and queue of the cube path
-module ekt_enc_cube_checker (
+module ekt_enc_cube_checker #(
+    parameter int QUEUE_DEPTH = 8
+) (
     input logic clk,
     input logic rst_n,
     input logic busy,
@@ -457,6 +514,9 @@ module ekt_enc_cube_checker (
     input logic queue_full,
     input logic queue_pop,
     input logic queue_empty,
+    input logic queue_push_last,
+    input logic queue_head_last,
+    input logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count,
     input logic [7:0] pack_fill,
     input logic [127:0] pack_buffer,
     input logic pack_end
@@ -478,6 +538,28 @@ module ekt_enc_cube_checker (
   assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_full);
   a_queue_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> !queue_empty);
+
+  // Frames in the queue
+  // Every frame has far more pairs than the queue, so it holds the end of
+  // one frame at most, with the start of the next behind it.
+  int unsigned queue_held;
+  int unsigned queue_lasts;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_held  <= 0;
+      queue_lasts <= 0;
+    end else begin
+      queue_held <= queue_held + int'(queue_push) - int'(queue_pop);
+      queue_lasts <= queue_lasts + int'(queue_push && queue_push_last) - int'(queue_pop && queue_head_last);
+    end
+  end
+
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) == queue_held);
+  a_queue_two_frames :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_lasts <= 1);
+
   a_pack_fill :
   assert property (@(posedge clk) disable iff (!rst_n) pack_fill <= 8'd128);
   a_pack_zero_above_fill :
@@ -487,6 +569,8 @@ module ekt_enc_cube_checker (
 
   c_enc_cube_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) queue_full);
+  c_enc_cube_queue_two_frames :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_lasts == 1 && queue_push && !queue_push_last);
   c_enc_cube_y_rows :
   cover property (@(posedge clk) disable iff (!rst_n) y_pairs == 2'd1);
   c_enc_cube_z_planes :
@@ -494,7 +578,9 @@ module ekt_enc_cube_checker (
 
 endmodule
 
-bind ekt_enc_cube ekt_enc_cube_checker u_cube_checker (
+bind ekt_enc_cube ekt_enc_cube_checker #(
+    .QUEUE_DEPTH(QUEUE_DEPTH)
+) u_cube_checker (
     .clk(clk),
     .rst_n(rst_n),
     .busy(busy_reg),
@@ -510,6 +596,9 @@ bind ekt_enc_cube ekt_enc_cube_checker u_cube_checker (
     .queue_full(u_packer.queue_full),
     .queue_pop(u_packer.queue_pop),
     .queue_empty(u_packer.queue_empty),
+    .queue_push_last(u_packer.row_last),
+    .queue_head_last(u_packer.head_last),
+    .queue_count(u_packer.queue_count),
     .pack_fill(u_packer.fill_reg),
     .pack_buffer(u_packer.buffer_reg),
     .pack_end(u_packer.end_reg)

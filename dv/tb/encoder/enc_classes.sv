@@ -101,6 +101,8 @@ package enc_tb_pkg;
     int cube_pct = 0;
     bit need_square = 1;
     bit need_cube = 0;
+    // Output held only at the sink's chosen beats
+    bit scripted_sink = 0;
   endclass
 
   class enc_source;
@@ -242,6 +244,12 @@ package enc_tb_pkg;
     enc_settings cfg;
     int stall_left;
 
+    // Cycles the output is held before output frame n's first and last beats
+    int first_hold[$];
+    int last_hold[$];
+    int first_done = -1;
+    int last_done = -1;
+
     function new(virtual enc_if vif, enc_settings cfg);
       this.vif = vif;
       this.cfg = cfg;
@@ -256,6 +264,27 @@ package enc_tb_pkg;
         vif.m_tready <= 1'b0;
       end else begin
         vif.m_tready <= ($urandom_range(99, 0) < cfg.ready_pct);
+      end
+    endfunction
+
+    // Frame and beats sent count the transfer at this edge, so a hold
+    // starts with the next beat
+    function void drive_scripted(int frame, int sent, int frame_beats);
+      if (stall_left == 0 && frame < first_hold.size()) begin
+        if (sent == 0 && first_done < frame) begin
+          first_done = frame;
+          stall_left = first_hold[frame];
+        end else if (sent == frame_beats - 1 && last_done < frame) begin
+          last_done  = frame;
+          stall_left = last_hold[frame];
+        end
+      end
+
+      if (stall_left > 0) begin
+        stall_left--;
+        vif.m_tready <= 1'b0;
+      end else begin
+        vif.m_tready <= 1'b1;
       end
     endfunction
   endclass
@@ -341,6 +370,11 @@ package enc_tb_pkg;
 
     function bit idle();
       return !in_frame && expected.size() == 0 && observed.size() == 0 && out_words.size() == 0;
+    endfunction
+
+    // Beats of the frame now leaving, or 0 while its input is still open
+    function int head_beats();
+      return (expected.size() != 0) ? expected[0].data.size() : 0;
     endfunction
 
     function void flush();

@@ -1,10 +1,20 @@
 // Encoder unit testbench
 `include "ekt_defs.vh"
 
+// A tests.list line can set these two depths only through a define
+`ifndef ENC_TB_ORDER_DEPTH
+`define ENC_TB_ORDER_DEPTH 8
+`endif
+`ifndef ENC_TB_CUBE_QUEUE_DEPTH
+`define ENC_TB_CUBE_QUEUE_DEPTH 8
+`endif
+
 module tb_encoder #(
     parameter integer MPAR = 8,
     parameter integer LLR_WIDTH = 5,
-    parameter integer QUEUE_DEPTH = 4
+    parameter integer QUEUE_DEPTH = 4,
+    parameter integer CUBE_QUEUE_DEPTH = `ENC_TB_CUBE_QUEUE_DEPTH,
+    parameter integer ORDER_DEPTH = `ENC_TB_ORDER_DEPTH
 );
   `include "ekt_params.vh"
   import enc_tb_pkg::*;
@@ -32,7 +42,9 @@ module tb_encoder #(
   ekt_encoder #(
       .MPAR(MPAR),
       .LLR_WIDTH(LLR_WIDTH),
-      .QUEUE_DEPTH(QUEUE_DEPTH)
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .CUBE_QUEUE_DEPTH(CUBE_QUEUE_DEPTH),
+      .ORDER_DEPTH(ORDER_DEPTH)
   ) dut (
       .clk(clk),
       .rst_n(bus.rst_n),
@@ -57,6 +69,32 @@ module tb_encoder #(
   localparam int CUBE_RATE_SCOL[3] = '{0, 1, 12};
   localparam int CUBE_RATE_SROW[2] = '{0, 12};
 
+  // Frames of enc_order_bound: code, s_r, s_c, and the cycles the output is
+  // held before the frame's first beat and before its last beat
+  localparam int ORDER_PLAN[18][5] = '{
+      '{0, 48, 48, 400, 400},
+      '{3, 12, 12, 0, 300},
+      '{3, 12, 12, 0, 300},
+      '{1, 48, 48, 50, 300},
+      '{2, 48, 48, 0, 1},
+      '{3, 0, 0, 0, 2},
+      '{0, 0, 0, 3, 600},
+      '{3, 12, 0, 0, 40},
+      '{2, 48, 48, 0, 0},
+      '{3, 0, 12, 200, 5},
+      '{1, 0, 48, 0, 300},
+      '{0, 48, 48, 0, 300},
+      '{3, 12, 12, 0, 0},
+      '{3, 12, 12, 0, 300},
+      '{2, 0, 0, 0, 0},
+      '{0, 48, 48, 100, 300},
+      '{3, 12, 12, 0, 2000},
+      '{0, 48, 48, 0, 0}
+  };
+
+  // The order queue holds the frame leaving and the one coming in
+  localparam int ORDER_BOUND = 2;
+
   int seed = 1;
   string test_name = "enc_rand";
   longint watchdog_cycles = 1_000_000;
@@ -72,6 +110,18 @@ module tb_encoder #(
   always @(posedge clk) begin
     if (bus.rst_n && dut.coded_valid_reg && dut.coded_last_reg && dut.snap_busy) snapshot_waits++;
   end
+
+  // Order queue at its bound with the output stalled and an input beat held
+  // back, sampled with the scoreboard
+  int order_most = 0;
+  int order_bound_stalls = 0;
+
+  function automatic void sample_order();
+    int held = int'(dut.order_count);
+    if (!bus.rst_n) return;
+    if (held > order_most) order_most = held;
+    if (held == ORDER_BOUND && bus.m_tvalid && !bus.m_tready && bus.s_tvalid && !bus.s_tready) order_bound_stalls++;
+  endfunction
 
   function automatic void randomize_profile(int p, bit unshortened, int code = -1);
     if (code < 0) code = ($urandom_range(99, 0) < cfg.cube_pct) ? 3 : $urandom_range(2, 0);
@@ -223,6 +273,28 @@ module tb_encoder #(
         cfg.cube_pct = 40;
         cfg.need_cube = 1;
       end
+      // Square and cube frames back to back, output always ready
+      "enc_mixed_rate": begin
+        cfg.frames = 200;
+        cfg.rate = 1;
+        cfg.cube_pct = 25;
+        cfg.need_cube = 1;
+      end
+      // Short and long frames of every kind pair, with the output stalled
+      // before chosen beats. A hold before a last beat keeps the leaving
+      // frame in the order queue while the next one comes in as far as it
+      // can. Each hold gets 0 to 3 cycles more from the seed.
+      "enc_order_bound": begin
+        cfg.frames = 0;
+        cfg.need_cube = 1;
+        cfg.scripted_sink = 1;
+        foreach (ORDER_PLAN[i]) begin
+          source.add_plan(i % `EKT_NPROF, ORDER_PLAN[i][0], ORDER_PLAN[i][1], ORDER_PLAN[i][2], 0);
+          sink.first_hold.push_back(ORDER_PLAN[i][3] + $urandom_range(3, 0));
+          sink.last_hold.push_back(ORDER_PLAN[i][4] + $urandom_range(3, 0));
+          cfg.frames++;
+        end
+      end
       "enc_cube_reset": begin
         cfg.frames = 120;
         cfg.gap_pct = 10;
@@ -289,6 +361,10 @@ module tb_encoder #(
       $display("no profile change in the cycle of a first beat");
       missed++;
     end
+    if (test_name == "enc_order_bound" && (order_most != ORDER_BOUND || order_bound_stalls == 0)) begin
+      $display("order queue at most %0d frames, %0d stalled cycles at the bound", order_most, order_bound_stalls);
+      missed++;
+    end
     if (test_name == "enc_deep_queue" && snapshot_waits == 0) begin
       $display("no last row waited for the snapshot");
       missed++;
@@ -347,7 +423,9 @@ module tb_encoder #(
       rst_next = (reset_left == 0);
       bus.rst_n <= rst_next;
       source.drive(rst_next);
-      sink.drive();
+      if (cfg.scripted_sink)
+        sink.drive_scripted(scoreboard.frames_checked, scoreboard.out_words.size(), scoreboard.head_beats());
+      else sink.drive();
 
       // Profile commits, one of them at the cycle a first beat is taken
       if (change_named) begin
@@ -360,6 +438,7 @@ module tb_encoder #(
       source.sample();
       change_named = source.fired_first && ($urandom_range(99, 0) < cfg.first_change_pct);
       scoreboard.sample(was_reset && bus.rst_n, change_named, source.lead_delayed);
+      sample_order();
       was_reset = !bus.rst_n;
 
       if (source.idle() && scoreboard.idle() && reset_left == 0) break;
@@ -373,6 +452,8 @@ module tb_encoder #(
 
     $display("seed %0d, %s: %s", seed, test_name, scoreboard.summary());
     $display("queue depth %0d, %0d cycles of a last row waiting for the snapshot", QUEUE_DEPTH, snapshot_waits);
+    $display("order queue depth %0d, at most %0d frames held, %0d cycles at %0d with input and output stalled",
+             ORDER_DEPTH, order_most, order_bound_stalls, ORDER_BOUND);
     if (cfg.rate)
     begin
       $display("worst idle cycles between frames %0d, worst interval between largest frames %0d cycles",
