@@ -92,8 +92,9 @@ module tb_encoder #(
       '{0, 48, 48, 0, 0}
   };
 
-  // The order queue holds the frame leaving and the one coming in
-  localparam int ORDER_BOUND = 2;
+  // The order queue holds the frame leaving and the one coming in, and one
+  // more when the row queue can hold a whole small frame
+  localparam int ORDER_BOUND = (QUEUE_DEPTH + 3 < 57) ? 2 : 3;
 
   int seed = 1;
   string test_name = "enc_rand";
