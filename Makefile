@@ -42,14 +42,18 @@ lint:
 elab:
 	bash scripts/elab.sh
 
+# Every proof's default task, and the egress drain again at MPAR=4
+FORMAL_TASKS = $(patsubst dv/formal/%.sby,%,$(wildcard dv/formal/*.sby)) egress_drain:m4
+
 formal:
 	@mkdir -p build/formal; failed=0; \
-	for proof in dv/formal/*.sby; do \
-	  name=$$(basename $$proof .sby); \
-	  rm -rf build/formal/$$name; \
-	  (cd dv/formal && TMPDIR=/tmp sby -f -d ../../build/formal/$$name $$name.sby > /dev/null 2>&1); \
-	  result=$$(head -n 1 build/formal/$$name/status 2>/dev/null | cut -d ' ' -f 1); \
-	  echo "formal $$name: $${result:-ERROR}"; \
+	for proof in $(FORMAL_TASKS); do \
+	  name=$${proof%%:*}; task=$${proof#$$name}; task=$${task#:}; \
+	  folder=$$name$${task:+_$$task}; \
+	  rm -rf build/formal/$$folder; \
+	  (cd dv/formal && TMPDIR=/tmp sby -f -d ../../build/formal/$$folder $$name.sby $$task > /dev/null 2>&1); \
+	  result=$$(head -n 1 build/formal/$$folder/status 2>/dev/null | cut -d ' ' -f 1); \
+	  echo "formal $$folder: $${result:-ERROR}"; \
 	  [ "$$result" = PASS ] || failed=1; \
 	done; \
 	exit $$failed

@@ -821,7 +821,8 @@ positions, which leave as 233 beats with 12 positions in the last one.
 
 With the output ready, the TLAST beat of a 3D frame leaves within these
 times of the take. The times hold for every s_x and s_y from 0 to 12, and
-a_cube_drain_time in the egress checker asserts them.
+a_cube_drain_time in the egress checker asserts them. The egress_drain
+proof also proves the m = 2 and 4 times, for square and 3D frames alike.
 
 ===  ============  ==========================================
 m    drain         set by
@@ -943,8 +944,9 @@ context       READY, taken by a context        0                0               
 decoding      taken, slot DONE                 2LP + 2          4,842 at L = 4   proved (exit_bound)
                                                                 9,682 at L = 8
 egress take   DONE, taken by egress            1                1                proved (frame_order)
-drain         taken by egress, TLAST beat out  G                505              proved at m = 2 (egress_drain),
-                                                                                 checked by a_drain_time
+drain         taken by egress, TLAST beat out  G                505              proved at m = 2 and 4
+                                                                                 (egress_drain), checked by
+                                                                                 a_drain_time
 whole         TLAST beat in, TLAST beat out    I + 2LP + 3 + G  5,376 at L = 4
                                                                 10,216 at L = 8
 ============  ===============================  ===============  ===============  ===================================

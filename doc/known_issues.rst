@@ -13,24 +13,23 @@ carries it today.
    * - item
      - reason
    * - egress drain time proved at small tiles only
-     - The egress_drain proof closes at MPAR = 2 (and, outside ``make
-       formal``, at MPAR = 4), where the reader never waits for the band
-       buffer. At MPAR = 8 extraction sets the pace and its invariants were
-       not written, so the 505-cycle bound rests on a_drain_time, which
-       judges only frames whose output stayed ready through the whole drain.
-       Most random tests stall the output in every drain, so in a seed-11
-       run of the 51 top-level tests that the list then held only 13 judged
-       any frame, and none at
-       MPAR = 4 (see the verification chapter). Egress's own requests (reads
-       and the free of the slot it took only) are likewise proved at
-       MPAR = 2 only, and checked at every size by a_drain_reads and
-       a_drain_free, which need no ready output. For exported frames the
-       bound is proved over both streams at MPAR = 2 (and MPAR = 4 outside
-       ``make formal``). In simulation a_drain_time judges exported frames
-       only in the three soft ``perf_throughput`` tests at MPAR = 8, where
-       both streams are always ready. The top-level tests stall the soft
-       stream during every drain, and ``top_exit_bound`` keeps EXPORT
-       clear.
+     - The egress_drain proof closes at MPAR = 2 and 4, for square and 3D
+       frames, where the reader never waits for the band buffer. At
+       MPAR = 8 extraction sets the pace and its invariants were not
+       written, so the 505-cycle bound rests on a_drain_time and the
+       438-cycle 3D bound on a_cube_drain_time. Both judge only frames whose
+       output stayed ready through the whole drain. Most random tests stall
+       the output in every drain, so in a seed-11 run of the 51 top-level
+       tests that the list then held only 13 judged any frame (see the
+       verification chapter). Egress's own requests (reads and the free of
+       the slot it took only) are likewise proved at MPAR = 2 and 4 only,
+       and checked at every size by a_drain_reads and a_drain_free, which
+       need no ready output. For exported frames the bound is proved over
+       both streams at the same sizes. In simulation a_drain_time judges
+       exported frames only in the three soft ``perf_throughput`` tests at
+       MPAR = 8, where both streams are always ready. The top-level tests
+       stall the soft stream during every drain, and ``top_exit_bound``
+       keeps EXPORT clear.
    * - parts of the exit bound argued, not proved
      - The exit_bound proof replaces the lanes by their schedule (the last
        band of a half-iteration written back 91 cycles after it starts at
@@ -42,7 +41,7 @@ carries it today.
        cut short by an early TLAST is not covered by I at all. The four
        control proofs run at small sizes, all at LLR_WIDTH = 4 (slot_owner
        at MPAR = 2, frame_order at MPAR = 2 with two engines, exit_bound at
-       MPAR = 8 with one engine, egress_drain at MPAR = 2 with two engines).
+       MPAR = 8 with one engine, egress_drain at MPAR = 2 and 4 with two engines).
    * - proofs read internal names
      - The helper invariants of the formal wrappers name signals inside
        ``ekt_sequencer``, ``ekt_iteration_control``, ``ekt_frame_store``,
@@ -50,7 +49,9 @@ carries it today.
        wrappers updated before ``make formal`` passes again. The egress_drain
        invariants also fix egress's cycle timing (reads from the second cycle
        after the take, the count 7 cycles after the last read), so a change
-       of a pipeline stage there needs them rewritten as well. Since the
+       of a pipeline stage there needs them rewritten as well. The 3D pin at
+       words 2 and 3 of a band also fixes the extractor's rate of one row a
+       cycle. Since the
        soft output stream, frame_order names about 30 registers inside
        egress, and both egress proofs cut the soft unit's beat output, so
        the soft bytes and the CORR field are in no proof. A beat of the next
@@ -134,6 +135,16 @@ carries it today.
        eight-core clean-clone run took 37.4 minutes while two layouts shared
        the machine, so a two-core run would likely take well over an hour.
        The two-core time has not been measured since the release.
+   * - hand-written rules of the sby mutant proofs
+     - The miters of rows 61 and 67 are written from their units' ports and
+       registers before every proof, but each row's rules file and the
+       ``unmatched`` names of its script are kept by hand. Row 61's helper
+       assertions name the stages of the decision pipeline and the age of
+       each in cycles after the decision. A renamed stage register stops the
+       proof at elaboration, and a stage added to or moved in that pipeline
+       fails the induction, until the rules are edited. A stale unmatched
+       name fails the row with a message. An unmatched port is checked only
+       by the rules. The proofs run at MPAR = 8 and LLR_WIDTH = 5 only.
    * - one RC corner in layout timing
      - The platform gives one OpenRCX rules file, so the WC and BC timing of
        a layout use the same extracted parasitics.
@@ -218,12 +229,6 @@ carries it today.
        returns the model's per-pass codeword and changed flags, so the claim
        that the Z pass changed nothing rests on the construction, not on a
        check.
-   * - egress drain of 3D frames proved at MPAR = 2 only
-     - The egress_drain proof covers 3D frames at MPAR = 2. Run at MPAR = 4
-       with 3D frames its induction does not close, because nothing pins the
-       extraction inside an information plane when a band of 8 words ends
-       while the previous band's rows are still extracted. At MPAR = 4 and 8
-       the 3D drain bound rests on ``a_cube_drain_time`` in simulation.
    * - 3D ingress loses cycles at a few shortenings
      - At MPAR = 8 ingress takes one beat a cycle for 3D frames when a plane
        has at least 512 samples, except at 7 of the 148 shortenings, where it

@@ -2154,8 +2154,9 @@ Formal proofs
 one line per proof, for example ``formal frame_order: PASS``. Any other
 result fails the target, whether a counterexample, an induction that does not
 close, a tool error or a missing tool. Every proof runs in prove mode, which
-with smtbmc is k-induction, at depth 4 (20 for gf_inv and 24 for
-egress_drain). The base case checks
+with smtbmc is k-induction, at depth 4 (20 for gf_inv, 24 for egress_drain
+and 32 for its task at MPAR = 4, which the target runs after the default
+one). The base case checks
 the first cycles after reset and the induction step closes the proof for
 every reachable state, so none of them is a bounded proof. The induction needs the
 helper invariants that each wrapper asserts beside its properties, and these
@@ -2244,8 +2245,8 @@ left out, so an assumption that the real design breaks fails in simulation.
      - a_decision_time, a_wait_bound, a_frame_time (engine checker),
        a_exit_bound (frame store checker)
    * - egress_drain
-     - ``ekt_egress`` with its output queue, NENG = 2, MPAR = 2,
-       LLR_WIDTH = 4
+     - ``ekt_egress`` with its output queue, NENG = 2, MPAR = 2 (MPAR = 4
+       in the ``m4`` task), LLR_WIDTH = 4
      - The TREADY of the stream that the taken frame's EXPORT copy selects is
        held high from the take until its TLAST beat is accepted, and the
        other TREADY is free. The order FIFO head is free but, as frame_order
@@ -2253,7 +2254,8 @@ left out, so an assumption that the real design breaks fails in simulation.
        DONE once DONE. Slot states, descriptors (any profile the CSR can
        hold, square or 3D, EXPORT free) and the read data are free, and the
        soft unit's beat output is cut as in frame_order. Properties: the TLAST beat of a taken frame
-       leaves within G = 4,106 cycles of the take, on the frame's own
+       leaves within G cycles of the take (4,106 at MPAR = 2 and 1,034 at
+       MPAR = 4), on the frame's own
        stream, no TLAST beat leaves without a taken frame, at most one TVALID
        is high, a DONE head present when that beat leaves is taken in the
        next cycle, egress takes only the head, it reads and frees only the
@@ -2318,28 +2320,65 @@ frames that took 27 and 28 seconds, two runs at once, and before them 50 and
 66 seconds with three proofs running at once.
 
 The egress_drain induction pins the reader to the cycle count, which holds
-only while the reader never waits for the band buffer, and pins the
-extraction side only from word 16 of each band on (24 at m = 4), and from
-word 12 of a 3D band, which is 16 words long at m = 2. A 3D frame at m = 2
-reads every word as a square one does, and its last information row is cut
-long before the last read, so its TLAST beat leaves as late after the take
-as a square frame's and the same G = 4,106 bounds it. The proof closes at
-m = 2. Before 3D frames were added the same wrapper also passed at MPAR = 4
-with depth 32 in 63 seconds (``-G MPAR=4`` on the ``read_slang`` line). With
-them, that run passes its base case but its induction does not close (73
-seconds). It fails at the assertion that the last chunk waits once the reads
-are done, because a 3D band at m = 4 is eight words and the rows of one band
-are still being cut when the next band ends, so nothing pins the extraction
-side inside an information plane. The proof does not close at m = 8 either,
-where extraction sets the pace and has no quiet cycles. At m = 8 the bound
-of 505 cycles rests on a_drain_time, and the 3D bounds at m = 4 and 8 of the
-design chapter rest on a_cube_drain_time (egress checker). Both check only
+only while the reader never waits for the band buffer, and it pins the
+extraction side at a few words of every band. In a square band that is from
+word 16 on (24 at m = 4), when the band before it has been cut into chunks.
+A 3D band is 16 words at m = 2 and is pinned from word 12 on in the same way.
+At m = 4 a 3D band is only eight words, and the next band ends while the
+rows of the previous one are still being cut, so no word of the band is
+quiet in that sense. Instead, a 3D frame is pinned at words 2 and 3 of every
+band. By then the band two back has been cut and the last word of the band
+just read is still in the read pipeline. So the row and chunk registers are
+empty, neither half is full, the row counter starts afresh, and the
+extractor points at the half of the band just read if that band holds
+information rows and at the reader's own half if it does not. The half of
+the band just read also holds its band number and plane 10 flag. Once the
+frame's last information band has been cut, the last chunk waits for the
+count instead. For example, with s_y = 2 at m = 4 the first band holds rows
+2 and 3, its end reaches the full flags at word 4 of the next band, and both
+rows are cut before word 2 of the band after that.
+
+A 3D frame reads every word as a square one does, and its last information
+row is cut long before the last read, so its TLAST beat leaves as late after
+the take as a square frame's and the same G bounds it (4,106 cycles at m = 2
+and 1,034 at m = 4). The m = 4 proof is the ``m4`` task of the same script,
+at depth 32, because a square band at m = 4 is pinned only in its last 8 of
+32 words and the induction does not close at depth 24. ``make formal`` runs
+it as ``egress_drain_m4`` after the other proofs. It passed in 78 seconds on
+a shared machine at a load average of 12, with a peak of 1.1 GB summed over
+its processes, and the m = 2 task took 24 to 29 seconds with the new
+invariants. Before the 3D pin was added, the m = 4 run passed its base case,
+but its induction failed at the assertion that the last chunk waits once the
+reads are done. The counterexample had a 3D frame in plane 15 with the
+extractor idle on the wrong half and no chunk left to carry the frame end.
+
+Three faults were planted one at a time in a copy of ``ekt_egress`` that was
+not kept, to see that the m = 4 proof fails on a real fault.
+
+====================================  ==================================  ===========================
+planted fault                         m4 task                             m2 task
+====================================  ==================================  ===========================
+the row counter is not restarted      base case fails at step 23, at the  induction fails at the
+(``x_fresh_reg``) when a band's last  3D pin: with s_y = 2 the third      extraction check of word 12
+row is loaded                         band starts from a stale row
+the plane 10 flag is set for plane 9  induction fails at the check of     not run
+(``read_final``)                      the half's plane 10 flag
+a row is loaded only into an empty    base case fails at step 22: the     PASS, because a 3D band at
+row register, one row every two       reader waits at the third band of   m = 2 has two rows and 16
+cycles                                a 3D frame with s_y = 0             words
+====================================  ==================================  ===========================
+
+The proof does not close at m = 8, where extraction sets the pace and has
+no quiet cycles. At m = 8 the bound of 505 cycles rests on a_drain_time, and
+the 3D bound of 438 cycles of the design chapter rests on
+a_cube_drain_time (egress checker). Both check only
 frames during whose drain TREADY stayed high. In a seed-11 run of the
 51 top-level tests that the list then held, a_drain_time judged frames in
 13 of them: 103 frames in eight tests at m = 2, every one at most 4,106 cycles and
 some at exactly that, and 61 frames in five tests at m = 8, at most 505
 cycles (``top_rand_profiles_m8``) and 456 or 469 in the others. No test at
-m = 4 kept the output ready through a drain. Most random tests stall the
+m = 4 kept the output ready through a drain, and the proof covers m = 4
+instead. Most random tests stall the
 output during every drain, so the check is idle there. With the soft output
 stream, a_drain_time judges a frame while the TREADY of the stream at the
 head of the output queue has stayed high since its take, which is the
@@ -2730,18 +2769,62 @@ passes again.
 Rows 61 and 67 need a proof from reset, which eqy does not give, because
 its partitions start from any state. Each has its own SymbiYosys script
 (``dv/mutants/sby/ROW.sby``), and ``scripts/mutants.py`` runs a row whose
-test is ``sby`` through that script with the two RTL folders in place of
-``@GOLD@`` and ``@GATE@``. Anything but a PASS fails the row. The script
-reads a miter, kept beside it, that places the original unit and the
-changed copy side by side on the same inputs. The copy's files are included
-inside a wrapper module, so their module names stay apart from the
-original's. Both copies start with one reset cycle and equal power-up
-state, and k-induction of depth 2 with bitwuzla proves that their ports
-agree. Helper assertions state that every register of the two copies is
-equal except the one the fault changes. Both proofs run at the default
-size, MPAR = 8 and LLR_WIDTH = 5.
+test is ``sby`` through that script. The two RTL folders take the place of
+``@GOLD@`` and ``@GATE@``, and the row's own folder the place of
+``@WORK@``. Anything but a PASS fails the row. The script reads a miter
+that places the original unit and the changed copy side by side on the
+same inputs. The copy's files are included inside a wrapper module, so
+their module names stay apart from the original's. Both copies start with
+one reset cycle and equal power-up state, and k-induction of depth 2 with
+bitwuzla proves that their ports agree in every cycle.
 
-Row 61 (``ekt_alpha_adapt_miter.sv``) changes the flag that is read by two
+The miter is not kept in the repository. Before each proof,
+``scripts/sby_miter.py`` reads the unit named in the script's ``[miter]``
+section into Yosys at the parameters given there, flattens it, and writes
+the miter into the row's folder from the ports and registers it finds.
+The runner then hands sby the script without that section, so a port or
+register added to the unit is in the next proof with no edit. A helper
+assertion states that every register of the two copies is equal (every
+element, for an array), except the registers that the section lists as
+``unmatched``. Every output port is compared, except an unmatched one.
+Both proofs run at the default size, MPAR = 8 and LLR_WIDTH = 5.
+
+Only a small rules file for each row is written by hand
+(``ekt_alpha_adapt_rules.svh`` and ``ekt_iteration_control_rules.svh``),
+and the miter includes it at its end. It holds the assumptions about the
+unit's neighbours and the assertions that relate the unmatched registers
+and ports. The generator stops, and the row fails with its message, when
+an unmatched name is not in the unit, when a register has no name that a
+hierarchical reference can reach, or when the unit lacks ``clk`` or
+``rst_n``.
+
+The generator was tried on copies of the two units. For row 61 an input
+(``spare_in``) and an output (``spare_out``) behind a new register were
+added to both copies, and for row 67 an output (``dec_spare``) behind a
+new register that toggles with each flag word. Each copy also carried the
+row's own fault. A second run of each put a fault into the copy's new
+register.
+
+========================================  ================================
+run                                       result
+========================================  ================================
+``mutants.py run --ids 61,67 --jobs 1``   both equivalent (sby), 34 s
+row 61, ports and register added          PASS, all three compared
+the same, copy inverts the new input      FAIL at step 1
+row 67, port and register added           PASS, both compared
+the same, copy resets the register to 1   FAIL at step 1
+row 61, unknown unmatched name            row fails before sby runs
+========================================  ================================
+
+The miter of row 61 compares the same registers as the hand-written miter
+it replaced, and also the loop variable ``c``, which Yosys keeps as a
+register. The miter of row 67 compares the same registers as before. Row 61
+now compares the context, sequence number, pass and value of
+``coef_update`` in every cycle rather than only while ``coef_update`` is
+set, and row 67 compares its ports from the reset cycle on rather than from
+the cycle after it.
+
+Row 61 changes the flag that is read by two
 guards, the continue decision and the check that a result still belongs to
 its context. Neither can see a stopped context. A decision always names a
 context that holds a frame, and a result leaves at most 16 cycles after its
@@ -2777,24 +2860,31 @@ a decision 282 cycles after the one before. The helper assertions add
 that the two flags differ only for a context whose frame has stopped, and
 that each stage of the decision pipeline (the wait, snapshot, products,
 estimate, the divider's count and the held result) belongs to a context
-that holds its frame and is exactly as old as its stage. The proof takes
-about 20 seconds. A cover run of the same miter at depth 40 reached states
-in which the two flags differ while a table result, a division result and
-a ``coef_update`` of the other context are under way, so the rules leave
-those cases open. The script fails on a copy whose take clears the flag.
+that holds its frame and is exactly as old as its stage. The active flags
+are the one unmatched register. The proof took 15 seconds in sby. A cover
+run at depth 40, made with the earlier hand-written miter and the same
+rules, reached states in which the two flags differ while a table result, a
+division result and a ``coef_update`` of the other context are under way,
+so the rules leave those cases open. On a copy whose take clears the flag,
+the induction step fails on the helper assertion that the copy's flags
+cover every context that holds a frame, so the row fails. A bounded run of
+depth 24 on that copy, with the helper assertions taken out, finds
+``coef``, ``coef_update`` and ``coef_update_value`` apart at step 4.
 
-Row 67 (``ekt_iteration_control_miter.sv``) changes the reset value of the
-pass number that comes with each decision. The sequencer reads it only
-inside ``if (dec_valid)``, and the adaptive unit only through its continue
-decision. The proof needs no rule of the engine. It shows that every other
-port agrees in every cycle, that ``dec_valid`` stays low from a reset to the
-first load of the number, and that the two numbers agree from that load on.
-The helper assertion compares every register of the two copies but the
-number, the word checks' included. The script reads the RTL with
-``--no-proc`` and runs ``proc -norom``, so that the position tables stay
-logic, because a table turned into a memory would be free state in the
-induction step. The proof takes about 35 seconds, and the script fails on a
-copy whose ``dec_valid`` resets to one.
+Row 67 changes the reset value of the pass number that comes with each
+decision. The sequencer reads it only inside ``if (dec_valid)``, and the
+adaptive unit only through its continue decision. The proof needs no rule
+of the engine. It shows that every other port agrees in every cycle, that
+``dec_valid`` stays low from a reset to the first load of the number, and
+that the two numbers agree from that load on. The number
+(``dec_half_reg``) and its port ``dec_half`` are unmatched, and the rules
+file holds the last two checks. The helper assertion compares every other
+register of the two copies, the word checks' included. The script reads
+the RTL with ``--no-proc`` and runs ``proc -norom``, so that the position
+tables stay logic, because a table turned into a memory would be free
+state in the induction step. The generator reads the unit the same way.
+The proof took 22 seconds in sby, and it fails in the base case at step 1
+on a copy whose ``dec_valid`` resets to one.
 
 Results
 -------
