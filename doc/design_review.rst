@@ -273,7 +273,8 @@ feature's RTL was written.
        decoded to codewords and passes h-1 and h changed no D bit. Early
        termination waits for three quiet passes.
      - top_3d_grid and top_3d_grid_m8 (the grid built in the Y pass of an
-       L = 1 frame, FAIL checked against the model); the converged-frame
+       L = 1 frame, the model checked pass by pass and the RTL's outputs,
+       status and counters checked against it); the converged-frame
        assertion over X, Y and Z lines in the convergence checker
    * - D2
      - A Z band rewrites the other m - 1 rows of each word from its copy in

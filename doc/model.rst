@@ -103,6 +103,14 @@ compared before and after this change, over frames of every code with
 shortening, export, the adaptive mode, early termination off and skipping,
 and the command-line output was identical.
 
+The frame also keeps D after every pass, one bit a sample, where pass 0 is
+the D that ingress writes, and the codeword and changed flags of every word
+of every pass. They are recorded beside the decode and change no other
+result. Every result of 400 random frames (all four codes, with shortening,
+export, the adaptive mode, early termination on and off, skipping and length
+errors) was hashed before and after the change, and the hashes were
+identical. ``check_galois.py`` passed its 59,939 checks afterwards.
+
 A word carries its length, 128, 32 or 16. The check, the least reliable
 search, the candidates and the write-back stop at position n-1, the parity
 bit is position n-1, and the small fields give S1 only (S3 and S5 read 0). A
@@ -168,6 +176,17 @@ frame_word_w(h, i, j)         last frame, for the engine's lane check; cube
                               word i is 32z + y (X), 32z + x (Y) or 32y + x (Z)
 frame_words(h),               words of pass h (128, 512 or 1024) and its
 frame_direction(h)            direction: 0 rows, 1 columns, 2 X, 3 Y, 4 Z
+frame_pass_codeword(h),       cw(h) and chg(h) of pass h of the last frame,
+frame_pass_changed(h)         for h from 1 to frame_half, and -1 outside
+frame_word_codeword(h, i),    whether word i of pass h decoded to a codeword
+frame_word_changed(h, i)      and whether it changed a D bit; a wholly
+                              shortened word counts as a codeword; -1 for h
+                              outside 1 to frame_half
+frame_pass_d(h, n)            D of flat sample n (128 row + col, or
+                              1024z + 32y + x) after pass h of the last
+                              decoded frame, where h = 0 gives the D before
+                              the first pass; -1 for h outside 0 to
+                              frame_half
 frame_sr()                    S_R of the last frame
 frame_nb(h), frame_sc(h),     N_B(h), S_C(h) and A(h) of the last frame, for h
 frame_coef(h)                 from 1 to frame_half, and 0 outside

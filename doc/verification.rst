@@ -599,8 +599,11 @@ suffixes select parameters as in the list of tests below.
      - cube_younger_held, code_3
    * - top_3d_grid
      - The directed case of the three-pass failure rule, described below.
-       Also at MPAR=8 (``_m8``).
-     - cube_frame_failed, cube_frame_converged, cube_grid_checked
+       Three frames: the grid on the steered profile, on the carried profile
+       and on an exported copy of the steered profile. Also at MPAR=8
+       (``_m8``).
+     - cube_frame_failed, cube_frame_converged, cube_grid_checked,
+       cube_soft_frame
    * - top_3d_vsat
      - Runs at LLR_WIDTH 4 and 6 (``_q4``, ``_q6``). Alpha 16 in every pass,
        the largest beta and heavy noise or random data, so V and R'_out reach
@@ -670,22 +673,57 @@ by hand. The cube is all zero, received as a strong 0 everywhere except a
 grid of 16 samples at one column x0, rows y1 to y4 and planes z1 to z4, which
 are received as a weak 1. The rows are the support of a weight-4 Y codeword
 and the planes that of a weight-4 Z codeword, which the test finds in
-GF(2^5) and GF(2^4) itself. The profile runs L = 1 with ET off and
-alpha[2] = 0. The X pass corrects each of the 16 X lines through the grid
-back to zero, but with alpha[2] = 0 it leaves V = 0, so the Y pass reads the
-channel again. The Y pass finds the four Y lines through the grid to be
-codewords and sets the grid again, which changes D. The Z pass finds every Z
-line a codeword and changes nothing. Passes 2 and 3 therefore decoded to
-codewords and the last one changed no D bit, while the 16 X lines through the
-grid have odd parity. The three-pass rule must set FAIL, and CORR is 0 because
-D ends equal to the received signs.
+GF(2^5) and GF(2^4) itself. The profile has s_y = 3 and s_x = 2, L = 1, ET
+off and no skipping. With alpha[2] = 0 (the steered profile) the X pass
+leaves V = 0, so the Y pass reads the channel again. With alpha[2] = 16 (the
+carried profile) the X pass's correction reaches the Y pass. The model must
+decode the grid as follows:
 
-Before the frame is sent, the test decodes it with the model and requires
-HALF 3, FAIL 1 and CORR 0. The model gives exactly that, and the RTL matches
-it. A second frame on a
-profile with alpha[2] = 16 carries the X pass's correction into the Y pass
-and must converge. The claim that the Z pass changes nothing rests on the
-construction, because no DPI call returns the flags of a single pass.
+============  ==============================  ==============================
+pass          steered, alpha[2] = 0           carried, alpha[2] = 16
+============  ==============================  ==============================
+input         grid set                        grid set
+1 (X)         grid cleared, the 16 X-lines    grid cleared, the 16 X-lines
+              through it changed              through it changed
+2 (Y)         grid set again, the 4 Y-lines   nothing changed
+              at x0 changed
+3 (Z)         nothing changed                 nothing changed
+status        HALF 3, FAIL 1, CORR 0          HALF 3, FAIL 0, CORR 16
+============  ==============================  ==============================
+
+Before any frame is sent, the test decodes the grid on each profile with the
+model and reads back the D of all 16,384 samples after every pass, the
+changed and codeword flags of every word, and cw(h) and chg(h). D must match
+the table at every sample, exactly the lines through the grid must change in
+a pass that moves it, and every word of every pass must decode to a
+codeword. The test then checks the final D with its own S1 and parity
+tables. Every Y-line and Z-line is a codeword, and on the steered profile
+exactly the 16 X-lines through the grid have odd parity. From the model's
+flags, the two-pass condition (cw(2), cw(3) and not chg(3)) holds on both
+profiles while the three-pass condition fails on the steered one only, so
+the frame tells the two rules apart. Each pass must skip only its wholly
+shortened lines, which are 48 X-lines, 32 Y-lines and 154 Z-lines here. We
+run these checks before the frames go in because the scoreboard streams
+every accepted beat into the same model frame.
+
+The ports show no single pass. The RTL gets the steered frame, the carried
+frame and the steered grid on a profile with EXPORT set, and the scoreboard
+checks the output bits, the status and every soft byte against the model.
+An exported value is R + V with the V that the Z pass wrote, so the Z pass's
+own extrinsic values reach a port in that frame. After the last frame the
+test reads FAILURES, SKIP_ROWS, SKIP_COLS and SKIP_Z. With L = 1 each skip
+counter takes exactly one pass of every frame, and each counter must rise by
+the model's count for its pass. Inside the block, ``ekt_convergence_checker``
+works out cw(h) and chg(h) of every RTL pass from the engine's own D writes
+and asserts the failure rule at the stop. The RTL's D after a single pass is
+not compared with the model's.
+
+===============  ==========  ======
+test             seeds       result
+===============  ==========  ======
+top_3d_grid      1, 2, 11    pass
+top_3d_grid_m8   1, 2, 11    pass
+===============  ==========  ======
 
 Unit tests of the code
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -895,12 +933,12 @@ now stalls the output for 2,500 cycles at its first beat and passes at seeds
   checks of iteration control and the release of their results are
   checked only through the skip decisions and the convergence checker in the
   engine and top-level tests.
-* The egress drain of a cube frame is proved only at m = 2 (see the formal
-  section). At m = 4 and 8 it rests on a_cube_drain_time, which judges only
+* The egress drain of a cube frame is proved at m = 2 and 4 (see the formal
+  section). At m = 8 it rests on a_cube_drain_time, which judges only
   frames during whose drain the output stayed ready.
-* The flags of a single pass are not visible to the testbench, because no
-  DPI call returns them, so the pass-by-pass story of ``top_3d_grid`` is
-  checked only through HALF, FAIL and CORR.
+* The RTL's D after a single pass is not visible at the ports, so
+  ``top_3d_grid`` checks the model pass by pass and the RTL through its
+  outputs, the skip and failure counters and the convergence checker.
 * The encoder's rate with a frame whose TLAST comes after its last
   information beat is not measured. ``top_enc_mixed_rate`` leaves such frames
   out of its rate check, as the interface chapter does.
