@@ -248,10 +248,13 @@ carries it today.
        square frame) and then holds its input. So the 8-entry frame order
        queue never held more than two frames in a test, and its depth is not
        derived from a bound.
-   * - 3D power not measured
-     - ``make power`` runs square frames only, and its testbench does
-       not count Z-line skips, so it prints that they are not counted. The C model's duty prediction for 3D frames reuses the square
-       code's lone-band span and was not compared with the RTL.
+   * - 3D duty from a short run, without a target
+     - ``make power`` measures the cube's duty on 8 unshortened frames at one
+       Eb/N0 and only at NENG = 1 and MPAR = 8 in CI, with ADAPT clear. The
+       duty target of the requirements is stated for the square code, so the
+       3D duty (44.8% to 45.8% at seeds 1 to 3) has none. The C model's 3D
+       prediction was compared with the testbench on 2 to 8 frames at MPAR
+       = 2, 4 and 8, at seed 3 only below MPAR = 8.
    * - 3D BER point from a short sweep
      - The fixed-point crossing at 2.41 dB sits next to a point with no bit
        errors in 3,000 frames, so it is an upper bound. Near the waterfall

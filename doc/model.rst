@@ -127,8 +127,10 @@ either kind of code. ``awgn.py`` builds its own cube encoder from generator
 matrices of the two line codes.
 
 The floating-point model uses the same pass geometry and windows. The duty
-prediction counts cube bands of m lines with the lone-band span of the square
-code, which the RTL's cube bands have not been checked against.
+prediction counts a cube band of fewer reads than a square band (an X or Y
+band, and a Z band below m = 8) by the RTL's lane gates, and issues Z bands in
+the RTL's order, tile row r first. The performance chapter compares it with
+the testbench.
 
 DPI functions
 -------------
@@ -361,9 +363,13 @@ to n-1. A lane that takes a band is counted as enabled for the lone-band span
 from the band's start (61 cycles at m = 8, the figure of the design chapter),
 bands start every max(128/m, 16) cycles, and a frame's half-iterations follow
 each other without a gap, as they do when the other context's half-iterations
-fill the gaps between them. Overlapping spans of one lane count once. The
-duty is the enabled lane-cycles of all frames over m times 2L x (128/m)
-band slots of max(128/m, 16) cycles a frame. ``--mpar`` sets m (8 by
+fill the gaps between them. Overlapping spans of one lane count once. A
+band of n reads, fewer than 128/m, keeps its receive gate open for n + 3
+cycles from its start, and its process and emit gates from 128/m + 3 cycles
+after its start to the span less 128/m - n. At m = 8 a lone X or Y band
+therefore counts 37 lane-cycles in two stretches. The duty is the enabled
+lane-cycles of all frames over m times 2L x (128/m) band slots of
+max(128/m, 16) cycles a frame. ``--mpar`` sets m (8 by
 default).
 
 The command-line program can also be used on its own. ``ekt_cli decode FILE``

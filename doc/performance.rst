@@ -77,12 +77,13 @@ the measured results of the reference model chapter). The frames use the
 (128,106) code, no shortening, Q = 5 and the default quantizer, and the seed
 of the make command seeds the noise. The script builds the testbench at
 NENG = 1 and MPAR = 8 and runs the test ``perf_power``, which sends the same
-frames twice in one simulation:
+frames three times in one simulation:
 
 1. the power profile (profile 0): early termination on, LIMIT 3, skip
    threshold THR = 0, reset alpha and beta tables;
 2. the reference (profile 1): the same frames at a fixed four iterations
-   with early termination off and THR = VMAX.
+   with early termination off and THR = VMAX;
+3. the power profile with ADAPT set (profile 2), reported without a target.
 
 A lane is counted as clock-enabled in a cycle when any of its three gate
 enables (receive, process, emit) is high. The duty of an engine is the
@@ -134,12 +135,97 @@ a decoded word (16.5 receive, 16.8 process, 16.5 emit), in 1,393 stretches of
 open gates averaging 290 cycles. At 16 cycles a decoded word the same run
 would give 30%.
 
-The C model predicts the duty with the same steering rule and the 61-cycle
-span, taking a frame's half-iterations back to back (see the measured results
-of the reference model chapter). For 256 frames at 3.90 dB and THR = 0 it
-gives 0.367, a little below the measured figures. The model does not follow
-the alternation of the two contexts or the drain gaps while only one context
-is active, which we take to be the difference, but we have not measured that.
+``make power`` also runs the C model's prediction (``ekt_cli ber``, see the
+reference model chapter) on the same frames and power profile, and prints it
+beside the measured duty. It takes a frame's half-iterations back to back, so
+it does not follow the alternation of the two contexts or the drain gaps
+while only one context is active. At seeds 1 to 3 it gives 36.3%, 36.5% and
+36.5%, about one point below the measured figures. Its enabled lane-cycles are
+5% below the measured ones (382,893 against 403,565 at seed 3), which we take
+to be those gaps, but we have not measured that.
+
+Clock-enable duty of 3D frames
+------------------------------
+
+``make power`` runs a second simulation, ``perf_power_3d``, on the same
+build. It takes 8 unshortened cube frames that ``awgn.py --code 3`` writes at
+2.88 dB, which is 0.5 dB above the 2.38 dB where the floating-point model of
+the cube reaches a BER of 1e-5 after four iterations (see the
+three-dimensional code results of the reference model chapter). The seed of
+the make command seeds these frames too. Every profile carries the cube's own
+alpha and beta table, which the script takes from ``dv/py/ber.py`` and the
+testbench writes over APB. The power profile is L = 4 (12 passes) with early
+termination on and THR = 0, and the reference runs the same frames through 12
+passes with early termination off and THR = VMAX. The duty is formed as for
+the square code. No pass with ADAPT set is run for the cube.
+
+The requirements state the 40% target for the square code, at 0.5 dB above
+its own 1e-5 point and over 64 frames. The targets of the 3D code cover the
+frame interval and the BER only, so the 3D duty is printed without a target
+and does not decide the exit status of ``make power``. A 3D run that misses a
+check, or whose log gives no Z-line count, fails it.
+
+Iteration control counts the skipped words of X passes with the row skips, of
+Y passes with the column skips and of Z passes on ``skip_z_inc``. The
+testbench probes all three in every engine, checks their sums against the
+model after each pass of both runs, and prints them per engine.
+
+=======================  ==========  ==========  ==========
+figure                   seed 1      seed 2      seed 3
+=======================  ==========  ==========  ==========
+duty (any gate)          45.8%       45.7%       44.8%
+receive                  26.3%       26.3%       25.8%
+process                  41.1%       41.0%       40.4%
+emit                     27.7%       27.6%       27.1%
+process or emit          44.1%       44.1%       43.2%
+skipped X-line decodes   8,010       7,958       8,064
+skipped Y-line decodes   7,883       8,487       8,008
+skipped Z-line decodes   15,640      14,623      14,849
+passes/frame             10.88       10.88       10.75
+power run cycles         115,798     114,774     113,767
+reference run cycles     132,128     132,128     132,128
+=======================  ==========  ==========  ==========
+
+Every frame decoded without error and matched the C model in both runs of
+every seed, and every idle-gate check passed. The cube's duty is 7 to 8
+points above the square code's, mostly because its frames run longer. The
+stopping rule needs a whole X, Y and Z pass without a sign change, so a cube
+frame runs 10.75 to 10.88 of its 12 passes and the power run lasts 86% to
+88% of the reference run, against 63% to 64% for the square code. A decoded word
+costs 18.6 to 18.8 enabled lane-cycles (20.0 for the square code).
+
+An X or Y band reads only 32/m words, but process and emit start at the same
+offsets as in a band of 128/m words. At m = 8 a lone X or Y band therefore
+keeps its lane enabled for 7 cycles of receive and then, after 12 closed
+cycles, for 30 cycles from process to its last emit output, 37 lane-cycles
+in all. A Z band reads 16 words and costs the 61 cycles of a square band. The
+shortest stretch of open gates in the 3D runs is 7 cycles.
+
+With a warm build ``make power SEED=3`` took 39 s here, of which the square
+simulation took 22 s and the 3D one 15 s, while other jobs shared the
+machine. The first run, which built the testbench, took 1 minute 46 seconds
+and peaked at 1.1 GB.
+
+The C model's prediction for the cube follows the lane gates of every band
+kind (see the reference model chapter) and gives 46.2%, 46.1% and 45.2% at
+seeds 1 to 3. Its enabled lane-cycles are within 0.06% of the measured ones
+(484,007 against 484,194 at seed 1). The rest of the difference is the
+reference, which the model takes as 16,384 cycles a frame while the measured
+reference run lasts from the first input beat to the last TLAST beat (132,128
+cycles for 8 frames, 1,056 more than 8 x 16,384). At smaller m the Z bands also read fewer
+words than a square band. We ran ``python3 scripts/power.py --seed 3 -p
+MPAR=4 --frames 8 --frames-3d 4`` and the same with ``-p MPAR=2 --frames 4
+--frames-3d 2``, and the model's enabled lane-cycles of the cube frames were
+within 0.01% of the measured ones at both sizes. The table gives seed 3 at
+each size.
+
+====  ======  =============  ====================  =================
+MPAR  frames  measured duty  measured lane-cycles  model lane-cycles
+====  ======  =============  ====================  =================
+8     8       44.8%          473,562               473,837
+4     4       41.4%          437,336               437,315
+2     2       28.2%          299,922               299,938
+====  ======  =============  ====================  =================
 
 Three-dimensional code
 ----------------------

@@ -1979,12 +1979,16 @@ the beat count of both frames and their bytes.
 
 ``perf_throughput`` is described in
 the performance chapter, and ``perf_throughput_adapt`` runs it with ADAPT
-set. ``perf_power`` needs the AWGN frames that
-``make power`` writes, so it runs from that target only and is not in the
-tests list. It decodes the frames three times: with the power profile
+set. ``perf_power`` and ``perf_power_3d`` need the AWGN frames that ``make power``
+writes, so they run from that target only and are not in the tests list.
+``perf_power`` decodes 64 square frames three times: with the power profile
 (ET on, threshold 0), with the fixed four-iteration profile, and with the
-power profile and ADAPT set. ``make power`` prints the duty of the first
-against the 40% target and that of the third beside it, without a target.
+power profile and ADAPT set. ``perf_power_3d`` decodes 8 cube frames with the
+first two profiles, each carrying the cube's alpha and beta table. In every
+pass each output beat is checked against the model, and the skipped row or X,
+column or Y and Z-line decodes that the engines report must equal the
+model's. ``make power`` prints the duty of the square power profile against
+the 40% target and the other two duties without a target.
 
 Buffer and handshake assertions
 -------------------------------

@@ -1465,12 +1465,17 @@ void ekt_encode_frame(int code, int s_rows, int s_cols, const uint8_t *info, lon
     }
 }
 
-/* Lane clock-enable prediction. Word i of a band is word mi + j of the pass,
- * and the decoded words of a band go to lanes 0, 1, ... in order of j. A lane
- * that takes a band keeps a gate open from the band's first receive word to its
- * last emit output, span cycles, and bands start every max(128/m, 16) cycles.
- * The frame's passes follow each other with no gap, as they do when the other
- * context's passes fill the gaps between them. Cube bands take the same span. */
+/* Lane clock-enable prediction. Bands start every max(128/m, 16) cycles, and
+ * the decoded words of a band go to lanes 0, 1, ... in order of their place in
+ * the band. The frame's passes follow each other with no gap, as they do when
+ * the other context's passes fill the gaps between them.
+ *
+ * A lane that takes a square band of 128/m reads keeps a gate open for span
+ * cycles from the band's first receive word. Process and emit start at the same
+ * offsets in every band, so a band of fewer reads (the cube's X and Y bands,
+ * and its Z bands below m = 8) has its receive gate open for its reads and 3
+ * cycles more, and the other gates from 128/m + 3 cycles after its start until
+ * span less the missing reads. */
 int ekt_lane_span(int mpar, int alg_lat)
 {
     return 2 * (EKT_N / mpar) + alg_lat + 25;
@@ -1482,31 +1487,93 @@ static int band_cycles(int mpar)
     return tiles > 16 ? tiles : 16;
 }
 
+static int band_reads(const ekt_pass_t *pass, int mpar)
+{
+    return pass->dir == EKT_DIR_Z ? EKT_N_Z : pass->length / mpar;
+}
+
+/* The RTL issues Z bands with tile row r outermost and tile column I innermost */
+static int band_first_word(const ekt_pass_t *pass, int mpar, int band)
+{
+    if (pass->dir != EKT_DIR_Z) {
+        return band * mpar;
+    }
+    int tiles = EKT_N_XY / mpar;
+    int tile_x = band % tiles;
+    int tile_y = (band / tiles) % tiles;
+    int row = band / (tiles * tiles);
+    return EKT_N_XY * (mpar * tile_y + row) + mpar * tile_x;
+}
+
+/* Cycles that [start, end) adds to a lane, the intervals taken in order of start */
+static long lane_open(long *open_until, long start, long end)
+{
+    long from = start > *open_until ? start : *open_until;
+    if (end <= from) {
+        return 0;
+    }
+    *open_until = end;
+    return end - from;
+}
+
+/* Bands start at least 16 cycles apart and their late gates open within 67
+ * cycles, so a few slots hold every pending one */
+#define LATE_SLOTS 8
+
 long ekt_frame_lane_cycles(const ekt_frame_t *frame, int mpar, int span)
 {
+    int tiles = EKT_N / mpar;
     long total = 0;
     ekt_pass_t pass;
 
     for (int lane = 0; lane < mpar; lane++) {
         long open_until = -1;
         long pass_start = 0;
+        long late_start[LATE_SLOTS];
+        long late_end[LATE_SLOTS];
+        int late_head = 0;
+        int late_count = 0;
+
         for (int h = 1; h <= frame->half; h++) {
             ekt_pass(&frame->prof, h, &pass);
             int bands = pass.words / mpar;
+            int reads = band_reads(&pass, mpar);
             for (int band = 0; band < bands; band++) {
+                int first = band_first_word(&pass, mpar, band);
                 int decoded = 0;
                 for (int i = 0; i < mpar; i++) {
-                    decoded += !frame->word_skipped[h][band * mpar + i];
+                    decoded += !frame->word_skipped[h][first + i];
                 }
                 if (lane >= decoded) {
                     continue;
                 }
+
+                /* the process and emit gates of earlier bands that open first */
                 long start = pass_start + (long)band * band_cycles(mpar);
-                long end = start + span;
-                total += end - (start > open_until ? start : open_until);
-                open_until = end;
+                while (late_count > 0 && late_start[late_head] <= start) {
+                    total += lane_open(&open_until, late_start[late_head], late_end[late_head]);
+                    late_head = (late_head + 1) % LATE_SLOTS;
+                    late_count--;
+                }
+
+                total += lane_open(&open_until, start, start + reads + 3);
+                if (late_count == LATE_SLOTS) {
+                    total += lane_open(&open_until, late_start[late_head], late_end[late_head]);
+                    late_head = (late_head + 1) % LATE_SLOTS;
+                    late_count--;
+                }
+                int tail = (late_head + late_count) % LATE_SLOTS;
+                late_start[tail] = start + tiles + 3;
+                late_end[tail] = start + span - (tiles - reads);
+                late_count++;
             }
             pass_start += (long)bands * band_cycles(mpar);
+        }
+
+        while (late_count > 0) {
+            total += lane_open(&open_until, late_start[late_head], late_end[late_head]);
+            late_head = (late_head + 1) % LATE_SLOTS;
+            late_count--;
         }
     }
     return total;

@@ -86,7 +86,7 @@ the ports and registers. The register header for software is
 | `make ber SWEEP=1 FRAMES=3000` | the Eb/N0 sweep for the 1e-5 points of both models (`BER_ARGS` passes further options to `dv/py/ber.py`) |
 | `make ber SWEEP=1 FRAMES=3000 ADAPT=1 SCHEDULE=published CODE=0` | the same in adaptive mode with the published alpha schedule, with the ideal floating-point point beside it (`CODE` picks the component code, `IDEAL=0` leaves the ideal mode out) |
 | `make ber SWEEP=1 FRAMES=3000 CODE=3` | the same for the three-dimensional code with its own alpha and beta table |
-| `make power SEED=3` | 64 frames on one engine: clock-enable duty and skipped decodes |
+| `make power SEED=3` | 64 square and 8 3D frames on one engine: clock-enable duty, skipped decodes and the model's prediction |
 | `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound, the egress drain time, the GF(2^7) inverse and the divider of the adaptive coefficient |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 | `make synth` | OpenROAD flow synthesis of the lane, the engine and the top, linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given, about 15 minutes) |
@@ -126,6 +126,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | encoder frame interval, back-to-back 3D frames at s_x = 0, 1, 12 and s_y = 0, 12, output always ready | each interval equals the frame's beats (512, 496, 320, 320, 310 and 200 cycles), no idle output cycle | at most 516, no idle cycle inside a frame | `make test TEST=enc_cube_rate SEED=1` |
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | lane clock-enable duty of the same frames with ADAPT set on the power profile | 47.3% at seed 3 | none | `make power SEED=3` |
+| lane clock-enable duty of 8 unshortened 3D frames at 2.88 dB, one engine, L = 4 (12 passes) | 45.8%, 45.7% and 44.8% at seeds 1, 2 and 3 | none | `make power SEED=1` (and 2, 3) |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois, square codes, the GF(2^5) and GF(2^4) lines and the cube encoder | 59,939 passed, 0 failed | all pass | `make galois` |
 | unit and top-level tests | 237 passed, 0 failed | all pass | `make test SEED=11` |
