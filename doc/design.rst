@@ -1131,9 +1131,9 @@ Three-dimensional code
   it, so that TREADY does not depend on TUSER. The order queue (``ORDER_DEPTH`` =
   8 entries of one bit) records the kind of each accepted frame, and the
   output takes its beats from the path at the queue's head and pops it with
-  the TLAST beat. The square path never holds more than 3 frames (the bound
-  checker asserts it), so square traffic alone never fills the queue and
-  gives the same beats in the same cycles as before.
+  the TLAST beat. The queue never holds more than two frames, as we show
+  below, so it never fills and square traffic gives the same beats in the
+  same cycles as before.
 
   ================  ============================================  ==========================================
   stage             registers                                     work
@@ -1216,6 +1216,50 @@ Three-dimensional code
 
   ``enc_cube_rate_all`` runs three frames at each of the 169 shortenings and
   finds no idle cycle either (seed 1).
+
+  A first beat is taken only when the square path is idle
+  and can advance and the cube path's bit buffer is empty, so only once the
+  frame before has been taken in whole. Neither path can take in a whole
+  frame while that frame's first beat waits behind another frame at the
+  output. Ahead of the row being assembled, the square path holds the
+  information row, the coded row, the 4-row queue and the gearbox's current
+  row, 7 rows, while the smallest square frame has 57 rows before its last.
+  The cube path holds the 8 pairs of its queue, three pair registers and
+  160 bits in the packer and its output register, at most 30 rows, while
+  the smallest 3D frame has 154 information rows. So when frame n + 1 has
+  been taken in, frame n has left, and only then can frame n + 2 start. The
+  order queue therefore holds two frames at most, the one leaving and the
+  one coming in. It holds two in every back-to-back pair, because the next
+  frame is taken in while the frame ahead is still leaving, and each path
+  on its own holds at most two frames for the same reason.
+
+  For example, when the output is held before the TLAST beat of a smallest
+  square frame (200 beats), a smallest 3D frame behind it is accepted and
+  its input stops after 12 of its 68 beats, when the cube path is full. The
+  queue then holds two frames, and the next frame's first beat is not even
+  offered yet (``enc_order_bound``, seed 1).
+
+  A queue of two entries would therefore do. With two entries the queue is
+  full only while two frames are in flight, and then no first beat could be
+  taken anyway, so the ports would behave exactly as they do with eight. A
+  single entry is not enough, because the next frame could then start only
+  after the TLAST beat of the frame ahead, and its pipeline latency would
+  leave 8 or more idle cycles between frames against the limit of 4. The
+  8-entry queue takes 18 flops and a 2-entry one would take 6.
+
+  The cube queue's depth is set by the rate and not by frames, because
+  every 3D frame has far more pairs than the queue, which holds the end of
+  one frame at most with the start of the next behind it. The queue must
+  take a pair in every cycle, and ``ekt_fifo`` refuses a push while full
+  even when it pops in the same cycle, so it needs at least two entries. The
+  rate tests pass with two entries and fail with one. Its 8 entries of 73
+  bits take 594 flops with their pointers, and 2 entries would take 150,
+  444 flops less.
+
+  The checker derives the bound from QUEUE_DEPTH and CUBE_QUEUE_DEPTH. With
+  the 64-row queue of ``enc_deep_queue`` a whole small square frame fits in
+  the queue, so the order queue can hold a third frame, and it does in
+  ``enc_order_bound_deep``.
 
   The Z lines take 5,120 flops, the rest of the path about 1,300. Like the
   square path, the cube path loads a data register only when its stage

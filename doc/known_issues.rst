@@ -236,18 +236,15 @@ carries it today.
        loses one or two cycles over two frames near a frame's end. A 3D frame
        occupies an engine for 16,384 cycles, so this has no effect on the
        frame interval.
-   * - encoder order queue never more than two frames deep
-     - ``top_enc_mixed_rate`` sends square and 3D frames mixed back to back
-       with the output always ready, every ordered pair of eight extreme
-       profiles among them, and found no idle output cycle inside or between
-       frames at seeds 1 to 11 at NENG = 1 and MPAR = 2, and at seed 1 at
-       NENG = 4 and MPAR = 8. Frames with a late TLAST are left out, because
-       a long tail holds back the next frame's input. The test never sees
-       more than two encoder frames in flight at the ports. With the output
-       stalled the encoder takes in one frame (13 beats of the smallest
-       square frame) and then holds its input. So the 8-entry frame order
-       queue never held more than two frames in a test, and its depth is not
-       derived from a bound.
+   * - encoder queues deeper than needed
+     - The encoder's frame order queue never holds more than two frames (see
+       the encoder section of the design chapter), and its cube queue needs
+       two entries to take a pair every cycle, but both are built with 8
+       entries (``ORDER_DEPTH`` and ``CUBE_QUEUE_DEPTH``). Two entries each
+       would save 456 flops. The encoder tests pass with two entries
+       (the ``_d2`` tests), but the RTL was left as it was laid out and
+       synthesized. The bound is argued by hand and asserted in simulation,
+       and no proof covers it.
    * - 3D duty from a short run, without a target
      - ``make power`` measures the cube's duty on 8 unshortened frames at one
        Eb/N0 and only at NENG = 1 and MPAR = 8 in CI, with ADAPT clear. The

@@ -810,6 +810,16 @@ rows) and checks the Z skip count against the model.
        up to 60 cycles and 25% length errors.
    * - enc_cube_reset
      - 120 frames, 60% of them cubes, with a reset every 1,500 cycles or so.
+   * - enc_mixed_rate
+     - 200 frames of the three square codes and the 3D code, unshortened and
+       shortened, back to back with the output always ready. Same checks as
+       enc_rate.
+   * - enc_order_bound_d2, enc_mixed_rate_d2, enc_cube_rate_all_d2,
+       enc_mixed_d2
+     - The same tests on an encoder whose order queue and cube queue have
+       two entries each (defines ``ENC_TB_ORDER_DEPTH`` and
+       ``ENC_TB_CUBE_QUEUE_DEPTH``), the depth the design chapter says would
+       do.
 
 The encoder scoreboard compares every coded cube with the model and also
 checks on its own that every X, Y and Z line of it is a codeword (zero
@@ -897,6 +907,14 @@ own. The checker named in each row is bound as in the sections above.
        and its frame's end, the frame order queue between the paths neither
        overflows nor underflows, every output beat has a frame, and a cube
        profile's shortening is 12 or less.
+   * - a_order_count, a_order_bound, a_order_bound_closed,
+       a_queue_count, a_queue_two_frames (encoder)
+     - The order queue's count follows its pushes and pops and never passes
+       the bound that the checker derives from the queue depths (two frames,
+       three with a 64-row queue). At the bound neither path could take a
+       first beat, so a queue of that many entries would never hold one
+       back. The cube queue's count follows its pushes and pops, and it holds
+       the last pair of one frame at most.
    * - a_input_fill, a_input_empty_between_frames, a_last_beat_known,
        a_y_rows_first, a_z_planes_first, a_queue_no_overflow,
        a_queue_no_underflow, a_pack_fill, a_pack_zero_above_fill,
@@ -913,8 +931,13 @@ word merged from skipped and decoded lines), c_rprime_z and c_rcv_one_sample
 without a word-check result), c_half_open_fill (a segment written into an
 early opened half), c_row_pair (two rows in one gearbox cycle),
 c_cube_drain_ready (a cube frame's drain judged by a_cube_drain_time), and
-the encoder's c_enc_cube_first, c_enc_order_full, c_enc_cube_queue_full,
-c_enc_cube_y_rows and c_enc_cube_z_planes.
+the encoder's c_enc_cube_first, c_enc_order_bound (the order queue at its
+bound), c_enc_order_bound_stalled (the same with the output and the input
+stalled), c_enc_cube_queue_two_frames (a pair of the next frame behind a
+frame's last pair), c_enc_cube_queue_full, c_enc_cube_y_rows and
+c_enc_cube_z_planes. In the square path's checker the frames in flight are
+bounded in the same way (``a_frame_count``), at two with the 4-row queue and
+three with the 64-row one.
 
 Runs and limits
 ~~~~~~~~~~~~~~~
@@ -929,6 +952,9 @@ stall, because its random stalls are short beside a frame at m = 8. The test
 now stalls the output for 2,500 cycles at its first beat and passes at seeds
 1, 2 and 5. These are not checked:
 
+* The order queue's bound is derived by hand and asserted in simulation. No
+  proof covers it, and the cube queue's depth of two rests on the rate tests
+  at seeds 1, 2 and 11, not on a derivation.
 * The word check testbench drives one ``ekt_word_check`` alone. The m word
   checks of iteration control and the release of their results are
   checked only through the skip decisions and the convergence checker in the
@@ -1637,6 +1663,20 @@ loads are counted as well (see register loads below).
        frame's last row can reach the column registers while the previous
        frame's parity rows are still in the snapshot, and must wait there.
      - as enc_rand, and a last row waiting for the snapshot
+   * - enc_order_bound
+     - 18 frames back to back, the smallest and largest of the square codes
+       and of the 3D code in every ordered pair of kinds, with the output
+       held for chosen cycles (0 to 2,000, plus 0 to 3 from the seed) before
+       a frame's first beat and before its last beat. A hold before a last
+       beat keeps the leaving frame in the order queue while the next frame
+       comes in as far as the path lets it.
+     - two frames in the order queue and no more, with the output and the
+       input both stalled
+   * - enc_order_bound_deep
+     - enc_order_bound on the encoder with the 64-row queue of
+       enc_deep_queue, where a whole small square frame fits in the queue.
+     - three frames in the order queue, with the output and the input both
+       stalled
 
 The encoder's data registers are bounded by their loads. Verilator's line
 coverage counts the cycles in which each branch arm runs, so the arm that
