@@ -1,5 +1,7 @@
 // Ingress and egress roles, slot monitor and scenarios of the engine testbench
 
+`include "engine_grid.sv"
+
 // A band as the engine reads it, with the words the model decodes
 class engine_band;
   engine_frame f;
@@ -85,6 +87,12 @@ class engine_env #(
   int stop_then_table;
   int adaptive_stop;
   int coef_held;
+
+  // D check of write-backs
+  longint d_writes;
+  longint d_writes_expected;
+  longint z_new_samples;
+  longint z_old_samples;
 
   function new(virtual engine_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif);
     this.vif = vif;
@@ -585,6 +593,7 @@ class engine_env #(
         fail($sformatf("engine write to slot %0d in state %s", vif.eng_wr_slot,
                        state_name(state_of(vif.eng_wr_slot))));
       writes[vif.eng_wr_slot][vif.eng_wr_addr]++;
+      check_write_back();
     end
     if (vif.eng_rd_en && vif.eng_wr_en && vif.eng_rd_slot == vif.eng_wr_slot &&
         vif.eng_rd_addr == vif.eng_wr_addr)
@@ -737,6 +746,56 @@ class engine_env #(
       band_out = null;
       w_bands++;
     end
+  endfunction
+
+  // R and D of every write-back of a frame that kept its passes against the
+  // model's D after the write's pass. A word is written once in each X and Y
+  // pass and m times in a Z pass, for tile rows 0 to m - 1 in turn, and the Z
+  // write of tile row r carries rows 0 to r from this pass and the later rows
+  // from the last. The counts are of Z-pass samples whose D differs between
+  // the two passes, so that both parts of that rule are seen to be checked.
+  function void check_write_back();
+    engine_pass_frame f;
+    int slot = int'(vif.eng_wr_slot);
+    int addr = int'(vif.eng_wr_addr);
+    int count;
+    int step;
+    int h;
+    int last_row;
+    if (slot >= NSLOT || slot_frame[slot] == null || !$cast(f, slot_frame[slot])) return;
+    count = writes[slot][addr] - 1;
+    step = count % (MPAR + 2);
+    h = 3 * (count / (MPAR + 2)) + ((step < 2) ? step + 1 : 3);
+    last_row = (step < 2) ? MPAR - 1 : step - 2;
+    if (h > f.exp_half)
+      fail($sformatf("%s: word %0d written in pass %0d, the model stops at %0d", f.describe(), addr, h,
+                     f.exp_half));
+
+    for (int r = 0; r < MPAR; r++)
+      for (int c = 0; c < MPAR; c++) begin
+        logic [SAMPLE_W-1:0] sample;
+        int row;
+        int col;
+        int pass;
+        int got_r;
+        bit expected;
+        word_position(f, addr, r, c, row, col);
+        sample = vif.eng_wr_data[(r*MPAR+c)*SAMPLE_W+:SAMPLE_W];
+        got_r = to_signed(int'(sample[SMP_R_LSB+:R_W]), R_W);
+        pass = (r <= last_row) ? h : h - 1;
+        expected = f.pass_d[pass][128*row+col];
+        if (h % 3 == 0 && f.pass_d[h][128*row+col] != f.pass_d[h-1][128*row+col]) begin
+          if (pass == h) z_new_samples++;
+          else z_old_samples++;
+        end
+        if (sample[SMP_D_BIT] !== expected || got_r != f.r[row][col])
+          fail($sformatf({"%s, pass %0d write of word %0d, x %0d y %0d z %0d: ",
+                          "expected R %0d and the D %0d of pass %0d, got R %0d D %b"},
+                         f.describe(), h, addr, f.cube_x(row, col), f.cube_y(row, col), f.cube_z(row, col),
+                         f.r[row][col], expected, pass, got_r, sample[SMP_D_BIT]));
+      end
+
+    d_writes++;
   endfunction
 
   // The choice may be made on the slot states of the cycle before the take,
@@ -1135,6 +1194,51 @@ class engine_env #(
         adaptive(p[4]);
         for (int n = 0; n < ((MPAR == 2) ? 4 : 8); n++) add(p[(n%2) ? ((n%4 == 1) ? 2 : 4) : ((n%4 == 0) ? 1 : 3)], noisy[$urandom_range(3)]);
       end
+      "eng_cube_grid": begin
+        // The grid of the three-pass failure rule at s_y = 3, s_x = 2, L = 1,
+        // ET off and no skipping, on the steered profile (alpha[2] = 0), where
+        // the Y pass sets the grid again and FAIL must be set, and on the
+        // carried one (alpha[2] = 16), which converges. Noisy frames follow
+        // because the grid's Z pass changes no D bit.
+        bit steered_set[4] = '{1, 0, 1, 1};
+        bit carried_set[4] = '{1, 0, 0, 0};
+        engine_grid grid;
+        for (int i = 1; i <= 2; i++) begin
+          p[i].code = `EKT_CODE_3D;
+          p[i].s_rows = 3;
+          p[i].s_cols = 2;
+          p[i].limit = 1;
+          p[i].early_term = 0;
+          p[i].alpha[2] = (i == 1) ? 0 : `EKT_ALPHA_MAX;
+        end
+        grid = new(p[1].s_rows, p[1].s_cols);
+        $display("grid at x0 %0d, y %p, z %p", grid.x0, grid.ys, grid.zs);
+        for (int n = 0; n < ((MPAR == 2) ? 2 : 4); n++) begin
+          engine_grid_frame f;
+          if (n % 2 == 0) begin
+            f = new(p[1], "grid, steered", grid);
+            grid.check_model(f, steered_set, 1);
+          end else begin
+            f = new(p[2], "grid, carried", grid);
+            grid.check_model(f, carried_set, 0);
+          end
+          load_queue.push_back(f);
+          frames_expected++;
+          d_writes_expected += f.writes(MPAR, NWORDS);
+        end
+        p[3] = cube_profile(3, Q);
+        p[3].threshold = $urandom_range(8, 2);
+        for (int n = 0; n < ((MPAR == 2) ? 1 : 2); n++) begin
+          engine_pass_frame f = new(p[3], (n == 0) ? "heavy" : "medium");
+          real amplitude = 0.5 * p[3].rmax();
+          f.fill_noisy(amplitude, amplitude / ((n == 0) ? 1.6 : 2.0));
+          f.predict();
+          f.keep_passes();
+          load_queue.push_back(f);
+          frames_expected++;
+          d_writes_expected += f.writes(MPAR, NWORDS);
+        end
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
 
@@ -1214,7 +1318,15 @@ class engine_env #(
       fail("no decision result waited behind a take");
     if (name == "eng_adapt_stop_then_table" && stop_then_table == 0)
       fail("no frame with ADAPT clear was taken right after an adaptive frame stopped");
+    if (d_writes != d_writes_expected)
+      fail($sformatf("D checked on %0d word writes, expected %0d", d_writes, d_writes_expected));
+    if (name == "eng_cube_grid" && (z_new_samples == 0 || z_old_samples == 0))
+      fail($sformatf("Z writes checked %0d changed samples of their own pass and %0d of the pass before",
+                     z_new_samples, z_old_samples));
     $display("W checked on %0d bands, %0d lane words", w_bands, w_words);
+    if (d_writes != 0)
+      $display("R and D checked on %0d word writes, Z writes on %0d changed samples of their pass and %0d of the last",
+               d_writes, z_new_samples, z_old_samples);
     $display("A checked on %0d updates, %0d adapted away from the table, %0d clamped, %0d zero estimates, %0d table takes after an adaptive stop",
              coef_updates, coef_adapted, coef_clamped, zero_estimates, stop_then_table);
     $display("%0d frames, %0d cycles, skipped rows %0d columns %0d Z %0d, %0d takes with a choice of slot",

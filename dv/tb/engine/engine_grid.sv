@@ -1,0 +1,111 @@
+// Grid frames of the three-pass failure rule
+
+import "DPI-C" function int ekt_dpi_frame_pass_d(input int h, input int flat);
+
+typedef class engine_grid_frame;
+
+// Sixteen samples at column x0, rows ys and planes zs of an all-zero cube.
+// The rows are the support of a weight-4 Y codeword and the planes that of a
+// weight-4 Z codeword, so the grid is a codeword of both directions.
+class engine_grid;
+  int x0;
+  int ys[4];
+  int zs[4];
+
+  function new(int s_rows, int s_cols);
+    x0 = $urandom_range(25, s_cols);
+    weight_four(32, s_rows + $urandom_range(4), 26, ys);
+    weight_four(16, $urandom_range(2), 11, zs);
+  endfunction
+
+  // alpha^e in GF(2^5) on x^5 + x^2 + 1 (length 32) or GF(2^4) on x^4 + x + 1
+  function int small_power(int length, int e);
+    int width = (length == 32) ? 5 : 4;
+    int poly = (length == 32) ? 'h25 : 'h13;
+    int value = 1;
+    for (int n = 0; n < e; n++) begin
+      value <<= 1;
+      if (value >> width) value ^= poly;
+    end
+    return value;
+  endfunction
+
+  // First weight-4 codeword with every position from low up to limit - 1
+  function void weight_four(int length, int low, int limit, output int support[4]);
+    for (int a = low; a < limit; a++)
+    for (int b = a + 1; b < limit; b++)
+    for (int c = b + 1; c < limit; c++)
+    for (int d = c + 1; d < limit; d++) begin
+      int sum = small_power(length, length - 2 - a) ^ small_power(length, length - 2 - b) ^
+          small_power(length, length - 2 - c) ^ small_power(length, length - 2 - d);
+      if (sum == 0) begin
+        support = '{a, b, c, d};
+        return;
+      end
+    end
+    $fatal(1, "no weight-4 codeword of length %0d in positions %0d to %0d", length, low, limit - 1);
+  endfunction
+
+  function bit on_grid(int x, int y, int z);
+    bit in_rows = 0;
+    bit in_planes = 0;
+    foreach (ys[i]) if (ys[i] == y) in_rows = 1;
+    foreach (zs[i]) if (zs[i] == z) in_planes = 1;
+    return x == x0 && in_rows && in_planes;
+  endfunction
+
+  // The model's D after every pass must hold the grid exactly where grid_set
+  // says and zeros elsewhere, at HALF 3 and the given FAIL
+  function void check_model(engine_grid_frame f, bit grid_set[4], int failed);
+    if (f.exp_half != 3 || f.exp_fail != failed)
+      $fatal(1, "seed %0d: model gives half %0d fail %0d for the %s, expected 3 and %0d", seed,
+             f.exp_half, f.exp_fail, f.describe(), failed);
+    for (int h = 0; h <= 3; h++) begin
+      int wrong = 0;
+      for (int flat = 0; flat < 16384; flat++)
+        if (f.pass_d[h][flat] != (on_grid(flat % 32, (flat / 32) % 32, flat / 1024) && grid_set[h]))
+          wrong++;
+      if (wrong != 0)
+        $fatal(1, "seed %0d: the model's D after pass %0d of the %s is wrong at %0d samples", seed,
+               h, f.describe(), wrong);
+    end
+  endfunction
+endclass
+
+// A cube frame that keeps the model's D after every pass, indexed
+// 1024 z + 32 y + x, for the write-back check
+class engine_pass_frame extends engine_frame;
+  bit pass_d[16][16384];
+
+  function new(engine_profile prof, string kind);
+    super.new(prof, kind);
+  endfunction
+
+  function void keep_passes();
+    if (!prof.cube()) $fatal(1, "the pass check takes cube frames only, not the %s", describe());
+    for (int h = 0; h <= exp_half; h++)
+      for (int flat = 0; flat < 16384; flat++) pass_d[h][flat] = ekt_dpi_frame_pass_d(h, flat) == 1;
+  endfunction
+
+  // Word writes of the frame's passes, m for each word in a Z pass
+  function int writes(int mpar, int words);
+    int total = 0;
+    for (int h = 1; h <= exp_half; h++) total += ((h % 3 == 0) ? mpar : 1) * words;
+    return total;
+  endfunction
+endclass
+
+// Strong zeros with the grid received as a weak one (R = -1)
+class engine_grid_frame extends engine_pass_frame;
+  function new(engine_profile prof, string kind, engine_grid grid);
+    super.new(prof, kind);
+    for (int row = 0; row < 128; row++)
+      for (int col = 0; col < 128; col++) if (!shortened(row, col)) r[row][col] = prof.rmax();
+    foreach (grid.ys[i])
+      foreach (grid.zs[j])
+        r[flat_row(grid.x0, grid.ys[i], grid.zs[j])][flat_col(grid.x0, grid.ys[i], grid.zs[j])] = -1;
+
+    predict();
+    keep_passes();
+  endfunction
+endclass
