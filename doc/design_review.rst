@@ -274,7 +274,9 @@ feature's RTL was written.
        termination waits for three quiet passes.
      - top_3d_grid and top_3d_grid_m8 (the grid built in the Y pass of an
        L = 1 frame, the model checked pass by pass and the RTL's outputs,
-       status and counters checked against it); the converged-frame
+       status and counters checked against it); eng_cube_grid_m2 and _m8
+       (the same grid in one engine, with the D of every write-back checked
+       against the model's pass); the converged-frame
        assertion over X, Y and Z lines in the convergence checker
    * - D2
      - A Z band rewrites the other m - 1 rows of each word from its copy in

@@ -223,13 +223,6 @@ carries it today.
        cycles. With identical frames the eight contexts of the four engines
        run in step, so frames finish in groups. A reading of the target that
        bounds every single interval is not met.
-   * - RTL passes of the grid case seen only at the ports
-     - ``top_3d_grid`` checks the model's D and flags after every pass, but
-       the ports show no single pass. The RTL is checked through its output
-       bits and status, the soft bytes of an exported grid frame, the skip
-       counters (one pass of each direction at L = 1) and the failure rule
-       of the convergence checker. Its D after the Y pass is not compared
-       with the model's.
    * - 3D ingress loses cycles at a few shortenings
      - At MPAR = 8 ingress takes one beat a cycle for 3D frames when a plane
        has at least 512 samples, except at 7 of the 148 shortenings, where it

@@ -715,15 +715,34 @@ test reads FAILURES, SKIP_ROWS, SKIP_COLS and SKIP_Z. With L = 1 each skip
 counter takes exactly one pass of every frame, and each counter must rise by
 the model's count for its pass. Inside the block, ``ekt_convergence_checker``
 works out cw(h) and chg(h) of every RTL pass from the engine's own D writes
-and asserts the failure rule at the stop. The RTL's D after a single pass is
-not compared with the model's.
+and asserts the failure rule at the stop.
 
-===============  ==========  ======
-test             seeds       result
-===============  ==========  ======
-top_3d_grid      1, 2, 11    pass
-top_3d_grid_m8   1, 2, 11    pass
-===============  ==========  ======
+The engine testbench sees the single passes that the ports hide.
+``eng_cube_grid`` sends the same grid on the steered and the carried profile
+to one engine and frame store, and keeps the model's D after every pass
+(``frame_pass_d``) for each frame. Every word that the engine writes back must
+then carry its frame's R and the D of its own pass. A word is written once in
+an X or Y pass, and m times in a Z pass, once for each tile row r in turn. The
+Z write of row r must carry rows 0 to r from the Z pass and the later rows
+from the Y pass, because the later rows are decoded in later bands. On the
+steered frame this puts the grid set in the Y pass's writes and cleared in the
+X pass's, which is the D that the failure rule must see. The grid's Z pass
+changes no D bit, so two noisy cube frames follow in the same test, and the
+test fails unless some Z writes carry changed samples of each kind. As in
+every engine test, each lane's W of every pass is compared with the model's,
+and the final R, V and D of every word, HALF, FAIL and the skip counts are
+checked at the end. V is compared only after the last pass, because the model
+keeps no V per pass. The pass flags cw(h) and chg(h) of the RTL are checked
+only through FAIL and ``ekt_convergence_checker``.
+
+================  ==========  ======
+test              seeds       result
+================  ==========  ======
+top_3d_grid       1, 2, 11    pass
+top_3d_grid_m8    1, 2, 11    pass
+eng_cube_grid_m2  1, 2, 11    pass
+eng_cube_grid_m8  1, 2, 11    pass
+================  ==========  ======
 
 Unit tests of the code
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -733,7 +752,8 @@ testbenches each have their own cube tests. The engine testbench places a
 cube in the tile words as 512 rows (32z + y) of 32 columns, and for every
 pass compares each lane's W with the model's, X, Y and Z lanes alike, counts
 the reads and writes of every Z pass (each word once for each of its m tile
-rows) and checks the Z skip count against the model.
+rows) and checks the Z skip count against the model. In
+``eng_cube_grid`` it also compares R and D of every word that the engine writes back with the model's D after that word's pass.
 
 .. list-table::
    :header-rows: 1
@@ -752,6 +772,15 @@ rows) and checks the Z skip count against the model.
    * - eng_cube_adapt
      - Three adaptive cube profiles, one with ET off and one with
        alpha[3] = 0. At MPAR = 2 and 8.
+   * - eng_cube_grid
+     - The grid of ``top_3d_grid`` on the steered profile (alpha[2] = 0) and
+       the carried profile (alpha[2] = 16), at s_y = 3, s_x = 2, L = 1, ET off
+       and no skipping, then one heavy and one medium noisy cube frame. The
+       model must give the grid's D of the three-pass rule's table and HALF 3
+       with FAIL 1 or 0. Every write-back of these frames is compared with
+       the model's D after its pass (see the three-pass failure rule). Four
+       grid frames and two noisy frames at MPAR = 8, and two grid frames and
+       one heavy frame at MPAR = 2.
    * - eng_mixed
      - Square and cube frames in turn from a burst, so that the two contexts
        hold one of each. The test fails if a square and a cube frame never
@@ -962,9 +991,9 @@ now stalls the output for 2,500 cycles at its first beat and passes at seeds
 * The egress drain of a cube frame is proved at m = 2 and 4 (see the formal
   section). At m = 8 it rests on a_cube_drain_time, which judges only
   frames during whose drain the output stayed ready.
-* The RTL's D after a single pass is not visible at the ports, so
-  ``top_3d_grid`` checks the model pass by pass and the RTL through its
-  outputs, the skip and failure counters and the convergence checker.
+* The RTL's V after a single pass is not compared with the model, which
+  keeps no V per pass. ``eng_cube_grid`` compares every lane's W and every
+  written D per pass, and V only after the last pass.
 * The encoder's rate with a frame whose TLAST comes after its last
   information beat is not measured. ``top_enc_mixed_rate`` leaves such frames
   out of its rate check, as the interface chapter does.
