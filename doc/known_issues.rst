@@ -223,6 +223,15 @@ carries it today.
        cycles. With identical frames the eight contexts of the four engines
        run in step, so frames finish in groups. A reading of the target that
        bounds every single interval is not met.
+   * - single passes of the grid case, limits
+     - ``eng_cube_grid`` compares the D of every write-back with the model's
+       D after its pass, but V only after the last pass, because the model
+       keeps no V per pass, and the RTL's pass flags only through FAIL and
+       the convergence checker. The grid's own Z pass changes no D bit, so
+       the rule for Z writes (rows 0 to r from the Z pass) is exercised by
+       the noisy cube frames that follow, and the test fails at a seed whose
+       noisy frames change no D bit in a Z pass. That never happened at
+       seeds 1, 2 and 11.
    * - 3D ingress loses cycles at a few shortenings
      - At MPAR = 8 ingress takes one beat a cycle for 3D frames when a plane
        has at least 512 samples, except at 7 of the 148 shortenings, where it
