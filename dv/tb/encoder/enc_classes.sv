@@ -119,6 +119,7 @@ package enc_tb_pkg;
     bit presented;
     bit in_reset;
     bit lead_delayed;
+    int early_frames;
 
     function new(virtual enc_if vif, enc_settings cfg);
       this.vif = vif;
@@ -184,8 +185,11 @@ package enc_tb_pkg;
       profile = $urandom_range(7, 0);
       expected = info_beats(vif.code[profile], vif.srow[profile], vif.scol[profile]);
       pick = $urandom_range(99, 0);
+      // Every fourth early frame stops on its first beat, so that a run of a
+      // few early frames still holds one
       if (pick < cfg.early_pct) begin
-        nbeats = ($urandom_range(3, 0) == 0) ? 1 : $urandom_range(expected - 1, 1);
+        nbeats = (early_frames % 4 == 0) ? 1 : $urandom_range(expected - 1, 1);
+        early_frames++;
       end else if (pick < cfg.early_pct + cfg.late_pct) begin
         nbeats = expected + $urandom_range(4, 1);
       end else begin
