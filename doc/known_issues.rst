@@ -114,7 +114,10 @@ carries it today.
        feeds' muxes, the band ring, the busy and gate-enable logic) and 365
        cells in the top (the order FIFO and the engine choice fan-out), as
        counted in a full-size ``make synth`` run before the register
-       block's last change, which is not in these parts.
+       block's last change, which is not in these parts. The encoder's own
+       input, row queue and frame order logic (95,866 cells for the whole
+       encoder at the flow's floorplan step, less 85,949 in its column,
+       cube and output units) is in no layout either.
    * - newest assertions partly exercised
      - a_claim_spacing and a_rec_push_free were never made to fire by a
        planted fault. While gear_busy holds the next first beat back, their

@@ -625,7 +625,8 @@ cells) to bring every path 20 ps past zero, and the flow then stops in clock
 tree synthesis although no hold slack is negative. The encoder stopped so at
 9,251 buffers with every endpoint at +14.8 ps or more, and the repairs of
 egress and ingress stalled on one register each while they spent the whole
-allowance. These three units and the emit feed aim at 10 ps instead, and
+allowance. These three units, the emit feed and the R' stage aim at 10 ps
+instead, and so do the encoder's column and cube units, and
 their routed hold slack is checked against zero like every other. Egress
 was bound by its pins at MPAR = 4 before the soft output stream (3,520 for
 2,620 positions at the flow's usual spacing of two tracks), so its pins may
@@ -651,7 +652,9 @@ Units and sizes
 ~~~~~~~~~~~~~~~
 
 Every unit below was synthesized by the flow's synthesis step, the first step
-of ``make pnr``, and counted by its floorplan step. A lane is 50,001 cells
+of ``make pnr``, and counted by its floorplan step. The counts are of the RTL
+before the three-dimensional code, except those of the encoder and its
+parts. A lane is 50,001 cells
 at MPAR = 8 and 39,822 at MPAR = 4, so the whole lane is laid out at
 MPAR = 4, where its clock gates, stage control and gated registers are
 placed and clocked through the gates. Its algebraic and emit stages are
@@ -669,7 +672,10 @@ longer die edge than the flow's utilization gives. Its soft band buffer and
 packer grow with MPAR too, and with them egress is 82,618 cells at
 MPAR = 4 and 58,762 at MPAR = 2, so it is now listed at MPAR = 2, the
 smallest size the block allows, still past 40,000 cells. Both have their
-four engines. The encoder is laid out whole.
+four engines. The encoder was laid out whole until the three-dimensional
+code took it to 95,866 cells. It is now laid out as its column unit, its
+cube unit (with the Z parity planes and the packer) and its output stage,
+and its own input, row queue and frame order logic is in no layout.
 
 =========================  ==================  ==============  =======
 unit                       size                cells (macros)  in list
@@ -696,7 +702,10 @@ unit                       size                cells (macros)  in list
 ``ekt_egress``             NENG = 4, MPAR = 2  58,762          yes
 ``ekt_egress``             NENG = 4, MPAR = 4  82,618          no
 ``ekt_csr``                NENG = 4, MPAR = 8  19,266          yes
-``ekt_encoder``            MPAR = 8            46,612          yes
+``ekt_encoder``            MPAR = 8            95,866          no
+``ekt_enc_columns``        fixed               34,200          yes
+``ekt_enc_cube``           fixed               48,933          yes
+``ekt_enc_output``         fixed               2,816           yes
 =========================  ==================  ==============  =======
 
 What no layout holds is the logic of ``ekt_engine`` and ``ekt_top``

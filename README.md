@@ -157,7 +157,8 @@ The whole `ekt_top` is too large for the layout flow on our machines, so
 `syn/constraint.sdc`: the whole lane at MPAR=4 with its clock gates, its
 algebraic and emit stages and the engine units at MPAR=8, the iteration
 control at MPAR=4, ingress and egress at MPAR=2 with four engines,
-the register block at NENG=4, and the encoder whole. A unit's ports keep 40%
+the register block at NENG=4, and the encoder's column, cube and output
+units. A unit's ports keep 40%
 of the cycle outside (10% for the lane steering, which has no register). A
 unit that misses its layout with 40% gets smaller budgets at the ports where
 the full-size `make synth` run shows that the logic around them needs less.
