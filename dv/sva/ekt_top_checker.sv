@@ -297,33 +297,98 @@ module ekt_top_checker #(
   // last. Frames become READY in the order of their TLAST beats.
   localparam int INGRESS_LIMIT = (MPAR == 8) ? TILES + 12 : 2 * TILES + 7;
 
+  // A 3D half of fewer than 512 samples (a plane at m = 8) leaves the gearbox
+  // faster than its words are written, so at the TLAST beat the writer can
+  // still owe the whole half before the last, and its last two halves take
+  // 2T words less the beats that the last half still needs.
+  localparam int INGRESS_LIMIT_CUBE = (MPAR == 8) ? TILES + 13 : (MPAR == 4) ? 2 * TILES : 2 * TILES + 5;
+
+  typedef struct packed {
+    bit cube;
+    int s_y;
+    int s_x;
+  } ingress_frame_t;
+
   longint cycle;
   longint tlast_time[$];
+  ingress_frame_t claimed[$];
+  ingress_frame_t ready_frame;
+  longint ready_cycles;
+  int ready_limit;
   logic ingress_in_time;
+  bit ingress_report;
+  int worst_square;
+  int worst_cube;
+
+  initial ingress_report = $test$plusargs("ingress_report");
+
+  // Frames are claimed, and become READY, in the order of their first beats.
+  assign ready_frame  = claimed.size() != 0 ? claimed[0] : '{0, 0, 0};
+  assign ready_cycles = tlast_time.size() != 0 ? cycle + 1 - tlast_time[0] : -1;
+  assign ready_limit  = ready_frame.cube ? INGRESS_LIMIT_CUBE : INGRESS_LIMIT;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
       tlast_time.delete();
+      claimed.delete();
+      worst_square <= 0;
+      worst_cube   <= 0;
     end else begin
       cycle <= cycle + 1;
+
+      // Worst times, and with +ingress_report every frame of its expected length
+      if (ing_ready != '0 && !ing_ready_lenerr && tlast_time.size() != 0) begin
+        if (ready_frame.cube && ready_cycles > worst_cube) worst_cube <= int'(ready_cycles);
+        if (!ready_frame.cube && ready_cycles > worst_square) worst_square <= int'(ready_cycles);
+        if (ingress_report)
+          $display(
+              "top: ingress %0d cycles, %s, s_y %0d, s_x %0d",
+              ready_cycles,
+              ready_frame.cube ? "3D" : "square",
+              ready_frame.s_y,
+              ready_frame.s_x
+          );
+      end
+
       if (ing_ready != '0 && tlast_time.size() != 0) void'(tlast_time.pop_front());
+      if (ing_ready != '0 && claimed.size() != 0) void'(claimed.pop_front());
       if (s_axis_tvalid && s_axis_tready && s_axis_tlast) tlast_time.push_back(cycle);
+      if (order_push)
+        claimed.push_back('{claim_cube, int'(ing_claim_profile[PF_SROW_LSB+:`EKT_SHORT_W]),
+                          int'(ing_claim_profile[PF_SCOL_LSB+:`EKT_SHORT_W])});
     end
   end
 
   // The slot shows READY in the cycle after the ready request.
   assign ingress_in_time = ing_ready == '0 || ing_ready_lenerr
-      || (tlast_time.size() != 0 && cycle + 1 - tlast_time[0] <= INGRESS_LIMIT);
+      || (tlast_time.size() != 0 && ready_cycles <= ready_limit);
 
   a_ingress_time :
   assert property (@(posedge clk) disable iff (!rst_n) ingress_in_time)
   else
     $error(
-        "top: frame READY %0d cycles after its TLAST beat, limit %0d",
-        tlast_time.size() != 0 ? cycle + 1 - tlast_time[0] : -1,
-        INGRESS_LIMIT
+        "top: frame READY %0d cycles after its TLAST beat, limit %0d (%s, s_y %0d, s_x %0d)",
+        ready_cycles,
+        ready_limit,
+        ready_frame.cube ? "3D" : "square",
+        ready_frame.s_y,
+        ready_frame.s_x
     );
+
+  c_ingress_cube_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ing_ready != '0 && !ing_ready_lenerr && ready_frame.cube && ready_cycles == ready_limit);
+
+  final
+    if (ingress_report)
+      $display(
+          "top: worst ingress time %0d cycles for square frames (limit %0d), %0d for 3D frames (limit %0d)",
+          worst_square,
+          INGRESS_LIMIT,
+          worst_cube,
+          INGRESS_LIMIT_CUBE
+      );
 
   // Frames taken and not yet left, oldest first, with their sequence number,
   // stream, descriptor status fields (CORR is not in the descriptor), take
