@@ -877,6 +877,82 @@ class tb_top_test_cube_engine_mix extends tb_top_cube_test;
   endtask
 endclass
 
+// Every 3D shortening at full input rate with both outputs always ready, one
+// frame each, so that a_ingress_time sees each plane size reach its TLAST
+// beat with the tile writer behind the input. A 3D frame holds the engine for
+// 16,384 cycles at m = 4 and 65,536 at m = 2, so there we send only the
+// shortenings that make_pairs picks.
+class tb_top_test_cube_ingress_bound extends tb_top_cube_test;
+  int s_y_list[$];
+  int s_x_list[$];
+  int pause_frames;
+
+  function new(tb_top_env env, string name);
+    super.new(env, name);
+    required = '{"code_3", "cube_max_shortening"};
+    make_pairs();
+    pause_frames = (mpar == 8) ? 21 : 0;
+    frames = s_y_list.size() + pause_frames;
+    budget(frames + 4, 1);
+  endfunction
+
+  function void make_pairs();
+    int rows[$];
+    int cols[$];
+    if (mpar == 8) begin
+      for (int s = 0; s <= 12; s++) begin
+        rows.push_back(s);
+        cols.push_back(s);
+      end
+    end else if (mpar == 4) begin
+      rows = '{0, 1, 6, 11, 12};
+      for (int s = 0; s <= 12; s++) cols.push_back(s);
+    end else begin
+      rows = '{0, 7, 8, 11, 12};
+      cols = '{0, 1, 6, 11, 12};
+    end
+    foreach (rows[i]) begin
+      foreach (cols[j]) begin
+        s_y_list.push_back(rows[i]);
+        s_x_list.push_back(cols[j]);
+      end
+    end
+  endfunction
+
+  // Eight shortenings a round, one per profile. A round is programmed only
+  // once the source has sent the last one, so every frame has taken its
+  // snapshot by then.
+  virtual task body();
+    set_traffic(0, 1, 100, 0, 1);
+    for (int first = 0; first < s_y_list.size(); first += 8) begin
+      int count = (s_y_list.size() - first < 8) ? s_y_list.size() - first : 8;
+      env.wait_source_idle();
+      for (int p = 0; p < count; p++)
+        program_profile(p, cube_profile(s_y_list[first+p], s_x_list[first+p], 1, 1));
+      commit(8'hFF);
+      for (int p = 0; p < count; p++) send(make_frame(p, NOISE_CLEAN));
+    end
+
+    // Full rate gives one phase per shortening, 28 cycles at most. A pause of
+    // 16 cycles after one of beats 170 to 190 lets the writer catch up, and
+    // planes 14 and 15 then come in at full rate with the writer waiting for
+    // plane 14, which after some of those beats reaches the 3D limit.
+    env.wait_source_idle();
+    if (pause_frames == 0) return;
+    program_profile(0, cube_profile(12, 12, 1, 1));
+    commit(8'h01);
+    for (int i = 0; i < pause_frames; i++) begin
+      tb_top_frame frame = make_frame(0, NOISE_CLEAN);
+      frame.pause_beat = 170 + i;
+      frame.pause_cycles = 16;
+      send(frame);
+    end
+
+    // The drain at the end allows for a few frames in flight only
+    env.wait_source_idle();
+  endtask
+endclass
+
 function automatic tb_top_test tb_top_select_cube_test(tb_top_env env, string name);
   tb_top_test_cube_frames frames;
   tb_top_test_cube_mixed mixed;
@@ -891,6 +967,7 @@ function automatic tb_top_test tb_top_select_cube_test(tb_top_env env, string na
   tb_top_test_cube_grid grid;
   tb_top_test_cube_vsat vsat;
   tb_top_test_cube_engine_mix engine_mix;
+  tb_top_test_cube_ingress_bound ingress_bound;
   string base = tb_top_variant_base(name);
 
   case (base)
@@ -945,6 +1022,10 @@ function automatic tb_top_test tb_top_select_cube_test(tb_top_env env, string na
     "top_3d_engine_mix": begin
       engine_mix = new(env, name);
       return engine_mix;
+    end
+    "top_3d_ingress_bound": begin
+      ingress_bound = new(env, name);
+      return ingress_bound;
     end
     default: return null;
   endcase
