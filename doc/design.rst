@@ -219,8 +219,9 @@ gearbox may refill a 3D half once the writer has issued words 0 to 7 of it.
 At two rows a cycle the gearbox reaches the third band of the half only
 after the writer has read it, and the half stays full for the writer until
 its last word. The half that takes the last plane of a frame is not opened
-early, so that the time from the TLAST beat to READY stays within the square
-code's bound. A beat is also taken in a cycle in which a 3D row leaves the
+early, so that the last plane comes in only after the writer has released
+the plane two before it, which keeps the time from the TLAST beat to READY
+within the 3D bound I of the exit bound. A beat is also taken in a cycle in which a 3D row leaves the
 ring and frees the third that the beat needs, so that the lone first row of
 a plane with odd s_y does not stall the input. Ingress then accepts a beat
 every cycle when a plane has 512 samples or more, apart from a cycle or two
@@ -920,20 +921,63 @@ Ingress
   A frame of its expected length is READY within I cycles of its TLAST beat.
   The gearbox holds at most 96 samples after a beat, so the last segment
   leaves it within 4 cycles, and the last band is full in the band buffer 3
-  cycles later. At m = 8 the writer has finished the previous band by then,
-  because a band takes at least 24 cycles to leave the gearbox (three or
-  four segments a row) and 16 cycles to write. The last band's T words and
-  the writer's drain then give I = T + 12 = 28. At m = 4 and 2 the writer is
-  slower than the input and may still have the previous band to write, which
-  gives I = 2T + 7 (71 and 135). A frame whose TLAST comes early also waits
-  for its erasure fill, one segment of 32 columns a cycle, and is not
-  covered by I.
+  cycles later. For a square frame at m = 8 the writer has finished the
+  previous band by then, because a band takes at least 24 cycles to leave
+  the gearbox (three or four segments a row) and 16 cycles to write. The
+  last band's T words and the writer's drain then give I = T + 12 = 28. At
+  m = 4 and 2 the writer is slower than the input and may still have the
+  previous band to write, which gives I = 2T + 7 (71 and 135). A frame whose
+  TLAST comes early also waits for its erasure fill, one segment of 32
+  columns a cycle, and is not covered by I.
+
+  A 3D frame has a bound of its own. Its rows are single segments that
+  leave the gearbox two a cycle, so a half of the band buffer with fewer
+  than 32T samples (T beats) fills faster than the writer can empty it.
+  That is every 3D half at m = 4 and 2, as for square frames, and at m = 8
+  a plane with fewer than 512 samples (for example 20 rows of 20 at
+  s_x = s_y = 12). The writer can then still
+  owe the whole half before the last when the TLAST beat comes. We count
+  from the cycle in which the gearbox passes the last row of that half. The
+  half is full 3 cycles later, and its T words, the last half's T words and
+  the writer's drain end 2T + 8 cycles after that row. By then the input has
+  to bring the N samples of the last half, less the C that the ring already
+  holds, at 32 a beat, so the TLAST beat comes at least ceil((N - C) / 32)
+  cycles after the row. A beat is taken only while the ring holds 64 samples
+  or fewer (96 - s_x when a row leaves in the same cycle), so C is at most
+  64 + s_x, and
+
+    I = 2T + 8 - ceil((N - 64 - s_x) / 32)
+
+  is largest for the smallest last half, at s_x = s_y = 12.
+
+  ===  ============================  ============  ====  =========
+  m    last half at s_x = s_y = 12   beats after   3D I  square I
+  ===  ============================  ============  ====  =========
+  8    one plane, 20 rows of 20      11            29    28
+  4    16 rows of 20                 8             64    71
+  2    8 rows of 20                  3             133   135
+  ===  ============================  ============  ====  =========
+
+  Two other cases give less. When the gearbox waits for the release of the
+  half two before the last (the last plane's half is never opened early at
+  m = 8), the whole last half except the 96 samples in the ring comes in
+  after that release, which gives 2T + 6 - ceil((N - 96) / 32) (28, 63 and
+  132). A writer that owes nothing at the TLAST beat gives T + 11. At m = 8
+  planes of 512 samples or more stay at 27 cycles or below by the same
+  count. For example, ``top_3d_max_shorten_m8`` at
+  seed 10 sends an s_x = s_y = 12 frame with gaps whose plane 14 leaves the
+  gearbox 11 beats before the TLAST beat with 48 samples of plane 15 in the
+  ring. Plane 14 is full 8 cycles before the TLAST beat, planes 14 and 15
+  take the writer 32 cycles, and the slot is READY 29 cycles after the TLAST
+  beat. a_ingress_time (top checker) takes each frame's code from its claim
+  and checks square frames against 28, 71 and 135 and 3D frames against
+  29, 64 and 133.
 
 The table sums the parts of a frame's exit with the output always ready,
 from the cycle its TLAST beat is accepted to the cycle its own TLAST beat
 leaves, for a frame that finds a context free and no older frame still in
-flight. L is the frame's own iteration limit. G and I hold for every frame
-size and shortening, so the sum depends only on m and L.
+flight. L is the frame's own iteration limit. For square frames G and I hold
+for every frame size and shortening, so the sum depends only on m and L.
 
 ============  ===============================  ===============  ===============  ===================================
 part          from, to                         cycles           m = 8            known by
@@ -995,6 +1039,9 @@ the largest limit among those frames.
   above hold only for engines with square frames alone. The exit_bound
   proof, ``a_wait_bound``, ``a_frame_time`` and ``a_exit_bound`` take each
   pass's wait from the code of the frame the other context held meanwhile.
+  The ingress part of a 3D frame's exit is its own I (29, 64 and 133 cycles
+  at m = 8, 4 and 2), one cycle more than a square frame's at m = 8 and less
+  at m = 4 and 2.
 
 CSR
 ---

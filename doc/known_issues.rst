@@ -37,7 +37,8 @@ carries it today.
        cycles a READY slot may wait for a context are argued from the proved
        per-frame bound and checked in simulation (a_exit_bound). Ingress is
        in no proof, so its part of the whole exit bound (I, from the TLAST
-       beat to READY) is argued and checked by a_ingress_time, and a frame
+       beat to READY, with a bound of its own for 3D frames) is argued and
+       checked by a_ingress_time, and a frame
        cut short by an early TLAST is not covered by I at all. The four
        control proofs run at small sizes, all at LLR_WIDTH = 4 (slot_owner
        at MPAR = 2, frame_order at MPAR = 2 with two engines, exit_bound at
@@ -270,7 +271,15 @@ carries it today.
        5 at their listed builds, 112 runs. All passed except
        ``top_3d_engine_mix_m8`` at seeds 2 and 5, which delivered all six
        frames as the model expected but never held an output beat for 2,000
-       cycles, so its cover point output_stall_2000 was missed. The
-       exit_bound proof with 3D contexts runs at MPAR = 8 only, and the frame
+       cycles, so its cover point output_stall_2000 was missed (the test
+       now forces that stall). The 50 tests of the 3D code then in the list
+       (every ``top_3d_*``, ``top_enc_cube*``, ``eng_cube_*``,
+       ``enc_cube*``, ``enc_order_*`` and ``enc_mixed*`` test) ran at seeds
+       6 to 10, and 248 of the 250 runs passed. ``enc_cube_reset`` at seed 6
+       sent no early frame of a single beat, which the test requires, and
+       its source now makes every fourth early frame one. At seed 10
+       ``top_3d_max_shorten_m8`` found a 3D frame READY 29 cycles after its
+       TLAST beat against the square bound of 28, which led to the 3D
+       ingress bound of the design chapter. The exit_bound proof with 3D contexts runs at MPAR = 8 only, and the frame
        store checker treats an engine as mixed when any other slot held a 3D
        frame since the slot's last state change, which is looser than needed.

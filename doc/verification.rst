@@ -597,6 +597,18 @@ suffixes select parameters as in the list of tests below.
        wait while the cube frame still decodes and then leave after it. Two
        rounds. Also at MPAR=8 (``_m8``).
      - cube_younger_held, code_3
+   * - top_3d_ingress_bound
+     - One cube frame for each shortening, at full input rate with both
+       outputs always ready, L = 1 and clean data, eight profiles a round.
+       At MPAR=2 the 25 pairs of s_y in {0, 7, 8, 11, 12} and s_x in
+       {0, 1, 6, 11, 12}, and at MPAR=4 (``_m4``) s_y in {0, 1, 6, 11, 12}
+       with every s_x (65 frames). At MPAR=8 (``_m8``) all 169 pairs, then
+       21 frames at s_x = s_y = 12 with a pause of 16 cycles after one of
+       the beats 170 to 190. The pause lets the writer catch up, and planes
+       14 and 15 then arrive at full rate with the writer waiting for plane
+       14, which is the case that sets the 3D bound. With ``+ingress_report``
+       the top checker prints every frame's ingress time and the worst one.
+     - code_3, cube_max_shortening
    * - top_3d_grid
      - The directed case of the three-pass failure rule, described below.
        Three frames: the grid on the steered profile, on the carried profile
@@ -887,6 +899,9 @@ own. The checker named in each row is bound as in the sections above.
    * - a_pass_order (engine)
      - Square passes alternate rows and columns, and cube passes run X, Y
        and Z in turn.
+   * - a_ingress_time (top)
+     - A frame of its expected length is READY within I cycles of its TLAST
+       beat, with I of a square or a 3D frame by the code of its claim.
    * - a_exit_bound (frame store)
      - READY and DECODING within the bounds of the design chapter, with the
        longer waits of an engine that holds a cube frame.
@@ -2507,6 +2522,17 @@ the coverage target requires it of ``top_commit_first_beat`` and
 ``top_first_cycle_m8``. At seed 11 frames of their expected length
 took at most 130, 60 and 26 cycles from a TLAST beat to READY at m = 2, 4
 and 8, against the limits of 135, 71 and 28 that a_ingress_time checks.
+a_ingress_time takes each frame's code from its claim and judges 3D frames
+against their own limits of 133, 64 and 29 cycles at m = 2, 4 and 8 (design
+chapter, exit bound). In ``top_3d_ingress_bound`` at seeds 1 and 11 the worst
+3D frames took 131, 62 and 29 cycles. At full input rate 161 of the 169 frames
+at m = 8 take 25 cycles, and the other eight, all with planes of 462 samples
+or fewer, take 26 to 28 (28 at s_x = s_y = 12). The paused frames take 29
+cycles after beats 174 to 186. At m = 4 and 2 no run has reached the derived limit, which
+is 2 cycles above the worst frame seen. The cover property
+c_ingress_cube_at_limit (top checker) is hit by a 3D frame of its expected
+length that becomes READY exactly at its limit, which ``top_3d_ingress_bound_m8``
+does.
 
 The whole exit bound of the design chapter adds up proved and argued parts,
 and its table marks which is which. The ingress time I is argued, and

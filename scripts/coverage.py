@@ -69,6 +69,7 @@ TEST_COVERS = {
     "c_drain_ready": ["top_commit_first_beat", "top_first_cycle_m8"],
     "c_stop_then_table_take": ["top_adapt_stop_table", "top_adapt_stop_table_m8"],
     "c_enc_order_bound_stalled": ["enc_order_bound", "enc_order_bound_d2", "enc_order_bound_deep"],
+    "c_ingress_cube_at_limit": ["top_3d_ingress_bound_m8"],
 }
 
 # Lines left out of the figures, with the reason for each: (file, first, last, reason)
