@@ -79,18 +79,17 @@ carries it today.
        code 0 and 657 for code 1, on either stream (549 for code 2), so a
        reading of the target that bounds every single interval is not
        met.
-   * - layouts not yet made with the three-dimensional code
-     - The lane, sequencer, iteration control, register block,
-       write-back, receive feed and R' stage were laid out with the 3D code
-       and pass (see the layout section of the performance chapter).
-       Ingress, emit, the emit feed and the encoder ran up to global routing
-       only, and the algebraic stage, the word check and egress were not
-       started, so they pass only at the RTL before the 3D code. The frame
-       store passes only at the RTL before the adaptive coefficient. The
-       frame store (22.4 GB) and egress at MPAR = 2 with its soft path
-       (19.0 GB) each need a 24 GB machine with no other layout, synthesis
-       or large build beside them. Egress with its soft path is laid out at
-       MPAR = 2 only: at MPAR = 4 it is 82,618 cells. The full-size ``make
+   * - two layouts not yet made with the current RTL
+     - Every listed unit but two was laid out with the 3D code and passes
+       (see the layout section of the performance chapter). Egress at
+       MPAR = 2 with its soft path ran up to global routing only, and the
+       frame store was not started, so egress passes only at the RTL
+       before the 3D code and the frame store only before the adaptive
+       coefficient. Each needs a 24 GB machine with no other layout,
+       synthesis or large build beside it (19.0 and 22.4 GB). Egress with
+       its soft path is laid out at MPAR = 2 only, because at MPAR = 4 it is
+       82,618 cells. With the cube path the encoder is 95,866 cells and is
+       laid out as its column, cube and output units. The full-size ``make
        synth`` run with the 3D code passes at +282 ps, with +577 ps on the
        encoder's new 3D input path.
    * - select and receive stages laid out only inside the lane

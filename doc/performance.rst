@@ -922,47 +922,79 @@ The three-dimensional code changed the RTL of every listed unit but
 ``ekt_lane_steer``, ``ekt_alpha_adapt`` and ``ekt_frame_store``, and the R'
 stage and the emit feed now share ``ekt_rprime_word``. The units below were
 laid out again from the same ``syn/config.mk`` and SDC, on an 8-core machine
-shared with other layouts, test runs, ``make gates`` and, for the R' stage
-and ingress, a CI run. Each flow ran on two cores, and the lane's detailed router
-on four. Each run was made in two parts, the flow's own targets up to
-global routing and then ``make pnr`` from there, and run time is the sum of
-the two parts' wall-clock times.
+shared with other layouts and test runs and, for some, ``make gates`` or a
+CI run. Each flow ran on two cores, and the detailed routers of the lane,
+the emit feed and the encoder's column and cube units on three or four. Most
+runs were made in two parts, the flow's own targets up to global routing and
+then ``make pnr`` from there, and run time is the sum of the two parts'
+wall-clock times. The algebraic stage, the word check and the encoder's
+output stage ran in one piece. The machine stopped during the final report
+of ingress, after its detailed router had finished, and ``make pnr`` then
+ran that step again, so its run time is the sum of its step times. Memory is
+the peak of the flow's largest step.
 
 =========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
 unit                       cells   area  DRC   WC setup  WC hold  BC setup  BC hold  run time  memory
 =========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
 ``ekt_lane`` (MPAR = 4)    48,338  5953  0     +0.0      +85.6    +24.8     +17.2    86 min    13.5 GB
+``ekt_algebraic``          8,466   985   0     +48.4     +90.7    +659.5    +19.5    34 min    3.2 GB
+``ekt_emit``               11,596  1369  0     +157.0    +82.3    +279.9    +13.4    24 min    3.8 GB
 ``ekt_sequencer``          2,137   240   0     +472.4    +90.8    +558.7    +20.0    11 min    1.6 GB
-``ekt_iteration_control``  15,411  1791  0     +15.6     +49.1    +209.7    +17.6    77 min    5.1 GB
-``ekt_csr``                24,223  3355  0     +77.2     +65.6    +249.4    +17.4    78 min    7.2 GB
-``ekt_write_back``         18,703  2082  0     +361.5    +91.3    +835.1    +19.5    90 min    7.7 GB
-``ekt_receive_feed``       15,246  3346  0     +664.9    +76.1    +975.2    +18.0    44 min    5.1 GB
 ``ekt_rprime_stage``       16,907  2179  0     +974.9    +52.1    +1135.3   +7.4     36 min    4.9 GB
+``ekt_word_check``         6,386   714   0     +234.0    +53.4    +725.6    +17.8    36 min    4.1 GB
+``ekt_iteration_control``  15,411  1791  0     +15.6     +49.1    +209.7    +17.6    77 min    5.1 GB
+``ekt_receive_feed``       15,246  3346  0     +664.9    +76.1    +975.2    +18.0    44 min    5.1 GB
+``ekt_emit_feed``          44,879  9405  0     +519.3    +46.5    +838.2    +5.0     105 min   16.1 GB
+``ekt_write_back``         18,703  2082  0     +361.5    +91.3    +835.1    +19.5    90 min    7.7 GB
+``ekt_ingress``            39,433  4939  0     +49.1     +68.0    +212.6    +7.5     106 min   11.6 GB
+``ekt_csr``                24,223  3355  0     +77.2     +65.6    +249.4    +17.4    78 min    7.2 GB
+``ekt_enc_columns``        35,544  5288  0     +339.3    +68.7    +792.7    +6.2     68 min    11.6 GB
+``ekt_enc_cube``           51,070  6795  0     +178.1    +60.2    +285.0    +5.2     74 min    15.5 GB
+``ekt_enc_output``         3,234   359   0     +75.0     +98.0    +242.6    +22.1    11 min    2.2 GB
 =========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
 
 Every row routes every net with no router DRC violation and non-negative
-slack at WC and BC, at the first attempt except the R' stage. The lane (MPAR = 4) grew from
-44,321 to 48,338 cells with the adaptive coefficient's 8-bit multiply and
-word statistics and the 3D code's band component, and ends, as before, at
-exactly zero WC setup slack, where the flow's repair stops. The receive
-feed's cell count excludes its 6 macros. These rows replace the earlier
-rows of the same units in the tables above, and the lane, the receive feed
-and write-back now pass with the adaptive coefficient as well.
+slack at WC and BC, at the first attempt except the R' stage. Ingress
+(NENG = 4, MPAR = 2) runs at MPAR = 2 with four engines, the iteration
+control at MPAR = 4 and the others at MPAR = 8, as listed. The lane grew
+from 44,321 to 48,338 cells with the adaptive coefficient's 8-bit multiply
+and word statistics and the 3D code's band component, and ends, as before,
+at exactly zero WC setup slack, where the flow's repair stops. Ingress grew
+from 31,154 to 39,433 cells with the 3D code and passes with +49.1 ps at WC
+setup. The cell counts of the receive feed and the emit feed exclude their
+6 and 12 macros. These rows replace the earlier rows of the same units in
+the tables above, and the lane, the receive feed and write-back now pass
+with the adaptive coefficient as well.
 
 The first attempt at ``ekt_rprime_stage`` stopped in clock tree synthesis
 at the hold buffer limit, after 3,235 buffers with one endpoint at -3.7 ps.
 Its earlier layout predates the 20 ps hold aim. Its second attempt aims at
-10 ps, as egress, the encoder, the emit feed and ingress do, and passes with
-+7.4 ps of BC hold slack. Its run time is that of the second attempt, from
-clock tree synthesis on.
+10 ps, as egress, the encoder's parts, the emit feed and ingress do, and
+passes with +7.4 ps of BC hold slack. Its run time is that of the second
+attempt, from clock tree synthesis on.
 
-The other units have not been laid out with the three-dimensional code.
-``ekt_emit``, ``ekt_emit_feed`` and ``ekt_encoder`` ran up to global
-routing (9, 45 and 77 minutes, at most 2.6 GB) and were not routed, because
-their detailed routers did not fit in memory beside the runs above.
-Ingress (NENG = 4, MPAR = 2) ran up to global routing in 39 minutes, and its
-detailed router, started beside the CI run, had not finished when these
-figures were written. ``ekt_algebraic``, ``ekt_word_check``, ``ekt_egress``
-and ``ekt_frame_store`` were not started. Their rows above are of the RTL
-before the three-dimensional code (and for the frame store, before the
-adaptive coefficient).
+With the cube path the encoder is 95,866 cells at the flow's floorplan
+step, twice the 47,864 of its last layout, whose detailed router took
+14.3 GB, so it was not laid out whole on this 24 GB machine. Its column
+unit, its cube unit with the Z parity planes and the packer, and its output
+stage were laid out instead, and they join the list in place of the whole
+encoder. The cube unit is the largest of them, and its detailed router took
+15.5 GB. Clock tree synthesis inserted 4,733 hold buffers in the cube unit
+and 2,933 in the column unit, and both end above +5 ps of BC hold slack.
+The encoder's own input, row queue and frame order logic, about 9,900
+cells, is in no layout.
+
+The emit feed grew from 27,847 to 44,879 cells with the 3D code, whose
+ring of held words carries whole samples with their y for the Z write-back
+and which forms R' again at the FIFO's output (see the design chapter). Its
+detailed router took 16.1 GB, against 11.4 GB before.
+
+Egress (NENG = 4, MPAR = 2, with its soft path) and the frame store have
+not been laid out with the current RTL. Each needs the machine with no
+other layout or large build beside it (19.0 and 22.4 GB before), and the
+runs above and the test runs filled the machine. Egress ran up to global
+routing with the 3D code in 21 minutes at 1.8 GB: 58,714 cells at the
+floorplan step, 7,300 hold buffers and +146.0 ps of setup slack on
+global-route parasitics. The frame store was not started. Their rows above
+are of the RTL before the three-dimensional code and, for the frame store,
+before the adaptive coefficient.
