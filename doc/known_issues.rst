@@ -134,10 +134,12 @@ carries it today.
        tests, while other test runs of two jobs shared the machine's other
        cores. The run was not repeated on an idle machine, so the share of
        the load in the 65 minutes is not known. With the three-dimensional
-       code the list holds 237 tests and CI runs 60 mutant rows, and an
+       code the list holds 249 tests and CI runs 60 mutant rows. An
        eight-core clean-clone run took 37.4 minutes while two layouts shared
-       the machine, so a two-core run would likely take well over an hour.
-       The two-core time has not been measured since the release.
+       the machine, and a run with four jobs took 55.5 minutes beside two
+       layouts, so a two-core run would likely take well over an hour. The
+       two-core time has not been measured since the release, because it
+       needs the machine to itself for over an hour.
    * - hand-written rules of the sby mutant proofs
      - The miters of rows 61 and 67 are written from their units' ports and
        registers before every proof, but each row's rules file and the

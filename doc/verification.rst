@@ -3026,30 +3026,36 @@ on a copy whose ``dec_valid`` resets to one.
 Results
 -------
 
-A clean-clone run of ``.ci/run`` with an empty HOME on eight cores, made
-with the three-dimensional code in the decoder and the encoder, passed in
-37.4 minutes while two layouts shared the machine, with these figures.
+A clean-clone run of ``.ci/run`` with an empty HOME, made at the current
+code with four jobs (``JOBS=4``) on an 8-core machine, passed in 55.5
+minutes. The layouts of the emit feed and egress shared the machine for
+most of that time, so the stage times are not those of an idle machine.
 
 =====================================  ===================================================
 target                                 result
 =====================================  ===================================================
-``make lint``                          seven builds clean in Verilator and slang (87 s)
-``make elab``                          default size clean (86 s)
-``make galois``                        59,939 passed, 0 failed (47 s)
-``make test SEED=11``                  237 of 237 passed (1,139 s)
+``make lint``                          seven builds clean in Verilator and slang (88 s)
+``make elab``                          default size clean (90 s)
+``make galois``                        59,939 passed, 0 failed (55 s)
+``make test SEED=11``                  249 of 249 passed (1,801 s)
 ``make power SEED=3``                  duty 37.7%, every check passed, 47.3% with
-                                       ADAPT set (no target) (59 s)
+                                       ADAPT set and 44.8% for 3D frames (no target)
+                                       (91 s)
 ``make coverage``                      lines 3,558 of 3,635 (97.9%), branches 2,072 of
                                        2,103 (98.5%), scoreboard cover points 163 of 163,
-                                       cover properties 68 of 68, encoder register loads
-                                       within their bound in every test (16 s)
-``make formal``                        6 of 6 PASS (116 s)
-``make mutants``                       60 rows (690 s): 50 killed by their test, 8 proved
+                                       cover properties 75 of 75, encoder register loads
+                                       within their bound in every test (20 s)
+``make formal``                        7 of 7 PASS, egress_drain at MPAR = 2 and 4
+                                       (208 s)
+``make mutants``                       60 rows (978 s): 50 killed by their test, 8 proved
                                        equivalent (rows 22, 24, 47, 51, 57 and 74 by eqy,
                                        rows 61 and 67 by SymbiYosys), 2 waived (rows 18
                                        and 38, each a loop that hangs the simulator
                                        inside one evaluation)
 =====================================  ===================================================
+
+The cover properties count each name once and each test that a name is
+required of once more (62 names, 13 required hits).
 
 The six lines and four branch arms of the ``EKT_ASAP7_MACROS`` branch are in
 the counts, and all of them were hit by ``top_rand_profiles_macros``.

@@ -99,7 +99,8 @@ runs lint, elab, galois, `make test SEED=11`, `make power SEED=3`, coverage,
 formal and the mutants, and prints the time of each stage. In a clean clone
 of main with an empty HOME on an 8-core machine, with the three-dimensional
 code, it passed in 37.4 minutes (the test stage 19.0 minutes) while two
-layouts shared the machine. Before the three-dimensional code the whole run
+layouts shared the machine. At the current code, with four jobs and two
+layouts on the machine, it passed in 55.5 minutes. Before the three-dimensional code the whole run
 had passed in 23 minutes. Pinned to two cores, at the code of version 1.0 and with
 other test runs on the other cores, it passed in 65 minutes (118
 CPU-minutes), which is not within the hour (see the known issues).
@@ -129,11 +130,11 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty of 8 unshortened 3D frames at 2.88 dB, one engine, L = 4 (12 passes) | 45.8%, 45.7% and 44.8% at seeds 1, 2 and 3 | none | `make power SEED=1` (and 2, 3) |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois, square codes, the GF(2^5) and GF(2^4) lines and the cube encoder | 59,939 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 237 passed, 0 failed | all pass | `make test SEED=11` |
+| unit and top-level tests | 249 passed, 0 failed | all pass | `make test SEED=11` |
 | line and branch coverage of `rtl/` | lines 97.9% (3,558 of 3,635), branches 98.5% (2,072 of 2,103) | 90% each | `make coverage` |
-| test plan cover points and checker cover properties | 163 of 163 and 68 of 68 hit | all hit | `make coverage` |
+| test plan cover points and checker cover properties | 163 of 163 and 75 of 75 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
-| formal proofs (k-induction, unbounded) | 6 of 6 PASS: slot_owner, frame_order and egress_drain (both over both output streams and with 3D frames), exit_bound (with 3D passes and mixed engines), gf_inv, and coef_divide (the adaptive coefficient's divider at reduced widths) | all PASS | `make formal` |
+| formal proofs (k-induction, unbounded) | 7 of 7 PASS: slot_owner, frame_order and egress_drain (both over both output streams and with 3D frames, egress_drain at MPAR = 2 and 4), exit_bound (with 3D passes and mixed engines), gf_inv, and coef_divide (the adaptive coefficient's divider at reduced widths) | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +282 ps with the three-dimensional code, 2,661,423 cells, 432,914 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
 | layout at WC and BC, unit by unit | 19 layouts in the list, the encoder as its column, cube and output units; 17 pass at the current RTL, `ekt_lane_steer` and `ekt_alpha_adapt` unchanged since their layouts (worst WC setup +0.0 ps in the lane, worst BC hold +5.0 ps in the emit feed); `ekt_egress` passes only at the RTL before the 3D code and `ekt_frame_store` only before the adaptive coefficient | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` and `top_3d_pslverr` (a 3D frame and a square frame) passed, 12 control outputs known after reset from X (3,696 checks), with the three-dimensional code | pass | `make gates JOBS=2` |
