@@ -79,19 +79,18 @@ carries it today.
        code 0 and 657 for code 1, on either stream (549 for code 2), so a
        reading of the target that bounds every single interval is not
        met.
-   * - two layouts not yet made with the current RTL
-     - Every listed unit but two was laid out with the 3D code and passes
-       (see the layout section of the performance chapter). Egress at
-       MPAR = 2 with its soft path ran up to global routing only, and the
-       frame store was not started, so egress passes only at the RTL
-       before the 3D code and the frame store only before the adaptive
-       coefficient. Each needs a 24 GB machine with no other layout,
-       synthesis or large build beside it (19.0 and 22.4 GB). Egress with
-       its soft path is laid out at MPAR = 2 only, because at MPAR = 4 it is
-       82,618 cells. With the cube path the encoder is 95,866 cells and is
-       laid out as its column, cube and output units. The full-size ``make
-       synth`` run with the 3D code passes at +282 ps, with +577 ps on the
-       encoder's new 3D input path.
+   * - frame store not yet laid out with the current RTL
+     - Every listed unit but the frame store was laid out with the 3D code
+       and passes (see the layout section of the performance chapter). The
+       frame store passes only at the RTL before the adaptive coefficient,
+       whose only change there is the S_R field of the descriptor. It needs
+       a 24 GB machine with no other layout, synthesis or large build
+       beside it (22.4 GB), as egress at MPAR = 2 with its soft path does
+       (18.7 GB). Egress with its soft path is laid out at MPAR = 2 only,
+       because at MPAR = 4 it is 82,618 cells. With the cube path the
+       encoder is 95,866 cells and is laid out as its column, cube and
+       output units. The full-size ``make synth`` run with the 3D code
+       passes at +282 ps, with +577 ps on the encoder's new 3D input path.
    * - select and receive stages laid out only inside the lane
      - A lane stage laid out on its own gets separate trees for ``clk`` and
        ``clk_gated``, which the flow does not balance, so paths from its few

@@ -947,6 +947,7 @@ unit                       cells   area  DRC   WC setup  WC hold  BC setup  BC h
 ``ekt_emit_feed``          44,879  9405  0     +519.3    +46.5    +838.2    +5.0     105 min   16.1 GB
 ``ekt_write_back``         18,703  2082  0     +361.5    +91.3    +835.1    +19.5    90 min    7.7 GB
 ``ekt_ingress``            39,433  4939  0     +49.1     +68.0    +212.6    +7.5     106 min   11.6 GB
+``ekt_egress``             63,491  8158  0     +157.7    +66.0    +285.1    +7.6     87 min    18.7 GB
 ``ekt_csr``                24,223  3355  0     +77.2     +65.6    +249.4    +17.4    78 min    7.2 GB
 ``ekt_enc_columns``        35,544  5288  0     +339.3    +68.7    +792.7    +6.2     68 min    11.6 GB
 ``ekt_enc_cube``           51,070  6795  0     +178.1    +60.2    +285.0    +5.2     74 min    15.5 GB
@@ -955,7 +956,7 @@ unit                       cells   area  DRC   WC setup  WC hold  BC setup  BC h
 
 Every row routes every net with no router DRC violation and non-negative
 slack at WC and BC, at the first attempt except the R' stage. Ingress
-(NENG = 4, MPAR = 2) runs at MPAR = 2 with four engines, the iteration
+and egress (NENG = 4, MPAR = 2) run at MPAR = 2 with four engines, the iteration
 control at MPAR = 4 and the others at MPAR = 8, as listed. The lane grew
 from 44,321 to 48,338 cells with the adaptive coefficient's 8-bit multiply
 and word statistics and the 3D code's band component, and ends, as before,
@@ -989,12 +990,13 @@ ring of held words carries whole samples with their y for the Z write-back
 and which forms R' again at the FIFO's output (see the design chapter). Its
 detailed router took 16.1 GB, against 11.4 GB before.
 
-Egress (NENG = 4, MPAR = 2, with its soft path) and the frame store have
-not been laid out with the current RTL. Each needs the machine with no
-other layout or large build beside it (19.0 and 22.4 GB before), and the
-runs above and the test runs filled the machine. Egress ran up to global
-routing with the 3D code in 21 minutes at 1.8 GB: 58,714 cells at the
-floorplan step, 7,300 hold buffers and +146.0 ps of setup slack on
-global-route parasitics. The frame store was not started. Their rows above
-are of the RTL before the three-dimensional code and, for the frame store,
-before the adaptive coefficient.
+Egress (NENG = 4, MPAR = 2, with its soft path) ran its detailed router
+on four cores with no other layout on the machine and the CI run beside it
+for its first half. Clock tree synthesis inserted 7,300 hold buffers, global
+routing ended with setup +146.0 ps, and the detailed router took 18.7 GB.
+
+The frame store has not been laid out with the current RTL. It needs the
+machine with no other layout or large build beside it (22.4 GB before), and
+the runs above and the test runs filled the machine. Its row above is of the
+RTL before the adaptive coefficient, whose only change there is the S_R
+field of the descriptor.
