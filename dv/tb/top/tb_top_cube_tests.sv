@@ -1,5 +1,7 @@
 // Top-level tests of the three-dimensional product code
 
+`include "ekt_cube_grid.svh"
+
 // Pass results of the model's last frame, beyond those in ekt_dpi.svh
 import "DPI-C" function int ekt_dpi_frame_pass_codeword(input int h);
 import "DPI-C" function int ekt_dpi_frame_pass_changed(input int h);
@@ -508,9 +510,7 @@ endclass
 // ports show no single pass, so the RTL is held to the final D, the status,
 // the soft bytes of an exported frame and the skip counters.
 class tb_top_test_cube_grid extends tb_top_cube_test;
-  int x0;
-  int ys[4];
-  int zs[4];
+  ekt_cube_grid grid;
   int power_xy[31];
   int power_z[15];
   int skips[4][4];
@@ -523,35 +523,6 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
 
   virtual function int default_frames();
     return 3;
-  endfunction
-
-  // alpha^e in GF(2^5) on x^5 + x^2 + 1 (length 32) or GF(2^4) on x^4 + x + 1
-  function int small_power(int length, int e);
-    int width = (length == 32) ? 5 : 4;
-    int poly = (length == 32) ? 'h25 : 'h13;
-    int value = 1;
-    for (int n = 0; n < e; n++) begin
-      value <<= 1;
-      if (value >> width) value ^= poly;
-    end
-    return value;
-  endfunction
-
-  // First four positions below `limit` and from `low` up that form a codeword of weight 4
-  function void weight_four(int length, int low, int limit, output int support[4]);
-    for (int a = low; a < limit; a++)
-    for (int b = a + 1; b < limit; b++)
-    for (int c = b + 1; c < limit; c++)
-    for (int d = c + 1; d < limit; d++) begin
-      int sum = small_power(length, length - 2 - a) ^ small_power(length, length - 2 - b) ^
-          small_power(length, length - 2 - c) ^ small_power(length, length - 2 - d);
-      if (sum == 0) begin
-        support = '{a, b, c, d};
-        return;
-      end
-    end
-    $fatal(1, "no weight-4 codeword of length %0d in positions %0d to %0d", length, low,
-           limit - 1);
   endfunction
 
   function tb_top_frame grid_frame(int p, tb_top_profile prof);
@@ -569,9 +540,9 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
       end
       frame.data[b] = word;
     end
-    foreach (ys[i]) begin
-      foreach (zs[j]) begin
-        int index = zs[j] * plane + (ys[i] - prof.s_rows) * width + (x0 - prof.s_cols);
+    foreach (grid.ys[i]) begin
+      foreach (grid.zs[j]) begin
+        int index = grid.zs[j] * plane + (grid.ys[i] - prof.s_rows) * width + (grid.x0 - prof.s_cols);
         int beat = index / 32;
         int lane = index % 32;
         word = frame.data[beat];
@@ -588,21 +559,13 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
     return (32 * z + y) * 32 + x;
   endfunction
 
-  function bit on_grid(int x, int y, int z);
-    bit in_rows = 0;
-    bit in_planes = 0;
-    foreach (ys[i]) if (ys[i] == y) in_rows = 1;
-    foreach (zs[i]) if (zs[i] == z) in_planes = 1;
-    return x == x0 && in_rows && in_planes;
-  endfunction
-
   // Word `index` of pass h runs through the grid. X-lines are numbered
   // 32z + y, Y-lines 32z + x and Z-lines 32y + x.
   function bit word_on_grid(int h, int index);
     case (h % 3)
-      1: return on_grid(x0, index % 32, index / 32);
-      2: return on_grid(index % 32, ys[0], index / 32);
-      default: return on_grid(index % 32, index / 32, zs[0]);
+      1: return grid.on_grid(grid.x0, index % 32, index / 32);
+      2: return grid.on_grid(index % 32, grid.ys[0], index / 32);
+      default: return grid.on_grid(index % 32, index / 32, grid.zs[0]);
     endcase
   endfunction
 
@@ -624,7 +587,7 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
       for (int z = 0; z < 16; z++)
         for (int y = 0; y < 32; y++)
           for (int x = 0; x < 32; x++)
-            if (ekt_dpi_frame_pass_d(h, flat(x, y, z)) != int'(on_grid(x, y, z) && grid_set[h]))
+            if (ekt_dpi_frame_pass_d(h, flat(x, y, z)) != int'(grid.on_grid(x, y, z) && grid_set[h]))
               wrong++;
       if (wrong != 0)
         fail_case($sformatf("%s: the model's D after pass %0d is wrong at %0d samples", what, h,
@@ -655,21 +618,32 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
     end
   endfunction
 
+  // S1 and parity of the final D along one line, the X-line at (y, z) = (a, b),
+  // the Y-line at (x, z) = (a, b) or the Z-line at (x, y) = (a, b)
+  function void line_sums(int direction, int a, int b, output int s1, output int parity);
+    int length = (direction == 2) ? 16 : 32;
+    s1 = 0;
+    parity = 0;
+    for (int n = 0; n < length; n++) begin
+      int sample = (direction == 0) ? flat(n, a, b) : (direction == 1) ? flat(a, n, b) : flat(a, b, n);
+      if (ekt_dpi_frame_pass_d(3, sample) == 1) begin
+        parity ^= 1;
+        if (n < length - 1) s1 ^= (direction == 2) ? power_z[14-n] : power_xy[30-n];
+      end
+    end
+  endfunction
+
   // The final D line by line with our own S1 and parity. Every Y- and
   // Z-line is a codeword, and an X-line has odd parity exactly when it runs
   // through a grid that is set.
   function void check_lines(string what, bit grid_final);
     int odd_lines = 0;
+    int s1;
+    int parity;
     for (int z = 0; z < 16; z++)
       for (int y = 0; y < 32; y++) begin
-        int s1 = 0;
-        int parity = 0;
-        bit through = grid_final && on_grid(x0, y, z);
-        for (int x = 0; x < 32; x++)
-          if (ekt_dpi_frame_pass_d(3, flat(x, y, z)) == 1) begin
-            parity ^= 1;
-            if (x < 31) s1 ^= power_xy[30-x];
-          end
+        bit through = grid_final && grid.on_grid(grid.x0, y, z);
+        line_sums(0, y, z, s1, parity);
         if (through && parity == 1) odd_lines++;
         else if (through || s1 != 0 || parity != 0)
           fail_case($sformatf("%s: X-line y %0d z %0d has S1 %0d parity %0d", what, y, z, s1,
@@ -678,13 +652,7 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
 
     for (int z = 0; z < 16; z++)
       for (int x = 0; x < 32; x++) begin
-        int s1 = 0;
-        int parity = 0;
-        for (int y = 0; y < 32; y++)
-          if (ekt_dpi_frame_pass_d(3, flat(x, y, z)) == 1) begin
-            parity ^= 1;
-            if (y < 31) s1 ^= power_xy[30-y];
-          end
+        line_sums(1, x, z, s1, parity);
         if (s1 != 0 || parity != 0)
           fail_case($sformatf("%s: Y-line x %0d z %0d has S1 %0d parity %0d", what, x, z, s1,
                               parity));
@@ -692,13 +660,7 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
 
     for (int y = 0; y < 32; y++)
       for (int x = 0; x < 32; x++) begin
-        int s1 = 0;
-        int parity = 0;
-        for (int z = 0; z < 16; z++)
-          if (ekt_dpi_frame_pass_d(3, flat(x, y, z)) == 1) begin
-            parity ^= 1;
-            if (z < 15) s1 ^= power_z[14-z];
-          end
+        line_sums(2, x, y, s1, parity);
         if (s1 != 0 || parity != 0)
           fail_case($sformatf("%s: Z-line x %0d y %0d has S1 %0d parity %0d", what, x, y, s1,
                               parity));
@@ -761,12 +723,10 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
     int expected[4] = '{0, 0, 0, 0};
     string names[4] = '{"FAILURES", "SKIP_ROWS", "SKIP_COLS", "SKIP_Z"};
 
-    x0 = $urandom_range(25, 2);
-    weight_four(32, 3 + $urandom_range(4, 0), 26, ys);
-    weight_four(16, $urandom_range(2, 0), 11, zs);
-    for (int e = 0; e < 31; e++) power_xy[e] = small_power(32, e);
-    for (int e = 0; e < 15; e++) power_z[e] = small_power(16, e);
-    $display("grid at x0 %0d, y %p, z %p", x0, ys, zs);
+    grid = new(3, 2);
+    for (int e = 0; e < 31; e++) power_xy[e] = ekt_cube_grid::small_power(32, e);
+    for (int e = 0; e < 15; e++) power_z[e] = ekt_cube_grid::small_power(16, e);
+    $display("grid at x0 %0d, y %p, z %p", grid.x0, grid.ys, grid.zs);
 
     // Profiles
     steered.alpha[2] = 0;
