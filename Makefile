@@ -18,6 +18,7 @@ BER_ARGS ?=
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 COVERAGE ?= 1
+PRUNE ?=
 
 RUN_ARGS := --seed $(SEED) --jobs $(JOBS)
 RUN_ARGS += $(if $(TEST),--test $(TEST))
@@ -25,6 +26,7 @@ RUN_ARGS += $(if $(NENG),-p NENG=$(NENG))
 RUN_ARGS += $(if $(MPAR),-p MPAR=$(MPAR))
 RUN_ARGS += $(if $(LLR_WIDTH),-p LLR_WIDTH=$(LLR_WIDTH))
 RUN_ARGS += $(if $(filter 1,$(COVERAGE)),--coverage)
+RUN_ARGS += $(if $(filter 1,$(PRUNE)),--prune)
 
 .PHONY: all test coverage lint elab formal mutants mutants-draw galois ber power timing synth gates pnr clean
 

@@ -126,7 +126,7 @@ def build_icarus(key, test, build_root, defines):
     return ok, os.path.join(mdir, "build.log"), time.time() - start
 
 
-def build(key, test, build_root, jobs, defines, coverage, cache_dir, incremental=False):
+def build(key, test, build_root, jobs, defines, coverage, cache_dir, incremental=False, prune=False):
     if test.get("simulator") == ICARUS:
         return build_icarus(key, test, build_root, defines)
     mdir = os.path.join(build_root, key)
@@ -159,7 +159,20 @@ def build(key, test, build_root, jobs, defines, coverage, cache_dir, incremental
         log.flush()
         ok = ok and subprocess.run(make_cmd + ["sim"], stdout=log, stderr=subprocess.STDOUT,
                                    env=env).returncode == 0
+    if ok and prune:
+        prune_model(mdir)
     return ok, os.path.join(mdir, "build.log"), time.time() - start
+
+
+# A linked model needs only its executable to run. The generated C++, the
+# objects and the precompiled headers, nine tenths of its folder, go, so that
+# a full run holds about 1.5 GB of models instead of 10 GB. The next build of
+# the folder compiles again, from ccache where it has the objects.
+def prune_model(mdir):
+    for name in os.listdir(mdir):
+        path = os.path.join(mdir, name)
+        if name not in ("sim", "build.log") and os.path.isfile(path):
+            os.remove(path)
 
 
 # The first error line of a failed build, so that a CI log shows the cause
@@ -220,6 +233,7 @@ class Scheduler:
         self.heap = []
         self.order = 0
         self.active = 0
+        self.errors = []
         self.lock = threading.Condition()
 
     def submit(self, name, action):
@@ -241,6 +255,8 @@ class Scheduler:
                 self.active += 1
             try:
                 action()
+            except Exception as error:  # reported as a failure of the task, never lost
+                self.errors.append(f"{name}: {type(error).__name__}: {error}")
             finally:
                 with self.lock:
                     self.active -= 1
@@ -272,6 +288,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--coverage", action="store_true",
                         help="build with line and user coverage, one data file per test")
+    parser.add_argument("--prune", action="store_true",
+                        help="keep only the executable of each linked model, to save disk")
     parser.add_argument("--list", action="store_true", help="print the tests and exit")
     args = parser.parse_args()
 
@@ -351,7 +369,7 @@ def main():
     def build_action(key, members):
         def action():
             ok, log, seconds = build(key, members[0], build_root, per_build_jobs, args.define,
-                                     args.coverage, cache_dir, args.incremental)
+                                     args.coverage, cache_dir, args.incremental, args.prune)
             history["build " + key] = seconds
             report(f"build {key}: {'ok' if ok else 'FAILED, see ' + log + first_error(log)}")
             for test in members:
@@ -372,6 +390,16 @@ def main():
 
     with open(history_path, "w") as handle:
         json.dump(history, handle, indent=1, sort_keys=True)
+    # A test whose build or run raised in the runner has no result, and fails
+    for error in scheduler.errors:
+        print(f"runner error in {error}")
+    for test in tests:
+        if test["name"] not in {r["name"] for r in results}:
+            print(f"FAIL {test['name']} ({build_key(test) + suffix}): no result, "
+                  "its build or run stopped with a runner error")
+            results.append({"name": test["name"], "build": build_key(test) + suffix, "passed": False,
+                            "log": None, "coverage": None, "known_failure": test["known_failure"],
+                            "outcome": "FAIL", "simulator": test["simulator"]})
     passed = sum(1 for r in results if r["outcome"] == "PASS")
     known = sorted((r for r in results if r["outcome"] == "KNOWN FAILURE"), key=lambda r: r["name"])
     failed = len(results) - passed - len(known)

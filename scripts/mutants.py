@@ -327,7 +327,7 @@ def copy_tree(work):
 
 def test_command(work, tests, jobs, seed):
     cmd = [sys.executable, os.path.join(work, "dv", "run_tests.py"), "--seed", str(seed),
-           "--jobs", str(jobs), "--build-root", os.path.join(work, "build"), "--incremental",
+           "--jobs", str(jobs), "--build-root", os.path.join(work, "build"), "--incremental", "--prune",
            "--cache-dir", os.path.join(ROOT, "build", "ccache")]
     for test in tests:
         cmd += ["--test", test]

@@ -76,6 +76,7 @@ the ports and registers. The register header for software is
 | command | what it does |
 |---|---|
 | `make test SEED=11` | every unit and top-level test, built with line and branch coverage |
+| `make test SEED=11 PRUNE=1` | the same, keeping only each model's executable (about 1.5 GB of models instead of 10 GB), as CI does |
 | `make coverage` | line, branch and cover point figures of the last full test run |
 | `make test TEST=top_rand_profiles SEED=4 NENG=1 MPAR=2` | one test at a reduced build |
 | `make lint` | Verilator -Wall and slang on every shipped build |
@@ -95,7 +96,7 @@ the ports and registers. The register header for software is
 | `make pnr UNIT=ekt_write_back PARAMS=MPAR=8` | layout of one unit at the given size (9 minutes to about four hours for 200 to 64,000 cells on two to eight cores) |
 
 CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python packages and
-runs lint, elab, galois, `make test SEED=11`, `make power SEED=3`, coverage,
+runs lint, elab, galois, `make test SEED=11 PRUNE=1`, `make power SEED=3`, coverage,
 formal and the mutants, and prints the time of each stage. In a clean clone
 of main with an empty HOME on an 8-core machine, with the three-dimensional
 code, it passed in 37.4 minutes (the test stage 19.0 minutes) while two
