@@ -43,6 +43,10 @@ carries it today.
        control proofs run at small sizes, all at LLR_WIDTH = 4 (slot_owner
        at MPAR = 2, frame_order at MPAR = 2 with two engines, exit_bound at
        MPAR = 8 with one engine, egress_drain at MPAR = 2 and 4 with two engines).
+       The exit_bound proof with 3D contexts runs at MPAR = 8 only, and the
+       frame store checker treats an engine as mixed when any other slot
+       held a 3D frame since the slot's last state change, which is looser
+       than needed.
    * - proofs read internal names
      - The helper invariants of the formal wrappers name signals inside
        ``ekt_sequencer``, ``ekt_iteration_control``, ``ekt_frame_store``,
@@ -117,7 +121,7 @@ carries it today.
        input, row queue and frame order logic (95,866 cells for the whole
        encoder at the flow's floorplan step, less 85,949 in its column,
        cube and output units) is in no layout either.
-   * - newest assertions partly exercised
+   * - ingress claim assertions partly exercised
      - a_claim_spacing and a_rec_push_free were never made to fire by a
        planted fault. While gear_busy holds the next first beat back, their
        cases cannot arise, and a fault that lifts gear_busy is caught first
@@ -254,7 +258,7 @@ carries it today.
    * - 3D duty from a short run, without a target
      - ``make power`` measures the cube's duty on 8 unshortened frames at one
        Eb/N0 and only at NENG = 1 and MPAR = 8 in CI, with ADAPT clear. The
-       duty target of the requirements is stated for the square code, so the
+       duty target of the specification is stated for the square code, so the
        3D duty (44.8% to 45.8% at seeds 1 to 3) has none. The C model's 3D
        prediction was compared with the testbench on 2 to 8 frames at MPAR
        = 2, 4 and 8, at seed 3 only below MPAR = 8.
@@ -272,14 +276,6 @@ carries it today.
        ``top_3d_engine_mix_m8`` at seeds 2 and 5, which delivered all six
        frames as the model expected but never held an output beat for 2,000
        cycles, so its cover point output_stall_2000 was missed (the test
-       now forces that stall). The 50 tests of the 3D code then in the list
-       (every ``top_3d_*``, ``top_enc_cube*``, ``eng_cube_*``,
-       ``enc_cube*``, ``enc_order_*`` and ``enc_mixed*`` test) ran at seeds
-       6 to 10, and 248 of the 250 runs passed. ``enc_cube_reset`` at seed 6
-       sent no early frame of a single beat, which the test requires, and
-       its source now makes every fourth early frame one. At seed 10
-       ``top_3d_max_shorten_m8`` found a 3D frame READY 29 cycles after its
-       TLAST beat against the square bound of 28, which led to the 3D
-       ingress bound of the design chapter. The exit_bound proof with 3D contexts runs at MPAR = 8 only, and the frame
-       store checker treats an engine as mixed when any other slot held a 3D
-       frame since the slot's last state change, which is looser than needed.
+       now forces that stall). The 50 tests of the 3D code ran at seeds 6
+       to 10 as well, with two failures that led to fixes (see the
+       verification chapter). No other seed was run.

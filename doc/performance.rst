@@ -71,9 +71,9 @@ Clock-enable duty
 -----------------
 
 ``make power SEED=3`` runs ``scripts/power.py``. It writes 64 AWGN frames
-with ``dv/py/awgn.py`` at 3.90 dB, which is 0.5 dB above the 3.40 dB where
-the floating-point model reaches a BER of 1e-5 after four iterations (see
-the measured results of the reference model chapter). The frames use the
+with ``dv/py/awgn.py`` at 3.90 dB, which is 0.5 dB above 3.40 dB, the point where the
+floating-point model reaches a BER of 1e-5 after four iterations in the
+0.05 dB sweep of the reference model chapter. The frames use the
 (128,106) code, no shortening, Q = 5 and the default quantizer, and the seed
 of the make command seeds the noise. The script builds the testbench at
 NENG = 1 and MPAR = 8 and runs the test ``perf_power``, which sends the same
@@ -159,7 +159,7 @@ termination on and THR = 0, and the reference runs the same frames through 12
 passes with early termination off and THR = VMAX. The duty is formed as for
 the square code. No pass with ADAPT set is run for the cube.
 
-The requirements state the 40% target for the square code, at 0.5 dB above
+The specification states the 40% target for the square code, at 0.5 dB above
 its own 1e-5 point and over 64 frames. The targets of the 3D code cover the
 frame interval and the BER only, so the 3D duty is printed without a target
 and does not decide the exit status of ``make power``. A 3D run that misses a
@@ -238,7 +238,8 @@ MPAR = 8. The source sends back-to-back frames of 16,384 random samples, 512
 beats each, and every output beat and status word is checked against the C
 model. A cube frame keeps an engine far longer than a square one, so the test
 takes 8 frames of warm-up and the mean interval between TLAST beats over the
-next 16, and fails when the mean is above 4,300 cycles.
+next 16, and fails when the mean is above 4,300 cycles, the schedule's 4,096
+plus 5%.
 
 ======================  =======  ======  ======  ======================================================
 test                    mean     worst   target  make target
@@ -246,7 +247,8 @@ test                    mean     worst   target  make target
 ``perf_throughput_3d``  4,096.0  27,133  4,300   ``make test TEST=perf_throughput_3d SEED=1``
 ======================  =======  ======  ======  ======================================================
 
-Seed 11 gives the same figures. At m = 8 an iteration of a cube reads 64 X
+Seed 11 (``make test TEST=perf_throughput_3d SEED=11``) gives the same
+figures. At m = 8 an iteration of a cube reads 64 X
 bands, 64 Y bands and 128 Z bands of 16 cycles, so one engine needs 4 x 4,096
 cycles for a frame at L = 4, and four engines give exactly the mean of 4,096
 cycles. Because every frame takes the same time, the eight contexts run in
@@ -286,7 +288,8 @@ and the output always ready. No output cycle inside a frame is idle, and no
 cycle between two frames is idle either, whatever the pair, so every
 interval equals the frame's beat count. At most two frames were in flight at
 the ports. The test passed at seeds 1 to 11 at NENG = 1, MPAR = 2 and at seed
-1 at NENG = 4, MPAR = 8, with the same figures.
+1 at NENG = 4, MPAR = 8 (``make test TEST=top_enc_mixed_rate SEED=1 NENG=4
+MPAR=8``), with the same figures.
 
 The BER of the cube is measured with ``make ber SWEEP=1 FRAMES=3000
 CODE=3``. After four iterations (12 passes) the floating-point model reaches
@@ -296,10 +299,6 @@ and the alpha and beta tables that it uses.
 
 Synthesis and timing
 --------------------
-
-``make synth`` and ``make pnr`` have not been run with the three-dimensional
-code, so the timing and area figures of this section and of the layout
-section are those of the RTL before it.
 
 ``make synth`` runs the synthesis step of the OpenROAD flow (Yosys with the
 slang front end) from ``syn/config.mk`` and ``syn/constraint.sdc``, the same
@@ -630,7 +629,7 @@ instead, and so do the encoder's column and cube units, and
 their routed hold slack is checked against zero like every other. Egress
 was bound by its pins at MPAR = 4 before the soft output stream (3,520 for
 2,620 positions at the flow's usual spacing of two tracks), so its pins may
-take every track of the die edge; at its listed MPAR = 2 with the soft path
+take every track of the die edge. At its listed MPAR = 2 with the soft path
 it has 3,249 pins for 11,464 positions.
 The frame store is mostly its 72 register file macros, each with its 210
 signal pins along one 33.6 um edge. Placed by the flow's macro placer, they
@@ -729,7 +728,7 @@ before the soft output stream. Cells are the logic cells of the final layout, wi
 Run time is the sum of the flow's step times from synthesis to the final
 report, and memory is the peak of its largest step. The detailed router
 takes most of both. Because two or three detailed routers at once can run
-the machine out of memory, the runs of this round were made in two parts,
+the machine out of memory, these runs were made in two parts,
 the flow's own targets up to global routing with the variables that
 ``syn/pnr.sh`` sets, and then ``make pnr`` from there once memory allowed.
 The flow runs the same steps either way. The frame store and egress at
@@ -769,7 +768,7 @@ budgets derived for its take path (see above), where it had missed WC setup
 by 78.3 ps in two layouts with 40% on each side. Egress (NENG = 4,
 MPAR = 4) is laid out with its hold aim at 10 ps and ends at +7.8 ps of
 hold slack at BC. That layout was made before the soft output stream was
-added and is kept as a figure of the hard path only; egress with its soft
+added and is kept as a figure of the hard path only. Egress with its soft
 band buffer and packer is the row at its listed MPAR = 2 (see below).
 ``ekt_write_back`` was routed from the global route of an earlier run of the
 same files, which is why its step times were measured in two runs.
@@ -835,8 +834,8 @@ change to the RTL or the port budgets. The detailed router took 30 minutes
 and the machine's memory almost to the end: the flow's peak of 22.4 GB is
 that step's.
 
-Egress with its soft band buffer and packer was laid out once, at its
-listed NENG = 4, MPAR = 2, with eight cores and nothing else on the
+Egress with its soft band buffer and packer was first laid out, before the
+three-dimensional code, at its listed NENG = 4, MPAR = 2, with eight cores and nothing else on the
 machine, and passed at the first attempt with the same hold aim of 10 ps.
 Clock tree synthesis inserted 7,489 hold buffers, global routing ended with
 no overflow and setup +146.8 ps, and the detailed router took 29 minutes

@@ -128,7 +128,7 @@ handshakes                             concurrent assertions: output beat held u
                                        no APB wait states, the testbench's own source held
 encoder beats, TLAST, TUSER            every coded beat against the model, TUSER zero on beats
                                        without TLAST
-encoder order, loss, duplication       frames kept in acceptance order; a beat with no frame
+encoder order, loss, duplication       frames kept in acceptance order, and a beat with no frame
                                        outstanding, a beat past the expected TLAST, an early TLAST
                                        or a frame left at the end fails
 encoder reset                          s_enc TREADY and m_enc TVALID low in every reset cycle, and
@@ -994,7 +994,18 @@ All passed except ``top_3d_engine_mix_m8`` at seeds 2 and 5, which delivered
 every frame correctly but missed its cover point of a 2,000-cycle output
 stall, because its random stalls are short beside a frame at m = 8. The test
 now stalls the output for 2,500 cycles at its first beat and passes at seeds
-1, 2 and 5. These are not checked:
+1, 2 and 5.
+
+The 50 tests of the 3D code then in the list (every ``top_3d_*``,
+``top_enc_cube*``, ``eng_cube_*``, ``enc_cube*``, ``enc_order_*`` and
+``enc_mixed*`` test) then ran at seeds 6 to 10, each seed one
+``python3 dv/run_tests.py --seed N`` with the 50 tests named by ``--test``,
+and 248 of the 250 runs passed. ``enc_cube_reset`` at seed 6 sent no early
+frame of a single beat, which the test requires, and its source now makes
+every fourth early frame one. At seed 10 ``top_3d_max_shorten_m8`` found a
+3D frame READY 29 cycles after its TLAST beat against the square bound of
+28, which led to the 3D ingress bound of the design chapter. Both tests pass
+at those seeds now. These are not checked:
 
 * The order queue's bound is derived by hand and asserted in simulation. No
   proof covers it, and the cube queue's depth of two rests on the rate tests
@@ -2168,7 +2179,7 @@ receive delay and the band-delay FIFO hold exactly their lag while bands
 follow each other (c_rcv_delay_deepest, c_band_delay_deepest). Back-to-back
 bands hand their select result over in the very cycle that emit reads the
 last word of the band before, which is why the lane needs the second half
-(c_handoff_meets_last). The four lane tests at MPAR = 2 and 8 never held two
+(c_handoff_meets_last). The lane tests at MPAR = 2 and 8 never held two
 unread results at once at seed 11, so that case has no cover property.
 The gearbox ring fills to 96 samples (c_ring_full) and both band buffer
 halves are full (c_band_halves_full) when the tile-word writer falls behind
@@ -2659,7 +2670,7 @@ a_skip_mag_saturated without the skip magnitude's saturation, and
 ``top_backpressure`` on a_push_not_full with egress packing a beat without
 looking at the full flag.
 
-a_merge_word was added after the CI run of the results below. The 31 engine
+a_merge_word was added after an earlier CI run. The 31 engine
 tests, the 62 top-level tests and ``perf_throughput`` passed with it at seed
 11, without coverage. With V taken from lane i instead of lane dst[i]
 (``ekt_write_back.v`` line 261, ``lane_out_v[(from*MPAR+k)*V_W+:V_W]``
@@ -3126,8 +3137,7 @@ at seed 11 with coverage, one build at a time (``python3 dv/run_tests.py
 --area encoder --seed 11 --coverage``, then ``python3 scripts/coverage.py
 --enables``, and so on). No test that contains the encoder broke the bound.
 ``make coverage`` itself, which runs the whole list on one build folder, was
-not rerun, so the figures of the results table predate the eleven new cover
-properties. Four faults were then planted in copies of the RTL that were not
+not rerun at that point. The results table above comes from a later run. Four faults were then planted in copies of the RTL that were not
 kept, and the encoder tests were run against each at seed 11, with the
 checker as it was before and with the bound.
 
@@ -3234,7 +3244,7 @@ cycle. ``top_lenerr_stall``, ``top_lenerr_stall_m8`` and
 ``top_lenerr_stall_e2`` passed at seeds 12 to 20 at their listed builds
 (``python3 dv/run_tests.py --test top_rand_resets --seed 12`` and so on).
 
-A seed sweep before this round ran every top-level random, reset and
+An earlier seed sweep ran every top-level random, reset and
 backpressure test at seeds 1 to 40 (11 left out) at its listed build and
 at seeds 1 to 20 at NENG=1 with MPAR=2 and at NENG=2 with MPAR=4, the other
 top-level tests at seeds 1 to 20 and the encoder tests at seeds 1 to 10,

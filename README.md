@@ -90,10 +90,10 @@ the ports and registers. The register header for software is
 | `make power SEED=3` | 64 square and 8 3D frames on one engine: clock-enable duty, skipped decodes and the model's prediction |
 | `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound, the egress drain time, the GF(2^7) inverse and the divider of the adaptive coefficient |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
-| `make synth` | OpenROAD flow synthesis of the lane, the engine and the top, linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given, about 15 minutes) |
+| `make synth` | OpenROAD flow synthesis of the lane, the engine and the top, linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given, about 17 minutes) |
 | `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` and the 3D test `top_3d_pslverr` in Verilator, reset from X in Icarus (about 21 minutes and 7.1 GB) |
 | `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
-| `make pnr UNIT=ekt_write_back PARAMS=MPAR=8` | layout of one unit at the given size (9 minutes to about four hours for 200 to 64,000 cells on two to eight cores) |
+| `make pnr UNIT=ekt_write_back PARAMS=MPAR=8` | layout of one unit at the given size (9 minutes to about two hours for 200 to 64,000 cells on two to eight cores) |
 
 CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python packages and
 runs lint, elab, galois, `make test SEED=11 PRUNE=1`, `make power SEED=3`, coverage,
@@ -122,8 +122,8 @@ cycles, because wall-clock timings on the development machines are noisy.
 | Eb/N0 for BER 1e-5 after four iterations | float 3.41 dB, fixed 3.49 dB, distance 0.09 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000` |
 | the same in adaptive mode with the published alpha schedule, (128,106) | float 3.27 dB, fixed 3.31 dB, distance 0.03 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000 ADAPT=1 SCHEDULE=published BER_ARGS="--start 3.1 --stop 3.8 --step 0.05"` |
 | Eb/N0 for BER 1e-5 of the 3D code after four iterations (12 passes), with its own table | float 2.38 dB, fixed 2.41 dB, distance 0.03 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000 CODE=3` |
-| fixed-point 1e-5 point of the tuned reset table, of the adaptive mode with the published schedule, and of the ideal floating-point mode, for (128,106), (128,113) and (128,120) | 3.43, 3.31 and 3.28 dB; 3.56, 3.45 and 3.41 dB; 4.19, 4.28 and 4.24 dB | none | `make ber SWEEP=1 FRAMES=3000 CODE=0` (and `ADAPT=1 SCHEDULE=published`, `CODE=1`, `CODE=2`, ranges in the reference model chapter) |
-| BER, FER and iterations at 3.0 dB, 20,000 frames | fixed 4.66e-2, 0.957, 4.00; float 4.32e-2, 0.913, 4.00 | none | `make ber EBN0=3.0 FRAMES=20000` |
+| fixed-point 1e-5 point of the tuned reset table, of the adaptive mode with the published schedule, and of the ideal floating-point mode, for (128,106), (128,113) and (128,120) | (128,106) 3.43, 3.31 and 3.28 dB, (128,113) 3.56, 3.45 and 3.41 dB, (128,120) 4.19, 4.28 and 4.24 dB, each in the order tuned, adaptive, ideal | none | `make ber SWEEP=1 FRAMES=3000 CODE=0` (and `ADAPT=1 SCHEDULE=published`, `CODE=1`, `CODE=2`, ranges in the reference model chapter) |
+| BER, FER and iterations at 3.0 dB, 20,000 frames | fixed 4.66e-2, 0.957 and 4.00, float 4.32e-2, 0.913 and 4.00 | none | `make ber EBN0=3.0 FRAMES=20000` |
 | encoder frame interval, back-to-back largest frames, output always ready | 512 cycles, no idle cycle between frames | none (the interface chapter allows 516) | `make test TEST=enc_rate SEED=1` |
 | encoder frame interval, back-to-back 3D frames at s_x = 0, 1, 12 and s_y = 0, 12, output always ready | each interval equals the frame's beats (512, 496, 320, 320, 310 and 200 cycles), no idle output cycle | at most 516, no idle cycle inside a frame | `make test TEST=enc_cube_rate SEED=1` |
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
@@ -175,7 +175,7 @@ known issues chapter.
 Version 1.0 is the decoder and the encoder with every feature listed above
 but the soft-value export, with the testbench, the C and floating-point
 models, the proofs and the flow scripts, at commit 3ffad09. Every target of
-the requirements was measured there, and the known issues listed no data
+the specification was measured there, and the known issues listed no data
 corruption and no hang.
 
 Main has since gained the soft-value export, the adaptive feedback
