@@ -940,11 +940,16 @@ Ingress
   from the cycle in which the gearbox passes the last row of that half. The
   half is full 3 cycles later, and its T words, the last half's T words and
   the writer's drain end 2T + 8 cycles after that row. By then the input has
-  to bring the N samples of the last half, less the C that the ring already
-  holds, at 32 a beat, so the TLAST beat comes at least ceil((N - C) / 32)
-  cycles after the row. A beat is taken only while the ring holds 64 samples
-  or fewer (96 - s_x when a row leaves in the same cycle), so C is at most
-  64 + s_x, and
+  to bring the N samples of the last half, less the C that the ring holds
+  at the end of that cycle (a beat taken in the same cycle included), at 32
+  a beat, so the TLAST beat comes at least ceil((N - C) / 32) cycles after
+  the row. The last row of a half is odd, and the gearbox never waits inside
+  a half, because a half it has started stays free to it until its last
+  row. The row leaves either with its even row, taking 2(32 - s_x) samples,
+  or alone after its even row left alone, which happens only while the ring
+  holds less than a pair. A beat joins the cycle of a row only while the ring
+  holds 96 - s_x samples or fewer, so C is at most 64 + s_x after a pair and
+  below 64 after a lone row. Hence
 
     I = 2T + 8 - ceil((N - 64 - s_x) / 32)
 
@@ -1178,7 +1183,8 @@ Three-dimensional code
   it, so that TREADY does not depend on TUSER. The order queue (``ORDER_DEPTH`` =
   8 entries of one bit) records the kind of each accepted frame, and the
   output takes its beats from the path at the queue's head and pops it with
-  the TLAST beat. The queue never holds more than two frames, as we show
+  the TLAST beat. With the default row queue of 4 rows the order queue never holds more
+  than two frames, as we show
   below, so it never fills and square traffic gives the same beats in the
   same cycles as before.
 
@@ -1282,9 +1288,9 @@ Three-dimensional code
 
   For example, when the output is held before the TLAST beat of a smallest
   square frame (200 beats), a smallest 3D frame behind it is accepted and
-  its input stops after 12 of its 68 beats, when the cube path is full. The
-  queue then holds two frames, and the next frame's first beat is not even
-  offered yet (``enc_order_bound``, seed 1).
+  its input stops when the cube path is full. The queue then holds two
+  frames, and the next frame's first beat is not taken
+  (``enc_order_bound``).
 
   A queue of two entries would therefore do. With two entries the queue is
   full only while two frames are in flight, and then no first beat could be

@@ -247,7 +247,8 @@ carries it today.
        occupies an engine for 16,384 cycles, so this has no effect on the
        frame interval.
    * - encoder queues deeper than needed
-     - The encoder's frame order queue never holds more than two frames (see
+     - With the default row queue of 4 rows the encoder's frame order queue never holds more
+       than two frames (see
        the encoder section of the design chapter), and its cube queue needs
        two entries to take a pair every cycle, but both are built with 8
        entries (``ORDER_DEPTH`` and ``CUBE_QUEUE_DEPTH``). Two entries each

@@ -368,8 +368,10 @@ band of n reads, fewer than 128/m, keeps its receive gate open for n + 3
 cycles from its start, and its process and emit gates from 128/m + 3 cycles
 after its start to the span less 128/m - n. At m = 8 a lone X or Y band
 therefore counts 37 lane-cycles in two stretches. The duty is the enabled
-lane-cycles of all frames over m times 2L x (128/m) band slots of
-max(128/m, 16) cycles a frame. ``--mpar`` sets m (8 by
+lane-cycles of all frames over m times the band slots of max(128/m, 16)
+cycles of the reference run, 2L x (128/m) slots a square frame and the
+bands of every X, Y and Z pass of its 3L passes a cube frame (16,384
+cycles a cube frame at m = 8). ``--mpar`` sets m (8 by
 default).
 
 The command-line program can also be used on its own. ``ekt_cli decode FILE``

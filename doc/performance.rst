@@ -93,7 +93,7 @@ also prints each gate kind on the same scale, the process-or-emit duty, and
 the row and column decodes that the engine skipped. The skip counts must
 equal those of the C model.
 
-In both runs, an engine whose busy output has been low for more than 16
+In every run, an engine whose busy output has been low for more than 16
 cycles must have every gate enable low, and after the last frame has left no
 engine may be busy or have a gate open. The script prints one closing line
 and exits nonzero when the duty is above 40% or any check did not run to the
@@ -119,7 +119,7 @@ power run cycles        85,186      85,985      84,758
 reference run cycles    133,759     133,759     133,759
 ======================  ==========  ==========  ==========
 
-Every frame decoded without error and matched the C model in both runs of
+Every frame decoded without error and matched the C model in every run of
 every seed, and every idle-gate check passed. The target of 40% is met at
 each seed with more than two points to spare.
 
@@ -167,8 +167,10 @@ check, or whose log gives no Z-line count, fails it.
 
 Iteration control counts the skipped words of X passes with the row skips, of
 Y passes with the column skips and of Z passes on ``skip_z_inc``. The
-testbench probes all three in every engine, checks their sums against the
-model after each pass of both runs, and prints them per engine.
+testbench probes all three in every engine, checks their totals over all
+frames and engines against the model at the end of each run, and prints
+them per engine. A skip booked to the wrong pass or frame that leaves the
+totals unchanged is not caught by this check.
 
 =======================  ==========  ==========  ==========
 figure                   seed 1      seed 2      seed 3

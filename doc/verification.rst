@@ -739,7 +739,8 @@ Z write of row r must carry rows 0 to r from the Z pass and the later rows
 from the Y pass, because the later rows are decoded in later bands. On the
 steered frame this puts the grid set in the Y pass's writes and cleared in the
 X pass's, which is the D that the failure rule must see. The grid's Z pass
-changes no D bit, so two noisy cube frames follow in the same test, and the
+changes no D bit, so noisy cube frames follow in the same test (one at
+MPAR = 2, two at MPAR = 8), and the
 test fails unless some Z writes carry changed samples of each kind. As in
 every engine test, each lane's W of every pass is compared with the model's,
 and the final R, V and D of every word, HALF, FAIL and the skip counts are
