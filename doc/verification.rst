@@ -2738,6 +2738,15 @@ installed (``.ci/run`` installs it), every compile goes through it with the
 cache in ``build/ccache``, so the Verilator runtime library is compiled once
 for each set of compile flags and not once for each model.
 
+With ``PRUNE=1`` (``--prune``) the runner deletes everything in a model's
+folder but the executable and its build log once the model is linked. CI and
+the mutant copies use it. In the two-core clean-clone CI run the models of
+``make test SEED=11`` took 447 MB of ``build/sim`` this way, where an
+eight-core run without it had left 9.5 GB. The next build of a pruned folder
+compiles every file again, from ccache where the objects are there. A build
+or run that raises an exception in the runner itself is reported, and each
+test left without a result counts as failed.
+
 Coverage
 --------
 

@@ -76,7 +76,7 @@ the ports and registers. The register header for software is
 | command | what it does |
 |---|---|
 | `make test SEED=11` | every unit and top-level test, built with line and branch coverage |
-| `make test SEED=11 PRUNE=1` | the same, keeping only each model's executable (about 1.5 GB of models instead of 10 GB), as CI does |
+| `make test SEED=11 PRUNE=1` | the same, keeping only each model's executable (447 MB of models in `build/sim` instead of 9.5 GB), as CI does |
 | `make coverage` | line, branch and cover point figures of the last full test run |
 | `make test TEST=top_rand_profiles SEED=4 NENG=1 MPAR=2` | one test at a reduced build |
 | `make lint` | Verilator -Wall and slang on every shipped build |
