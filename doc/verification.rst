@@ -2292,9 +2292,9 @@ Formal proofs
 one line per proof, for example ``formal frame_order: PASS``. Any other
 result fails the target, whether a counterexample, an induction that does not
 close, a tool error or a missing tool. Every proof runs in prove mode, which
-with smtbmc is k-induction, at depth 4 (20 for gf_inv, 24 for egress_drain
-and 32 for its task at MPAR = 4, which the target runs after the default
-one). The base case checks
+with smtbmc is k-induction, at depth 4 (20 for gf_inv and coef_divide, 24
+for egress_drain and 32 for its task at MPAR = 4, which the target runs
+after the default one). The base case checks
 the first cycles after reset and the induction step closes the proof for
 every reachable state, so none of them is a bounded proof. The induction needs the
 helper invariants that each wrapper asserts beside its properties, and these
@@ -2320,6 +2320,12 @@ left out, so an assumption that the real design breaks fails in simulation.
      - The input is free. Property: a x inv(a) = 1 for every nonzero a, and
        inv(0) = 0.
      - a_inverse (``ekt_gf_inv_checker``, bound in ``ekt_algebraic``)
+   * - coef_divide
+     - ``ekt_coef_divide`` at a 10-bit numerator and a 4-bit estimate
+     - Start, numerator and estimate are free, with no start while busy and
+       a nonzero estimate. Property: every result is the floor quotient, or
+       255 where the quotient would be larger.
+     - a_quotient, a_latency (``ekt_coef_divide_checker``)
    * - slot_owner
      - ``ekt_frame_store``, MPAR = 2, LLR_WIDTH = 4
      - Every request of ingress, the engine and egress is free in every
@@ -2402,27 +2408,24 @@ left out, so an assumption that the real design breaks fails in simulation.
      - a_drain_time, a_take_after_last, a_drain_reads, a_drain_free,
        a_drain_one, a_one_stream (top checker)
 
-The solvers are yices for gf_inv, slot_owner, exit_bound and egress_drain
-and bitwuzla for frame_order. Wrappers read internal signals of the design by hierarchical
-name for their helper invariants, so a renamed register breaks the proof at
-elaboration, which fails the target. A run of ``TMPDIR=/tmp make formal``
-on the code with the soft output stream gave these results in 107 seconds,
-one proof at a time on a shared eight-core machine.
-An earlier run of the same proofs there took up to 40 seconds a proof.
-The frame_order and egress_drain rows are from a later run with 3D frames
-in both proofs, one after the other with ``TMPDIR=/tmp sby -f`` in
-``dv/formal`` as the target runs them, while one other proof ran beside
-them. Before 3D frames they took 27 and 30 seconds.
+The solvers are yices for gf_inv, coef_divide, slot_owner, exit_bound and
+egress_drain and bitwuzla for frame_order. Wrappers read internal signals of
+the design by hierarchical name for their helper invariants, so a renamed
+register breaks the proof at elaboration, which fails the target. The times
+below are those of the two-core clean-clone CI run (see the results), where
+``make formal`` took 175 seconds, one proof after the other.
 
-============  ======================  =====  ======  ========
-proof         engine                  depth  result  run time
-============  ======================  =====  ======  ========
-gf_inv        smtbmc yices            20     PASS    < 1 s
-slot_owner    smtbmc yices            4      PASS    11 s
-frame_order   smtbmc bitwuzla         4      PASS    28 s
-exit_bound    smtbmc yices            4      PASS    35 s
-egress_drain  smtbmc yices            24     PASS    31 s
-============  ======================  =====  ======  ========
+===============  ======================  =====  ======  ========
+proof            engine                  depth  result  run time
+===============  ======================  =====  ======  ========
+coef_divide      smtbmc yices            20     PASS    3 s
+egress_drain     smtbmc yices            24     PASS    23 s
+exit_bound       smtbmc yices            4      PASS    56 s
+frame_order      smtbmc bitwuzla         4      PASS    22 s
+gf_inv           smtbmc yices            20     PASS    < 1 s
+slot_owner       smtbmc yices            4      PASS    8 s
+egress_drain_m4  smtbmc yices            32     PASS    58 s
+===============  ======================  =====  ======  ========
 
 The frame_order wrapper tells frames apart by the descriptor fields that
 reach the status word, and the solver may choose them freely for every
