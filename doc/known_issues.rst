@@ -132,17 +132,14 @@ carries it today.
        and width of F, not the choice. The convergence checker sees only the
        engine's reads and writes.
    * - CI over an hour on two cores
-     - A clean-clone run of ``.ci/run`` pinned to two cores passed in 65
-       minutes (118 CPU-minutes), at the code of the release with 118
-       tests, while other test runs of two jobs shared the machine's other
-       cores. The run was not repeated on an idle machine, so the share of
-       the load in the 65 minutes is not known. With the three-dimensional
-       code the list holds 249 tests and CI runs 60 mutant rows. An
-       eight-core clean-clone run took 37.4 minutes while two layouts shared
-       the machine, and a run with four jobs took 55.5 minutes beside two
-       layouts, so a two-core run would likely take well over an hour. The
-       two-core time has not been measured since the release, because it
-       needs the machine to itself for over an hour.
+     - A clean-clone run of ``.ci/run`` with an empty HOME, pinned to two
+       cores with ``taskset -c 0,1`` on a machine that nothing else used but
+       editing, passed in 88.3 minutes at 249 tests and 60 mutant rows, where
+       the aim is well inside an hour. The test stage took 52 minutes and the
+       mutant stage 28, and both scale with the cores, because most of their
+       time is gcc on the models. At the release, with 118 tests, a two-core
+       run beside other test runs had taken 65 minutes. Fewer distinct builds
+       in the test list would shorten both stages, and this was not tried.
    * - hand-written rules of the sby mutant proofs
      - The miters of rows 61 and 67 are written from their units' ports and
        registers before every proof, but each row's rules file and the

@@ -3279,48 +3279,42 @@ CI time
 -------
 
 These are the stage times that ``.ci/run`` printed in clean clones of main
-with an empty HOME. The latest eight-core run was made with the adaptive
-coefficient at its last change of code, while one unit layout of two cores
-and ``make gates`` of two jobs ran beside it for its first 18 minutes, and
-took 22 minutes 42 seconds of wall time. An earlier run at the code before
-the coefficient package moved into a file of its own, beside two or three
-layouts, took 29 minutes 44 seconds. The run with the soft output stream was made on a
-machine that nothing else used but editing, and took 21 minutes 12 seconds
-and 106 minutes of user and system CPU time. The release's eight-core run,
-with another test run of two jobs beside it, had taken 34 minutes 18
-seconds and 137 CPU-minutes. The two-core run, pinned with ``taskset -c
-6,7``, was made at the code before the last scoreboard change of the
-release (the check of ``irq`` during reset and the engine bits' lag after a
-TLAST beat) with the same kind of load on the other cores, and took 65
-minutes 2 seconds and 118 CPU-minutes at the release's 118 tests. It has
-not been repeated since. An earlier run at code with 106 tests, pinned to
-two cores, took 41 minutes and 76 CPU-minutes.
+with an empty HOME. The two-core run at the current code was pinned with
+``taskset -c 0,1`` on a machine that nothing else used but editing, and took
+88 minutes 18 seconds. The eight-core run with the three-dimensional code ran
+with ``JOBS=4`` while two unit layouts shared the machine, and took 55
+minutes 30 seconds. The release's two-core run, pinned with ``taskset -c
+6,7`` while other test runs of two jobs used the other cores, took 65
+minutes 2 seconds. The eight-core run with the adaptive coefficient shared
+the machine with one layout and ``make gates`` for its first 18 minutes and
+took 22 minutes 42 seconds.
 
-=================================  ===================  ============  ===================  ===================
-stage                              two cores, release   eight cores,  eight cores, soft    eight cores,
-                                   (118 tests, 36       release       stream (138 tests,   adaptive (177
-                                   rows)                              42 rows)             tests, 47 rows)
-=================================  ===================  ============  ===================  ===================
-``make lint`` (seven builds)       78 s                 89 s          50 s                 57 s
-``make elab`` (default size only)  177 s                150 s         72 s                 74 s
-``make galois``                    78 s                 50 s          33 s                 36 s
-``make test SEED=11`` (coverage)   2322 s               962 s         445 s                620 s
-``make power SEED=3``              62 s                 54 s          37 s                 34 s
-``make coverage``                  9 s                  12 s          12 s                 12 s
-``make formal``                    89 s                 118 s         87 s                 76 s
-``make mutants``                   1071 s               621 s         534 s                452 s
-=================================  ===================  ============  ===================  ===================
+=================================  ===================  ===================  ===================  ===================
+stage                              two cores, release   eight cores,         eight cores, 3D      two cores, 3D
+                                   (118 tests, 36       adaptive (177        code, four jobs      code (249 tests,
+                                   rows)                tests, 47 rows)      (249 tests, 60 rows) 60 rows)
+=================================  ===================  ===================  ===================  ===================
+``make lint`` (seven builds)       78 s                 57 s                 88 s                 88 s
+``make elab`` (default size only)  177 s                74 s                 90 s                 92 s
+``make galois``                    78 s                 36 s                 55 s                 44 s
+``make test SEED=11`` (coverage)   2322 s               620 s                1801 s               3112 s
+``make power SEED=3``              62 s                 34 s                 91 s                 101 s
+``make coverage``                  9 s                  12 s                 20 s                 15 s
+``make formal``                    89 s                 76 s                 208 s                175 s
+``make mutants``                   1071 s               452 s                978 s                1669 s
+=================================  ===================  ===================  ===================  ===================
 
 Most of the test time is gcc on the coverage-instrumented models, and the
 runner keeps every core busy. A simulated mutant row compiles only the
-files that its fault changes, so the five eqy proofs and the builds of the
-unmodified copy take most of the mutant stage. Lint, elab and formal run
+files that its fault changes, so the six eqy and two sby proofs and the
+builds of the unmodified copy take most of the mutant stage. Lint, elab and formal run
 one job at a time and gain nothing from more cores.
 
-Of the 59 lines that the soft stream's CI run missed, 40 are in the encoder's constant
-functions (``rtl/include/ekt_enc_code.vh``), which run only at elaboration
-and so are never counted as executed, 13 are in the register block, one is
-in the frame store and five are the default arms of the generated GF tables.
-The 21 branch misses are 14 arms of the same constant functions and single
-arms in the algebraic unit, the frame store and the five GF tables. ``python3 scripts/coverage.py --files`` lists them by file. They are
-counted as misses, not excluded.
+Of the 77 lines that the two-core CI run missed, 52 are in the encoder's
+constant functions (``rtl/include/ekt_enc_code.vh``), which run only at
+elaboration and so are never counted as executed, 15 are in the register
+block, one is in the frame store and nine are the default arms of the nine
+generated GF tables. The 31 branch misses are 20 arms of the same constant
+functions, the nine tables' default arms, and single arms in the algebraic
+unit and the frame store. ``python3 scripts/coverage.py --files`` lists them
+by file. They are counted as misses, not excluded.
