@@ -408,6 +408,18 @@ module ekt_enc_order_checker #(
           CUBE_QUEUE_DEPTH
       );
 
+  // A shorter order queue would hold back first beats that the bound allows
+  initial
+    assert (ORDER_DEPTH >= ORDER_BOUND)
+    else
+      $fatal(
+          1,
+          "order queue of %0d frames is short of the bound of %0d for QUEUE_DEPTH %0d",
+          ORDER_DEPTH,
+          ORDER_BOUND,
+          QUEUE_DEPTH
+      );
+
   a_no_input_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_tready);
   a_no_output_in_reset :
@@ -443,6 +455,9 @@ module ekt_enc_order_checker #(
 
   // Order queue occupancy
   int unsigned order_held;
+  logic first_open;
+
+  assign first_open = square_idle && !cube_busy && square_ready && cube_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) order_held <= 0;
@@ -456,8 +471,10 @@ module ekt_enc_order_checker #(
   // At the bound no first beat could be taken even with room in the queue,
   // so a queue of ORDER_BOUND entries gives the same port behaviour
   a_order_bound_closed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      order_held == ORDER_BOUND |-> !(square_idle && !cube_busy && square_ready && cube_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) order_held == ORDER_BOUND |-> !first_open);
+  // A full queue is never the only thing that holds back a first beat
+  a_order_full_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) order_full |-> !first_open);
 
   c_enc_order_bound :
   cover property (@(posedge clk) disable iff (!rst_n) order_held == ORDER_BOUND);
@@ -570,7 +587,7 @@ module ekt_enc_cube_checker #(
   c_enc_cube_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) queue_full);
   c_enc_cube_queue_two_frames :
-  cover property (@(posedge clk) disable iff (!rst_n) queue_lasts == 1 && queue_push && !queue_push_last);
+  cover property (@(posedge clk) disable iff (!rst_n) queue_lasts == 1 && queue_push && !queue_push_last && !(queue_pop && queue_head_last));
   c_enc_cube_y_rows :
   cover property (@(posedge clk) disable iff (!rst_n) y_pairs == 2'd1);
   c_enc_cube_z_planes :

@@ -92,10 +92,6 @@ module tb_encoder #(
       '{0, 48, 48, 0, 0}
   };
 
-  // The order queue holds the frame leaving and the one coming in, and one
-  // more when the row queue can hold a whole small frame
-  localparam int ORDER_BOUND = (QUEUE_DEPTH + 3 < 57) ? 2 : 3;
-
   int seed = 1;
   string test_name = "enc_rand";
   longint watchdog_cycles = 1_000_000;
@@ -113,7 +109,8 @@ module tb_encoder #(
   end
 
   // Order queue at its bound with the output stalled and an input beat held
-  // back, sampled with the scoreboard
+  // back, sampled with the scoreboard. We read the bound from the order
+  // checker rather than derive it again here.
   int order_most = 0;
   int order_bound_stalls = 0;
 
@@ -121,7 +118,8 @@ module tb_encoder #(
     int held = int'(dut.order_count);
     if (!bus.rst_n) return;
     if (held > order_most) order_most = held;
-    if (held == ORDER_BOUND && bus.m_tvalid && !bus.m_tready && bus.s_tvalid && !bus.s_tready) order_bound_stalls++;
+    if (held == dut.u_order_checker.ORDER_BOUND && bus.m_tvalid && !bus.m_tready && bus.s_tvalid && !bus.s_tready)
+      order_bound_stalls++;
   endfunction
 
   function automatic void randomize_profile(int p, bit unshortened, int code = -1);
@@ -362,7 +360,7 @@ module tb_encoder #(
       $display("no profile change in the cycle of a first beat");
       missed++;
     end
-    if (test_name == "enc_order_bound" && (order_most != ORDER_BOUND || order_bound_stalls == 0)) begin
+    if (test_name == "enc_order_bound" && (order_most != dut.u_order_checker.ORDER_BOUND || order_bound_stalls == 0)) begin
       $display("order queue at most %0d frames, %0d stalled cycles at the bound", order_most, order_bound_stalls);
       missed++;
     end
@@ -454,7 +452,7 @@ module tb_encoder #(
     $display("seed %0d, %s: %s", seed, test_name, scoreboard.summary());
     $display("queue depth %0d, %0d cycles of a last row waiting for the snapshot", QUEUE_DEPTH, snapshot_waits);
     $display("order queue depth %0d, at most %0d frames held, %0d cycles at %0d with input and output stalled",
-             ORDER_DEPTH, order_most, order_bound_stalls, ORDER_BOUND);
+             ORDER_DEPTH, order_most, order_bound_stalls, dut.u_order_checker.ORDER_BOUND);
     if (cfg.rate)
     begin
       $display("worst idle cycles between frames %0d, worst interval between largest frames %0d cycles",
