@@ -1309,10 +1309,12 @@ Three-dimensional code
   bits take 594 flops with their pointers, and 2 entries would take 150,
   444 flops less.
 
-  The checker derives the bound from QUEUE_DEPTH and CUBE_QUEUE_DEPTH. With
-  the 64-row queue of ``enc_deep_queue`` a whole small square frame fits in
-  the queue, so the order queue can hold a third frame, and it does in
-  ``enc_order_bound_deep``.
+  The checker derives the bound from QUEUE_DEPTH and CUBE_QUEUE_DEPTH, and
+  the encoder testbench reads it from there. With the 64-row queue of
+  ``enc_deep_queue`` a whole small square frame fits in the queue, so the
+  order queue can hold a third frame, and it does in
+  ``enc_order_bound_deep``. An order queue of two entries is then too short,
+  and the checker stops such a build at time zero.
 
   The Z lines take 5,120 flops, the rest of the path about 1,300. Like the
   square path, the cube path loads a data register only when its stage

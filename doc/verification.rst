@@ -953,13 +953,15 @@ own. The checker named in each row is bound as in the sections above.
        overflows nor underflows, every output beat has a frame, and a cube
        profile's shortening is 12 or less.
    * - a_order_count, a_order_bound, a_order_bound_closed,
-       a_queue_count, a_queue_two_frames (encoder)
+       a_order_full_closed, a_queue_count, a_queue_two_frames (encoder)
      - The order queue's count follows its pushes and pops and never passes
        the bound that the checker derives from the queue depths (two frames,
        three with a 64-row queue). At the bound neither path could take a
-       first beat, so a queue of that many entries would never hold one
-       back. The cube queue's count follows its pushes and pops, and it holds
-       the last pair of one frame at most.
+       first beat, and the queue is full only when neither could, so the
+       queue never holds a first beat back. The checker stops at time zero
+       if ``ORDER_DEPTH`` is smaller than the bound. The cube queue's count
+       follows its pushes and pops, and it holds the last pair of one frame
+       at most.
    * - a_input_fill, a_input_empty_between_frames, a_last_beat_known,
        a_y_rows_first, a_z_planes_first, a_queue_no_overflow,
        a_queue_no_underflow, a_pack_fill, a_pack_zero_above_fill,
