@@ -76,7 +76,8 @@ carries it today.
        so renaming one fails ``make coverage`` until the list follows. No
        power run measures the encoder.
    * - frame interval judged on the mean
-     - The six ``perf_throughput`` tests (three codes, hard and exported)
+     - The seven square-code ``perf_throughput`` tests (three codes, hard and
+       exported, and (128,106) adaptive)
        fail when the mean interval over 64 frames is above 560 cycles, and
        each measures 513.0 at seed 1. Single intervals vary with the phase
        of the four engines, and the longest ones there are 741 cycles for

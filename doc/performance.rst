@@ -14,8 +14,8 @@ decide what the design should output.
 Throughput
 ----------
 
-The six throughput tests run at NENG = 4 and MPAR = 8 and differ only in
-the code and the output stream. Profile 0 is programmed over APB to the
+The seven square-code throughput tests run at NENG = 4 and MPAR = 8 and
+differ only in the code, the output stream and ADAPT. Profile 0 is programmed over APB to the
 test's code with no shortening, LIMIT 3 (four iterations), early termination
 off and EXPORT clear or set, and committed. The source then sends
 maximum-size frames of random samples back to back, 512 beats each, with
@@ -35,8 +35,9 @@ is checked on every beat of both streams.
 
 The largest output is the (128,120) code, at 450 beats a frame on either
 stream, and the unshortened (128,106) and (128,113) codes give 352 and 400
-beats. The plusargs ``+code=N`` (0 to 2) and ``+export=1`` select the case,
-so the same build serves all six tests. The table gives seed 1, with the
+beats. The plusargs ``+code=N`` (0 to 2), ``+export=1`` and ``+adapt=1``
+select the case, so the same build serves all seven tests and the 3D test
+below. The table gives seed 1, with the
 intervals in cycles.
 
 ==============================  =========  ======  =====  =====  ======  ====================================================
@@ -48,10 +49,13 @@ test                            code       stream  mean   worst  target  make ta
 ``perf_throughput_soft``        (128,106)  soft    513.0  741    560     ``make test TEST=perf_throughput_soft SEED=1``
 ``perf_throughput_soft_code1``  (128,113)  soft    513.0  657    560     ``make test TEST=perf_throughput_soft_code1 SEED=1``
 ``perf_throughput_soft_code2``  (128,120)  soft    513.0  549    560     ``make test TEST=perf_throughput_soft_code2 SEED=1``
+``perf_throughput_adapt``       (128,106)  hard    513.0  741    560     ``make test TEST=perf_throughput_adapt SEED=1``
 ==============================  =========  ======  =====  =====  ======  ====================================================
 
 Every test meets the target on the mean, and each exported case gives
-exactly the figures of its hard case. The build is shared by the six tests
+exactly the figures of its hard case. The adaptive case gives those of the
+(128,106) hard case, and both were measured again at the current code with
+the three-dimensional code in the build. The build is shared by the tests
 and took about 2 minutes with a warm compiler cache, and each run took 14 to
 28 seconds, on an 8-core machine that other builds and layouts also used.
 
