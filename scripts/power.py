@@ -28,8 +28,9 @@ def write_frames(path, code, frames, ebn0, q, seed):
     return subprocess.run(command).returncode == 0
 
 
-# Duty of the model's lane prediction for the power profile on the same frames
-def model_duty(cli, path, mpar, tables):
+# Enabled and reference lane-cycles of the model's prediction for the power
+# profile on the same frames
+def model_lane_cycles(cli, path, mpar, tables):
     command = [cli, "ber", path, "--no-float", "--iter", "4", "--et", "1", "--thr", "0", "--mpar", str(mpar)]
     for option, table in zip(("--alpha", "--beta"), tables):
         if table:
@@ -43,7 +44,12 @@ def model_duty(cli, path, mpar, tables):
         fields = [int(x) for x in line.split()]
         enabled += fields[23]
         reference += fields[24]
-    return 100.0 * enabled / reference if reference else None
+    return (enabled, reference) if reference else None
+
+
+def model_text(lane_cycles):
+    enabled, reference = lane_cycles
+    return f"{100.0 * enabled / reference:.1f}% ({enabled} of {reference} lane-cycles)"
 
 
 def simulate(name, build_root, key, seed, timeout, plusargs):
@@ -125,11 +131,11 @@ def main():
                      f"+alpha={cube_tables[0]}", f"+beta={cube_tables[1]}"])
 
     cli = ber.build_cli(os.path.join(build_root, "model"))
-    square["model"] = model_duty(cli, square_file, mpar, (None, None))
-    cube["model"] = model_duty(cli, cube_file, mpar, cube_tables)
+    square["model"] = model_lane_cycles(cli, square_file, mpar, (None, None))
+    cube["model"] = model_lane_cycles(cli, cube_file, mpar, cube_tables)
 
     # Z-lines exist only in 3D frames, and a 3D run without a Z count fails
-    for engine_id, rows, cols, lines in square["skips"]:
+    for engine_id, rows, cols, _ in square["skips"]:
         print(f"power: engine {engine_id} skipped {rows} row decodes and {cols} column decodes")
     for engine_id, rows, cols, lines in cube["skips"]:
         z_text = f"{lines} Z-line decodes" if lines is not None else "Z-line decodes not counted"
@@ -151,10 +157,10 @@ def main():
     print(f"power: duty {worst:.1f}% (engine {engine}) at {args.ebn0:.2f} dB, "
           f"target {TARGET_PCT:.0f}%, {'met' if met else 'MISSED'}")
     print(f"power: duty with ADAPT set {adaptive_worst:.1f}% (engine {adaptive_engine}), no target")
-    print(f"power: the C model predicts {square['model']:.1f}%")
+    print(f"power: the C model predicts {model_text(square['model'])}")
     cube_engine, cube_worst = max(cube["duty"], key=lambda item: item[1])
     print(f"power 3D: duty {cube_worst:.1f}% (engine {cube_engine}) at {args.ebn0_3d:.2f} dB, no target")
-    print(f"power 3D: the C model predicts {cube['model']:.1f}%")
+    print(f"power 3D: the C model predicts {model_text(cube['model'])}")
     return 0 if met else 1
 
 

@@ -278,7 +278,7 @@ int ekt_dpi_frame_sc(int h)
     return (int)frame.sc[h];
 }
 
-/* Word index of a pass: row or column, 32 z + y (X), 32 z + x (Y) or 32 y + x (Z) */
+/* Word index of a pass: row or column, 32 z + y (X), 32 z + x (Y) or 32 y + x (Z), -1 outside */
 int ekt_dpi_frame_word_skipped(int h, int index)
 {
     ekt_pass_t pass;
@@ -286,7 +286,10 @@ int ekt_dpi_frame_word_skipped(int h, int index)
         return 1;
     }
     ekt_pass(&frame.prof, h, &pass);
-    return frame.word_skipped[h][index & (pass.words - 1)];
+    if (index < 0 || index >= pass.words) {
+        return -1;
+    }
+    return frame.word_skipped[h][index];
 }
 
 int ekt_dpi_frame_word_w(int h, int index, int pos)
@@ -296,7 +299,10 @@ int ekt_dpi_frame_word_w(int h, int index, int pos)
         return 0;
     }
     ekt_pass(&frame.prof, h, &pass);
-    return frame.word_w[h][(index & (pass.words - 1)) * pass.length + (pos & (pass.length - 1))];
+    if (index < 0 || index >= pass.words) {
+        return -1;
+    }
+    return frame.word_w[h][index * pass.length + (pos & (pass.length - 1))];
 }
 
 /* Passes and words of the last frame that ran, h from 1 to frame_half; -1 outside */
@@ -323,7 +329,10 @@ int ekt_dpi_frame_word_codeword(int h, int index)
         return -1;
     }
     ekt_pass(&frame.prof, h, &pass);
-    return frame.word_codeword[h][index & (pass.words - 1)];
+    if (index < 0 || index >= pass.words) {
+        return -1;
+    }
+    return frame.word_codeword[h][index];
 }
 
 int ekt_dpi_frame_word_changed(int h, int index)
@@ -333,7 +342,10 @@ int ekt_dpi_frame_word_changed(int h, int index)
         return -1;
     }
     ekt_pass(&frame.prof, h, &pass);
-    return frame.word_changed[h][index & (pass.words - 1)];
+    if (index < 0 || index >= pass.words) {
+        return -1;
+    }
+    return frame.word_changed[h][index];
 }
 
 /* D after pass h (0 before the first) of flat sample 128 row + col, or 1024 z + 32 y + x */

@@ -1,6 +1,8 @@
 /* Elkford-TPC bit-exact reference model */
 #include "ekt_model.h"
 
+#include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #define GF_SIZE 128
@@ -1516,8 +1518,9 @@ static long lane_open(long *open_until, long start, long end)
     return end - from;
 }
 
-/* Bands start at least 16 cycles apart and their late gates open within 67
- * cycles, so a few slots hold every pending one */
+/* Bands start at least 128/m cycles apart and their late gates open 128/m + 3
+ * cycles after their start, so at most one earlier band is still pending when
+ * a band is queued. An overflow aborts rather than drop an interval. */
 #define LATE_SLOTS 8
 
 long ekt_frame_lane_cycles(const ekt_frame_t *frame, int mpar, int span)
@@ -1558,9 +1561,9 @@ long ekt_frame_lane_cycles(const ekt_frame_t *frame, int mpar, int span)
 
                 total += lane_open(&open_until, start, start + reads + 3);
                 if (late_count == LATE_SLOTS) {
-                    total += lane_open(&open_until, late_start[late_head], late_end[late_head]);
-                    late_head = (late_head + 1) % LATE_SLOTS;
-                    late_count--;
+                    fprintf(stderr, "ekt_frame_lane_cycles: more than %d late gates pending at pass %d band %d\n",
+                            LATE_SLOTS, h, band);
+                    abort();
                 }
                 int tail = (late_head + late_count) % LATE_SLOTS;
                 late_start[tail] = start + tiles + 3;

@@ -217,6 +217,15 @@ module tb_perf #(
   perf_env env;
   int seed;
 
+  // Cycles of one engine for a frame at four iterations. A cube frame takes
+  // 4 x 4,096 at m = 8, where the (32/m)^2 words of a square half-iteration
+  // are 256.
+  function automatic longint frame_cycles_of(bit cube);
+    if (cube)
+      return 64'(4) * (2 * (512 / MPAR) + 1024 / MPAR) * ((128 / MPAR > 16) ? 128 / MPAR : 16);
+    return 64'(8) * HALF_CYCLES;
+  endfunction
+
   // Back-to-back maximum-size frames at four iterations with early
   // termination off and both outputs never stalled. A cube frame (+code=3)
   // fills the same 16,384 samples and runs twelve passes.
@@ -246,11 +255,8 @@ module tb_perf #(
     if (!$value$plusargs("extra=%d", extra)) extra = 3 * NENG;
     total = warmup + measure + extra;
 
-    // One engine takes 4 x 4,096 cycles for a cube frame at m = 8, where the
-    // (32/m)^2 words of a square half-iteration are 256
     target = (code == 3) ? TARGET_INTERVAL_CUBE : TARGET_INTERVAL;
-    frame_cycles = (code == 3) ? 64'(4) * (2 * (512 / MPAR) + 1024 / MPAR) *
-        ((128 / MPAR > 16) ? 128 / MPAR : 16) : 64'(8) * HALF_CYCLES;
+    frame_cycles = frame_cycles_of(code == 3);
     if (code == 3) env.max_cycles = 64'(total + 3 * NENG) * 2 * frame_cycles / NENG + 20000;
     else env.max_cycles = 64'(total) * 16 * HALF_CYCLES + 20000;
 
@@ -376,7 +382,7 @@ module tb_perf #(
   // The power profile (early termination on, skip threshold 0) against a
   // fixed four-iteration run of the same AWGN frames, then the power profile
   // with ADAPT set unless +adapt_pass=0
-  task automatic test_power();
+  task automatic test_power(string test_name);
     string path;
     string text;
     int count;
@@ -424,6 +430,9 @@ module tb_perf #(
              path, file.q, file.code, file.s_rows, file.s_cols, LLR_WIDTH);
     code = file.code;
     cube = (code == `EKT_CODE_3D);
+    if (cube != (test_name == "perf_power_3d"))
+      $fatal(1, "%s takes frames of code %0d, but %s holds code %0d", test_name, cube ? 0 : `EKT_CODE_3D,
+             path, code);
     unit = cube ? "passes" : "half-iterations";
     if (!$value$plusargs("frames=%d", count)) count = 64;
     if (!$value$plusargs("adapt_pass=%d", adapt_pass)) adapt_pass = 1;
@@ -431,8 +440,7 @@ module tb_perf #(
       $fatal(1, "%s holds %0d frames, %0d needed", path, file.frames, count);
     for (int n = 0; n < count; n++) frames.push_back(file.read(n, 0));
     file.close();
-    frame_cycles = cube ? 64'(4) * (2 * (512 / MPAR) + 1024 / MPAR) *
-        ((128 / MPAR > 16) ? 128 / MPAR : 16) : 64'(8) * HALF_CYCLES;
+    frame_cycles = frame_cycles_of(cube);
     env.max_cycles = 64'(count) * 3 * 2 * frame_cycles + 20000;
 
     // The reset tables ramp too fast for the cube, so its frames need their
@@ -560,7 +568,7 @@ module tb_perf #(
     join_none
 
     if (test_name.len() >= 15 && test_name.substr(0, 14) == "perf_throughput") test_throughput();
-    else if (test_name == "perf_power" || test_name == "perf_power_3d") test_power();
+    else if (test_name == "perf_power" || test_name == "perf_power_3d") test_power(test_name);
     else $fatal(1, "unknown test %s", test_name);
 
     $display("TEST PASSED");
