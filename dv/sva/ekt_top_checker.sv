@@ -297,11 +297,20 @@ module ekt_top_checker #(
   // last. Frames become READY in the order of their TLAST beats.
   localparam int INGRESS_LIMIT = (MPAR == 8) ? TILES + 12 : 2 * TILES + 7;
 
-  // A 3D half of fewer than 512 samples (a plane at m = 8) leaves the gearbox
-  // faster than its words are written, so at the TLAST beat the writer can
-  // still owe the whole half before the last, and its last two halves take
-  // 2T words less the beats that the last half still needs.
-  localparam int INGRESS_LIMIT_CUBE = (MPAR == 8) ? TILES + 13 : (MPAR == 4) ? 2 * TILES : 2 * TILES + 5;
+  // A 3D half of fewer than 32T samples leaves the gearbox faster than its
+  // words are written, so at the TLAST beat the writer can still owe the half
+  // before the last. The last two halves and the drain end 2T + 8 cycles after
+  // the last row of that half, and the TLAST beat comes at least
+  // ceil((N - 64 - s_x) / 32) cycles after that row, N being the samples of
+  // the last half. The smallest last half, at s_x = s_y = 12, sets the limit.
+  localparam int CUBE_ROW = `EKT_N3 - `EKT_SMAX3;
+  localparam int CUBE_HALF_ROWS = (`EKT_N / `EKT_N3) * MPAR;
+  localparam int CUBE_LAST_ROWS = (CUBE_HALF_ROWS < CUBE_ROW) ? CUBE_HALF_ROWS : CUBE_ROW;
+  localparam int CUBE_LAST_HALF = CUBE_LAST_ROWS * CUBE_ROW;
+  localparam int CUBE_RING = 2 * `EKT_IN_SAMPLES + `EKT_SMAX3;
+  localparam int CUBE_BEATS_AFTER =
+      (CUBE_LAST_HALF - CUBE_RING + `EKT_IN_SAMPLES - 1) / `EKT_IN_SAMPLES;
+  localparam int INGRESS_LIMIT_CUBE = 2 * TILES + 8 - CUBE_BEATS_AFTER;
 
   typedef struct packed {
     bit cube;
@@ -315,6 +324,7 @@ module ekt_top_checker #(
   ingress_frame_t ready_frame;
   longint ready_cycles;
   int ready_limit;
+  logic ready_claimed;
   logic ingress_in_time;
   bit ingress_report;
   int worst_square;
@@ -323,6 +333,8 @@ module ekt_top_checker #(
   initial ingress_report = $test$plusargs("ingress_report");
 
   // Frames are claimed, and become READY, in the order of their first beats.
+  // The empty value is only a placeholder, because a READY with no claim
+  // outstanding fails a_ready_claimed.
   assign ready_frame  = claimed.size() != 0 ? claimed[0] : '{0, 0, 0};
   assign ready_cycles = tlast_time.size() != 0 ? cycle + 1 - tlast_time[0] : -1;
   assign ready_limit  = ready_frame.cube ? INGRESS_LIMIT_CUBE : INGRESS_LIMIT;
@@ -359,6 +371,13 @@ module ekt_top_checker #(
                           int'(ing_claim_profile[PF_SCOL_LSB+:`EKT_SHORT_W])});
     end
   end
+
+  // Every READY belongs to a claimed frame
+  assign ready_claimed = ing_ready == '0 || claimed.size() != 0;
+
+  a_ready_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) ready_claimed)
+  else $error("top: slot READY with no claim outstanding");
 
   // The slot shows READY in the cycle after the ready request.
   assign ingress_in_time = ing_ready == '0 || ing_ready_lenerr

@@ -673,9 +673,9 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
     tb_top_profile prof = env.sb.regs.active[p];
     string what = $sformatf("grid frame of profile %0d", p);
     int status = model_status(grid_frame(p, prof));
-    int half = status & 'h1F;
+    int half = status[`EKT_ST_HALF_LSB+:`EKT_HALF_W];
     int failure = status[`EKT_ST_FAIL_BIT];
-    int corr = (status >> `EKT_ST_CORR_LSB) & 'h7FFF;
+    int corr = status[`EKT_ST_CORR_LSB+:`EKT_ST_CORR_W];
     bit two_pass_clear;
     bit three_pass_clear;
 
@@ -723,7 +723,7 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
     int expected[4] = '{0, 0, 0, 0};
     string names[4] = '{"FAILURES", "SKIP_ROWS", "SKIP_COLS", "SKIP_Z"};
 
-    grid = new(3, 2);
+    grid = new(steered.s_rows, steered.s_cols);
     for (int e = 0; e < 31; e++) power_xy[e] = ekt_cube_grid::small_power(32, e);
     for (int e = 0; e < 15; e++) power_z[e] = ekt_cube_grid::small_power(16, e);
     $display("grid at x0 %0d, y %p, z %p", grid.x0, grid.ys, grid.zs);
@@ -841,7 +841,8 @@ endclass
 // frame each, so that a_ingress_time sees each plane size reach its TLAST
 // beat with the tile writer behind the input. A 3D frame holds the engine for
 // 16,384 cycles at m = 4 and 65,536 at m = 2, so there we send only the
-// shortenings that make_pairs picks.
+// shortenings that make_pairs picks. At m = 8 paused frames must bring the
+// worst 3D ingress time up to the checker's limit.
 class tb_top_test_cube_ingress_bound extends tb_top_cube_test;
   int s_y_list[$];
   int s_x_list[$];
@@ -898,7 +899,10 @@ class tb_top_test_cube_ingress_bound extends tb_top_cube_test;
     // planes 14 and 15 then come in at full rate with the writer waiting for
     // plane 14, which after some of those beats reaches the 3D limit.
     env.wait_source_idle();
-    if (pause_frames == 0) return;
+    if (pause_frames == 0) begin
+      check_worst_ingress();
+      return;
+    end
     program_profile(0, cube_profile(12, 12, 1, 1));
     commit(8'h01);
     for (int i = 0; i < pause_frames; i++) begin
@@ -910,6 +914,26 @@ class tb_top_test_cube_ingress_bound extends tb_top_cube_test;
 
     // The drain at the end allows for a few frames in flight only
     env.wait_source_idle();
+    check_worst_ingress();
+  endtask
+
+  // Once every frame has left, the checker has seen each one READY. We read
+  // its worst 3D time and limit by hierarchical name, because no port shows
+  // the READY event.
+  task check_worst_ingress();
+    int worst;
+    int limit;
+    wait_delivered_cube(frames, 1);
+    worst = tb_top.dut.u_top_checker.worst_cube;
+    limit = tb_top.dut.u_top_checker.INGRESS_LIMIT_CUBE;
+    $display("worst 3D ingress time %0d cycles, limit %0d", worst, limit);
+    if (worst == 0) fail_case("the top checker timed no 3D frame");
+    if (worst > limit)
+      fail_case($sformatf("worst 3D ingress time %0d cycles is above the limit of %0d", worst,
+                          limit));
+    if (mpar == 8 && worst != limit)
+      fail_case($sformatf("no 3D frame reached the ingress limit of %0d cycles (worst %0d)",
+                          limit, worst));
   endtask
 endclass
 
