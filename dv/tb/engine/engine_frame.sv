@@ -331,7 +331,9 @@ class engine_frame;
       else exp_skip_cols += ekt_dpi_frame_skipped(h);
     for (int h = 1; h <= exp_half; h++)
       for (int index = 0; index < words(h); index++) begin
-        word_skipped[h][index] = ekt_dpi_frame_word_skipped(h, index) != 0;
+        int skipped = ekt_dpi_frame_word_skipped(h, index);
+        if (skipped < 0) $fatal(1, "model has no word %0d in pass %0d", index, h);
+        word_skipped[h][index] = skipped != 0;
         if (!word_skipped[h][index]) begin
           word_w[h*1024+index] = new[length(h)];
           for (int pos = 0; pos < length(h); pos++)
@@ -342,7 +344,7 @@ class engine_frame;
 
   // Words of pass h and their length
   function int words(int h);
-    return prof.cube() ? 1024 : 128;
+    return !prof.cube() ? 128 : (h % 3 == 0) ? 1024 : 512;
   endfunction
 
   function int length(int h);
