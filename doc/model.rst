@@ -175,7 +175,9 @@ frame_half, _failure,         status fields of the last frame, from either
 _corrected, _skipped(h)       entry; skipped counts wholly shortened words
 frame_word_skipped(h, i),     skip decision and W of word i of pass h of the
 frame_word_w(h, i, j)         last frame, for the engine's lane check; cube
-                              word i is 32z + y (X), 32z + x (Y) or 32y + x (Z)
+                              word i is 32z + y (X), 32z + x (Y) or 32y + x (Z),
+                              and -1 for i outside 0 to frame_words(h) - 1
+                              (a legal W too, so the skip call is asked first)
 frame_words(h),               words of pass h (128, 512 or 1024) and its
 frame_direction(h)            direction: 0 rows, 1 columns, 2 X, 3 Y, 4 Z
 frame_pass_codeword(h),       cw(h) and chg(h) of pass h of the last frame,
@@ -183,7 +185,8 @@ frame_pass_changed(h)         for h from 1 to frame_half, and -1 outside
 frame_word_codeword(h, i),    whether word i of pass h decoded to a codeword
 frame_word_changed(h, i)      and whether it changed a D bit; a wholly
                               shortened word counts as a codeword; -1 for h
-                              outside 1 to frame_half
+                              outside 1 to frame_half or i outside 0 to
+                              frame_words(h) - 1
 frame_pass_d(h, n)            D of flat sample n (128 row + col, or
                               1024z + 32y + x) after pass h of the last
                               decoded frame, where h = 0 gives the D before

@@ -141,7 +141,9 @@ would give 30%.
 
 ``make power`` also runs the C model's prediction (``ekt_cli ber``, see the
 reference model chapter) on the same frames and power profile, and prints it
-beside the measured duty. It takes a frame's half-iterations back to back, so
+beside the measured duty, with the model's enabled lane-cycles and those of
+its reference (for example ``the C model predicts 36.5% (382893 of 1048576
+lane-cycles)`` at seed 3). It takes a frame's half-iterations back to back, so
 it does not follow the alternation of the two contexts or the drain gaps
 while only one context is active. At seeds 1 to 3 it gives 36.3%, 36.5% and
 36.5%, about one point below the measured figures. Its enabled lane-cycles are
