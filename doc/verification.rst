@@ -608,6 +608,10 @@ suffixes select parameters as in the list of tests below.
        14 and 15 then arrive at full rate with the writer waiting for plane
        14, which is the case that sets the 3D bound. With ``+ingress_report``
        the top checker prints every frame's ingress time and the worst one.
+       Once every frame has left, the test reads the checker's worst 3D
+       ingress time and limit and prints them. It fails if no 3D frame was
+       timed or the worst time is above the limit, and at MPAR=8 also unless
+       the worst time equals the limit.
      - code_3, cube_max_shortening
    * - top_3d_grid
      - The directed case of the three-pass failure rule, described below.
@@ -902,7 +906,10 @@ own. The checker named in each row is bound as in the sections above.
        and Z in turn.
    * - a_ingress_time (top)
      - A frame of its expected length is READY within I cycles of its TLAST
-       beat, with I of a square or a 3D frame by the code of its claim.
+       beat, with I of a square or a 3D frame by the code of its claim. The
+       3D limit is computed from the design chapter's formula.
+   * - a_ready_claimed (top)
+     - Every slot READY belongs to a frame whose claim is still outstanding.
    * - a_exit_bound (frame store)
      - READY and DECODING within the bounds of the design chapter, with the
        longer waits of an engine that holds a cube frame.
@@ -2549,7 +2556,8 @@ cycles after beats 174 to 186. At m = 4 and 2 no run has reached the derived lim
 is 2 cycles above the worst frame seen. The cover property
 c_ingress_cube_at_limit (top checker) is hit by a 3D frame of its expected
 length that becomes READY exactly at its limit, which ``top_3d_ingress_bound_m8``
-does.
+does, and that test itself fails unless its worst 3D frame takes exactly the
+limit.
 
 The whole exit bound of the design chapter adds up proved and argued parts,
 and its table marks which is which. The ingress time I is argued, and
