@@ -626,7 +626,9 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
     parity = 0;
     for (int n = 0; n < length; n++) begin
       int sample = (direction == 0) ? flat(n, a, b) : (direction == 1) ? flat(a, n, b) : flat(a, b, n);
-      if (ekt_dpi_frame_pass_d(3, sample) == 1) begin
+      int d = ekt_dpi_frame_pass_d(3, sample);
+      if (d < 0) $fatal(1, "model has no D for sample %0d after pass 3", sample);
+      if (d == 1) begin
         parity ^= 1;
         if (n < length - 1) s1 ^= (direction == 2) ? power_z[14-n] : power_xy[30-n];
       end
