@@ -3061,27 +3061,26 @@ Results
 -------
 
 A clean-clone run of ``.ci/run`` with an empty HOME, made at the current
-code with four jobs (``JOBS=4``) on an 8-core machine, passed in 55.5
-minutes. The layouts of the emit feed and egress shared the machine for
-most of that time, so the stage times are not those of an idle machine.
+code on an 8-core machine that nothing else used but editing, passed in
+33.7 minutes.
 
 =====================================  ===================================================
 target                                 result
 =====================================  ===================================================
-``make lint``                          seven builds clean in Verilator and slang (88 s)
-``make elab``                          default size clean (90 s)
-``make galois``                        59,939 passed, 0 failed (55 s)
-``make test SEED=11``                  249 of 249 passed (1,801 s)
+``make lint``                          seven builds clean in Verilator and slang (80 s)
+``make elab``                          default size clean (91 s)
+``make galois``                        59,939 passed, 0 failed (51 s)
+``make test SEED=11``                  249 of 249 passed (923 s)
 ``make power SEED=3``                  duty 37.7%, every check passed, 47.3% with
                                        ADAPT set and 44.8% for 3D frames (no target)
-                                       (91 s)
+                                       (74 s)
 ``make coverage``                      lines 3,558 of 3,635 (97.9%), branches 2,072 of
                                        2,103 (98.5%), scoreboard cover points 163 of 163,
                                        cover properties 75 of 75, encoder register loads
-                                       within their bound in every test (20 s)
+                                       within their bound in every test (14 s)
 ``make formal``                        7 of 7 PASS, egress_drain at MPAR = 2 and 4
-                                       (208 s)
-``make mutants``                       60 rows (978 s): 50 killed by their test, 8 proved
+                                       (201 s)
+``make mutants``                       60 rows (585 s): 50 killed by their test, 8 proved
                                        equivalent (rows 22, 24, 47, 51, 57 and 74 by eqy,
                                        rows 61 and 67 by SymbiYosys), 2 waived (rows 18
                                        and 38, each a loop that hangs the simulator
@@ -3289,9 +3288,12 @@ CI time
 -------
 
 These are the stage times that ``.ci/run`` printed in clean clones of main
-with an empty HOME. The two-core run at the current code was pinned with
-``taskset -c 0,1`` on a machine that nothing else used but editing, and took
-88 minutes 18 seconds. The eight-core run with the three-dimensional code ran
+with an empty HOME. The two-core run, made before the last changes of the
+encoder and top checkers and four testbenches, was pinned with ``taskset -c
+0,1`` on a machine that nothing else used but editing, and took 88 minutes
+18 seconds. The eight-core run at the current code, on the same
+machine with nothing else but editing, took 33 minutes 40 seconds. An
+earlier eight-core run with the three-dimensional code ran
 with ``JOBS=4`` while two unit layouts shared the machine, and took 55
 minutes 30 seconds. The release's two-core run, pinned with ``taskset -c
 6,7`` while other test runs of two jobs used the other cores, took 65
@@ -3299,20 +3301,20 @@ minutes 2 seconds. The eight-core run with the adaptive coefficient shared
 the machine with one layout and ``make gates`` for its first 18 minutes and
 took 22 minutes 42 seconds.
 
-=================================  ===================  ===================  ===================  ===================
-stage                              two cores, release   eight cores,         eight cores, 3D      two cores, 3D
-                                   (118 tests, 36       adaptive (177        code, four jobs      code (249 tests,
-                                   rows)                tests, 47 rows)      (249 tests, 60 rows) 60 rows)
-=================================  ===================  ===================  ===================  ===================
-``make lint`` (seven builds)       78 s                 57 s                 88 s                 88 s
-``make elab`` (default size only)  177 s                74 s                 90 s                 92 s
-``make galois``                    78 s                 36 s                 55 s                 44 s
-``make test SEED=11`` (coverage)   2322 s               620 s                1801 s               3112 s
-``make power SEED=3``              62 s                 34 s                 91 s                 101 s
-``make coverage``                  9 s                  12 s                 20 s                 15 s
-``make formal``                    89 s                 76 s                 208 s                175 s
-``make mutants``                   1071 s               452 s                978 s                1669 s
-=================================  ===================  ===================  ===================  ===================
+=================================  ===================  ===================  ===================  ===================  ===================
+stage                              two cores, release   eight cores,         eight cores, 3D      two cores, 3D        eight cores, 3D
+                                   (118 tests, 36       adaptive (177        code, four jobs      code (249 tests,     code (249 tests,
+                                   rows)                tests, 47 rows)      (249 tests, 60 rows) 60 rows)             60 rows)
+=================================  ===================  ===================  ===================  ===================  ===================
+``make lint`` (seven builds)       78 s                 57 s                 88 s                 88 s                 80 s
+``make elab`` (default size only)  177 s                74 s                 90 s                 92 s                 91 s
+``make galois``                    78 s                 36 s                 55 s                 44 s                 51 s
+``make test SEED=11`` (coverage)   2322 s               620 s                1801 s               3112 s               923 s
+``make power SEED=3``              62 s                 34 s                 91 s                 101 s                74 s
+``make coverage``                  9 s                  12 s                 20 s                 15 s                 14 s
+``make formal``                    89 s                 76 s                 208 s                175 s                201 s
+``make mutants``                   1071 s               452 s                978 s                1669 s               585 s
+=================================  ===================  ===================  ===================  ===================  ===================
 
 Most of the test time is gcc on the coverage-instrumented models, and the
 runner keeps every core busy. A simulated mutant row compiles only the

@@ -98,13 +98,11 @@ the ports and registers. The register header for software is
 CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python packages and
 runs lint, elab, galois, `make test SEED=11 PRUNE=1`, `make power SEED=3`, coverage,
 formal and the mutants, and prints the time of each stage. In a clean clone
-of main with an empty HOME on an 8-core machine, with the three-dimensional
-code, it passed in 37.4 minutes (the test stage 19.0 minutes) while two
-layouts shared the machine. At the current code, with four jobs and two
-layouts on the machine, it passed in 55.5 minutes. Before the three-dimensional code the whole run
-had passed in 23 minutes. Pinned to two cores, at the code of version 1.0 and with
-other test runs on the other cores, it passed in 65 minutes (118
-CPU-minutes), which is not within the hour (see the known issues).
+of main with an empty HOME, on an 8-core machine that nothing else used but
+editing, it passed in 33.7 minutes at the current code (249 tests, 60
+mutant rows). Pinned to two cores with `taskset -c 0,1` on the same idle
+machine, it passed in 88.3 minutes, which is not within the hour (see the
+known issues). The stage times are in the verification chapter.
 `make synth`, `make gates` and `make pnr` run outside CI.
 
 ## Results
