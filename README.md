@@ -193,8 +193,8 @@ What did not pass or was not run:
 - The frame interval target is met on the mean for every code, hard and
   exported, with every frame adaptive and for 3D frames. Single intervals
   reach 741 cycles for the square codes and 27,133 for 3D frames.
-- `.ci/run` pinned to two cores took 65 minutes at the code of version 1.0
-  with other runs on the machine, more than the hour it should stay well
-  inside. It has not been measured on two cores since.
+- `.ci/run` pinned to two cores took 88.3 minutes on an idle machine with
+  249 tests and 60 mutant rows, far over the hour it should stay well
+  inside.
 - The proofs run at small sizes, and the netlist test at one size and one
   seed. Other limits of the checks are in the known issues.
