@@ -84,18 +84,23 @@ carries it today.
        code 0 and 657 for code 1, on either stream (549 for code 2), so a
        reading of the target that bounds every single interval is not
        met.
-   * - frame store not yet laid out with the current RTL
-     - Every listed unit but the frame store was laid out with the 3D code
-       and passes (see the layout section of the performance chapter). The
-       frame store passes only at the RTL before the adaptive coefficient,
-       whose only change there is the S_R field of the descriptor. It needs
-       a 24 GB machine with no other layout, synthesis or large build
-       beside it (22.4 GB), as egress at MPAR = 2 with its soft path does
-       (18.7 GB). Egress with its soft path is laid out at MPAR = 2 only,
-       because at MPAR = 4 it is 82,618 cells. With the cube path the
-       encoder is 95,866 cells and is laid out as its column, cube and
-       output units. The full-size ``make synth`` run with the 3D code
-       passes at +282 ps, with +577 ps on the encoder's new 3D input path.
+   * - frame store misses WC setup by 0.9 ps
+     - The one layout of ``ekt_frame_store`` (MPAR = 8) at the current RTL
+       routes every net with no DRC violation and meets hold at both corners
+       and setup at BC, but one endpoint misses WC setup by 0.9 ps: the path
+       from the input ``ing_wr_en``, which keeps 40% of the cycle outside,
+       through the write-enable fan-out to a macro's write data pin. At the
+       RTL before the adaptive coefficient, whose only change here is the
+       S_R field, it passed with +157.7 ps, so the miss is within the
+       flow's run-to-run spread. A second attempt needs the machine to itself
+       for 40 minutes (23.2 GB peak) and has not been made. It would take
+       this input's budget from the full-size synthesis run, as the port
+       budget rule does for the sequencer. Every other listed unit passes at
+       the current RTL (see the layout section of the performance chapter).
+       Egress with its soft path is laid out at MPAR = 2 only, because at
+       MPAR = 4 it is 82,618 cells. With the cube path the encoder is 95,866
+       cells and is laid out as its column, cube and output units. The
+       full-size ``make synth`` run with the 3D code passes at +282 ps.
    * - select and receive stages laid out only inside the lane
      - A lane stage laid out on its own gets separate trees for ``clk`` and
        ``clk_gated``, which the flow does not balance, so paths from its few

@@ -1002,8 +1002,16 @@ on four cores with no other layout on the machine and the CI run beside it
 for its first half. Clock tree synthesis inserted 7,300 hold buffers, global
 routing ended with setup +146.0 ps, and the detailed router took 18.7 GB.
 
-The frame store has not been laid out with the current RTL. It needs the
-machine with no other layout or large build beside it (22.4 GB before), and
-the runs above and the test runs filled the machine. Its row above is of the
-RTL before the adaptive coefficient, whose only change there is the S_R
-field of the descriptor.
+The frame store (MPAR = 8) was laid out once at the current RTL, with
+eight cores and nothing else on the machine, and misses WC setup by 0.9 ps.
+It has 48,874 cells beside its 72 macros, 25,471 um^2 at 46% utilization,
+every net routed with no router DRC violation, WC hold +74.8 ps, BC setup
++586.2 ps and BC hold +18.4 ps, in 38 minutes with a peak of 23.2 GB in the
+detailed router. Clock tree synthesis inserted 5,186 hold buffers. The one
+failing endpoint is the path from the input ``ing_wr_en``, with its 40%
+input budget, through the write-enable fan-out buffers to a macro's write
+data pin (-0.9 ps). At the RTL before the adaptive coefficient, whose only
+change here is the S_R field of the descriptor, the same unit passed with
++157.7 ps (row above). A second attempt, with the port budget of this input
+taken from the full-size synthesis run as for the sequencer, has not been
+made.
