@@ -91,8 +91,7 @@ carries it today.
        from the input ``ing_wr_en``, which keeps 40% of the cycle outside,
        through the write-enable fan-out to a macro's write data pin. At the
        RTL before the adaptive coefficient, whose only change here is the
-       S_R field, it passed with +157.7 ps, so the miss is within the
-       flow's run-to-run spread. A second attempt needs the machine to itself
+       S_R field, it passed with +157.7 ps. A second attempt needs the machine to itself
        for 40 minutes (23.2 GB peak) and has not been made. It would take
        this input's budget from the full-size synthesis run, as the port
        budget rule does for the sequencer. Every other listed unit passes at
