@@ -145,6 +145,15 @@ carries it today.
        time is gcc on the models. At the release, with 118 tests, a two-core
        run beside other test runs had taken 65 minutes. Fewer distinct builds
        in the test list would shorten both stages, and this was not tried.
+   * - small testbench and model weaknesses
+     - The power run checks skip counts as totals over each run, so a skip
+       booked to the wrong pass or frame that keeps the totals is not
+       caught. The encoder checker's order bound constants (57 rows and the
+       three rows of the cube path) are written in two of its modules, and
+       its count of rows the cube path holds leaves out the 96-bit bit
+       buffer, which matters only for a cube queue far deeper than 8. The
+       model keeps D after every pass for every frame, which only the DPI
+       calls need and which costs time in ``make ber``.
    * - hand-written rules of the sby mutant proofs
      - The miters of rows 61 and 67 are written from their units' ports and
        registers before every proof, but each row's rules file and the
