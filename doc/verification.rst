@@ -3304,7 +3304,8 @@ took 22 minutes 42 seconds.
 =================================  ===================  ===================  ===================  ===================  ===================
 stage                              two cores, release   eight cores,         eight cores, 3D      two cores, 3D        eight cores, 3D
                                    (118 tests, 36       adaptive (177        code, four jobs      code (249 tests,     code (249 tests,
-                                   rows)                tests, 47 rows)      (249 tests, 60 rows) 60 rows)             60 rows)
+                                   rows)                tests, 47 rows)      (249 tests, 60       60 rows)             60 rows)
+                                                                             rows)
 =================================  ===================  ===================  ===================  ===================  ===================
 ``make lint`` (seven builds)       78 s                 57 s                 88 s                 88 s                 80 s
 ``make elab`` (default size only)  177 s                74 s                 90 s                 92 s                 91 s
