@@ -165,9 +165,9 @@ def build(key, test, build_root, jobs, defines, coverage, cache_dir, incremental
 
 
 # A linked model needs only its executable to run. The generated C++, the
-# objects and the precompiled headers, nine tenths of its folder, go, so that
-# a full run holds about 1.5 GB of models instead of 10 GB. The next build of
-# the folder compiles again, from ccache where it has the objects.
+# objects and the precompiled headers, nine tenths of its folder or more, go.
+# The next build of the folder compiles again, from ccache where it has the
+# objects.
 def prune_model(mdir):
     for name in os.listdir(mdir):
         path = os.path.join(mdir, name)
@@ -393,8 +393,9 @@ def main():
     # A test whose build or run raised in the runner has no result, and fails
     for error in scheduler.errors:
         print(f"runner error in {error}")
+    reported = {r["name"] for r in results}
     for test in tests:
-        if test["name"] not in {r["name"] for r in results}:
+        if test["name"] not in reported:
             print(f"FAIL {test['name']} ({build_key(test) + suffix}): no result, "
                   "its build or run stopped with a runner error")
             results.append({"name": test["name"], "build": build_key(test) + suffix, "passed": False,

@@ -2,6 +2,8 @@
 `ifndef EKT_CUBE_GRID_SVH
 `define EKT_CUBE_GRID_SVH
 
+import "DPI-C" function int ekt_dpi_frame_pass_d(input int h, input int flat);
+
 // Sixteen samples at column x0, rows ys and planes zs of an all-zero cube.
 // The rows are the support of a weight-4 Y codeword and the planes that of a
 // weight-4 Z codeword, so the grid is a codeword of both directions.
@@ -14,6 +16,13 @@ class ekt_cube_grid;
     x0 = $urandom_range(25, s_cols);
     weight_four(32, s_rows + $urandom_range(4, 0), 26, ys);
     weight_four(16, $urandom_range(2, 0), 11, zs);
+  endfunction
+
+  // The model's D of a flat sample after pass h, which it must have
+  static function bit model_d(int h, int flat);
+    int d = ekt_dpi_frame_pass_d(h, flat);
+    if (d < 0) $fatal(1, "the model has no D after pass %0d at sample %0d", h, flat);
+    return d[0];
   endfunction
 
   // alpha^e in GF(2^5) on x^5 + x^2 + 1 (length 32) or GF(2^4) on x^4 + x + 1

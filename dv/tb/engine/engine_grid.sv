@@ -1,7 +1,5 @@
 // Grid frames of the three-pass failure rule
 
-import "DPI-C" function int ekt_dpi_frame_pass_d(input int h, input int flat);
-
 `include "ekt_cube_grid.svh"
 
 typedef class engine_grid_frame;
@@ -41,12 +39,7 @@ class engine_pass_frame extends engine_frame;
   function void keep_passes();
     if (!prof.cube()) $fatal(1, "the pass check takes cube frames only, not the %s", describe());
     for (int h = 0; h <= exp_half; h++)
-      for (int flat = 0; flat < 16384; flat++) begin
-        int d = ekt_dpi_frame_pass_d(h, flat);
-        if (d < 0)
-          $fatal(1, "the model has no D after pass %0d at sample %0d of the %s", h, flat, describe());
-        pass_d[h][flat] = d[0];
-      end
+      for (int flat = 0; flat < 16384; flat++) pass_d[h][flat] = ekt_cube_grid::model_d(h, flat);
   endfunction
 
   // Word writes of the frame's passes, m for each word in a Z pass

@@ -7,7 +7,6 @@ import "DPI-C" function int ekt_dpi_frame_pass_codeword(input int h);
 import "DPI-C" function int ekt_dpi_frame_pass_changed(input int h);
 import "DPI-C" function int ekt_dpi_frame_word_codeword(input int h, input int index);
 import "DPI-C" function int ekt_dpi_frame_word_changed(input int h, input int index);
-import "DPI-C" function int ekt_dpi_frame_pass_d(input int h, input int flat);
 
 class tb_top_cube_test extends tb_top_test;
   longint band_cycles;
@@ -626,9 +625,7 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
     parity = 0;
     for (int n = 0; n < length; n++) begin
       int sample = (direction == 0) ? flat(n, a, b) : (direction == 1) ? flat(a, n, b) : flat(a, b, n);
-      int d = ekt_dpi_frame_pass_d(3, sample);
-      if (d < 0) $fatal(1, "model has no D for sample %0d after pass 3", sample);
-      if (d == 1) begin
+      if (ekt_cube_grid::model_d(3, sample)) begin
         parity ^= 1;
         if (n < length - 1) s1 ^= (direction == 2) ? power_z[14-n] : power_xy[30-n];
       end
