@@ -95,10 +95,8 @@ module ekt_egress #(
   localparam integer SLOT_W = `EKT_SLOT_W;
   localparam integer LOG2M = $clog2(MPAR);
   localparam integer TILE_SAMPLES = MPAR * MPAR;
-  localparam integer OUT_W = `EKT_OUT_W;
   localparam integer CORR_W = `EKT_ST_CORR_W;
   localparam integer ROWCOUNT_W = LOG2M + 1;
-  localparam integer SOFT_W = `EKT_SOFT_W;
   localparam integer ENTRY_LAST_BIT = SOFT_W;
   localparam integer ENTRY_USER_LSB = SOFT_W + 1;
   localparam integer ENTRY_PORT_BIT = SOFT_W + 1 + `EKT_ST_W;

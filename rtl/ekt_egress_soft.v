@@ -36,8 +36,7 @@ module ekt_egress_soft #(
 
   localparam integer LOG2M = $clog2(MPAR);
   localparam integer BYTE_W = `EKT_SOFT_BYTE_W;
-  localparam integer SOFT_W = `EKT_SOFT_W;
-  localparam integer BEAT_BYTES = `EKT_SOFT_POS;
+  localparam integer BEAT_BYTES = SOFT_POS;
   localparam integer TILE_BITS = MPAR * MPAR * BYTE_W;
   localparam integer SLICE_BITS = MPAR * BYTE_W;
   localparam integer ROW_BITS = `EKT_N * BYTE_W;

@@ -83,7 +83,14 @@
 `define EKT_ST_LENERR_BIT 21
 `define EKT_ST_PROF_LSB 22
 
-// Stream widths
+// Stream widths of a build with tile size m. The wide streams of m = 16
+// carry 25 Gb/s of information. The narrow values stay for the units that
+// have not moved to the per-m widths.
+`define EKT_IN_SAMPLES_M(m) (((m) == 16) ? 128 : 32)
+`define EKT_OUT_W_M(m) (((m) == 16) ? 64 : 32)
+`define EKT_SOFT_POS_M(m) (((m) == 16) ? 64 : 32)
+`define EKT_ENC_IN_W_M(m) (((m) == 16) ? 64 : 32)
+`define EKT_ENC_OUT_W_M(m) (((m) == 16) ? 128 : 32)
 `define EKT_IN_SAMPLES 32
 `define EKT_OUT_W 32
 

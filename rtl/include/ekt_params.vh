@@ -21,8 +21,23 @@ localparam integer NWORDS = TILES * TILES;
 localparam integer ADDR_W = $clog2(NWORDS);
 localparam integer TILE_W = $clog2(TILES);
 localparam integer WORD_W = MPAR * MPAR * SAMPLE_W;
-localparam integer BAND_CYCLES = (TILES > 16) ? TILES : 16;
-localparam integer IN_DATA_W = `EKT_IN_SAMPLES * Q;
+
+// Band schedule. A lane tries PPC test patterns a cycle, two only at m = 16.
+// Bands start every BAND_CYCLES, and the stage offsets are sized for the
+// longest band, BAND_READS reads (a Z band's 16 at m = 16).
+localparam integer PPC = (MPAR == 16) ? 2 : 1;
+localparam integer BAND_CYCLES = (TILES > `EKT_NPAT / PPC) ? TILES : `EKT_NPAT / PPC;
+localparam integer BAND_READS = (TILES > 16) ? TILES : 16;
+localparam integer READ_W = $clog2(BAND_READS);
+
+// Stream widths
+localparam integer IN_SAMPLES = `EKT_IN_SAMPLES_M(MPAR);
+localparam integer IN_DATA_W = IN_SAMPLES * Q;
+localparam integer OUT_W = `EKT_OUT_W_M(MPAR);
+localparam integer SOFT_POS = `EKT_SOFT_POS_M(MPAR);
+localparam integer SOFT_W = SOFT_POS * `EKT_SOFT_BYTE_W;
+localparam integer ENC_IN_W = `EKT_ENC_IN_W_M(MPAR);
+localparam integer ENC_OUT_W = `EKT_ENC_OUT_W_M(MPAR);
 
 // Three-dimensional code: tile words across a plane, band index up to the
 // 1,024/m Z bands of a pass, and the bands of each pass
