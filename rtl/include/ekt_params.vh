@@ -98,7 +98,12 @@ localparam integer WCHK_LAT = 3;
 // Algebraic pipeline, start to first result, owned by ekt_algebraic
 localparam integer ALG_LAT = 4;
 
-// Lane schedule, owned by the lane units
-localparam integer LANE_EMIT_OFS = TILES + ALG_LAT + 21;
+// Select, last candidate to the handoff to emit, owned by ekt_select
+localparam integer SEL_LAT = 3;
+
+// Lane schedule, owned by the lane units. The five least are final 3 cycles
+// after the longest band's last receive word, and the patterns take 16/PPC
+// cycles.
+localparam integer LANE_EMIT_OFS = BAND_READS + 3 + ALG_LAT + `EKT_NPAT / PPC - 1 + SEL_LAT;
 localparam integer LANE_EMIT_LAT = 5;
 /* verilator lint_on UNUSEDPARAM */
