@@ -14,6 +14,8 @@ ekt_algebraic.v
 ekt_word_check.v
 ekt_clock_gate.v
 ekt_receive.v
+ekt_select_score.v
+ekt_select_pair.v
 ekt_select.v
 ekt_emit.v
 ekt_lane.v

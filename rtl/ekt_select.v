@@ -1,8 +1,8 @@
-// We score the candidates of a band as algebraic hands them over, one a cycle
-// in pattern order, and keep the decision and up to three distinct competitors
-// sorted by metric. A candidate is held as the mask of positions where it
-// differs from y, and two candidates are the same codeword when their masks
-// match. After the last pattern the list is turned into a per-position
+// We score the candidates of a band as algebraic hands them over, PPC a
+// cycle in pattern order, and keep the decision and up to three distinct
+// competitors sorted by metric. A candidate is held as the mask of positions
+// where it differs from y, and two candidates are the same codeword when their
+// masks match. After the last pattern the list is turned into a per-position
 // competitor pick and written to one half of a double buffer that emit reads.
 // A word of length n keeps its parity bit at position n-1 of the mask, so the
 // masks of shorter words leave the positions from n upwards clear.
@@ -56,14 +56,14 @@ module ekt_select (
   localparam integer NLEAST = `EKT_NLEAST;
   localparam integer NCOMP = `EKT_NCOMP;
   localparam integer NKEEP = NCOMP + 1;
-  localparam integer SUM_W = MAG_W + 1;
-  localparam integer HOLD = ALG_LAT + 18;
+  localparam integer HOLD = ALG_LAT + `EKT_NPAT / PPC - 1 + SEL_LAT;
   localparam integer HOLD_W = $clog2(HOLD + 1);
   localparam integer COMP_W = `EKT_COMP_W;
   localparam integer PARITY_POS = N - 1;
   localparam integer PARITY_POS_X = `EKT_N3 - 1;
   localparam integer PARITY_POS_Z = `EKT_NZ - 1;
-  localparam [`EKT_PAT_W-1:0] LAST_PATTERN = {`EKT_PAT_W{1'b1}};
+  localparam integer LAST_INDEX = `EKT_NPAT - PPC;
+  localparam [`EKT_PAT_W-1:0] LAST_PATTERN = LAST_INDEX[`EKT_PAT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -73,9 +73,9 @@ module ekt_select (
   output wire gate_en;
   input wire cand_valid;
   input wire [`EKT_PAT_W-1:0] cand_pattern;
-  input wire cand_ok;
-  input wire [1:0] cand_nerr;
-  input wire [NCOMP*POS_W-1:0] cand_err;
+  input wire [PPC-1:0] cand_ok;
+  input wire [PPC*2-1:0] cand_nerr;
+  input wire [PPC*NCOMP*POS_W-1:0] cand_err;
   output wire [BANK_W-1:0] ctx_rd_bank;
   input wire [NLEAST*POS_W-1:0] ctx_least_pos;
   input wire [NLEAST*MAG_W-1:0] ctx_least_mag;
@@ -86,8 +86,8 @@ module ekt_select (
   input wire ctx_adapt;
   input wire [BETA_W-1:0] ctx_beta;
   output wire [BANK_W-1:0] mag_rd_bank;
-  output wire [NCOMP*POS_W-1:0] mag_rd_pos;
-  input wire [NCOMP*MAG_W-1:0] mag_rd_data;
+  output wire [PPC*NCOMP*POS_W-1:0] mag_rd_pos;
+  input wire [PPC*NCOMP*MAG_W-1:0] mag_rd_data;
   output wire [POS_W-1:0] mag_rd_last_pos;
   input wire [MAG_W-1:0] mag_rd_last;
   output wire [1:0] result_has;
@@ -211,212 +211,138 @@ module ekt_select (
     end
   end
 
-  // Flipped positions of the pattern
-  reg [NLEAST-1:0] flip_set;
-  reg [2:0] flip_a_idx;
-  reg [2:0] flip_b_idx;
-  wire flip_a;
-  wire flip_b;
-
-  always @(*) begin : flip_decode
-    integer i;
-    case (cand_pattern)
-      4'd0: flip_set = 5'b00000;
-      4'd1: flip_set = 5'b00001;
-      4'd2: flip_set = 5'b00010;
-      4'd3: flip_set = 5'b00100;
-      4'd4: flip_set = 5'b01000;
-      4'd5: flip_set = 5'b10000;
-      4'd6: flip_set = 5'b00011;
-      4'd7: flip_set = 5'b00101;
-      4'd8: flip_set = 5'b01001;
-      4'd9: flip_set = 5'b10001;
-      4'd10: flip_set = 5'b00110;
-      4'd11: flip_set = 5'b01010;
-      4'd12: flip_set = 5'b10010;
-      4'd13: flip_set = 5'b01100;
-      4'd14: flip_set = 5'b10100;
-      default: flip_set = 5'b11000;
-    endcase
-    flip_a_idx = 3'd0;
-    for (i = NLEAST - 1; i >= 0; i = i - 1) begin
-      if (flip_set[i]) begin
-        flip_a_idx = i[2:0];
-      end
-    end
-    flip_b_idx = 3'd0;
-    for (i = 0; i < NLEAST; i = i + 1) begin
-      if (flip_set[i]) begin
-        flip_b_idx = i[2:0];
-      end
-    end
-  end
-
-  assign flip_a = flip_set != {NLEAST{1'b0}};
-  assign flip_b = (flip_set & (flip_set - 1'b1)) != {NLEAST{1'b0}};
-
-  // Changed positions and their magnitudes
-  wire [POS_W-1:0] pos_a;
-  wire [POS_W-1:0] pos_b;
-  wire [MAG_W-1:0] mag_a;
-  wire [MAG_W-1:0] mag_b;
-  wire live_a;
-  wire live_b;
-  reg [NCOMP-1:0] err_live;
-  reg [NCOMP-1:0] err_hit_a;
-  reg [NCOMP-1:0] err_hit_b;
-  reg [N-1:0] mask;
-  reg [6*MAG_W-1:0] terms;
-  reg [POS_W-1:0] err_pos;
-  wire parity_flip;
-  wire parity_at_x;
-  wire parity_at_z;
-
-  assign parity_flip = work_parity_reg ^ live_a ^ live_b ^ cand_nerr[0];
-  assign parity_at_x = work_comp_reg == `EKT_COMP_X;
-  assign parity_at_z = work_comp_reg == `EKT_COMP_Z;
-
-  assign pos_a = work_pos_reg[flip_a_idx*POS_W+:POS_W];
-  assign pos_b = work_pos_reg[flip_b_idx*POS_W+:POS_W];
-  assign mag_a = work_mag_reg[flip_a_idx*MAG_W+:MAG_W];
-  assign mag_b = work_mag_reg[flip_b_idx*MAG_W+:MAG_W];
-  assign live_a = flip_a && (pos_a != work_parity_pos_reg);
-  assign live_b = flip_b && (pos_b != work_parity_pos_reg);
   assign mag_rd_bank = work_bank_reg;
   assign mag_rd_pos = cand_err;
   assign mag_rd_last_pos = work_parity_pos_reg;
 
-  // Neither a flip of the parity position nor a flip cancelled by a located
-  // error adds to the metric.
-  always @(*) begin : metric_mask
-    integer i;
-    mask = {N{1'b0}};
-    if (live_a) begin
-      mask = mask ^ ({{(N - 1) {1'b0}}, 1'b1} << pos_a);
-    end
-    if (live_b) begin
-      mask = mask ^ ({{(N - 1) {1'b0}}, 1'b1} << pos_b);
-    end
-    for (i = 0; i < NCOMP; i = i + 1) begin
-      err_pos = cand_err[i*POS_W+:POS_W];
-      err_live[i] = cand_nerr > i[1:0];
-      err_hit_a[i] = err_live[i] && live_a && (err_pos == pos_a);
-      err_hit_b[i] = err_live[i] && live_b && (err_pos == pos_b);
-      if (err_live[i]) begin
-        mask = mask ^ ({{(N - 1) {1'b0}}, 1'b1} << err_pos);
-      end
-    end
-    if (parity_at_x) begin
-      mask[`EKT_N3-1] = parity_flip;
-    end else if (parity_at_z) begin
-      mask[`EKT_NZ-1] = parity_flip;
-    end else begin
-      mask[N-1] = parity_flip;
-    end
+  // Candidate scores, entry e for pattern cand_pattern + e. Only the pair
+  // compares the stage-one masks.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PPC*N-1:0] score_mask1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PPC*MET_W-1:0] score_metric;
+  wire [PPC*N-1:0] score_mask;
+  wire [PPC-1:0] score_ok;
 
-    terms = {(6 * MAG_W) {1'b0}};
-    if (live_a && (err_hit_a == {NCOMP{1'b0}})) begin
-      terms[0+:MAG_W] = mag_a;
-    end
-    if (live_b && (err_hit_b == {NCOMP{1'b0}})) begin
-      terms[MAG_W+:MAG_W] = mag_b;
-    end
-    for (i = 0; i < NCOMP; i = i + 1) begin
-      if (err_live[i] && !err_hit_a[i] && !err_hit_b[i]) begin
-        terms[(2+i)*MAG_W+:MAG_W] = mag_rd_data[i*MAG_W+:MAG_W];
-      end
-    end
-    if (parity_flip) begin
-      terms[5*MAG_W+:MAG_W] = mag_rd_last;
-    end
-  end
+  genvar e;
+  genvar g;
+  generate
+    for (e = 0; e < PPC; e = e + 1) begin : score
+      localparam [`EKT_PAT_W-1:0] OFFSET = e;
 
-  // Metric pipeline. The six Q-bit terms are added in one stage, as three
-  // pair sums and a three-input add, to keep the lane span short.
-  reg [6*MAG_W-1:0] terms_reg;
-  reg [N-1:0] mask1_reg;
-  reg ok1_reg;
-  reg [MET_W-1:0] metric_sum;
-  reg [MET_W-1:0] metric_reg;
-  reg [N-1:0] mask3_reg;
-  reg ok3_reg;
-
-  reg [3*SUM_W-1:0] pair_sums;
-
-  always @(*) begin : metric_add
-    integer k;
-    for (k = 0; k < 3; k = k + 1) begin
-      pair_sums[k*SUM_W+:SUM_W] = {1'b0, terms_reg[2*k*MAG_W+:MAG_W]} +
-          {1'b0, terms_reg[(2*k+1)*MAG_W+:MAG_W]};
+      ekt_select_score #(
+          .MPAR     (MPAR),
+          .LLR_WIDTH(LLR_WIDTH)
+      ) u_score (
+          .clk_gated (clk_gated),
+          .in_valid  (cand_valid),
+          .in_pattern(cand_pattern | OFFSET),
+          .in_ok     (cand_ok[e]),
+          .in_nerr   (cand_nerr[e*2+:2]),
+          .in_err    (cand_err[e*NCOMP*POS_W+:NCOMP*POS_W]),
+          .sum_valid (stage_valid_reg[0]),
+          .least_pos (work_pos_reg),
+          .least_mag (work_mag_reg),
+          .parity    (work_parity_reg),
+          .comp      (work_comp_reg),
+          .parity_pos(work_parity_pos_reg),
+          .mag_data  (mag_rd_data[e*NCOMP*MAG_W+:NCOMP*MAG_W]),
+          .mag_last  (mag_rd_last),
+          .mask1     (score_mask1[e*N+:N]),
+          .metric    (score_metric[e*MET_W+:MET_W]),
+          .mask      (score_mask[e*N+:N]),
+          .ok        (score_ok[e])
+      );
     end
-    metric_sum = {{(MET_W - SUM_W) {1'b0}}, pair_sums[0+:SUM_W]} +
-        {{(MET_W - SUM_W) {1'b0}}, pair_sums[SUM_W+:SUM_W]} +
-        {{(MET_W - SUM_W) {1'b0}}, pair_sums[2*SUM_W+:SUM_W]};
-  end
-
-  always @(posedge clk_gated) begin : metric_pipe
-    if (cand_valid) begin
-      terms_reg <= terms;
-      mask1_reg <= mask;
-      ok1_reg   <= cand_ok;
-    end
-    if (stage_valid_reg[0]) begin
-      metric_reg <= metric_sum;
-      mask3_reg  <= mask1_reg;
-      ok3_reg    <= ok1_reg;
-    end
-  end
+  endgenerate
 
   // Decision and competitors
-  reg [NKEEP-1:0] keep_valid_reg;
-  reg [MET_W-1:0] keep_metric_reg[0:NKEEP-1];
-  reg [N-1:0] keep_mask_reg[0:NKEEP-1];
-  reg [NKEEP-1:0] old_valid;
-  reg [NKEEP-1:0] duplicate;
-  reg [NKEEP-1:0] better;
-  reg take;
+  wire [NKEEP-1:0] keep_valid;
+  wire [NKEEP*MET_W-1:0] keep_metric;
+  wire [NKEEP*N-1:0] keep_mask;
 
-  always @(*) begin : keep_compare
-    integer i;
-    for (i = 0; i < NKEEP; i = i + 1) begin
-      old_valid[i] = keep_valid_reg[i] & ~stage_first_reg[1];
-      duplicate[i] = old_valid[i] && (keep_mask_reg[i] == mask3_reg);
-      better[i] = !old_valid[i] || (metric_reg < keep_metric_reg[i]);
-    end
-    take = ok3_reg && (duplicate == {NKEEP{1'b0}}) && better[NKEEP-1];
-  end
+  generate
+    if (PPC == 1) begin : single
+      reg [NKEEP-1:0] keep_valid_reg;
+      reg [MET_W-1:0] keep_score_metric[0:NKEEP-1];
+      reg [N-1:0] keep_mask_reg[0:NKEEP-1];
+      reg [NKEEP-1:0] old_valid;
+      reg [NKEEP-1:0] duplicate;
+      reg [NKEEP-1:0] better;
+      reg take;
 
-  // The list stays sorted and better[] is a thermometer code. The new entry
-  // goes in at its first set bit and pushes the rest down by one.
-  always @(posedge clk_gated) begin : keep_update
-    integer k;
-    if (!rst_n) begin
-      keep_valid_reg <= {NKEEP{1'b0}};
-    end else if (stage_valid_reg[1]) begin
-      if (take && better[0]) begin
-        keep_valid_reg[0]  <= 1'b1;
-        keep_metric_reg[0] <= metric_reg;
-        keep_mask_reg[0]   <= mask3_reg;
-      end else begin
-        keep_valid_reg[0] <= old_valid[0];
+      always @(*) begin : keep_compare
+        integer i;
+        for (i = 0; i < NKEEP; i = i + 1) begin
+          old_valid[i] = keep_valid_reg[i] & ~stage_first_reg[1];
+          duplicate[i] = old_valid[i] && (keep_mask_reg[i] == score_mask);
+          better[i] = !old_valid[i] || (score_metric < keep_score_metric[i]);
+        end
+        take = score_ok[0] && (duplicate == {NKEEP{1'b0}}) && better[NKEEP-1];
       end
-      for (k = 1; k < NKEEP; k = k + 1) begin
-        if (take && better[k]) begin
-          if (!better[k-1]) begin
-            keep_valid_reg[k]  <= 1'b1;
-            keep_metric_reg[k] <= metric_reg;
-            keep_mask_reg[k]   <= mask3_reg;
+
+      // The list stays sorted and better[] is a thermometer code. The new
+      // entry goes in at its first set bit and pushes the rest down by one.
+      always @(posedge clk_gated) begin : keep_update
+        integer k;
+        if (!rst_n) begin
+          keep_valid_reg <= {NKEEP{1'b0}};
+        end else if (stage_valid_reg[1]) begin
+          if (take && better[0]) begin
+            keep_valid_reg[0]  <= 1'b1;
+            keep_score_metric[0] <= score_metric;
+            keep_mask_reg[0]   <= score_mask;
           end else begin
-            keep_valid_reg[k]  <= old_valid[k-1];
-            keep_metric_reg[k] <= keep_metric_reg[k-1];
-            keep_mask_reg[k]   <= keep_mask_reg[k-1];
+            keep_valid_reg[0] <= old_valid[0];
           end
-        end else begin
-          keep_valid_reg[k] <= old_valid[k];
+          for (k = 1; k < NKEEP; k = k + 1) begin
+            if (take && better[k]) begin
+              if (!better[k-1]) begin
+                keep_valid_reg[k]  <= 1'b1;
+                keep_score_metric[k] <= score_metric;
+                keep_mask_reg[k]   <= score_mask;
+              end else begin
+                keep_valid_reg[k]  <= old_valid[k-1];
+                keep_score_metric[k] <= keep_score_metric[k-1];
+                keep_mask_reg[k]   <= keep_mask_reg[k-1];
+              end
+            end else begin
+              keep_valid_reg[k] <= old_valid[k];
+            end
+          end
         end
       end
+
+      for (g = 0; g < NKEEP; g = g + 1) begin : pack
+        assign keep_metric[g*MET_W+:MET_W] = keep_score_metric[g];
+        assign keep_mask[g*N+:N] = keep_mask_reg[g];
+      end
+
+      assign keep_valid = keep_valid_reg;
+    end else begin : pair
+      ekt_select_pair #(
+          .MPAR     (MPAR),
+          .LLR_WIDTH(LLR_WIDTH)
+      ) u_pair (
+          .clk_gated    (clk_gated),
+          .rst_n        (rst_n),
+          .same_valid   (stage_valid_reg[0]),
+          .first_mask1  (score_mask1[0+:N]),
+          .second_mask1 (score_mask1[N+:N]),
+          .update       (stage_valid_reg[1]),
+          .restart      (stage_first_reg[1]),
+          .first_ok     (score_ok[0]),
+          .first_metric (score_metric[0+:MET_W]),
+          .first_mask   (score_mask[0+:N]),
+          .second_ok    (score_ok[1]),
+          .second_metric(score_metric[MET_W+:MET_W]),
+          .second_mask  (score_mask[N+:N]),
+          .keep_valid   (keep_valid),
+          .keep_metric  (keep_metric),
+          .keep_mask    (keep_mask)
+      );
     end
-  end
+  endgenerate
 
   // Handoff to emit
   reg [2*N-1:0] pick;
@@ -428,7 +354,7 @@ module ekt_select (
     integer k;
     for (i = 0; i < N; i = i + 1) begin
       for (k = 0; k < NCOMP; k = k + 1) begin
-        differs[k] = keep_valid_reg[k+1] && (keep_mask_reg[k+1][i] != keep_mask_reg[0][i]);
+        differs[k] = keep_valid[k+1] && (keep_mask[(k+1)*N+i] != keep_mask[i]);
       end
       if (differs[0]) begin
         pick[2*i+:2] = 2'd1;
@@ -441,7 +367,7 @@ module ekt_select (
       end
     end
     for (k = 0; k < NCOMP; k = k + 1) begin
-      delta[k*MET_W+:MET_W] = keep_metric_reg[k+1] - keep_metric_reg[0];
+      delta[k*MET_W+:MET_W] = keep_metric[(k+1)*MET_W+:MET_W] - keep_metric[0+:MET_W];
     end
   end
 
@@ -457,8 +383,8 @@ module ekt_select (
 
   always @(posedge clk_gated) begin
     if (handoff_reg) begin
-      has_reg[write_sel_reg] <= keep_valid_reg[0];
-      mask_reg[write_sel_reg] <= keep_mask_reg[0];
+      has_reg[write_sel_reg] <= keep_valid[0];
+      mask_reg[write_sel_reg] <= keep_mask[0+:N];
       pick_reg[write_sel_reg] <= pick;
       delta_reg[write_sel_reg] <= delta;
       comp_reg[write_sel_reg] <= tail_comp_reg;
