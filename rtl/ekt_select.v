@@ -264,7 +264,7 @@ module ekt_select (
   generate
     if (PPC == 1) begin : single
       reg [NKEEP-1:0] keep_valid_reg;
-      reg [MET_W-1:0] keep_score_metric[0:NKEEP-1];
+      reg [MET_W-1:0] keep_metric_reg[0:NKEEP-1];
       reg [N-1:0] keep_mask_reg[0:NKEEP-1];
       reg [NKEEP-1:0] old_valid;
       reg [NKEEP-1:0] duplicate;
@@ -276,7 +276,7 @@ module ekt_select (
         for (i = 0; i < NKEEP; i = i + 1) begin
           old_valid[i] = keep_valid_reg[i] & ~stage_first_reg[1];
           duplicate[i] = old_valid[i] && (keep_mask_reg[i] == score_mask);
-          better[i] = !old_valid[i] || (score_metric < keep_score_metric[i]);
+          better[i] = !old_valid[i] || (score_metric < keep_metric_reg[i]);
         end
         take = score_ok[0] && (duplicate == {NKEEP{1'b0}}) && better[NKEEP-1];
       end
@@ -290,7 +290,7 @@ module ekt_select (
         end else if (stage_valid_reg[1]) begin
           if (take && better[0]) begin
             keep_valid_reg[0]  <= 1'b1;
-            keep_score_metric[0] <= score_metric;
+            keep_metric_reg[0] <= score_metric;
             keep_mask_reg[0]   <= score_mask;
           end else begin
             keep_valid_reg[0] <= old_valid[0];
@@ -299,11 +299,11 @@ module ekt_select (
             if (take && better[k]) begin
               if (!better[k-1]) begin
                 keep_valid_reg[k]  <= 1'b1;
-                keep_score_metric[k] <= score_metric;
+                keep_metric_reg[k] <= score_metric;
                 keep_mask_reg[k]   <= score_mask;
               end else begin
                 keep_valid_reg[k]  <= old_valid[k-1];
-                keep_score_metric[k] <= keep_score_metric[k-1];
+                keep_metric_reg[k] <= keep_metric_reg[k-1];
                 keep_mask_reg[k]   <= keep_mask_reg[k-1];
               end
             end else begin
@@ -314,7 +314,7 @@ module ekt_select (
       end
 
       for (g = 0; g < NKEEP; g = g + 1) begin : pack
-        assign keep_metric[g*MET_W+:MET_W] = keep_score_metric[g];
+        assign keep_metric[g*MET_W+:MET_W] = keep_metric_reg[g];
         assign keep_mask[g*N+:N] = keep_mask_reg[g];
       end
 

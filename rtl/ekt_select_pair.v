@@ -88,14 +88,12 @@ module ekt_select_pair (
     end
     first_ahead = !(second_metric < first_metric);
 
-    take_first = first_ok && (duplicate_first == {NKEEP{1'b0}}) && !ahead_first[NKEEP-1];
+    // A candidate whose place is beyond the list is simply not placed, so
+    // only codewords that are new to the list are counted as taken
+    take_first  = first_ok && (duplicate_first == {NKEEP{1'b0}});
+    take_second = second_ok && (duplicate_second == {NKEEP{1'b0}}) && !(take_first && same_reg);
 
-    // The second needs a free place behind the first when the first is
-    // taken ahead of it
-    take_second = second_ok && (duplicate_second == {NKEEP{1'b0}}) && !(take_first && same_reg)
-        && !((take_first && first_ahead) ? ahead_second[NKEEP-2] : ahead_second[NKEEP-1]);
-
-    rank_first = {RANK_W{1'b0}};
+    rank_first  = {RANK_W{1'b0}};
     rank_second = {RANK_W{1'b0}};
     for (i = 0; i < NKEEP; i = i + 1) begin
       rank_first  = rank_first + {{(RANK_W - 1) {1'b0}}, ahead_first[i]};

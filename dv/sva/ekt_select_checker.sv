@@ -83,9 +83,9 @@ module ekt_select_checker #(
           - int'(keep_metric[0+:MET_W]))
         delta_match = 1'b0;
     end
-    list_sorted = 1'b1;
+    list_sorted   = 1'b1;
     list_distinct = 1'b1;
-    list_packed = 1'b1;
+    list_packed   = 1'b1;
     for (int k = 1; k < NKEEP; k++) begin
       if (keep_valid[k] && !keep_valid[k-1]) list_packed = 1'b0;
       if (keep_valid[k] && keep_metric[k*MET_W+:MET_W] < keep_metric[(k-1)*MET_W+:MET_W])

@@ -14,7 +14,7 @@ package select_tb_pkg;
   // Flipped least-reliable indices of each pattern, as the algorithm chapter
   // lists them (-1 for none)
   function automatic void pattern_flips(input int pattern, output int first, output int second);
-    int table_first[NPAT] = '{-1, 0, 1, 2, 3, 4, 0, 0, 0, 0, 1, 1, 1, 2, 2, 3};
+    int table_first [NPAT] = '{-1, 0, 1, 2, 3, 4, 0, 0, 0, 0, 1, 1, 1, 2, 2, 3};
     int table_second[NPAT] = '{-1, -1, -1, -1, -1, -1, 1, 2, 3, 4, 2, 3, 4, 3, 4, 4};
     first  = table_first[pattern];
     second = table_second[pattern];
@@ -82,7 +82,8 @@ package select_tb_pkg;
       flip[1] = second;
       // A flip of position n-1 changes the parity only, which is recomputed
       foreach (flip[i]) begin
-        if (flip[i] >= 0 && band.least_pos[flip[i]] != band.n - 1) change[band.least_pos[flip[i]]] ^= 1'b1;
+        if (flip[i] >= 0 && band.least_pos[flip[i]] != band.n - 1)
+          change[band.least_pos[flip[i]]] ^= 1'b1;
       end
       for (int i = 0; i < band.nerr[pattern]; i++) change[band.err[pattern][i]] ^= 1'b1;
       change[band.n-1] = 1'b0;
@@ -111,7 +112,7 @@ package select_tb_pkg;
           wanted.invalid++;
           continue;
         end
-        pattern_mask[p] = change_mask(band, p);
+        pattern_mask[p]   = change_mask(band, p);
         pattern_metric[p] = metric(band, pattern_mask[p]);
         if (p % 2 == 1 && band.ok[p-1]) begin
           if (pattern_mask[p] == pattern_mask[p-1]) wanted.pair_same++;
@@ -140,7 +141,7 @@ package select_tb_pkg;
       for (int i = 1; i < order.size(); i++) begin
         for (int j = i; j > 0 && metrics[order[j]] < metrics[order[j-1]]; j--) begin
           int swap = order[j];
-          order[j] = order[j-1];
+          order[j]   = order[j-1];
           order[j-1] = swap;
         end
       end
@@ -170,7 +171,7 @@ package select_tb_pkg;
     int force_comp;
 
     function new(int vmax);
-      this.vmax = vmax;
+      this.vmax  = vmax;
       force_comp = -1;
     endfunction
 
@@ -188,7 +189,8 @@ package select_tb_pkg;
       int second;
       pattern_flips(pattern, first, second);
       if (first >= 0 && band.least_pos[first] != band.n - 1) change[band.least_pos[first]] ^= 1'b1;
-      if (second >= 0 && band.least_pos[second] != band.n - 1) change[band.least_pos[second]] ^= 1'b1;
+      if (second >= 0 && band.least_pos[second] != band.n - 1)
+        change[band.least_pos[second]] ^= 1'b1;
       errors.delete();
       for (int j = 0; j < band.n - 1; j++) if (change[j]) errors.push_back(j);
       errors.shuffle();
@@ -196,7 +198,7 @@ package select_tb_pkg;
     endfunction
 
     function void set_candidate(select_band band, int pattern, int errors[$]);
-      band.ok[pattern] = 1;
+      band.ok[pattern]   = 1;
       band.nerr[pattern] = errors.size();
       for (int i = 0; i < NCOMP; i++) begin
         band.err[pattern][i] = (i < errors.size()) ? errors[i] : int'($urandom_range(N - 1));
@@ -204,7 +206,7 @@ package select_tb_pkg;
     endfunction
 
     function void set_failed(select_band band, int pattern);
-      band.ok[pattern] = 0;
+      band.ok[pattern]   = 0;
       band.nerr[pattern] = int'($urandom_range(3));
       for (int i = 0; i < NCOMP; i++) band.err[pattern][i] = int'($urandom_range(N - 1));
     endfunction
@@ -224,7 +226,8 @@ package select_tb_pkg;
       band.comp = (force_comp >= 0) ? force_comp : int'($urandom_range(COMP_Z));
       band.n = word_length(band.comp);
       if (band.comp == COMP_Z) band.shortening = 0;
-      else if (band.comp == COMP_X) band.shortening = ($urandom_range(3) == 0) ? 0 : int'($urandom_range(12));
+      else if (band.comp == COMP_X)
+        band.shortening = ($urandom_range(3) == 0) ? 0 : int'($urandom_range(12));
       else band.shortening = ($urandom_range(3) == 0) ? 0 : int'($urandom_range(48));
       band.parity = int'($urandom_range(1));
       band.coef = int'($urandom_range(255));
@@ -255,8 +258,8 @@ package select_tb_pkg;
         bit [N-1:0] change = '0;
         used.delete();
         for (int i = 0; i < size; i++) begin
-          change[(i < 2 && $urandom_range(1)) ? band.least_pos[$urandom_range(NLEAST - 1)] :
-                 pick_unique(used, band.shortening, band.n - 2)] = 1'b1;
+          change[(i<2&&$urandom_range(1))?band.least_pos[$urandom_range(NLEAST-1)] :
+                 pick_unique(used, band.shortening, band.n-2)] = 1'b1;
         end
         change[band.n-1] = 1'b0;
         targets.push_back(change);
@@ -274,7 +277,8 @@ package select_tb_pkg;
         if (band.kind == "fresh") begin
           int count = int'($urandom_range(correctable(band.comp)));
           used.delete();
-          for (int i = 0; i < count; i++) errors.push_back(pick_unique(used, band.shortening, band.n - 2));
+          for (int i = 0; i < count; i++)
+          errors.push_back(pick_unique(used, band.shortening, band.n - 2));
           set_candidate(band, p, errors);
           continue;
         end
@@ -288,7 +292,7 @@ package select_tb_pkg;
           end
         end
         for (int attempt = 0; attempt < 4 && !placed; attempt++) begin
-          if (reach(band, p, targets[$urandom_range(targets.size() - 1)], errors)) begin
+          if (reach(band, p, targets[$urandom_range(targets.size()-1)], errors)) begin
             set_candidate(band, p, errors);
             placed = 1'b1;
           end

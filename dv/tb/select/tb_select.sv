@@ -176,24 +176,38 @@ module tb_select #(
     select_expect wanted = item.wanted;
     select_band band = item.band;
     string where = $sformatf("band kind %s comp %0d", band.kind, band.comp);
-    if (result_has[h] !== wanted.has[0]) fail($sformatf("%s: has %b, expected %0d", where, result_has[h], wanted.has));
+    if (result_has[h] !== wanted.has[0])
+      fail($sformatf("%s: has %b, expected %0d", where, result_has[h], wanted.has));
     if (wanted.has && result_mask[h*N+:N] !== wanted.mask)
       fail($sformatf("%s: decision mask %h, expected %h", where, result_mask[h*N+:N], wanted.mask));
     for (int j = 0; j < N; j++) begin
       if (result_pick[h*2*N+2*j+:2] !== 2'(wanted.pick[j])) begin
-        fail($sformatf("%s: pick at %0d is %0d, expected %0d", where, j, result_pick[h*2*N+2*j+:2], wanted.pick[j]));
+        fail($sformatf(
+             "%s: pick at %0d is %0d, expected %0d",
+             where,
+             j,
+             result_pick[h*2*N+2*j+:2],
+             wanted.pick[j]
+             ));
         break;
       end
     end
     for (int k = 0; k < wanted.competitors; k++) begin
       if (result_delta[(h*NCOMP+k)*MET_W+:MET_W] !== MET_W'(wanted.delta[k]))
-        fail($sformatf("%s: difference %0d is %0d, expected %0d", where, k, result_delta[(h*NCOMP+k)*MET_W+:MET_W],
-                       wanted.delta[k]));
+        fail($sformatf(
+             "%s: difference %0d is %0d, expected %0d",
+             where,
+             k,
+             result_delta[(h*NCOMP+k)*MET_W+:MET_W],
+             wanted.delta[k]
+             ));
     end
-    if (result_comp[h*`EKT_COMP_W+:`EKT_COMP_W] !== `EKT_COMP_W'(band.comp)) fail($sformatf("%s: component", where));
+    if (result_comp[h*`EKT_COMP_W+:`EKT_COMP_W] !== `EKT_COMP_W'(band.comp))
+      fail($sformatf("%s: component", where));
     if (result_shortening[h*`EKT_SHORT_W+:`EKT_SHORT_W] !== `EKT_SHORT_W'(band.shortening))
       fail($sformatf("%s: shortening", where));
-    if (result_coef[h*`EKT_COEF_W+:`EKT_COEF_W] !== `EKT_COEF_W'(band.coef)) fail($sformatf("%s: coefficient", where));
+    if (result_coef[h*`EKT_COEF_W+:`EKT_COEF_W] !== `EKT_COEF_W'(band.coef))
+      fail($sformatf("%s: coefficient", where));
     if (result_adapt[h] !== band.adapt[0]) fail($sformatf("%s: adapt", where));
     if (result_beta[h*BETA_W+:BETA_W] !== BETA_W'(band.beta)) fail($sformatf("%s: beta", where));
     checked++;
@@ -272,7 +286,7 @@ module tb_select #(
         bank_band[bank] = item.band;
         for (int j = 0; j < N; j++) bank_mag[bank][j] = MAG_W'(item.band.mag[j]);
         band_start <= 1'b1;
-        band_bank <= BANK_W'(bank);
+        band_bank  <= BANK_W'(bank);
         count(item.band, item.wanted);
         flight.push_back(item);
         bank = (bank + 1) % NBANK;
@@ -283,15 +297,18 @@ module tb_select #(
       foreach (flight[i]) begin
         longint offset;
         offset = cycle - flight[i].start;
-        if (offset >= ALG_LAT && offset < ALG_LAT + PAIR_CYCLES) drive_candidates(flight[i].band, int'(offset - ALG_LAT));
+        if (offset >= ALG_LAT && offset < ALG_LAT + PAIR_CYCLES)
+          drive_candidates(flight[i].band, int'(offset - ALG_LAT));
       end
       if (flight.size() != 0 && cycle - flight[0].start == CHECK_OFS) check(flight.pop_front());
     end
 
-    $display("bands %0d (MPAR %0d, %0d patterns a cycle, SEL_LAT %0d): %0d with a decision, %0d beta, %0d empty",
-             checked, MPAR, PPC, SEL_LAT, with_result, beta_bands, empty_bands);
-    $display("pairs of one codeword %0d, ties inside a pair %0d, ties with an earlier codeword %0d, invalid %0d",
-             pair_same, pair_tie, kept_tie, invalid);
+    $display(
+        "bands %0d (MPAR %0d, %0d patterns a cycle, SEL_LAT %0d): %0d with a decision, %0d beta, %0d empty",
+        checked, MPAR, PPC, SEL_LAT, with_result, beta_bands, empty_bands);
+    $display(
+        "pairs of one codeword %0d, ties inside a pair %0d, ties with an earlier codeword %0d, invalid %0d",
+        pair_same, pair_tie, kept_tie, invalid);
     $display("bands with more than four distinct codewords %0d", full_lists);
     $display("components %0d %0d %0d %0d %0d, parity position among the least %0d", comp_seen[0],
              comp_seen[1], comp_seen[2], comp_seen[3], comp_seen[4], parity_flips);
@@ -302,7 +319,8 @@ module tb_select #(
       if (beta_bands == 0 || empty_bands == 0 || pair_same == 0 || pair_tie == 0 || kept_tie == 0 || invalid == 0
           || parity_flips == 0 || full_lists == 0)
         fail("a required case was never generated");
-      foreach (comp_seen[c]) if (comp_seen[c] == 0) fail($sformatf("component %0d never generated", c));
+      foreach (comp_seen[c])
+      if (comp_seen[c] == 0) fail($sformatf("component %0d never generated", c));
     end
     if (errors != 0) begin
       $display("TEST FAILED: %0d errors", errors);
@@ -314,7 +332,8 @@ module tb_select #(
 
   // Watchdog
   always @(posedge clk) begin
-    if (cycle > 1000 + 64 * longint'(nbands)) $fatal(1, "watchdog: %0d cycles, seed %0d", cycle, seed);
+    if (cycle > 1000 + longint'(BAND_CYCLES + max_gap + 64) * longint'(nbands))
+      $fatal(1, "watchdog: %0d cycles, seed %0d", cycle, seed);
   end
 
 endmodule
