@@ -3,7 +3,7 @@
 // and the flags that drive the gates and the stage timing run on the free
 // clock. The schedule is fixed, so emit meets its band's select result
 // exactly LANE_EMIT_OFS cycles after the band's first receive word, for a
-// band of any length up to TILES words.
+// band of any length up to BAND_READS words.
 `include "ekt_defs.vh"
 
 module ekt_lane (
@@ -43,7 +43,7 @@ module ekt_lane (
   // Receive writes a band's bank from 1 cycle after its first word, and
   // select reads it until the last pattern, RCV_LAST_LOOKUP cycles after it.
   localparam integer RCV_FIRST_WRITE = 1;
-  localparam integer RCV_LAST_LOOKUP = TILES + 3 + ALG_LAT + `EKT_NPAT - 1;
+  localparam integer RCV_LAST_LOOKUP = BAND_READS + 3 + ALG_LAT + `EKT_NPAT / PPC - 1;
   localparam integer NBANK = (RCV_LAST_LOOKUP - RCV_FIRST_WRITE + BAND_CYCLES) / BAND_CYCLES;
   localparam integer BANK_W = (NBANK > 2) ? $clog2(NBANK) : 1;
 
@@ -51,6 +51,7 @@ module ekt_lane (
   localparam integer NLEAST = `EKT_NLEAST;
   localparam integer NCOMP = `EKT_NCOMP;
   localparam integer N = `EKT_N;
+  localparam integer NREAD = PPC * NCOMP;
 
   input wire clk;
   input wire rst_n;
@@ -135,8 +136,8 @@ module ekt_lane (
   wire ctx_adapt;
   wire [BETA_W-1:0] ctx_beta;
   wire [BANK_W-1:0] mag_rd_bank;
-  wire [NCOMP*POS_W-1:0] mag_rd_pos;
-  wire [NCOMP*MAG_W-1:0] mag_rd_data;
+  wire [NREAD*POS_W-1:0] mag_rd_pos;
+  wire [NREAD*MAG_W-1:0] mag_rd_data;
   wire [POS_W-1:0] mag_rd_last_pos;
   wire [MAG_W-1:0] mag_rd_last;
 
@@ -182,9 +183,9 @@ module ekt_lane (
   // Algebraic
   wire cand_valid;
   wire [`EKT_PAT_W-1:0] cand_pattern;
-  wire cand_ok;
-  wire [1:0] cand_nerr;
-  wire [NCOMP*POS_W-1:0] cand_err;
+  wire [PPC-1:0] cand_ok;
+  wire [PPC*2-1:0] cand_nerr;
+  wire [NREAD*POS_W-1:0] cand_err;
 
   ekt_algebraic #(
       .MPAR     (MPAR),

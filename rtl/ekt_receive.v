@@ -5,7 +5,9 @@
 // magnitudes also go into one of NBANK rotating banks, and the band's list and
 // fields into that bank's context, where select looks them up while the
 // following bands arrive. The band is handed to algebraic a fixed time after
-// its first word, the time a band of TILES words takes, whatever its length.
+// its first word, the time the longest band takes, whatever its length. At
+// m = 16 the next band starts before that, so the running list and the band
+// fields sit in one of two entries by band parity until the hand-over.
 `include "ekt_defs.vh"
 
 module ekt_receive (
@@ -59,6 +61,8 @@ module ekt_receive (
   localparam integer STAGES = 3;
   localparam [KEY_W-1:0] KEY_NONE = {KEY_W{1'b1}};
   localparam [BANK_W-1:0] LAST_BANK = NBANK[BANK_W-1:0] - 1'b1;
+  localparam integer HOLD = LANE_HOLD;
+  localparam integer NREAD = PPC * `EKT_NCOMP;
 
   input wire clk;
   input wire rst_n;
@@ -87,57 +91,90 @@ module ekt_receive (
   output wire ctx_adapt;
   output wire [BETA_W-1:0] ctx_beta;
   input wire [BANK_W-1:0] mag_rd_bank;
-  input wire [`EKT_NCOMP*POS_W-1:0] mag_rd_pos;
-  output reg [`EKT_NCOMP*MAG_W-1:0] mag_rd_data;
+  input wire [NREAD*POS_W-1:0] mag_rd_pos;
+  output reg [NREAD*MAG_W-1:0] mag_rd_data;
   input wire [POS_W-1:0] mag_rd_last_pos;
   output wire [MAG_W-1:0] mag_rd_last;
 
   genvar gi;
   genvar gj;
 
-  // Band flags, ungated. The band ends TILES cycles after its first word,
-  // which keeps the start of every band on the square schedule.
+  // Band flags, ungated. The band ends BAND_READS cycles after its first
+  // word, which keeps the start of every band on the schedule of the longest.
+  // Each hold entry has its own span, because at m = 16 a band can start
+  // while the one before is still counting.
   reg [STAGES-1:0] stage_valid_reg;
   reg [STAGES-1:0] stage_first_reg;
   reg [STAGES-1:0] stage_end_reg;
-  reg [BANK_W-1:0] stage_bank_reg[0:STAGES];
+  reg [STAGES-1:0] stage_entry_reg;
+  reg [BANK_W-1:0] stage_bank_reg[0:STAGES-1];
+  reg [BANK_W-1:0] bank_hold_reg[0:HOLD-1];
   reg [BANK_W-1:0] next_bank_reg;
   reg [TILE_W-1:0] word_reg;
-  reg [TILE_W-1:0] span_reg;
-  reg span_active_reg;
+  reg [READ_W-1:0] span_reg[0:HOLD-1];
+  reg [HOLD-1:0] span_active_reg;
+  reg write_entry_reg;
+  reg start_entry_reg;
   reg start_reg;
+  reg [HOLD-1:0] span_end;
   wire band_end;
   wire [TILE_W-1:0] word_index;
 
   assign word_index = rcv_first ? {TILE_W{1'b0}} : word_reg;
-  assign band_end   = span_active_reg && (span_reg == {TILE_W{1'b1}});
+
+  always @(*) begin : span_ends
+    integer e;
+    for (e = 0; e < HOLD; e = e + 1) begin
+      span_end[e] = span_active_reg[e] && (span_reg[e] == {READ_W{1'b1}});
+    end
+  end
+
+  assign band_end = |span_end;
 
   always @(posedge clk) begin : stage_control
     integer k;
+    integer e;
     if (!rst_n) begin
       stage_valid_reg <= {STAGES{1'b0}};
       stage_first_reg <= {STAGES{1'b0}};
       stage_end_reg <= {STAGES{1'b0}};
+      stage_entry_reg <= {STAGES{1'b0}};
       next_bank_reg <= {BANK_W{1'b0}};
       word_reg <= {TILE_W{1'b0}};
-      span_reg <= {TILE_W{1'b0}};
-      span_active_reg <= 1'b0;
+      span_active_reg <= {HOLD{1'b0}};
+      write_entry_reg <= 1'b0;
+      start_entry_reg <= 1'b0;
       start_reg <= 1'b0;
-      for (k = 0; k <= STAGES; k = k + 1) begin
+      for (e = 0; e < HOLD; e = e + 1) begin
+        span_reg[e] <= {READ_W{1'b0}};
+        bank_hold_reg[e] <= {BANK_W{1'b0}};
+      end
+      for (k = 0; k < STAGES; k = k + 1) begin
         stage_bank_reg[k] <= {BANK_W{1'b0}};
       end
     end else begin
       stage_valid_reg <= {stage_valid_reg[STAGES-2:0], rcv_valid};
       stage_first_reg <= {stage_first_reg[STAGES-2:0], rcv_valid & rcv_first};
       stage_end_reg <= {stage_end_reg[STAGES-2:0], band_end};
+      stage_entry_reg <= {stage_entry_reg[STAGES-2:0], (HOLD > 1) && write_entry_reg};
       start_reg <= stage_end_reg[STAGES-1];
 
-      if (rcv_valid && rcv_first) begin
-        span_reg <= {{(TILE_W - 1) {1'b0}}, 1'b1};
-        span_active_reg <= 1'b1;
-      end else if (span_active_reg) begin
-        span_reg <= span_reg + 1'b1;
-        span_active_reg <= !band_end;
+      // Entries by band parity
+      if (rcv_valid && rcv_first && HOLD > 1) begin
+        write_entry_reg <= ~write_entry_reg;
+      end
+      if (start_reg && HOLD > 1) begin
+        start_entry_reg <= ~start_entry_reg;
+      end
+
+      for (e = 0; e < HOLD; e = e + 1) begin
+        if (rcv_valid && rcv_first && (e == write_entry_reg)) begin
+          span_reg[e] <= {{(READ_W - 1) {1'b0}}, 1'b1};
+          span_active_reg[e] <= 1'b1;
+        end else if (span_active_reg[e]) begin
+          span_reg[e] <= span_reg[e] + 1'b1;
+          span_active_reg[e] <= !span_end[e];
+        end
       end
 
       // Positions by the base rule: the base moves on by m after a cycle
@@ -149,26 +186,33 @@ module ekt_receive (
         stage_bank_reg[0] <= next_bank_reg;
         next_bank_reg <= (next_bank_reg == LAST_BANK) ? {BANK_W{1'b0}} : next_bank_reg + 1'b1;
       end
-      for (k = 1; k <= STAGES; k = k + 1) begin
+      for (k = 1; k < STAGES; k = k + 1) begin
         stage_bank_reg[k] <= stage_bank_reg[k-1];
+      end
+      if (stage_first_reg[STAGES-1]) begin
+        bank_hold_reg[stage_entry_reg[STAGES-1]] <= stage_bank_reg[STAGES-1];
       end
     end
   end
 
   assign gate_en = rcv_valid | (|stage_valid_reg) | start_reg;
 
-  // Band fields
-  reg [BAND_INFO_W-1:0] info_reg[0:STAGES];
+  // Band fields, the last stage held by entry
+  reg [BAND_INFO_W-1:0] info_reg[0:STAGES-1];
+  reg [BAND_INFO_W-1:0] info_hold_reg[0:HOLD-1];
 
   always @(posedge clk_gated) begin : info_shift
     integer k;
     if (rcv_valid && rcv_first) begin
       info_reg[0] <= rcv_info;
     end
-    for (k = 1; k <= STAGES; k = k + 1) begin
+    for (k = 1; k < STAGES; k = k + 1) begin
       if (stage_valid_reg[k-1] && stage_first_reg[k-1]) begin
         info_reg[k] <= info_reg[k-1];
       end
+    end
+    if (stage_valid_reg[STAGES-1] && stage_first_reg[STAGES-1]) begin
+      info_hold_reg[stage_entry_reg[STAGES-1]] <= info_reg[STAGES-1];
     end
   end
 
@@ -228,7 +272,7 @@ module ekt_receive (
 
   always @(*) begin : magnitude_read
     integer i;
-    for (i = 0; i < `EKT_NCOMP; i = i + 1) begin
+    for (i = 0; i < NREAD; i = i + 1) begin
       mag_rd_data[i*MAG_W+:MAG_W] = mag_mem[{mag_rd_bank, mag_rd_pos[i*POS_W+:POS_W]}];
     end
   end
@@ -305,9 +349,9 @@ module ekt_receive (
     end
   end
 
-  // Merge into the running five
+  // Merge into the running five of the band's entry
   wire [NLEAST*KEY_W-1:0] sorted_padded;
-  reg [KEY_W-1:0] list_reg[0:NLEAST-1];
+  reg [KEY_W-1:0] list_reg[0:HOLD*NLEAST-1];
   reg [KEY_W-1:0] list_old[0:NLEAST-1];
   reg [KEY_W-1:0] list_new[0:NLEAST-1];
   reg [KEY_W-1:0] list_next[0:NLEAST-1];
@@ -329,7 +373,7 @@ module ekt_receive (
     integer j;
     integer k;
     for (i = 0; i < NLEAST; i = i + 1) begin
-      list_old[i] = stage_first_reg[2] ? KEY_NONE : list_reg[i];
+      list_old[i] = stage_first_reg[2] ? KEY_NONE : list_reg[stage_entry_reg[2]*NLEAST+i];
       list_new[i] = sorted_padded[i*KEY_W+:KEY_W];
     end
     for (i = 0; i < NLEAST; i = i + 1) begin
@@ -369,7 +413,7 @@ module ekt_receive (
     integer k;
     if (stage_valid_reg[2]) begin
       for (k = 0; k < NLEAST; k = k + 1) begin
-        list_reg[k] <= list_next[k];
+        list_reg[stage_entry_reg[2]*NLEAST+k] <= list_next[k];
       end
     end
   end
@@ -379,18 +423,18 @@ module ekt_receive (
   reg  [NLEAST*POS_W-1:0] least_pos;
   reg  [NLEAST*MAG_W-1:0] least_mag;
 
-  assign band_info = info_reg[STAGES];
+  assign band_info = info_hold_reg[start_entry_reg];
 
   always @(*) begin : least_out
     integer k;
     for (k = 0; k < NLEAST; k = k + 1) begin
-      least_pos[k*POS_W+:POS_W] = list_reg[k][POS_W-1:0];
-      least_mag[k*MAG_W+:MAG_W] = list_reg[k][POS_W+:MAG_W];
+      least_pos[k*POS_W+:POS_W] = list_reg[start_entry_reg*NLEAST+k][POS_W-1:0];
+      least_mag[k*MAG_W+:MAG_W] = list_reg[start_entry_reg*NLEAST+k][POS_W+:MAG_W];
     end
   end
 
   assign band_start = start_reg;
-  assign band_bank = stage_bank_reg[STAGES];
+  assign band_bank = bank_hold_reg[start_entry_reg];
   assign band_comp = band_info[BI_COMP_LSB+:`EKT_COMP_W];
   assign band_shortening = band_info[BI_SHORT_LSB+:`EKT_SHORT_W];
   assign band_s1 = band_info[BI_S1_LSB+:`EKT_GF_W];

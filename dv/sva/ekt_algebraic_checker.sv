@@ -3,7 +3,8 @@
 
 module ekt_algebraic_checker #(
     parameter integer MPAR = 8,
-    parameter integer LLR_WIDTH = 5
+    parameter integer LLR_WIDTH = 5,
+    parameter integer NCAND = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -14,9 +15,9 @@ module ekt_algebraic_checker #(
     input wire [`EKT_NLEAST*`EKT_POS_W-1:0] least_pos,
     input wire cand_valid,
     input wire [`EKT_PAT_W-1:0] cand_pattern,
-    input wire cand_ok,
-    input wire [1:0] cand_nerr,
-    input wire [`EKT_NCOMP*`EKT_POS_W-1:0] cand_err
+    input wire [NCAND-1:0] cand_ok,
+    input wire [NCAND*2-1:0] cand_nerr,
+    input wire [NCAND*`EKT_NCOMP*`EKT_POS_W-1:0] cand_err
 );
 
   `include "ekt_params.vh"
@@ -24,6 +25,10 @@ module ekt_algebraic_checker #(
   localparam integer POS_W = `EKT_POS_W;
   localparam integer COMP_W = `EKT_COMP_W;
   localparam integer REQ_W = COMP_W + `EKT_SHORT_W;
+  localparam integer NERR_W = `EKT_NCOMP * POS_W;
+  localparam integer STEPS = `EKT_NPAT / NCAND;
+  localparam [`EKT_PAT_W-1:0] PAT_STEP = NCAND;
+  localparam [`EKT_PAT_W-1:0] LAST_PATTERN = `EKT_NPAT - NCAND;
 
   // Cycles since the last start, saturating
   reg [4:0] since_start_reg;
@@ -41,7 +46,7 @@ module ekt_algebraic_checker #(
     end
   end
 
-  wire start_too_soon = start && seen_start_reg && (since_start_reg < `EKT_NPAT);
+  wire start_too_soon = start && seen_start_reg && (since_start_reg < STEPS);
 
   // Start and request fields delayed to the first result
   reg [ALG_LAT:1] start_pipe_reg;
@@ -78,14 +83,28 @@ module ekt_algebraic_checker #(
   wire [1:0] code_t = (result_comp == `EKT_COMP_T3) ? 2'd3 : (result_comp == `EKT_COMP_T2) ? 2'd2 : 2'd1;
   wire [POS_W-1:0] parity_pos = (result_comp == `EKT_COMP_X) ? 7'd31 : (result_comp == `EKT_COMP_Z) ? 7'd15 : 7'd127;
 
-  // Located errors in range and distinct
-  wire [POS_W-1:0] err0 = cand_err[0+:POS_W];
-  wire [POS_W-1:0] err1 = cand_err[POS_W+:POS_W];
-  wire [POS_W-1:0] err2 = cand_err[2*POS_W+:POS_W];
+  // Located errors in range and distinct, for each pattern of the cycle
+  logic [NCAND-1:0] entry_bad;
 
-  wire err0_bad = (cand_nerr >= 2'd1) && ((err0 < {1'b0, result_short}) || (err0 >= parity_pos));
-  wire err1_bad = (cand_nerr >= 2'd2) && ((err1 < {1'b0, result_short}) || (err1 >= parity_pos) || (err1 == err0));
-  wire err2_bad = (cand_nerr == 2'd3) && ((err2 < {1'b0, result_short}) || (err2 >= parity_pos) || (err2 == err0) || (err2 == err1));
+  always_comb begin
+    for (int c = 0; c < NCAND; c++) begin
+      logic [1:0] nerr;
+      logic [POS_W-1:0] err0;
+      logic [POS_W-1:0] err1;
+      logic [POS_W-1:0] err2;
+      logic err0_bad;
+      logic err1_bad;
+      logic err2_bad;
+      nerr = cand_nerr[2*c+:2];
+      err0 = cand_err[c*NERR_W+:POS_W];
+      err1 = cand_err[c*NERR_W+POS_W+:POS_W];
+      err2 = cand_err[c*NERR_W+2*POS_W+:POS_W];
+      err0_bad = (nerr >= 2'd1) && ((err0 < {1'b0, result_short}) || (err0 >= parity_pos));
+      err1_bad = (nerr >= 2'd2) && ((err1 < {1'b0, result_short}) || (err1 >= parity_pos) || (err1 == err0));
+      err2_bad = (nerr == 2'd3) && ((err2 < {1'b0, result_short}) || (err2 >= parity_pos) || (err2 == err0) || (err2 == err1));
+      entry_bad[c] = cand_ok[c] ? (nerr > code_t) || err0_bad || err1_bad || err2_bad : (nerr != 2'd0);
+    end
+  end
 
   // A line of the three-dimensional code comes with S1 of its own field and
   // positions inside the line
@@ -107,12 +126,12 @@ module ekt_algebraic_checker #(
 
   a_start_comp_known :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> comp <= `EKT_COMP_Z);
-  wire result_bad = cand_valid && (cand_ok ? (cand_nerr > code_t) || err0_bad || err1_bad || err2_bad : (cand_nerr != 2'd0));
+  wire result_bad = cand_valid && (entry_bad != '0);
 
   // Concurrent forms for simulation
   a_start_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !start_too_soon)
-  else $error("start less than %0d cycles after the previous one", `EKT_NPAT);
+  else $error("start less than %0d cycles after the previous one", STEPS);
 
   a_first_result_timing :
   assert property (@(posedge clk) disable iff (!rst_n) start_pipe_reg[ALG_LAT] |-> cand_valid && (cand_pattern == 4'd0))
@@ -124,26 +143,23 @@ module ekt_algebraic_checker #(
 
   a_pattern_sequence :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cand_valid && (cand_pattern != 4'd15) |=> cand_valid && (cand_pattern == $past(
+      cand_valid && (cand_pattern != LAST_PATTERN) |=> cand_valid && (cand_pattern == $past(
       cand_pattern
-  ) + 4'd1))
+  ) + PAT_STEP))
   else $error("results not on consecutive cycles in pattern order");
 
   a_group_end :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid && (cand_pattern == 4'd15) |=> !cand_valid || (cand_pattern == 4'd0))
-  else $error("result after pattern 15 without a new start");
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid && (cand_pattern == LAST_PATTERN) |=> !cand_valid || (cand_pattern == 4'd0))
+  else $error("result after pattern %0d without a new start", LAST_PATTERN);
+
+  a_pair_even :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> cand_pattern % NCAND == 0);
 
   a_located_errors :
   assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> !result_bad)
   else
     $error(
-        "pattern %0d: bad error count or position (ok %0d nerr %0d err %0d %0d %0d)",
-        cand_pattern,
-        cand_ok,
-        cand_nerr,
-        err0,
-        err1,
-        err2
+        "pattern %0d: bad error count or position (ok %b nerr %h err %h)", cand_pattern, cand_ok, cand_nerr, cand_err
     );
 
   // Single-expression forms for the formal flow
@@ -157,7 +173,8 @@ endmodule
 
 bind ekt_algebraic ekt_algebraic_checker #(
     .MPAR(MPAR),
-    .LLR_WIDTH(LLR_WIDTH)
+    .LLR_WIDTH(LLR_WIDTH),
+    .NCAND(PPC)
 ) u_ekt_algebraic_checker (
     .clk(clk),
     .rst_n(rst_n),

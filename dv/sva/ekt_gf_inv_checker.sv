@@ -42,6 +42,14 @@ endmodule
 bind ekt_algebraic ekt_gf_inv_checker u_gf_inv_checker (
     .clk    (clk),
     .rst_n  (rst_n),
-    .value  (u_inv.in_value),
-    .inverse(u_inv.out_inverse)
+    .value  (g_pattern[0].u_inv.in_value),
+    .inverse(g_pattern[0].u_inv.out_inverse)
+);
+
+// The last pipeline of a pair, the same one again at one pattern a cycle
+bind ekt_algebraic ekt_gf_inv_checker u_gf_inv_last_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .value  (g_pattern[PPC-1].u_inv.in_value),
+    .inverse(g_pattern[PPC-1].u_inv.out_inverse)
 );

@@ -1,4 +1,4 @@
-// Lane band handshakes, schedule, word statistics and magnitude bank rotation
+// Lane band handshakes, schedule, word statistics, hold entries and magnitude bank rotation
 `include "ekt_defs.vh"
 
 module ekt_lane_checker #(
@@ -29,27 +29,34 @@ module ekt_lane_checker #(
     input wire mag_wr_en,
     input wire [BANK_W-1:0] mag_wr_bank,
     input wire mag_wr_first,
-    input wire [BANK_W-1:0] mag_rd_bank
+    input wire [BANK_W-1:0] mag_rd_bank,
+    input wire hold_write,
+    input wire hold_write_entry,
+    input wire hold_read_entry,
+    input wire span_write_entry,
+    input wire [1:0] span_active
 );
 
   `include "ekt_params.vh"
 
-  localparam [`EKT_PAT_W-1:0] LAST_PATTERN = {`EKT_PAT_W{1'b1}};
+  localparam [`EKT_PAT_W-1:0] LAST_PATTERN = `EKT_NPAT - PPC;
+  localparam [`EKT_PAT_W-1:0] PAT_STEP = PPC;
   localparam integer IDLE_CLOSE = ALG_LAT + 26;
 
-  // Receive band shape. A band has up to TILES words, and the lane treats it
-  // as TILES cycles long whatever its length, so idle time counts from there.
+  // Receive band shape. A band has up to BAND_READS words, and the lane treats
+  // it as BAND_READS cycles long whatever its length, so idle time counts from
+  // there.
   integer rcv_word;
   integer since_first;
   integer idle;
   wire band_window;
 
-  assign band_window = since_first < TILES;
+  assign band_window = since_first < BAND_READS;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rcv_word <= 0;
-      since_first <= BAND_CYCLES;
+      since_first <= BAND_READS;
       idle <= 0;
     end else begin
       if (rcv_valid) begin
@@ -57,7 +64,7 @@ module ekt_lane_checker #(
       end
       if (rcv_valid && rcv_first) begin
         since_first <= 1;
-      end else if (since_first < BAND_CYCLES) begin
+      end else if (since_first < BAND_READS) begin
         since_first <= since_first + 1;
       end
       idle <= (rcv_valid || emit_valid || band_window) ? 0 : ((idle < IDLE_CLOSE) ? idle + 1 : idle);
@@ -73,7 +80,7 @@ module ekt_lane_checker #(
 
   a_rcv_last_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcv_valid && !rcv_last |-> (rcv_first ? 0 : rcv_word) < TILES - 1);
+      rcv_valid && !rcv_last |-> (rcv_first ? 0 : rcv_word) < BAND_READS - 1);
 
   a_rcv_no_stray :
   assert property (@(posedge clk) disable iff (!rst_n) rcv_valid && !rcv_first |-> rcv_word != 0);
@@ -163,7 +170,7 @@ module ekt_lane_checker #(
       cand_valid && cand_pattern != LAST_PATTERN |=>
       cand_valid && cand_pattern == $past(
       cand_pattern
-  ) + 1'b1);
+  ) + PAT_STEP);
 
   // A bank is held from the first write of its band to the band's last
   // lookup, and the next band that rotates onto it must wait for that.
@@ -194,6 +201,44 @@ module ekt_lane_checker #(
 
   a_bank_no_clash :
   assert property (@(posedge clk) disable iff (!rst_n) !bank_clash);
+
+  // A band's five least and fields wait in the entry of its parity from its
+  // first merge to its start. The next band of that parity may write the
+  // entry in the cycle of the start, which still reads the old contents.
+  reg [1:0] entry_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entry_held <= 2'b00;
+    end else begin
+      if (band_start) begin
+        entry_held[hold_read_entry] <= 1'b0;
+      end
+      if (hold_write) begin
+        entry_held[hold_write_entry] <= 1'b1;
+      end
+    end
+  end
+
+  a_hold_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_write |-> !entry_held[hold_write_entry] || (band_start && hold_read_entry == hold_write_entry))
+  else $error("lane: hold entry %0d written before its band started", hold_write_entry);
+
+  a_hold_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n) band_start |-> entry_held[hold_read_entry])
+  else $error("lane: band start reads hold entry %0d with no band in it", hold_read_entry);
+
+  a_hold_span_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_valid && rcv_first |-> !span_active[span_write_entry]);
+
+  a_hold_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      LANE_HOLD == 1 |-> !hold_write_entry && !hold_read_entry && !span_active[1]);
+
+  c_hold_both :
+  cover property (@(posedge clk) disable iff (!rst_n) entry_held == 2'b11);
 
   // Gates close once the lane holds no band
   a_gates_idle :
@@ -241,5 +286,10 @@ bind ekt_lane ekt_lane_checker #(
     .mag_wr_en    (u_receive.mag_wr_en),
     .mag_wr_bank  (u_receive.mag_wr_bank),
     .mag_wr_first (u_receive.stage_first_reg[0]),
-    .mag_rd_bank  (mag_rd_bank)
+    .mag_rd_bank  (mag_rd_bank),
+    .hold_write   (u_receive.stage_first_reg[2]),
+    .hold_write_entry(u_receive.stage_entry_reg[2]),
+    .hold_read_entry(u_receive.start_entry_reg),
+    .span_write_entry(u_receive.write_entry_reg),
+    .span_active  (2'(u_receive.span_active_reg))
 );

@@ -95,8 +95,9 @@ localparam integer BAND_INFO_W = BI_BETA_LSB + BETA_W;
 // Word check, last input word to result, owned by ekt_word_check
 localparam integer WCHK_LAT = 3;
 
-// Algebraic pipeline, start to first result, owned by ekt_algebraic
-localparam integer ALG_LAT = 4;
+// Algebraic pipeline, start to first result, owned by ekt_algebraic. A pair
+// of patterns is issued from registers, a cycle after the start.
+localparam integer ALG_LAT = (PPC == 2) ? 5 : 4;
 
 // Select, last candidate to the handoff to emit, owned by ekt_select
 localparam integer SEL_LAT = 3;
@@ -106,4 +107,7 @@ localparam integer SEL_LAT = 3;
 // cycles.
 localparam integer LANE_EMIT_OFS = BAND_READS + 3 + ALG_LAT + `EKT_NPAT / PPC - 1 + SEL_LAT;
 localparam integer LANE_EMIT_LAT = 5;
+// Entries of a lane's per-band holds. Two bands sit between their last read
+// and their start in algebraic once a band is shorter than the longest.
+localparam integer LANE_HOLD = (BAND_READS > BAND_CYCLES) ? 2 : 1;
 /* verilator lint_on UNUSEDPARAM */

@@ -89,6 +89,8 @@ package alg_tb_pkg;
 
   class alg_generator;
     int count = 0;
+    // Cycles between back-to-back starts, 16 / patterns a cycle
+    int steps = NPATTERNS;
 
     function int random_position(int low, int high);
       return $urandom_range(high, low);
@@ -137,9 +139,9 @@ package alg_tb_pkg;
       if (code == 2 && $urandom_range(1, 0) == 1) item.syn3 = $urandom_range(127, 0);
 
       case ($urandom_range(3, 0))
-        0, 1: item.gap = 16;
-        2: item.gap = $urandom_range(24, 17);
-        default: item.gap = $urandom_range(60, 16);
+        0, 1: item.gap = steps;
+        2: item.gap = $urandom_range(steps + 8, steps + 1);
+        default: item.gap = $urandom_range(steps + 44, steps);
       endcase
       return item;
     endfunction
@@ -159,8 +161,8 @@ package alg_tb_pkg;
         if (item.nerr[p] > 0) item.errors[p][0] = CASES[n][10+3*p];
       end
       case ($urandom_range(3, 0))
-        0, 1: item.gap = 16;
-        default: item.gap = $urandom_range(40, 16);
+        0, 1: item.gap = steps;
+        default: item.gap = $urandom_range(steps + 24, steps);
       endcase
       return item;
     endfunction
@@ -272,15 +274,19 @@ package alg_tb_pkg;
     virtual alg_if vif;
     int seed;
     int latency;
+    int pairs;
     alg_case pending[$];
     longint checked_patterns = 0;
     longint checked_cases = 0;
+    longint checked_pairs = 0;
     longint outcome_count[5];
 
-    function new(virtual alg_if vif, int seed, int latency);
+    // pairs: patterns a cycle, 2k and 2k+1 together in cycle k when 2
+    function new(virtual alg_if vif, int seed, int latency, int pairs = 1);
       this.vif = vif;
       this.seed = seed;
       this.latency = latency;
+      this.pairs = pairs;
     endfunction
 
     function void fail(string message);
@@ -328,9 +334,9 @@ package alg_tb_pkg;
     endfunction
 
     function string summary();
-      return $sformatf("%0d cases, %0d patterns: %0d with no error, %0d with one, %0d with two, %0d with three, %0d failed",
-                       checked_cases, checked_patterns, outcome_count[0], outcome_count[1], outcome_count[2],
-                       outcome_count[3], outcome_count[4]);
+      return $sformatf({"%0d cases, %0d patterns: %0d with no error, %0d with one, %0d with two, %0d with three, ",
+                        "%0d failed; %0d pairs"}, checked_cases, checked_patterns, outcome_count[0], outcome_count[1],
+                       outcome_count[2], outcome_count[3], outcome_count[4], checked_pairs);
     endfunction
 
     function bit idle();
@@ -346,12 +352,13 @@ package alg_tb_pkg;
 
     function void check_cycle(longint cycle);
       alg_case item;
+      int step;
       int pattern;
       int got_errors[3];
       string expected;
       string got;
 
-      while (pending.size() > 0 && cycle > pending[0].start_cycle + latency + NPATTERNS - 1) begin
+      while (pending.size() > 0 && cycle > pending[0].start_cycle + latency + NPATTERNS / pairs - 1) begin
         void'(pending.pop_front());
         checked_cases++;
       end
@@ -362,19 +369,24 @@ package alg_tb_pkg;
       end
 
       item = pending[0];
-      pattern = int'(cycle - item.start_cycle - latency);
+      step = int'(cycle - item.start_cycle - latency);
       if (vif.cand_valid !== 1'b1)
-        fail($sformatf("%s pattern %0d: cand_valid is %b in cycle %0d", item.describe(), pattern, vif.cand_valid, cycle));
-      if (vif.cand_pattern !== 4'(pattern))
-        fail($sformatf("%s: cand_pattern expected %0d, got %0d", item.describe(), pattern, vif.cand_pattern));
+        fail($sformatf("%s pattern %0d: cand_valid is %b in cycle %0d", item.describe(), step * pairs, vif.cand_valid, cycle));
+      if (vif.cand_pattern !== 4'(step * pairs))
+        fail($sformatf("%s: cand_pattern expected %0d, got %0d", item.describe(), step * pairs, vif.cand_pattern));
 
-      for (int i = 0; i < 3; i++) got_errors[i] = int'(vif.cand_err[7*i+:7]);
-      expected = result_text(item.ok[pattern], item.nerr[pattern], item.errors[pattern]);
-      got = result_text(vif.cand_ok, int'(vif.cand_nerr), got_errors);
-      if (got != expected)
-        fail($sformatf("%s pattern %0d: expected %s, got %s", item.describe(), pattern, expected, got));
-      checked_patterns++;
-      outcome_count[item.ok[pattern] ? item.nerr[pattern] : 4]++;
+      // Entry e of the outputs holds pattern cand_pattern + e
+      for (int entry = 0; entry < pairs; entry++) begin
+        pattern = step * pairs + entry;
+        for (int i = 0; i < 3; i++) got_errors[i] = int'(vif.cand_err[21*entry+7*i+:7]);
+        expected = result_text(item.ok[pattern], item.nerr[pattern], item.errors[pattern]);
+        got = result_text(vif.cand_ok[entry], int'(vif.cand_nerr[2*entry+:2]), got_errors);
+        if (got != expected)
+          fail($sformatf("%s pattern %0d: expected %s, got %s", item.describe(), pattern, expected, got));
+        checked_patterns++;
+        outcome_count[item.ok[pattern] ? item.nerr[pattern] : 4]++;
+      end
+      if (pairs > 1) checked_pairs++;
     endfunction
   endclass
 

@@ -13,11 +13,12 @@ interface alg_if (
   logic [ 6:0] syn_s5;
   logic [34:0] least_pos;
 
+  // Wide enough for a pair, entry 1 zero with one pattern a cycle
   logic        cand_valid;
   logic [ 3:0] cand_pattern;
-  logic        cand_ok;
-  logic [ 1:0] cand_nerr;
-  logic [20:0] cand_err;
+  logic [ 1:0] cand_ok;
+  logic [ 3:0] cand_nerr;
+  logic [41:0] cand_err;
 
   initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;

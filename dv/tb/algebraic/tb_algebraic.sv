@@ -15,7 +15,18 @@ module tb_algebraic #(
 
   alg_if bus (.clk(clk));
 
-  ekt_algebraic dut (
+  wire [PPC-1:0] cand_ok;
+  wire [PPC*2-1:0] cand_nerr;
+  wire [PPC*21-1:0] cand_err;
+
+  assign bus.cand_ok   = 2'(cand_ok);
+  assign bus.cand_nerr = 4'(cand_nerr);
+  assign bus.cand_err  = 42'(cand_err);
+
+  ekt_algebraic #(
+      .MPAR(MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) dut (
       .clk(clk),
       .rst_n(bus.rst_n),
       .start(bus.start),
@@ -27,9 +38,9 @@ module tb_algebraic #(
       .least_pos(bus.least_pos),
       .cand_valid(bus.cand_valid),
       .cand_pattern(bus.cand_pattern),
-      .cand_ok(bus.cand_ok),
-      .cand_nerr(bus.cand_nerr),
-      .cand_err(bus.cand_err)
+      .cand_ok(cand_ok),
+      .cand_nerr(cand_nerr),
+      .cand_err(cand_err)
   );
 
   alg_generator generator;
@@ -66,7 +77,8 @@ module tb_algebraic #(
     end
 
     generator = new();
-    scoreboard = new(bus, seed, ALG_LAT);
+    generator.steps = `EKT_NPAT / PPC;
+    scoreboard = new(bus, seed, ALG_LAT, PPC);
     driver = new(bus, scoreboard);
 
     if (mode == "singular") begin
@@ -103,7 +115,8 @@ module tb_algebraic #(
     while (!scoreboard.idle()) @(negedge clk);
     repeat (32) @(negedge clk);
 
-    $display("seed %0d, checked %s", seed, scoreboard.summary());
+    $display("seed %0d, MPAR %0d, checked %s", seed, MPAR, scoreboard.summary());
+    if (PPC > 1 && scoreboard.checked_pairs == 0) $fatal(1, "no pair of patterns checked");
     $display("TEST PASSED");
     $finish;
   end
