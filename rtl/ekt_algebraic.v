@@ -47,9 +47,10 @@ module ekt_algebraic (
   localparam integer LAST_X = `EKT_N3 - 2;
   localparam integer LAST_Z = `EKT_NZ - 2;
   localparam integer NERR_W = `EKT_NCOMP * POS_W;
-  localparam [`EKT_PAT_W-1:0] PAT_STEP = PPC;
+  localparam integer LAST_PATTERN = `EKT_NPAT - PPC;
+  localparam [`EKT_PAT_W-1:0] PAT_STEP = PPC[`EKT_PAT_W-1:0];
   localparam [`EKT_PAT_W-1:0] FIRST_COUNT = (PPC == 1) ? 1 : 0;
-  localparam [`EKT_PAT_W-1:0] LAST_COUNT = `EKT_NPAT - PPC;
+  localparam [`EKT_PAT_W-1:0] LAST_COUNT = LAST_PATTERN[`EKT_PAT_W-1:0];
 
   // Syndrome flags
   localparam integer FLAGS_W = 5;

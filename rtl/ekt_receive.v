@@ -168,7 +168,7 @@ module ekt_receive (
       end
 
       for (e = 0; e < HOLD; e = e + 1) begin
-        if (rcv_valid && rcv_first && (e == write_entry_reg)) begin
+        if (rcv_valid && rcv_first && (e[0] == write_entry_reg)) begin
           span_reg[e] <= {{(READ_W - 1) {1'b0}}, 1'b1};
           span_active_reg[e] <= 1'b1;
         end else if (span_active_reg[e]) begin
