@@ -159,7 +159,11 @@ module ekt_algebraic_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> !result_bad)
   else
     $error(
-        "pattern %0d: bad error count or position (ok %b nerr %h err %h)", cand_pattern, cand_ok, cand_nerr, cand_err
+        "pattern %0d: bad error count or position (ok %b nerr %h err %h)",
+        cand_pattern,
+        cand_ok,
+        cand_nerr,
+        cand_err
     );
 
   // Single-expression forms for the formal flow
