@@ -119,8 +119,12 @@ module ekt_receive (
   reg [HOLD-1:0] span_end;
   wire band_end;
   wire [TILE_W-1:0] word_index;
+  wire word_entry;
 
+  // A band takes write_entry_reg with its first word, and the register moves
+  // on to the next band's entry in the same edge.
   assign word_index = rcv_first ? {TILE_W{1'b0}} : word_reg;
+  assign word_entry = (HOLD > 1) && (write_entry_reg ^ !rcv_first);
 
   always @(*) begin : span_ends
     integer e;
@@ -156,7 +160,7 @@ module ekt_receive (
       stage_valid_reg <= {stage_valid_reg[STAGES-2:0], rcv_valid};
       stage_first_reg <= {stage_first_reg[STAGES-2:0], rcv_valid & rcv_first};
       stage_end_reg <= {stage_end_reg[STAGES-2:0], band_end};
-      stage_entry_reg <= {stage_entry_reg[STAGES-2:0], (HOLD > 1) && write_entry_reg};
+      stage_entry_reg <= {stage_entry_reg[STAGES-2:0], word_entry};
       start_reg <= stage_end_reg[STAGES-1];
 
       // Entries by band parity

@@ -30,6 +30,7 @@ module ekt_lane_checker #(
     input wire [BANK_W-1:0] mag_wr_bank,
     input wire mag_wr_first,
     input wire [BANK_W-1:0] mag_rd_bank,
+    input wire list_write,
     input wire hold_write,
     input wire hold_write_entry,
     input wire hold_read_entry,
@@ -206,11 +207,16 @@ module ekt_lane_checker #(
   // first merge to its start. The next band of that parity may write the
   // entry in the cycle of the start, which still reads the old contents.
   reg [1:0] entry_held;
+  reg band_entry;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       entry_held <= 2'b00;
+      band_entry <= 1'b0;
     end else begin
+      if (hold_write) begin
+        band_entry <= hold_write_entry;
+      end
       if (band_start) begin
         entry_held[hold_read_entry] <= 1'b0;
       end
@@ -224,6 +230,10 @@ module ekt_lane_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       hold_write |-> !entry_held[hold_write_entry] || (band_start && hold_read_entry == hold_write_entry))
   else $error("lane: hold entry %0d written before its band started", hold_write_entry);
+
+  a_hold_band_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) list_write && !hold_write |-> hold_write_entry == band_entry)
+  else $error("lane: a later word of a band merged into hold entry %0d", hold_write_entry);
 
   a_hold_read_written :
   assert property (@(posedge clk) disable iff (!rst_n) band_start |-> entry_held[hold_read_entry])
@@ -287,6 +297,7 @@ bind ekt_lane ekt_lane_checker #(
     .mag_wr_bank     (u_receive.mag_wr_bank),
     .mag_wr_first    (u_receive.stage_first_reg[0]),
     .mag_rd_bank     (mag_rd_bank),
+    .list_write      (u_receive.stage_valid_reg[2]),
     .hold_write      (u_receive.stage_first_reg[2]),
     .hold_write_entry(u_receive.stage_entry_reg[2]),
     .hold_read_entry (u_receive.start_entry_reg),
