@@ -41,7 +41,7 @@ module ekt_lane (
   `include "ekt_params.vh"
 
   // Receive writes a band's bank from 1 cycle after its first word, and
-  // select reads it until the last pattern, RCV_LAST_LOOKUP cycles after it.
+  // select reads it until the last candidate, RCV_LAST_LOOKUP cycles after it.
   localparam integer RCV_FIRST_WRITE = 1;
   localparam integer RCV_LAST_LOOKUP = BAND_READS + 3 + ALG_LAT + `EKT_NPAT / PPC - 1;
   localparam integer NBANK = (RCV_LAST_LOOKUP - RCV_FIRST_WRITE + BAND_CYCLES) / BAND_CYCLES;
