@@ -30,12 +30,13 @@ module ekt_band_addr (
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [BAND_W-1:0] index;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [TILE_W-1:0] word;
+  input wire [READ_W-1:0] word;
   output reg [ADDR_W-1:0] addr;
 
   always @(*) begin
     if (!cube) begin
-      addr = (pass == `EKT_PASS_ROW) ? {index[TILE_W-1:0], word} : {word, index[TILE_W-1:0]};
+      addr = (pass == `EKT_PASS_ROW) ? {index[TILE_W-1:0], word[TILE_W-1:0]}
+          : {word[TILE_W-1:0], index[TILE_W-1:0]};
     end else begin
       case (pass)
         `EKT_PASS_ROW: addr = {index[ROWT_W-1:0], word[TILE3_W-1:0]};

@@ -53,7 +53,7 @@ module ekt_emit_feed (
   input wire [RING_W-1:0] ring_wr_ptr;
   output wire [RING_W-1:0] emit_ptr;
   input wire [TIME_W-1:0] entry_time;
-  input wire [TILE_W-1:0] entry_span;
+  input wire [READ_W-1:0] entry_span;
   input wire entry_z;
   input wire [LANE_W-1:0] entry_tile_row;
   input wire [SHORT_W-1:0] entry_short;
@@ -80,7 +80,7 @@ module ekt_emit_feed (
   // The band-delay FIFO and the lanes need only the delayed strobes
   /* verilator lint_off UNUSEDSIGNAL */
   wire                   emit_hit;
-  wire [     TILE_W-1:0] emit_word;
+  wire [     READ_W-1:0] emit_word;
   wire                   emit_first;
   wire                   emit_last;
   wire                   in_last;
@@ -89,7 +89,7 @@ module ekt_emit_feed (
   ekt_stage_follower #(
       .RING_W   (RING_W),
       .TIME_W   (TIME_W),
-      .TILE_W   (TILE_W),
+      .READ_W   (READ_W),
       .HIT      (EMIT_HIT),
       .PIPE     (RD_LAT),
       .PAYLOAD_W(STEER_W)
@@ -131,10 +131,10 @@ module ekt_emit_feed (
   );
 
   // Read count within the band
-  reg  [TILE_W-1:0] read_count_reg;
-  wire [TILE_W-1:0] in_read_count;
+  reg  [READ_W-1:0] read_count_reg;
+  wire [READ_W-1:0] in_read_count;
 
-  assign in_read_count = in_first ? {TILE_W{1'b0}} : read_count_reg;
+  assign in_read_count = in_first ? {READ_W{1'b0}} : read_count_reg;
 
   always @(posedge clk) begin
     if (in_valid) begin

@@ -58,15 +58,17 @@ module ekt_engine (
   localparam integer RP_WORD_W = SAMPLES * RP_W;
   localparam integer RD_LAT = `EKT_RAM_RD_LAT;
 
-  // Band schedule, in cycles after the band's first read request
+  // Band schedule, in cycles after the band's first read request. Every
+  // offset is sized for the longest band, BAND_READS reads.
   localparam integer FETCH_OFS = RD_LAT + 1;
   localparam integer CHECK_OFS = FETCH_OFS + 1;
-  localparam integer RCV_OFS = CHECK_OFS + TILES + WCHK_LAT + 6;
+  localparam integer RCV_OFS = CHECK_OFS + BAND_READS + WCHK_LAT + 6;
   localparam integer EMIT_OFS = RCV_OFS + LANE_EMIT_OFS;
   localparam integer MERGE_OFS = EMIT_OFS + LANE_EMIT_LAT;
+  localparam integer WRITE_LAT = MERGE_OFS + 1;
   localparam integer RCV_POP = RCV_OFS - RD_LAT - 1;
   localparam integer EMIT_POP = EMIT_OFS - RD_LAT - 1;
-  localparam integer SPAN = MERGE_OFS + TILES + 2;
+  localparam integer SPAN = MERGE_OFS + BAND_READS + 2;
   localparam integer TIME_W = $clog2(SPAN) + 1;
   localparam integer RING_W = $clog2(SPAN / BAND_CYCLES + 2);
   localparam integer RING = 1 << RING_W;
@@ -111,7 +113,7 @@ module ekt_engine (
   wire                  band_cube;
   wire [    BAND_W-1:0] band_index;
   wire                  band_last;
-  wire [    TILE_W-1:0] band_span;
+  wire [    READ_W-1:0] band_span;
   wire [    COMP_W-1:0] band_comp;
   wire [   SHORT_W-1:0] band_short;
   wire [      MPAR-1:0] band_whole;
@@ -125,7 +127,7 @@ module ekt_engine (
   wire                  band_et;
   wire                  read_first;
   wire                  read_last;
-  wire [    TILE_W-1:0] read_word;
+  wire [    READ_W-1:0] read_word;
   wire                  dec_valid;
   wire                  dec_ctx;
   wire                  dec_stop;
@@ -134,7 +136,8 @@ module ekt_engine (
 
   ekt_sequencer #(
       .MPAR     (MPAR),
-      .LLR_WIDTH(LLR_WIDTH)
+      .LLR_WIDTH(LLR_WIDTH),
+      .WRITE_LAT(WRITE_LAT)
   ) u_sequencer (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -191,7 +194,7 @@ module ekt_engine (
   reg                   ring_cube       [0:RING-1];
   reg [     BAND_W-1:0] ring_index      [0:RING-1];
   reg                   ring_last       [0:RING-1];
-  reg [     TILE_W-1:0] ring_span       [0:RING-1];
+  reg [     READ_W-1:0] ring_span       [0:RING-1];
   reg [     COMP_W-1:0] ring_comp       [0:RING-1];
   reg [    SHORT_W-1:0] ring_short      [0:RING-1];
   reg [       MPAR-1:0] ring_whole      [0:RING-1];

@@ -63,7 +63,7 @@ module ekt_receive_feed (
   input wire [RING_W-1:0] ring_wr_ptr;
   output wire [RING_W-1:0] rcv_ptr;
   input wire [TIME_W-1:0] entry_time;
-  input wire [TILE_W-1:0] entry_span;
+  input wire [READ_W-1:0] entry_span;
   input wire entry_z;
   input wire [MPAR-1:0] entry_used;
   input wire [MPAR*LANE_W-1:0] entry_src;
@@ -97,7 +97,7 @@ module ekt_receive_feed (
   wire [MPAR*LANE_W-1:0] in_src;
   // Only the delayed strobes reach the lanes, so the undelayed ones are unused
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [     TILE_W-1:0] rcv_word;
+  wire [     READ_W-1:0] rcv_word;
   wire                   rcv_first;
   wire                   rcv_last;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -105,7 +105,7 @@ module ekt_receive_feed (
   ekt_stage_follower #(
       .RING_W   (RING_W),
       .TIME_W   (TIME_W),
-      .TILE_W   (TILE_W),
+      .READ_W   (READ_W),
       .HIT      (RCV_HIT),
       .PIPE     (RD_LAT),
       .PAYLOAD_W(STEER_W)

@@ -47,7 +47,7 @@ module ekt_rprime_stage (
   input wire rd_en;
   input wire read_first;
   input wire read_last;
-  input wire [TILE_W-1:0] read_word;
+  input wire [READ_W-1:0] read_word;
   input wire [PASS_W-1:0] read_pass;
   input wire [COMP_W-1:0] read_comp;
   input wire [LANE_W-1:0] read_tile_row;
@@ -68,7 +68,7 @@ module ekt_rprime_stage (
   reg [ PASS_W-1:0] read_pass_pipe    [0:RD_LAT-1];
   reg [ COMP_W-1:0] read_comp_pipe    [0:RD_LAT-1];
   reg [ LANE_W-1:0] read_tile_row_pipe[0:RD_LAT-1];
-  reg [ TILE_W-1:0] read_word_pipe    [0:RD_LAT-1];
+  reg [ READ_W-1:0] read_word_pipe    [0:RD_LAT-1];
   reg [SHORT_W-1:0] read_short_pipe   [0:RD_LAT-1];
 
   always @(posedge clk) begin
@@ -100,14 +100,14 @@ module ekt_rprime_stage (
   // Transpose, and tile row r of a Z band
   wire [ PASS_W-1:0] data_pass;
   wire [ LANE_W-1:0] data_tile_row;
-  wire [ TILE_W-1:0] data_word;
+  wire [ READ_W-1:0] data_word;
   wire [ WORD_W-1:0] lane_word;
   wire [  ROW_W-1:0] tile_row;
   reg                fetch_valid_reg;
   reg                fetch_first_reg;
   reg                fetch_last_reg;
   reg                fetch_z_reg;
-  reg  [ TILE_W-1:0] fetch_word_reg;
+  reg  [ READ_W-1:0] fetch_word_reg;
   reg  [SHORT_W-1:0] fetch_short_reg;
   reg  [ COMP_W-1:0] fetch_comp_reg;
   reg  [ WORD_W-1:0] fetch_data_reg;

@@ -31,7 +31,7 @@ module ekt_rprime_word (
   localparam integer ROW_W = MPAR * SAMPLE_W;
 
   input wire [WORD_W-1:0] word;
-  input wire [TILE_W-1:0] count;
+  input wire [READ_W-1:0] count;
   input wire [SHORT_W-1:0] shortening;
   input wire z;
   input wire [ROW_W-1:0] z_row;
@@ -69,7 +69,7 @@ module ekt_rprime_word (
       wire [LINE_W-1:0] position;
       wire              shortened;
 
-      assign position  = {count, SAMPLE[LINE_W-TILE_W-1:0]};
+      assign position  = {count[TILE_W-1:0], SAMPLE[LINE_W-TILE_W-1:0]};
       assign shortened = ({1'b0, position} < {2'b00, shortening});
 
       for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_lane

@@ -56,6 +56,7 @@ module ekt_sequencer (
 
   parameter integer MPAR = 8;
   parameter integer LLR_WIDTH = 5;
+  parameter integer WRITE_LAT = 1;
 
   `include "ekt_params.vh"
 
@@ -69,9 +70,20 @@ module ekt_sequencer (
   localparam integer SHORT_W = `EKT_SHORT_W;
   localparam integer LINE_W = `EKT_POS_W;
   localparam integer LANE_W = $clog2(MPAR);
-  localparam integer WAIT_W = $clog2(BAND_CYCLES);
+
+  // Z band period. A Z pass reads tile (I, J) again TILES3^2 bands later, and
+  // by then the band before must have written it back, WRITE_LAT cycles
+  // after its read. Only at m = 16 does this stretch the period beyond 16.
+  localparam integer Z_REVISIT = TILES3 * TILES3;
+  localparam integer Z_GAP = (WRITE_LAT + Z_REVISIT) / Z_REVISIT;
+  localparam integer Z_READS_CYCLES = (BAND_CYCLES > `EKT_NZ) ? BAND_CYCLES : `EKT_NZ;
+  localparam integer Z_CYCLES = (Z_GAP > Z_READS_CYCLES) ? Z_GAP : Z_READS_CYCLES;
+
+  localparam integer WAIT_W = $clog2(Z_CYCLES);
   localparam integer BAND_WAIT_VALUE = BAND_CYCLES - 1;
+  localparam integer Z_WAIT_VALUE = Z_CYCLES - 1;
   localparam [WAIT_W-1:0] BAND_WAIT = BAND_WAIT_VALUE[WAIT_W-1:0];
+  localparam [WAIT_W-1:0] Z_WAIT = Z_WAIT_VALUE[WAIT_W-1:0];
 
   // Last band index and last read count of each pass kind
   localparam integer LAST_SQUARE_VALUE = TILES - 1;
@@ -82,9 +94,9 @@ module ekt_sequencer (
   localparam [BAND_W-1:0] LAST_SQUARE = LAST_SQUARE_VALUE[BAND_W-1:0];
   localparam [BAND_W-1:0] LAST_XY = LAST_XY_VALUE[BAND_W-1:0];
   localparam [BAND_W-1:0] LAST_Z = LAST_Z_VALUE[BAND_W-1:0];
-  localparam [TILE_W-1:0] SPAN_SQUARE = LAST_SQUARE_VALUE[TILE_W-1:0];
-  localparam [TILE_W-1:0] SPAN_XY = SPAN_XY_VALUE[TILE_W-1:0];
-  localparam [TILE_W-1:0] SPAN_Z = SPAN_Z_VALUE[TILE_W-1:0];
+  localparam [READ_W-1:0] SPAN_SQUARE = LAST_SQUARE_VALUE[READ_W-1:0];
+  localparam [READ_W-1:0] SPAN_XY = SPAN_XY_VALUE[READ_W-1:0];
+  localparam [READ_W-1:0] SPAN_Z = SPAN_Z_VALUE[READ_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -112,7 +124,7 @@ module ekt_sequencer (
   output wire band_cube;
   output wire [BAND_W-1:0] band_index;
   output wire band_last;
-  output wire [TILE_W-1:0] band_span;
+  output wire [READ_W-1:0] band_span;
   output wire [COMP_W-1:0] band_comp;
   output wire [SHORT_W-1:0] band_short;
   output wire [MPAR-1:0] band_whole;
@@ -124,7 +136,7 @@ module ekt_sequencer (
   output wire band_et;
   output wire read_first;
   output wire read_last;
-  output wire [TILE_W-1:0] read_word;
+  output wire [READ_W-1:0] read_word;
 
   input wire dec_valid;
   input wire dec_ctx;
@@ -227,7 +239,8 @@ module ekt_sequencer (
   wire [    PASS_W-1:0] start_pass;
   wire                  start_cube;
   wire [    BAND_W-1:0] start_last_index;
-  wire [    TILE_W-1:0] start_span;
+  wire [    READ_W-1:0] start_span;
+  wire                  start_z;
   wire [    COMP_W-1:0] start_comp;
   wire [   SHORT_W-1:0] short_rows;
   wire [   SHORT_W-1:0] short_cols;
@@ -244,7 +257,8 @@ module ekt_sequencer (
   // Pass shape
   assign start_last_index = !start_cube ? LAST_SQUARE
       : (start_pass == `EKT_PASS_Z) ? LAST_Z : LAST_XY;
-  assign start_span = !start_cube ? SPAN_SQUARE : (start_pass == `EKT_PASS_Z) ? SPAN_Z : SPAN_XY;
+  assign start_z = start_cube && (start_pass == `EKT_PASS_Z);
+  assign start_span = !start_cube ? SPAN_SQUARE : start_z ? SPAN_Z : SPAN_XY;
   assign start_comp = !start_cube ? {1'b0, start_desc[DS_PROFILE_LSB+PF_CODE_LSB+:`EKT_CODE_W]}
       : (start_pass == `EKT_PASS_Z) ? `EKT_COMP_Z : `EKT_COMP_X;
 
@@ -295,7 +309,7 @@ module ekt_sequencer (
   reg                    band_cube_reg;
   reg [      BAND_W-1:0] band_index_reg;
   reg                    band_last_reg;
-  reg [      TILE_W-1:0] band_span_reg;
+  reg [      READ_W-1:0] band_span_reg;
   reg [      COMP_W-1:0] band_comp_reg;
   reg [     SHORT_W-1:0] band_short_reg;
   reg [        MPAR-1:0] band_whole_reg;
@@ -306,7 +320,7 @@ module ekt_sequencer (
   reg [`EKT_LIMIT_W-1:0] band_limit_reg;
   reg                    band_et_reg;
   reg                    read_valid_reg;
-  reg [      TILE_W-1:0] read_word_reg;
+  reg [      READ_W-1:0] read_word_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -317,16 +331,16 @@ module ekt_sequencer (
       band_wait_reg  <= {WAIT_W{1'b0}};
       band_start_reg <= 1'b0;
       read_valid_reg <= 1'b0;
-      read_word_reg  <= {TILE_W{1'b0}};
+      read_word_reg  <= {READ_W{1'b0}};
     end else begin
       band_start_reg <= start_now;
       if (start_now) begin
         issuing_reg    <= (start_index != start_last_index);
         issue_ctx_reg  <= start_ctx;
         next_band_reg  <= start_index + 1'b1;
-        band_wait_reg  <= BAND_WAIT;
+        band_wait_reg  <= start_z ? Z_WAIT : BAND_WAIT;
         read_valid_reg <= 1'b1;
-        read_word_reg  <= {TILE_W{1'b0}};
+        read_word_reg  <= {READ_W{1'b0}};
         if (new_half) begin
           last_ctx_reg <= start_ctx;
         end
@@ -471,7 +485,7 @@ module ekt_sequencer (
   assign band_adapt = band_adapt_reg;
   assign band_limit = band_limit_reg;
   assign band_et = band_et_reg;
-  assign read_first = read_valid_reg && (read_word_reg == {TILE_W{1'b0}});
+  assign read_first = read_valid_reg && (read_word_reg == {READ_W{1'b0}});
   assign read_last = read_valid_reg && (read_word_reg == band_span_reg);
   assign read_word = read_word_reg;
 

@@ -28,7 +28,7 @@ module ekt_stage_follower (
 
   parameter integer RING_W = 3;
   parameter integer TIME_W = 7;
-  parameter integer TILE_W = 4;
+  parameter integer READ_W = 4;
   parameter integer HIT = 1;
   parameter integer PIPE = 2;
   parameter integer PAYLOAD_W = 1;
@@ -40,12 +40,12 @@ module ekt_stage_follower (
   input wire [TIME_W-1:0] now;
   input wire [RING_W-1:0] ring_wr_ptr;
   input wire [TIME_W-1:0] entry_time;
-  input wire [TILE_W-1:0] entry_span;
+  input wire [READ_W-1:0] entry_span;
   input wire [PAYLOAD_W-1:0] entry_payload;
   output wire hit;
   output wire [RING_W-1:0] ptr;
   output wire active;
-  output wire [TILE_W-1:0] word;
+  output wire [READ_W-1:0] word;
   output wire first;
   output wire last;
   output wire pipe_valid;
@@ -55,8 +55,8 @@ module ekt_stage_follower (
 
   reg [RING_W-1:0] ptr_reg;
   reg              active_reg;
-  reg [TILE_W-1:0] word_reg;
-  reg [TILE_W-1:0] span_reg;
+  reg [READ_W-1:0] word_reg;
+  reg [READ_W-1:0] span_reg;
 
   assign hit = (ptr_reg != ring_wr_ptr) && ((now - entry_time) == HIT_TIME);
 
@@ -64,11 +64,11 @@ module ekt_stage_follower (
     if (!rst_n) begin
       ptr_reg    <= {RING_W{1'b0}};
       active_reg <= 1'b0;
-      word_reg   <= {TILE_W{1'b0}};
+      word_reg   <= {READ_W{1'b0}};
     end else if (hit) begin
       ptr_reg    <= ptr_reg + 1'b1;
       active_reg <= 1'b1;
-      word_reg   <= {TILE_W{1'b0}};
+      word_reg   <= {READ_W{1'b0}};
     end else if (active_reg) begin
       active_reg <= (word_reg != span_reg);
       word_reg   <= word_reg + 1'b1;
@@ -78,7 +78,7 @@ module ekt_stage_follower (
   assign ptr    = ptr_reg;
   assign active = active_reg;
   assign word   = word_reg;
-  assign first  = active_reg && (word_reg == {TILE_W{1'b0}});
+  assign first  = active_reg && (word_reg == {READ_W{1'b0}});
   assign last   = active_reg && (word_reg == span_reg);
 
   // Band span and payload

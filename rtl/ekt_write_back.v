@@ -94,7 +94,7 @@ module ekt_write_back (
   input wire entry_cube;
   input wire [BAND_W-1:0] entry_index;
   input wire entry_last;
-  input wire [TILE_W-1:0] entry_span;
+  input wire [READ_W-1:0] entry_span;
   input wire [SHORT_W-1:0] entry_short;
   input wire [MPAR-1:0] entry_whole;
   input wire [LIMIT_W-1:0] entry_limit;
@@ -131,7 +131,7 @@ module ekt_write_back (
 
   // Band fields at the merge
   wire              merge_hit;
-  wire [TILE_W-1:0] merge_word;
+  wire [READ_W-1:0] merge_word;
   // The merge works in the hit cycle itself (PIPE = 0) and carries no
   // payload, so the follower's delayed strobes and payload are left unused.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -144,7 +144,7 @@ module ekt_write_back (
   ekt_stage_follower #(
       .RING_W(RING_W),
       .TIME_W(TIME_W),
-      .TILE_W(TILE_W),
+      .READ_W(READ_W),
       .HIT   (MERGE_HIT),
       .PIPE  (0)
   ) u_merge_follower (
@@ -250,7 +250,7 @@ module ekt_write_back (
     for (k = 0; k < MPAR; k = k + 1) begin : g_merge_short
       localparam integer SAMPLE = k;
       wire [LINE_W-1:0] position;
-      assign position = {merge_word, SAMPLE[LINE_W-TILE_W-1:0]};
+      assign position = {merge_word[TILE_W-1:0], SAMPLE[LINE_W-TILE_W-1:0]};
       assign merge_short_mask[k] = ({1'b0, position} < {2'b00, merge_short_reg});
     end
   endgenerate

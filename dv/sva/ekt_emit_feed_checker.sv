@@ -43,7 +43,7 @@ module ekt_emit_feed_checker #(
   input wire [LANE_W-1:0] in_tile_row;
   input wire [SHORT_W-1:0] in_short;
   input wire [MPAR*LANE_W-1:0] in_src;
-  input wire [TILE_W-1:0] in_word;
+  input wire [READ_W-1:0] in_word;
   input wire [WORD_W-1:0] band_fifo_data;
   input wire [MPAR-1:0] lane_emit_valid;
   input wire [MPAR-1:0] lane_emit_mask;

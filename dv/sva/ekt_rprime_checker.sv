@@ -29,7 +29,7 @@ module ekt_rprime_checker #(
   input wire rst_n;
   input wire fetch_valid;
   input wire fetch_z;
-  input wire [TILE_W-1:0] fetch_word;
+  input wire [READ_W-1:0] fetch_word;
   input wire [SHORT_W-1:0] fetch_short;
   input wire [WORD_W-1:0] fetch_data;
   input wire [MPAR*SAMPLE_W-1:0] fetch_row;

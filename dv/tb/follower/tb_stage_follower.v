@@ -6,8 +6,8 @@ module tb_stage_follower;
   localparam integer RING_W = 3;
   localparam integer RING = 1 << RING_W;
   localparam integer TIME_W = 7;
-  localparam integer TILE_W = 2;
-  localparam integer WORDS = 1 << TILE_W;
+  localparam integer READ_W = 2;
+  localparam integer WORDS = 1 << READ_W;
   localparam integer HIT = 3;
   localparam integer PAYLOAD_W = 5;
   localparam integer LATENCIES = 4;
@@ -18,20 +18,20 @@ module tb_stage_follower;
   reg  [             TIME_W-1:0] now;
   reg  [             RING_W-1:0] ring_wr_ptr;
   reg  [             TIME_W-1:0] ring_time    [   0:RING-1];
-  reg  [             TILE_W-1:0] ring_span    [   0:RING-1];
+  reg  [             READ_W-1:0] ring_span    [   0:RING-1];
   reg  [          PAYLOAD_W-1:0] ring_payload [   0:RING-1];
 
   // Expected strobes of a follower with no read latency, by cycle
   reg                            exp_active   [0:HISTORY-1];
   reg                            exp_first    [0:HISTORY-1];
   reg                            exp_last     [0:HISTORY-1];
-  reg  [             TILE_W-1:0] exp_word     [0:HISTORY-1];
+  reg  [             READ_W-1:0] exp_word     [0:HISTORY-1];
   reg  [          PAYLOAD_W-1:0] exp_payload  [0:HISTORY-1];
 
   wire [          LATENCIES-1:0] hit;
   wire [   LATENCIES*RING_W-1:0] ptr;
   wire [          LATENCIES-1:0] active;
-  wire [   LATENCIES*TILE_W-1:0] word;
+  wire [   LATENCIES*READ_W-1:0] word;
   wire [          LATENCIES-1:0] first;
   wire [          LATENCIES-1:0] last;
   wire [          LATENCIES-1:0] pipe_valid;
@@ -48,7 +48,7 @@ module tb_stage_follower;
       ekt_stage_follower #(
           .RING_W   (RING_W),
           .TIME_W   (TIME_W),
-          .TILE_W   (TILE_W),
+          .READ_W   (READ_W),
           .HIT      (HIT),
           .PIPE     (latency),
           .PAYLOAD_W(PAYLOAD_W)
@@ -63,7 +63,7 @@ module tb_stage_follower;
           .hit          (hit[latency]),
           .ptr          (ptr[latency*RING_W+:RING_W]),
           .active       (active[latency]),
-          .word         (word[latency*TILE_W+:TILE_W]),
+          .word         (word[latency*READ_W+:READ_W]),
           .first        (first[latency]),
           .last         (last[latency]),
           .pipe_valid   (pipe_valid[latency]),
@@ -108,7 +108,7 @@ module tb_stage_follower;
         exp_active[index]  = 1'b0;
         exp_first[index]   = 1'b0;
         exp_last[index]    = 1'b0;
-        exp_word[index]    = {TILE_W{1'b0}};
+        exp_word[index]    = {READ_W{1'b0}};
         exp_payload[index] = {PAYLOAD_W{1'b0}};
       end
     end
@@ -128,8 +128,8 @@ module tb_stage_follower;
           fail("active", index, exp_active[slot], active[index]);
         if (first[index] !== exp_first[slot]) fail("first", index, exp_first[slot], first[index]);
         if (last[index] !== exp_last[slot]) fail("last", index, exp_last[slot], last[index]);
-        if (exp_active[slot] && word[index*TILE_W+:TILE_W] !== exp_word[slot]) begin
-          fail("word", index, exp_word[slot], word[index*TILE_W+:TILE_W]);
+        if (exp_active[slot] && word[index*READ_W+:READ_W] !== exp_word[slot]) begin
+          fail("word", index, exp_word[slot], word[index*READ_W+:READ_W]);
         end
 
         slot = (cycle - index + HISTORY) % HISTORY;
@@ -164,7 +164,7 @@ module tb_stage_follower;
     clear_history;
     for (index = 0; index < RING; index = index + 1) begin
       ring_time[index]    = {TIME_W{1'b0}};
-      ring_span[index]    = {TILE_W{1'b0}};
+      ring_span[index]    = {READ_W{1'b0}};
       ring_payload[index] = {PAYLOAD_W{1'b0}};
     end
     rst_n = 1'b0;
