@@ -83,8 +83,11 @@ module ekt_iteration_control (
   localparam [LENGTH_W-1:0] WORD_LENGTH_Z = `EKT_NZ;
 
   // The skip decision leaves a fixed time after the band's first check word,
-  // the time at which a band of TILES words has its word-check result
-  localparam integer SKIP_DELAY = TILES - 1 + WCHK_LAT;
+  // the time at which the longest band, BAND_READS words, has its word-check
+  // result. Where bands start more often than that (m = 16), two bands can
+  // wait for their release at once, so their results are held in two entries.
+  localparam integer SKIP_DELAY = BAND_READS - 1 + WCHK_LAT;
+  localparam integer HOLD_ENTRIES = (BAND_READS > BAND_CYCLES) ? 2 : 1;
 
   input wire clk;
   input wire rst_n;
@@ -177,9 +180,8 @@ module ekt_iteration_control (
   // The word checks run in lockstep, so any of them marks the band end
   assign check_any = |check_done;
 
-  // Release time. A band shorter than TILES words has its result early, so
-  // we hold it until the release, and the next band's result cannot come
-  // before that because bands start at least BAND_CYCLES apart.
+  // Release time. A band shorter than BAND_READS words has its result early,
+  // so we hold it until the release.
   reg  [SKIP_DELAY-1:0] first_pipe_reg;
   wire                  release_now;
 
@@ -193,33 +195,82 @@ module ekt_iteration_control (
 
   assign release_now = first_pipe_reg[SKIP_DELAY-1];
 
-  reg [ MPAR*GF_W-1:0] s1_hold_reg;
-  reg [ MPAR*GF_W-1:0] s3_hold_reg;
-  reg [ MPAR*GF_W-1:0] s5_hold_reg;
-  reg [      MPAR-1:0] parity_hold_reg;
-  reg [MPAR*MAG_W-1:0] minmag_hold_reg;
-
-  always @(posedge clk) begin
-    if (check_any) begin
-      s1_hold_reg     <= s1_bus;
-      s3_hold_reg     <= s3_bus;
-      s5_hold_reg     <= s5_bus;
-      parity_hold_reg <= parity_bus;
-      minmag_hold_reg <= minmag_bus;
-    end
-  end
-
   wire [ MPAR*GF_W-1:0] s1_result;
   wire [ MPAR*GF_W-1:0] s3_result;
   wire [ MPAR*GF_W-1:0] s5_result;
   wire [      MPAR-1:0] parity_result;
   wire [MPAR*MAG_W-1:0] minmag_result;
 
-  assign s1_result     = check_any ? s1_bus : s1_hold_reg;
-  assign s3_result     = check_any ? s3_bus : s3_hold_reg;
-  assign s5_result     = check_any ? s5_bus : s5_hold_reg;
-  assign parity_result = check_any ? parity_bus : parity_hold_reg;
-  assign minmag_result = check_any ? minmag_bus : minmag_hold_reg;
+  generate
+    if (HOLD_ENTRIES == 1) begin : g_hold_one
+      // The next band's result cannot come before this release, because
+      // bands start at least BAND_READS cycles apart
+      reg [ MPAR*GF_W-1:0] s1_hold_reg;
+      reg [ MPAR*GF_W-1:0] s3_hold_reg;
+      reg [ MPAR*GF_W-1:0] s5_hold_reg;
+      reg [      MPAR-1:0] parity_hold_reg;
+      reg [MPAR*MAG_W-1:0] minmag_hold_reg;
+
+      always @(posedge clk) begin
+        if (check_any) begin
+          s1_hold_reg     <= s1_bus;
+          s3_hold_reg     <= s3_bus;
+          s5_hold_reg     <= s5_bus;
+          parity_hold_reg <= parity_bus;
+          minmag_hold_reg <= minmag_bus;
+        end
+      end
+
+      assign s1_result     = check_any ? s1_bus : s1_hold_reg;
+      assign s3_result     = check_any ? s3_bus : s3_hold_reg;
+      assign s5_result     = check_any ? s5_bus : s5_hold_reg;
+      assign parity_result = check_any ? parity_bus : parity_hold_reg;
+      assign minmag_result = check_any ? minmag_bus : minmag_hold_reg;
+    end else begin : g_hold_two
+      // A result goes to the entry of its band's parity, and the release reads
+      // the entry of the band it releases. A result that arrives in the cycle
+      // of its own release is taken straight from the word checks.
+      reg                  write_entry_reg;
+      reg                  release_entry_reg;
+      reg [ MPAR*GF_W-1:0] s1_hold_reg      [0:1];
+      reg [ MPAR*GF_W-1:0] s3_hold_reg      [0:1];
+      reg [ MPAR*GF_W-1:0] s5_hold_reg      [0:1];
+      reg [      MPAR-1:0] parity_hold_reg  [0:1];
+      reg [MPAR*MAG_W-1:0] minmag_hold_reg  [0:1];
+      wire                 bypass;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          write_entry_reg   <= 1'b0;
+          release_entry_reg <= 1'b0;
+        end else begin
+          if (check_any) begin
+            write_entry_reg <= !write_entry_reg;
+          end
+          if (release_now) begin
+            release_entry_reg <= !release_entry_reg;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (check_any) begin
+          s1_hold_reg[write_entry_reg]     <= s1_bus;
+          s3_hold_reg[write_entry_reg]     <= s3_bus;
+          s5_hold_reg[write_entry_reg]     <= s5_bus;
+          parity_hold_reg[write_entry_reg] <= parity_bus;
+          minmag_hold_reg[write_entry_reg] <= minmag_bus;
+        end
+      end
+
+      assign bypass        = check_any && (write_entry_reg == release_entry_reg);
+      assign s1_result     = bypass ? s1_bus : s1_hold_reg[release_entry_reg];
+      assign s3_result     = bypass ? s3_bus : s3_hold_reg[release_entry_reg];
+      assign s5_result     = bypass ? s5_bus : s5_hold_reg[release_entry_reg];
+      assign parity_result = bypass ? parity_bus : parity_hold_reg[release_entry_reg];
+      assign minmag_result = bypass ? minmag_bus : minmag_hold_reg[release_entry_reg];
+    end
+  endgenerate
 
   // Skip rule. The small fields have t = 1, and their S3 and S5 are zero.
   wire [MPAR-1:0] skip_lane;

@@ -80,14 +80,21 @@ module ekt_iteration_control_checker #(
     saturated_skip = saturated && ((skip_lane & ~check_whole) != '0);
   end
 
-  // Every skip decision leaves at the time a band of TILES words has its
-  // word-check result, whatever the band's length, with a result of its own
-  localparam int RELEASE_DELAY = TILES - 1 + WCHK_LAT;
+  // Every skip decision leaves at the time a band of BAND_READS words has
+  // its word-check result, whatever the band's length, with a result of its
+  // own. Results wait for their release in one entry, or in two where bands
+  // start more often than every BAND_READS cycles (m = 16).
+  localparam int RELEASE_DELAY = BAND_READS - 1 + WCHK_LAT;
+  localparam int HOLD_ENTRIES = (BAND_READS > BAND_CYCLES) ? 2 : 1;
+
+  function automatic int band_reads(logic [`EKT_COMP_W-1:0] comp);
+    return (comp == `EKT_COMP_Z) ? `EKT_NZ : (comp == `EKT_COMP_X) ? TILES3 : TILES;
+  endfunction
 
   longint cycle;
   longint first_time[$];
   logic release_expected;
-  logic result_held;
+  int results_held;
 
   assign release_expected = (first_time.size() != 0) && (cycle - first_time[0] == RELEASE_DELAY);
 
@@ -95,13 +102,12 @@ module ekt_iteration_control_checker #(
     if (!rst_n) begin
       cycle <= 0;
       first_time.delete();
-      result_held <= 1'b0;
+      results_held <= 0;
     end else begin
       cycle <= cycle + 1;
       if (release_expected) void'(first_time.pop_front());
       if (check_valid && check_first) first_time.push_back(cycle);
-      if (skip_valid) result_held <= 1'b0;
-      else if (check_any) result_held <= 1'b1;
+      results_held <= results_held + int'(check_any) - int'(skip_valid);
     end
   end
 
@@ -110,17 +116,31 @@ module ekt_iteration_control_checker #(
   else $error("iteration control: skip decision off the release time of the band's first word");
 
   a_skip_result :
-  assert property (@(posedge clk) disable iff (!rst_n) skip_valid |-> check_any || result_held)
+  assert property (@(posedge clk) disable iff (!rst_n) skip_valid |-> check_any || results_held != 0)
   else $error("iteration control: skip decision with no word-check result");
 
+  // No held result is overwritten before its release
   a_result_once :
-  assert property (@(posedge clk) disable iff (!rst_n) check_any |-> !result_held)
-  else $error("iteration control: word-check result overwrites one not yet released");
+  assert property (@(posedge clk) disable iff (!rst_n) check_any |-> results_held < HOLD_ENTRIES)
+  else
+    $error(
+        "iteration control: word-check result arrives with %0d results held in %0d entries",
+        results_held,
+        HOLD_ENTRIES
+    );
 
-  // A band of TILES words has its result exactly at the release
-  a_square_on_time :
+  // A band of BAND_READS words has its result exactly at the release
+  a_longest_on_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      skip_valid && (check_comp != `EKT_COMP_X) && (check_comp != `EKT_COMP_Z) |-> check_any);
+      skip_valid && band_reads(check_comp) == BAND_READS |-> check_any);
+
+  generate
+    if (HOLD_ENTRIES == 2) begin : g_two_entries
+      c_two_results_held :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          check_any && results_held == 1 && !skip_valid);
+    end
+  endgenerate
 
   c_result_held :
   cover property (@(posedge clk) disable iff (!rst_n) skip_valid && !check_any);
