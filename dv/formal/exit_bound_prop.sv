@@ -31,11 +31,18 @@ module exit_bound_prop #(
   localparam integer HALF_W = `EKT_HALF_W;
   localparam integer LIMIT_W = `EKT_LIMIT_W;
 
-  // A pass issues its bands one every BAND_CYCLES, and a band's last word is
-  // written back MERGE_OFS + span + 1 cycles after the band starts, where
-  // span is its last read count. Iteration control decides one cycle later.
-  localparam integer MERGE_OFS = (`EKT_RAM_RD_LAT + 2) + TILES + WCHK_LAT + 6 + LANE_EMIT_OFS
+  // A pass issues its bands one every BAND_CYCLES, or Z_CYCLES in a Z pass,
+  // and a band's last word is written back MERGE_OFS + span + 1 cycles after
+  // the band starts, where span is its last read count. Iteration control
+  // decides one cycle later. A Z pass reads tile (I, J) again TILES3^2 bands
+  // later, after the band before has written it.
+  localparam integer MERGE_OFS = (`EKT_RAM_RD_LAT + 2) + BAND_READS + WCHK_LAT + 6 + LANE_EMIT_OFS
       + LANE_EMIT_LAT;
+  localparam integer Z_REVISIT = TILES3 * TILES3;
+  localparam integer Z_GAP = (MERGE_OFS + 1 + Z_REVISIT) / Z_REVISIT;
+  localparam integer Z_CYCLES = (Z_GAP > BAND_CYCLES && Z_GAP > `EKT_NZ) ? Z_GAP
+      : (BAND_CYCLES > `EKT_NZ) ? BAND_CYCLES : `EKT_NZ;
+  localparam integer BAND_WAIT_W = $clog2(Z_CYCLES);
   localparam integer TIMER_W = 8;
   localparam integer PASS_W = `EKT_PASS_W;
   localparam [PASS_W-1:0] ROW = `EKT_PASS_ROW;
@@ -66,12 +73,20 @@ module exit_bound_prop #(
     end
   endfunction
 
+  function automatic integer cycles_of;
+    input cube;
+    input [PASS_W-1:0] pass;
+    begin
+      cycles_of = (cube && pass == ZPASS) ? Z_CYCLES : BAND_CYCLES;
+    end
+  endfunction
+
   // A ready context waits at most through the other context's pass and one
   // band more. A pass then lasts its own bands and the write-back.
   function automatic integer wait_limit_of;
     input other_cube;
     begin
-      wait_limit_of = (longest_of(other_cube) + 1) * BAND_CYCLES - 1;
+      wait_limit_of = (longest_of(other_cube) + 1) * cycles_of(other_cube, ZPASS) - 1;
     end
   endfunction
 
@@ -80,7 +95,8 @@ module exit_bound_prop #(
     input cube;
     input [PASS_W-1:0] pass;
     begin
-      period_of = wait_limit_of(other_cube) + (bands_of(cube, pass) - 1) * BAND_CYCLES + MERGE_OFS
+      period_of = wait_limit_of(other_cube) + (bands_of(cube, pass) - 1) * cycles_of(cube, pass)
+          + MERGE_OFS
           + span_of(cube, pass) + 1 + 3;
     end
   endfunction
@@ -180,7 +196,7 @@ module exit_bound_prop #(
   wire [HALF_W-1:0] band_half;
   wire [PASS_W-1:0] band_pass;
   wire band_cube;
-  wire [TILE_W-1:0] band_span;
+  wire [READ_W-1:0] band_span;
   wire [1:0] ctx_cube;
   wire band_last;
   wire [LIMIT_W-1:0] band_limit;
@@ -194,7 +210,8 @@ module exit_bound_prop #(
 
   ekt_sequencer #(
       .MPAR(MPAR),
-      .LLR_WIDTH(LLR_WIDTH)
+      .LLR_WIDTH(LLR_WIDTH),
+      .WRITE_LAT(MERGE_OFS + 1)
   ) u_sequencer (
       .clk(clk),
       .rst_n(rst_n),
@@ -250,7 +267,7 @@ module exit_bound_prop #(
   reg [HALF_W-1:0] flag_half_reg;
   reg [LIMIT_W-1:0] flag_limit_reg;
   reg flag_et_reg;
-  reg [TILE_W-1:0] flag_span_reg;
+  reg [READ_W-1:0] flag_span_reg;
   wire flag_valid = pending_reg && (timer_reg == {TIMER_W{1'b0}});
 
   always @(posedge clk) begin
@@ -413,6 +430,10 @@ module exit_bound_prop #(
     end
   end
 
+  // Period of the band in its slot, and of the band before it
+  wire [GAP_W-1:0] band_cycles = cycles_of(band_cube, band_pass);
+  wire [GAP_W-1:0] last_cycles = cycles_of(last_cube_reg, last_pass_reg);
+
   // Cycles since the last band of a pass started
   localparam integer SINCE_W = 13;
   reg [SINCE_W-1:0] since_final_reg;
@@ -467,8 +488,8 @@ module exit_bound_prop #(
   // its passes decided so far. A pass lasts at most period_of cycles from
   // the context being ready to its next readiness.
   localparam integer ELAPSED_W = 17;
-  localparam integer PERIOD_MAX = (BANDS_Z + 1) * BAND_CYCLES - 1 + (BANDS_Z - 1) * BAND_CYCLES
-      + MERGE_OFS + TILES + 3;
+  localparam integer PERIOD_MAX = (BANDS_Z + 1) * Z_CYCLES - 1 + (BANDS_Z - 1) * Z_CYCLES
+      + MERGE_OFS + BAND_READS + 3;
   reg [ELAPSED_W-1:0] elapsed_reg[0:1];
   reg [ELAPSED_W-1:0] budget_reg[0:1];
   wire [PASS_W-1:0] dec_pass = dec_ctx ? ctx_pass_1 : ctx_pass_0;
@@ -508,9 +529,9 @@ module exit_bound_prop #(
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Bands start exactly BAND_CYCLES apart within a pass, and never closer
-      if (band_start && band_seen_reg) assert (gap_reg >= BAND_CYCLES);
-      if (band_seen_reg && !last_was_final_reg) assert (band_start == (gap_reg == BAND_CYCLES));
+      // Bands start exactly their period apart within a pass, and never closer
+      if (band_start && band_seen_reg) assert (gap_reg >= last_cycles);
+      if (band_seen_reg && !last_was_final_reg) assert (band_start == (gap_reg == last_cycles));
 
       // A pass is the bands of one context and pass kind, in order
       if (band_start && band_seen_reg && !last_was_final_reg) begin
@@ -565,7 +586,7 @@ module exit_bound_prop #(
 
   wire issuing = u_sequencer.issuing_reg;
   wire [BAND_W-1:0] next_band = u_sequencer.next_band_reg;
-  wire [TILE_W-1:0] band_wait = u_sequencer.band_wait_reg;
+  wire [BAND_WAIT_W-1:0] band_wait = u_sequencer.band_wait_reg;
   wire seq_last_ctx = u_sequencer.last_ctx_reg;
   wire done_pending = u_sequencer.done_reg;
   wire [1:0] done_slot = u_sequencer.done_slot_reg;
@@ -577,7 +598,7 @@ module exit_bound_prop #(
   wire [LIMIT_W-1:0] limit_1 = limit_of(ctx_slot_1);
   wire [HALF_W-1:0] half_limit_0 = half_limit_of(limit_0, ctx_cube[0]);
   wire [HALF_W-1:0] half_limit_1 = half_limit_of(limit_1, ctx_cube[1]);
-  wire [SINCE_W-1:0] band_floor = ({{(SINCE_W - BAND_W) {1'b0}}, band_index} + 1'b1) * BAND_CYCLES
+  wire [SINCE_W-1:0] band_floor = ({{(SINCE_W - BAND_W) {1'b0}}, band_index} + 1'b1) * band_cycles
       + {{(SINCE_W - GAP_W) {1'b0}}, gap_reg};
   wire [PASS_W-1:0] band_ctx_pass = band_ctx ? ctx_pass_1 : ctx_pass_0;
   wire [PASS_W-1:0] flag_ctx_pass = flag_ctx_reg ? ctx_pass_1 : ctx_pass_0;
@@ -592,7 +613,8 @@ module exit_bound_prop #(
   function automatic [ELAPSED_W-1:0] own_issue_of;
     input integer index;
     begin
-      own_issue_of = (bands_of(ctx_cube[index], ctx_pass_of(index)) - 1) * BAND_CYCLES;
+      own_issue_of = (bands_of(ctx_cube[index], ctx_pass_of(index)) - 1)
+          * cycles_of(ctx_cube[index], ctx_pass_of(index));
     end
   endfunction
   wire dec_valid_reg = u_iteration_control.dec_valid_reg;
@@ -603,7 +625,7 @@ module exit_bound_prop #(
     if (rst_n) begin
       // Sequencer against the band record
       if (!band_seen_reg && !band_start) begin
-        assert (!issuing && band_wait == {TILE_W{1'b0}});
+        assert (!issuing && band_wait == {BAND_WAIT_W{1'b0}});
         assert (!pending_reg && !dec_valid_reg && since_final_reg == {SINCE_W{1'b1}});
       end
       if (band_seen_reg) begin
@@ -613,13 +635,13 @@ module exit_bound_prop #(
         assert (band_span == span_of(band_cube, band_pass));
         assert (seq_last_ctx == band_ctx);
         if (band_start)
-          assert (band_wait == BAND_CYCLES - 1);
+          assert (band_wait == band_cycles - 1);
           else begin
-            assert (band_wait == ((gap_reg < BAND_CYCLES) ? BAND_CYCLES - 1 - gap_reg : 0));
+            assert (band_wait == ((gap_reg < band_cycles) ? band_cycles - 1 - gap_reg : 0));
             assert (last_was_final_reg == band_last && last_index_reg == band_index);
             assert (last_ctx_reg == band_ctx && last_half_reg == band_half);
             assert (last_pass_reg == band_pass && last_cube_reg == band_cube);
-            assert (gap_reg <= BAND_CYCLES || !issuing);
+            assert (gap_reg <= band_cycles || !issuing);
           end
       end
       if (issuing) begin
@@ -699,7 +721,7 @@ module exit_bound_prop #(
           end
           if (band_ctx == c && (issuing || band_start)) begin
             assert (elapsed_reg[c] <= 1 + budget_reg[c] + wait_limit_of(other_cube[c]) +
-                    band_index * BAND_CYCLES + 1 + (band_start ? 0 : gap_reg));
+                    band_index * band_cycles + 1 + (band_start ? 0 : gap_reg));
           end
           if ((pending_reg && flag_ctx_reg == c) || (dec_valid_reg && dec_ctx_reg == c)) begin
             assert (elapsed_reg[c] <= 1 + budget_reg[c] + wait_limit_of(other_cube[c]) +
@@ -716,7 +738,7 @@ module exit_bound_prop #(
             assert (band_ctx != c && waited_reg[c] <= band_index + 1'b1);
             assert (!band_cube || other_cube[c]);
           end
-          assert (wait_reg[c] + band_wait <= (waited_reg[c] + 1'b1) * BAND_CYCLES - 1);
+          assert (wait_reg[c] + band_wait <= (waited_reg[c] + 1'b1) * band_cycles - 1);
           if (!band_seen_reg || (!issuing && seq_last_ctx == c)) assert (waited_reg[c] == {WAITED_W{1'b0}});
         end
       end

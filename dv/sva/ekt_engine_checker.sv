@@ -27,6 +27,7 @@ module ekt_engine_checker #(
     input logic dec_valid,
     input logic dec_ctx,
     input logic rcv_hit,
+    input logic rcv_band_first,
     input logic [RING_W-1:0] rcv_ptr,
     input logic [RING_W-1:0] check_ptr,
     input logic [RING_W-1:0] ring_wr_ptr,
@@ -53,7 +54,7 @@ module ekt_engine_checker #(
     input logic [`EKT_HALF_W-1:0] band_half,
     input logic [`EKT_PASS_W-1:0] band_pass,
     input logic band_cube,
-    input logic [$clog2(128/MPAR)-1:0] band_span,
+    input logic [$clog2((128 / MPAR > 16) ? 128 / MPAR : 16)-1:0] band_span,
     input logic [1:0] ctx_cube,
     input logic [`EKT_LIMIT_W-1:0] band_limit,
     input logic dec_stop,
@@ -186,9 +187,20 @@ module ekt_engine_checker #(
   assign lanes_low = ((lane_rcv_valid & (lane_rcv_valid + 1'b1)) == '0)
       && ((lane_emit_valid & (lane_emit_valid + 1'b1)) == '0);
 
-  // The band ring never laps its oldest entry
+  // The band ring never laps its oldest entry. Write-back reads a record
+  // last, at its merge hit, and at m = 16 about 11 bands are in flight.
   logic ring_room;
   assign ring_room = !band_start || (RING_W'(ring_wr_ptr + 1'b1) != merge_ptr);
+
+  // Iteration control holds one band's syndromes and parities for the
+  // receive feed, which takes them with the band's first receive word. The
+  // next skip decision must not replace them before that.
+  int syndromes_waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) syndromes_waiting <= 0;
+    else syndromes_waiting <= syndromes_waiting + int'(skip_valid) - int'(rcv_band_first);
+  end
 
   // Decoded lanes deliver exactly in the write-back slots
   logic lanes_on_time;
@@ -255,7 +267,18 @@ module ekt_engine_checker #(
   else $error("engine: lanes %b receive and %b emit, a lane above an idle one", lane_rcv_valid, lane_emit_valid);
 
   a_ring_room :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_room);
+  assert property (@(posedge clk) disable iff (!rst_n) ring_room)
+  else $error("engine: band ring of %0d records full at a band start", 1 << RING_W);
+
+  a_syndromes_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      skip_valid |-> syndromes_waiting - int'(rcv_band_first) == 0)
+  else $error("engine: skip decision replaces syndromes the receive feed has not taken");
+
+  a_syndromes_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_band_first |-> syndromes_waiting == 1)
+  else $error("engine: receive feed takes syndromes of no released band");
 
   a_lanes_on_time :
   assert property (@(posedge clk) disable iff (!rst_n) lanes_on_time)
@@ -271,10 +294,23 @@ module ekt_engine_checker #(
   // Decision time of a pass. The exit-bound proof replaces the lanes by
   // exactly this schedule, so a change of the engine's latencies must fail
   // here before the proof is believed. A band's last word is written back
-  // WRITEBACK_BASE cycles after its first read plus its span.
-  localparam int WRITEBACK_BASE = (`EKT_RAM_RD_LAT + 2) + TILES + WCHK_LAT + 6 + LANE_EMIT_OFS
+  // WRITEBACK_BASE cycles after its first read plus its span, and a word of
+  // a Z band is written WRITEBACK_BASE cycles after its read. The offsets are
+  // sized for the longest band, BAND_READS reads.
+  localparam int WRITEBACK_BASE = (`EKT_RAM_RD_LAT + 2) + BAND_READS + WCHK_LAT + 6 + LANE_EMIT_OFS
       + LANE_EMIT_LAT + 1;
-  localparam int WRITEBACK_MAX = WRITEBACK_BASE + TILES - 1;
+  localparam int WRITEBACK_MAX = WRITEBACK_BASE + BAND_READS - 1;
+
+  // Band periods. A Z band takes its 16 reads, and the Z pass reads tile
+  // (I, J) again TILES3^2 bands later, which must come after the write.
+  localparam int Z_REVISIT = TILES3 * TILES3;
+  localparam int Z_GAP = (WRITEBACK_BASE + Z_REVISIT) / Z_REVISIT;
+  localparam int Z_CYCLES = (Z_GAP > BAND_CYCLES && Z_GAP > `EKT_NZ) ? Z_GAP
+      : (BAND_CYCLES > `EKT_NZ) ? BAND_CYCLES : `EKT_NZ;
+
+  function automatic int band_period(logic cube, logic [`EKT_PASS_W-1:0] pass);
+    return (cube && pass == `EKT_PASS_Z) ? Z_CYCLES : BAND_CYCLES;
+  endfunction
 
   // Bands of a pass, and the longest pass a frame of either kind can run
   function automatic int pass_bands(logic cube, logic [`EKT_PASS_W-1:0] pass);
@@ -286,15 +322,16 @@ module ekt_engine_checker #(
   endfunction
 
   // A ready context waits through at most the other context's pass and one
-  // band more, and a pass then takes its own bands and the write-back
+  // band more, and a pass then takes its own bands and the write-back. The
+  // longest pass of a 3D frame is its Z pass.
   function automatic int wait_limit(logic other_cube);
-    return (longest_bands(other_cube) + 1) * BAND_CYCLES - 1;
+    return (longest_bands(other_cube) + 1) * band_period(other_cube, `EKT_PASS_Z) - 1;
   endfunction
 
   function automatic int pass_period(logic other_cube, logic cube, logic [`EKT_PASS_W-1:0] pass,
                                      int span);
-    return wait_limit(other_cube) + (pass_bands(cube, pass) - 1) * BAND_CYCLES + WRITEBACK_BASE
-        + span + 3;
+    return wait_limit(other_cube) + (pass_bands(cube, pass) - 1) * band_period(cube, pass)
+        + WRITEBACK_BASE + span + 3;
   endfunction
 
   int since_final;
@@ -494,6 +531,7 @@ bind ekt_engine ekt_engine_checker #(
     .dec_valid     (dec_valid),
     .dec_ctx       (dec_ctx),
     .rcv_hit       (u_receive_feed.rcv_hit),
+    .rcv_band_first(u_receive_feed.in_valid && u_receive_feed.in_first),
     .rcv_ptr       (rcv_ptr),
     .check_ptr     (check_ptr_reg),
     .ring_wr_ptr   (ring_wr_ptr_reg),

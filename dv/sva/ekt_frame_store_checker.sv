@@ -239,13 +239,20 @@ module ekt_frame_store_checker #(
   // READY for at most the longest frame time of either context. A pass waits
   // for the other context's longest pass, so an engine that holds a 3D frame
   // gives every frame beside it waits of a whole Z pass.
-  localparam int WRITEBACK_BASE = (`EKT_RAM_RD_LAT + 2) + TILES + WCHK_LAT + 6 + LANE_EMIT_OFS
+  // The offsets are sized for the longest band, BAND_READS reads, and a Z
+  // band lasts until the Z pass may read its words again (18 cycles at
+  // m = 16, BAND_CYCLES below).
+  localparam int WRITEBACK_BASE = (`EKT_RAM_RD_LAT + 2) + BAND_READS + WCHK_LAT + 6 + LANE_EMIT_OFS
       + LANE_EMIT_LAT + 1;
+  localparam int Z_REVISIT = TILES3 * TILES3;
+  localparam int Z_GAP = (WRITEBACK_BASE + Z_REVISIT) / Z_REVISIT;
+  localparam int Z_CYCLES = (Z_GAP > BAND_CYCLES && Z_GAP > `EKT_NZ) ? Z_GAP
+      : (BAND_CYCLES > `EKT_NZ) ? BAND_CYCLES : `EKT_NZ;
   localparam int WAIT_SQUARE = (TILES + 1) * BAND_CYCLES - 1;
-  localparam int WAIT_CUBE = (BANDS_Z + 1) * BAND_CYCLES - 1;
+  localparam int WAIT_CUBE = (BANDS_Z + 1) * Z_CYCLES - 1;
   localparam int ISSUE_SQUARE = (TILES - 1) * BAND_CYCLES + WRITEBACK_BASE + TILES - 1 + 3;
   localparam int ISSUE_XY = (BANDS_XY - 1) * BAND_CYCLES + WRITEBACK_BASE + TILES3 - 1 + 3;
-  localparam int ISSUE_Z = (BANDS_Z - 1) * BAND_CYCLES + WRITEBACK_BASE + `EKT_NZ - 1 + 3;
+  localparam int ISSUE_Z = (BANDS_Z - 1) * Z_CYCLES + WRITEBACK_BASE + `EKT_NZ - 1 + 3;
   localparam int HALF_PERIOD = WAIT_SQUARE + ISSUE_SQUARE;
   localparam int READY_LIMIT = `EKT_NHALF * HALF_PERIOD + 2;
   localparam int SQUARE_MIXED = `EKT_NHALF * (WAIT_CUBE + ISSUE_SQUARE);
