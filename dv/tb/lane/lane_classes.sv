@@ -68,6 +68,18 @@ package lane_tb_pkg;
     bit from_competitor[NPOS];
     bit from_beta[NPOS];
 
+    // Codeword sent, where the stimulus has one
+    bit has_sent = 0;
+    bit sent[NPOS];
+
+    // Corners of the model's Chase search in this band
+    bit pair_same;
+    bit pair_tie;
+    bit kept_tie;
+    bit all_one;
+    bit sent_decided;
+    bit least_tie;
+
     function new(int index, string kind, int q, int code, int shortening);
       this.index = index;
       this.kind = kind;
@@ -174,6 +186,72 @@ package lane_tb_pkg;
       end
       check_soft_output(ref_ok, ref_nerr, ref_errors);
       check_statistics();
+      find_corners();
+    endfunction
+
+    // Candidate word of pattern n: y with the pattern's flips and the located errors, parity made even
+    function void candidate_word(int n, int nerr, int errors[3], ref bit word[NPOS]);
+      bit word_parity = 0;
+      int flips[2] = '{PATTERN_FIRST[n], PATTERN_SECOND[n]};
+      word = y;
+      foreach (flips[f]) if (flips[f] >= 0) word[least[flips[f]]] ^= 1'b1;
+      for (int i = 0; i < nerr; i++) word[errors[i]] ^= 1'b1;
+      for (int j = 0; j < length - 1; j++) word_parity ^= word[j];
+      word[length-1] = word_parity;
+    endfunction
+
+    // Corners that the model's candidates and metrics reach, taken pair by
+    // pair as a lane with two patterns a cycle sees them. Kept candidates are
+    // the best four distinct codewords of the patterns before the pair.
+    function void find_corners();
+      bit ok[NPATTERNS];
+      int metric[NPATTERNS];
+      bit words[NPATTERNS][NPOS];
+      int kept[$];
+
+      all_one = 1;
+      for (int n = 0; n < NPATTERNS; n++) begin
+        int errors[3] = '{-1, -1, -1};
+        int nerr = 0;
+        ok[n] = ekt_dpi_word_cand_ok(n) != 0;
+        if (!ok[n]) begin
+          all_one = 0;
+          continue;
+        end
+        nerr = ekt_dpi_word_cand_nerr(n);
+        for (int i = 0; i < nerr && i < 3; i++) errors[i] = ekt_dpi_word_cand_err(n, i);
+        candidate_word(n, nerr, errors, words[n]);
+        metric[n] = ekt_dpi_word_cand_metric(n);
+        if (n > 0 && words[n] != words[0]) all_one = 0;
+      end
+
+      pair_same = 0;
+      pair_tie = 0;
+      kept_tie = 0;
+      for (int pair = 0; pair < NPATTERNS / 2; pair++) begin
+        int a = 2 * pair;
+        int b = 2 * pair + 1;
+        if (ok[a] && ok[b] && words[a] == words[b]) pair_same = 1;
+        if (ok[a] && ok[b] && words[a] != words[b] && metric[a] == metric[b]) pair_tie = 1;
+        for (int n = a; n <= b; n++)
+          if (ok[n]) foreach (kept[i]) if (metric[kept[i]] == metric[n] && words[kept[i]] != words[n]) kept_tie = 1;
+        for (int n = a; n <= b; n++) begin
+          bit seen = 0;
+          if (!ok[n]) continue;
+          foreach (kept[i]) if (words[kept[i]] == words[n]) seen = 1;
+          if (!seen) kept.push_back(n);
+        end
+        kept.sort() with (metric[item] * NPATTERNS + item);
+        while (kept.size() > 4) void'(kept.pop_back());
+      end
+
+      // A position outside the five least with the magnitude of p4 loses on position alone
+      least_tie = 0;
+      for (int j = shortening; j < length; j++)
+        if (!(j inside {least}) && magnitude(rp[j]) == magnitude(rp[least[4]])) least_tie = 1;
+
+      sent_decided = has_sent && codeword;
+      if (has_sent) for (int j = 0; j < length; j++) if (d[j] != sent[j]) sent_decided = 0;
     endfunction
 
     // Band totals of the word statistics against the model's S_C and N_B contributions
@@ -445,8 +523,56 @@ package lane_tb_pkg;
         if (j inside {positions}) band.rp[j] = signed_value(!word[j], $urandom_range(vmax / 4, 0));
         else band.rp[j] = signed_value(word[j], $urandom_range(vmax, vmax / 4 + 1));
       end
+      band.has_sent = 1;
+      band.sent = word;
       fill_dold(band);
       band.finish();
+      return band;
+    endfunction
+
+    // Codewords c and c + {s0, s1, s2, s3} of the (128,120) code, with y two
+    // flips from each. The four positions and one below them are the five
+    // least, all at one magnitude, so both codewords have the same metric.
+    // Which two of the four y takes from c decides whether the two meet
+    // inside one pair of patterns, in successive pairs, or as a repeat of
+    // one codeword within a pair.
+    function lane_band pair_tie();
+      lane_band band;
+      for (int attempt = 0; attempt < 50; attempt++) begin
+        bit word[NPOS];
+        int support[$];
+        int taken[$];
+        int lowest;
+        int faint = $urandom_range(vmax / 4 + 1, 1);
+        band = new_band("two codewords at one metric", 2, 0);
+        do begin
+          int sum = 0;
+          support.delete();
+          while (support.size() < 3) begin
+            int position = $urandom_range(126, 1);
+            if (!(position inside {support})) support.push_back(position);
+          end
+          foreach (support[i]) sum ^= gf_math::syndrome(support[i], 1);
+          support.push_back((sum == 0) ? 127 : gf_math::position_of(sum));
+          support.sort();
+        end while (support[0] == 0);
+        case ($urandom_range(2, 0))
+          0: taken = '{support[0], support[2]};
+          1: taken = '{support[0], support[1]};
+          default: taken = '{support[0], support[3]};
+        endcase
+        lowest = $urandom_range(support[0] - 1, 0);
+
+        bch_encoder::random_codeword(2, 0, word);
+        foreach (taken[i]) word[taken[i]] ^= 1'b1;
+        for (int j = 0; j < NPOS; j++) begin
+          if (j == lowest || j inside {support}) band.rp[j] = signed_value(word[j], faint);
+          else band.rp[j] = signed_value(word[j], $urandom_range(vmax, faint + 1));
+        end
+        fill_dold(band);
+        band.finish();
+        if (band.pair_tie || band.kept_tie) break;
+      end
       return band;
     endfunction
 
@@ -651,6 +777,12 @@ package lane_tb_pkg;
     int fine_coef = 0;
     int x_lines = 0;
     int z_lines = 0;
+    int pair_same = 0;
+    int pair_tie = 0;
+    int kept_tie = 0;
+    int all_one = 0;
+    int sent_decided = 0;
+    int least_tie = 0;
 
     function new(virtual lane_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif);
       this.vif = vif;
@@ -739,6 +871,12 @@ package lane_tb_pkg;
       if (band.coef % 8 != 0) fine_coef++;
       if (band.length == 32) x_lines++;
       if (band.length == 16) z_lines++;
+      if (band.pair_same) pair_same++;
+      if (band.pair_tie) pair_tie++;
+      if (band.kept_tie) kept_tie++;
+      if (band.all_one) all_one++;
+      if (band.sent_decided) sent_decided++;
+      if (band.least_tie) least_tie++;
       foreach (band.w[j]) if (magnitude(band.w[j]) > largest_w) largest_w = magnitude(band.w[j]);
     endfunction
 
@@ -834,11 +972,11 @@ package lane_tb_pkg;
             check_cycle(vif.cycle);
             resets++;
           end
-          if (vif.test_en && !receiving.test_mode) quiet_until = vif.cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + TILES + gate_slack;
+          if (vif.test_en && !receiving.test_mode) quiet_until = vif.cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + BAND_READS + gate_slack;
           vif.test_en = receiving.test_mode;
           receiving.start_cycle = vif.cycle;
           receive_word = 0;
-          busy_until = receiving.start_cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + TILES - 1 + gate_slack;
+          busy_until = receiving.start_cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + BAND_READS - 1 + gate_slack;
           active.push_back(receiving);
           note_coverage(receiving);
         end else if (wait_cycles > 0) wait_cycles--;
@@ -847,7 +985,9 @@ package lane_tb_pkg;
           drive_receive(receiving, receive_word);
           receive_word++;
           if (receive_word == receiving.words(MPAR)) begin
-            wait_cycles = BAND_CYCLES - receiving.words(MPAR) + (bands.size() > 0 ? bands[0].gap : 0);
+            // A Z band at m = 16 reads for longer than the band period
+            wait_cycles = (BAND_CYCLES > receiving.words(MPAR)) ? BAND_CYCLES - receiving.words(MPAR) : 0;
+            wait_cycles += (bands.size() > 0) ? bands[0].gap : 0;
             receiving = null;
           end
         end else idle_receive();
@@ -878,6 +1018,12 @@ package lane_tb_pkg;
                         "%0d cycles with a gate open; %0d adaptive, %0d words with a |W| sum, %0d with A not a ",
                         "multiple of 8; %0d X and %0d Z lines"}, decoded, no_candidate, beta_only, three_competitors, late_decision, changed_words,
                        largest_w, resets, gate_open_cycles, adaptive, stat_words, fine_coef, x_lines, z_lines);
+    endfunction
+
+    function string corner_summary();
+      return $sformatf({"corners: %0d with a pair of one codeword, %0d with a tie inside a pair, %0d with a tie against a ",
+                        "kept candidate, %0d with all 16 patterns one codeword, %0d with four errors and parity corrected, ",
+                        "%0d with a tie at the fifth least"}, pair_same, pair_tie, kept_tie, all_one, sent_decided, least_tie);
     endfunction
   endclass
 

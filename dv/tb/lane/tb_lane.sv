@@ -152,6 +152,20 @@ module tb_lane #(
           default: agent.bands.push_back(generator.mixed());
         endcase
       end
+    end else if (mode == "corners") begin
+      // Constructed corners of the Chase search among random bands, mostly back to back
+      for (int i = 0; i < nbands; i++) begin
+        lane_band band;
+        case (i % 6)
+          0, 4: band = generator.pair_tie();
+          1: band = generator.clean(0);
+          2: band = generator.parity_errors();
+          3: band = generator.ties($urandom_range(2, 0));
+          default: band = generator.mixed();
+        endcase
+        agent.bands.push_back(with_gap(band, ($urandom_range(3, 0) == 0) ? random_gap() : 0));
+      end
+      agent.bands[0].gap = 0;
     end else if (mode == "cube") begin
       generator.random_coef = 1;
       cube_bands();
@@ -167,6 +181,10 @@ module tb_lane #(
     agent.run();
 
     $display("seed %0d, MPAR %0d, Q %0d, %s", seed, MPAR, LLR_WIDTH, agent.summary());
+    $display("%s", agent.corner_summary());
+    if (mode == "corners" && (agent.pair_same == 0 || agent.pair_tie == 0 || agent.kept_tie == 0 || agent.all_one == 0 ||
+                              agent.beta_only == 0 || agent.sent_decided == 0 || agent.least_tie == 0))
+      $fatal(1, "corner test missed a case: %s", agent.corner_summary());
     if (mode == "directed" && (agent.no_candidate == 0 || agent.beta_only == 0 || agent.late_decision == 0 || agent.resets == 0))
       $fatal(1, "directed test missed a case: %s", agent.summary());
     if (mode == "random" && nbands >= 100 && (agent.fine_coef == 0 || agent.adaptive == 0 || agent.stat_words == 0))
