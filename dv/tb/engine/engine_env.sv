@@ -88,6 +88,28 @@ class engine_env #(
   int adaptive_stop;
   int coef_held;
 
+  // Band schedule seen at the memory ports: the cycle of each word's last
+  // read and write, the read-to-write latency of Z and other words, the
+  // shortest wait between a word's write and its next read in a Z pass, and
+  // the spacing of band starts within a pass
+  int read_cycle[NSLOT][];
+  int write_cycle[NSLOT][];
+  int latency_max;
+  int z_latency_max;
+  int z_revisit_min;
+  int band_start_cycle[NSLOT];
+  int band_start_half[NSLOT];
+  int square_period_min;
+  int square_period_max;
+  int xy_period_min;
+  int xy_period_max;
+  int z_period_min;
+  int z_period_max;
+  int z_bands;
+  int last_words[NSLOT][$];
+  int square_mask_changes;
+  int xy_mask_changes;
+
   // D check of write-backs
   longint d_writes;
   longint d_writes_expected;
@@ -112,7 +134,21 @@ class engine_env #(
     for (int s = 0; s < NSLOT; s++) begin
       reads[s] = new[NWORDS];
       writes[s] = new[NWORDS];
+      read_cycle[s] = new[NWORDS];
+      write_cycle[s] = new[NWORDS];
     end
+    latency_max = 0;
+    z_latency_max = 0;
+    z_revisit_min = 1 << 30;
+    square_period_min = 1 << 30;
+    square_period_max = 0;
+    xy_period_min = 1 << 30;
+    xy_period_max = 0;
+    z_period_min = 1 << 30;
+    z_period_max = 0;
+    z_bands = 0;
+    square_mask_changes = 0;
+    xy_mask_changes = 0;
     monitor_reset();
   endfunction
 
@@ -466,7 +502,10 @@ class engine_env #(
     skip_cols = 0;
     skip_z = 0;
     out_of_reset = 0;
-    for (int s = 0; s < NSLOT; s++) read_count[s] = 0;
+    for (int s = 0; s < NSLOT; s++) begin
+      read_count[s] = 0;
+      band_start_half[s] = -1;
+    end
     band_queue.delete();
     band_out = null;
   endfunction
@@ -582,6 +621,7 @@ class engine_env #(
       if (vif.eng_rd_slot >= NSLOT || state_of(vif.eng_rd_slot) != `EKT_SLOT_DECODING)
         fail($sformatf("engine read of slot %0d in state %s", vif.eng_rd_slot,
                        state_name(state_of(vif.eng_rd_slot))));
+      note_word_read(vif.eng_rd_slot, vif.eng_rd_addr);
       reads[vif.eng_rd_slot][vif.eng_rd_addr]++;
       note_band_read(vif.eng_rd_slot);
     end
@@ -592,6 +632,7 @@ class engine_env #(
       if (vif.eng_wr_slot >= NSLOT || state_of(vif.eng_wr_slot) != `EKT_SLOT_DECODING)
         fail($sformatf("engine write to slot %0d in state %s", vif.eng_wr_slot,
                        state_name(state_of(vif.eng_wr_slot))));
+      note_word_write(vif.eng_wr_slot, vif.eng_wr_addr);
       writes[vif.eng_wr_slot][vif.eng_wr_addr]++;
       check_write_back();
     end
@@ -648,6 +689,72 @@ class engine_env #(
     if (f.prof.adapt && half > 1 && value == `EKT_COEF_MAX) coef_clamped++;
   endfunction
 
+  // A word may be read again only after the band that read it last has
+  // written it back, in every pass of both codes
+  function void note_word_read(int slot, int addr);
+    engine_frame f = slot_frame[slot];
+    if (reads[slot][addr] != writes[slot][addr])
+      fail($sformatf("engine reads word %0d of slot %0d again at cycle %0d, read at %0d and not yet written back",
+                     addr, slot, cycle, read_cycle[slot][addr]));
+    if (f != null && f.prof.cube() && in_z_pass(read_count[slot]) && reads[slot][addr] > 0 &&
+        cycle - write_cycle[slot][addr] < z_revisit_min)
+      z_revisit_min = cycle - write_cycle[slot][addr];
+    read_cycle[slot][addr] = cycle;
+  endfunction
+
+  function void note_word_write(int slot, int addr);
+    engine_frame f = slot_frame[slot];
+    int latency = cycle - read_cycle[slot][addr];
+    if (writes[slot][addr] >= reads[slot][addr])
+      fail($sformatf("engine writes word %0d of slot %0d, which it has not read since its last write", addr, slot));
+    if (f != null && f.prof.cube() && in_z_pass(read_count[slot] - 1)) begin
+      if (latency > z_latency_max) z_latency_max = latency;
+    end else if (latency > latency_max) latency_max = latency;
+    write_cycle[slot][addr] = cycle;
+  endfunction
+
+  // Whether read n of a cube frame falls in a Z pass
+  function bit in_z_pass(int n);
+    return n % (NWORDS * (MPAR + 2)) >= 2 * NWORDS;
+  endfunction
+
+  // Spacing of band starts within one pass of one frame
+  function void note_band_start(int slot, int h, int band, int kind);
+    int period = cycle - band_start_cycle[slot];
+    if (band > 0 && band_start_half[slot] == h) begin
+      case (kind)
+        0: begin
+          if (period < square_period_min) square_period_min = period;
+          if (period > square_period_max) square_period_max = period;
+        end
+        1: begin
+          if (period < xy_period_min) xy_period_min = period;
+          if (period > xy_period_max) xy_period_max = period;
+        end
+        default: begin
+          if (period < z_period_min) z_period_min = period;
+          if (period > z_period_max) z_period_max = period;
+        end
+      endcase
+    end
+    if (kind == 2) z_bands++;
+    band_start_cycle[slot] = cycle;
+    band_start_half[slot] = h;
+  endfunction
+
+  // Whether the lanes that decode a band differ from those of the band before
+  // it in the same pass
+  function bit note_mask(int slot, engine_band b);
+    bit changed = 0;
+    if (b.band > 0 && b.h <= b.f.exp_half) begin
+      if (last_words[slot].size() != b.words.size()) changed = 1;
+      else foreach (b.words[i]) if (last_words[slot][i] % MPAR != b.words[i] % MPAR) changed = 1;
+    end
+    last_words[slot].delete();
+    foreach (b.words[i]) last_words[slot].push_back(b.words[i]);
+    return changed;
+  endfunction
+
   // Decoded words of a band go to lanes 0, 1, ... in the order of their index
   function void note_band_read(int slot);
     int n = read_count[slot]++;
@@ -665,9 +772,11 @@ class engine_env #(
     b.band = (n % NWORDS) / TILES;
     b.span = TILES;
     b.z_band = 0;
+    note_band_start(slot, b.h, b.band, 0);
     if (b.h <= b.f.exp_half)
       for (int i = 0; i < MPAR; i++)
         if (!b.f.word_skipped[b.h][b.band*MPAR+i]) b.words.push_back(b.band * MPAR + i);
+    if (note_mask(slot, b)) square_mask_changes++;
     band_queue.push_back(b);
   endfunction
 
@@ -688,6 +797,7 @@ class engine_env #(
     b.band = offset / span;
     b.span = span;
     b.z_band = pass == 2;
+    note_band_start(f.slot, b.h, b.band, (pass == 2) ? 2 : 1);
     if (b.h <= f.exp_half)
       for (int i = 0; i < MPAR; i++) begin
         int index;
@@ -700,6 +810,7 @@ class engine_env #(
         end
         if (!f.word_skipped[b.h][index]) b.words.push_back(index);
       end
+    if (note_mask(f.slot, b) && !b.z_band) xy_mask_changes++;
     band_queue.push_back(b);
   endfunction
 
@@ -853,7 +964,9 @@ class engine_env #(
       "random": f.fill_random();
       "one_flip": f.fill_flips(1);
       "skip_sign": f.fill_skip_sign();
-      "steer": f.fill_steer(MPAR, p.threshold);
+      "steer":
+      if (p.cube()) f.fill_steer_cube(MPAR, p.threshold);
+      else f.fill_steer(MPAR, p.threshold);
       "clean": f.fill_flips(0);
       default: $fatal(1, "unknown frame kind %s", kind);
     endcase
@@ -1035,6 +1148,41 @@ class engine_env #(
         p[1].s_rows = 0;
         p[1].s_cols = 0;
         for (int n = 0; n < frames(8); n++) add(p[n%4], "steer");
+      end
+      "eng_cube_steer": begin
+        // X and Y bands whose decoded lines change from band to band. With
+        // alpha[2] = 0 the Y pass sees the channel values again.
+        for (int i = 0; i < 3; i++) begin
+          p[i] = cube_profile(i, Q);
+          p[i].threshold = (Q == 4) ? $urandom_range(6, 2) : $urandom_range(10, 3);
+          p[i].alpha[2] = 0;
+          p[i].limit = 1;
+        end
+        p[0].s_rows = 0;
+        p[0].s_cols = 0;
+        p[1].s_rows = `EKT_SMAX3;
+        p[1].s_cols = 5;
+        for (int n = 0; n < ((MPAR == 2) ? 2 : 6); n++) add(p[n%3], "steer");
+      end
+      "eng_z_period": begin
+        // Two iterations of noisy 3D frames in both contexts, so that Z
+        // passes follow other passes and each other's words
+        burst_start = 1;
+        for (int i = 0; i < 2; i++) begin
+          p[i] = cube_profile(i, Q);
+          p[i].early_term = 0;
+          p[i].limit = 2;
+          p[i].threshold = $urandom_range(4, 1);
+        end
+        for (int n = 0; n < ((MPAR == 2) ? 2 : 4); n++) add(p[n%2], (n % 2) ? "heavy" : "medium");
+      end
+      "eng_cube_reset": begin
+        p[0] = cube_profile(0, Q);
+        p[0].early_term = 0;
+        p[0].limit = 1;
+        add(p[0], "heavy");
+        add(p[0], "medium");
+        add(p[0], "light");
       end
       "eng_reset", "eng_adapt_reset": begin
         if (name == "eng_adapt_reset") begin
@@ -1252,7 +1400,13 @@ class engine_env #(
     // waits for them
     foreach (load_queue[i])
       if (load_queue[i].prof.cube())
-        stall_limit = max_int(stall_limit, 4 * (load_queue[i].exp_half + 2) * (BANDS_Z * BAND_CYCLES + 400));
+        stall_limit = max_int(stall_limit, 4 * (load_queue[i].exp_half + 2) * (BANDS_Z * z_band_bound() + 400));
+  endfunction
+
+  // Upper bound of a Z band's period. At m = 16 it depends on the Z
+  // read-to-write latency, so the budgets allow four times the reads.
+  function int z_band_bound();
+    return (MPAR == 16) ? 4 * BAND_READS : BAND_CYCLES;
   endfunction
 
   function int max_int(int a, int b);
@@ -1263,7 +1417,7 @@ class engine_env #(
     int budget = 4 * NWORDS + 2000;
     foreach (load_queue[i])
       if (load_queue[i].prof.cube())
-        budget += 3 * NWORDS + (load_queue[i].exp_half + 2) * 2 * (BANDS_Z * BAND_CYCLES + 400);
+        budget += 3 * NWORDS + (load_queue[i].exp_half + 2) * 2 * (BANDS_Z * z_band_bound() + 400);
       else budget += 3 * NWORDS + (load_queue[i].exp_half + 2) * (NWORDS + 400);
     return 2 * budget;
   endfunction
@@ -1286,7 +1440,7 @@ class engine_env #(
     repeat (6) @(negedge vif.clk);
     vif.rst_n = 1;
 
-    if (name == "eng_reset" || name == "eng_adapt_reset") run_reset();
+    if (name == "eng_reset" || name == "eng_adapt_reset" || name == "eng_cube_reset") run_reset();
     else if (name == "eng_reset_take") run_reset_take(0);
     else if (name == "eng_reset_take_done") run_reset_take(1);
     else if (name == "eng_oldest_ready") run_oldest_ready();
@@ -1323,6 +1477,7 @@ class engine_env #(
     if (name == "eng_cube_grid" && (z_new_samples == 0 || z_old_samples == 0))
       fail($sformatf("Z writes checked %0d changed samples of their own pass and %0d of the pass before",
                      z_new_samples, z_old_samples));
+    check_schedule(name);
     $display("W checked on %0d bands, %0d lane words", w_bands, w_words);
     if (d_writes != 0)
       $display("R and D checked on %0d word writes, Z writes on %0d changed samples of their pass and %0d of the last",
@@ -1335,6 +1490,32 @@ class engine_env #(
     $display("TEST PASSED");
     $finish;
   endtask
+
+  // Band spacing and Z revisits seen at the memory ports
+  function void check_schedule(string name);
+    int z_floor = (MPAR == 16) ? max_int(16, (z_latency_max + 4) / 4) : BAND_CYCLES;
+    $display("read-to-write latency %0d (Z %0d), band periods square %0d to %0d, X and Y %0d to %0d, Z %0d to %0d",
+             latency_max, z_latency_max, square_period_min, square_period_max, xy_period_min, xy_period_max,
+             z_period_min, z_period_max);
+    if (z_bands != 0)
+      $display("%0d Z bands, shortest wait from a Z write-back to the next read of the word %0d cycles", z_bands,
+               z_revisit_min);
+    $display("bands whose decoded lanes differ from the band before: %0d square, %0d X and Y", square_mask_changes,
+             xy_mask_changes);
+    if (name == "eng_z_period") begin
+      if (z_bands == 0 || xy_period_max == 0) fail("no X, Y or Z band was seen");
+      if (xy_period_min != BAND_CYCLES || xy_period_max != BAND_CYCLES)
+        fail($sformatf("X and Y bands start %0d to %0d cycles apart, expected %0d", xy_period_min, xy_period_max,
+                       BAND_CYCLES));
+      if (z_period_min != z_period_max)
+        fail($sformatf("Z bands start %0d to %0d cycles apart, expected one period", z_period_min, z_period_max));
+      if (z_period_min < z_floor || (MPAR != 16 && z_period_min != BAND_CYCLES))
+        fail($sformatf("Z bands start %0d cycles apart with a Z read-to-write latency of %0d, expected %s%0d",
+                       z_period_min, z_latency_max, (MPAR == 16) ? "at least " : "", z_floor));
+    end
+    if (name == "eng_cube_steer" && xy_mask_changes == 0) fail("no X or Y band decoded other lanes than the band before it");
+    if (name == "eng_steer" && square_mask_changes == 0) fail("no square band decoded other lanes than the band before it");
+  endfunction
 
   // A free context takes a slot in the cycle it becomes READY, and two busy
   // contexts leave one slot, so the frame store never offers a context two
@@ -1412,6 +1593,17 @@ class engine_env #(
     if (test_name == "eng_adapt_reset") begin
       while (total_writes(order[0].slot) < NWORDS) @(negedge vif.clk);
       repeat ($urandom_range(14, 2)) @(negedge vif.clk);
+    end else if (test_name == "eng_cube_reset") begin
+      // Inside the Z pass of the oldest frame, while it still has words to read
+      while (read_count[order[0].slot] == 0 || !in_z_pass(read_count[order[0].slot] - 1)) begin
+        if (state_of(order[0].slot) != `EKT_SLOT_DECODING) fail("the oldest frame left DECODING before its Z pass");
+        @(negedge vif.clk);
+      end
+      repeat ($urandom_range(BANDS_Z * BAND_CYCLES / 2, 2)) @(negedge vif.clk);
+      if (!in_z_pass(read_count[order[0].slot] - 1) || read_count[order[0].slot] % (NWORDS * (MPAR + 2)) == 0)
+        fail("the oldest frame's Z pass ended before the reset");
+      $display("[%0d] reset in the Z pass of %s after %0d of its reads", cycle, order[0].describe(),
+               read_count[order[0].slot]);
     end else begin
       repeat ($urandom_range(NWORDS, 20)) @(negedge vif.clk);
     end

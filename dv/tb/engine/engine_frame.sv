@@ -371,6 +371,25 @@ class engine_frame;
     foreach (cols[i]) weaken(rows[i%rows.size()], cols[i], weak_limit);
   endfunction
 
+  // The same for a cube frame, plane by plane: X-lines are picked per X
+  // band (rows y of a plane) and Y-lines per Y band (columns x), and each
+  // picked line gets a weak sample on a picked line of the other direction
+  function void fill_steer_cube(int mpar, int weak_limit);
+    encode();
+    for (int row = 0; row < 128; row++)
+      for (int col = 0; col < 128; col++)
+        if (!shortened(row, col)) r[row][col] = bits[row][col] ? -prof.rmax() : prof.rmax();
+    for (int z = 0; z < 16; z++) begin
+      int ys[$];
+      int xs[$];
+      pick_lines(mpar, prof.s_rows, ys, 32);
+      pick_lines(mpar, prof.s_cols, xs, 32);
+      if (ys.size() == 0 || xs.size() == 0) continue;
+      foreach (ys[i]) weaken(flat_row(xs[i%xs.size()], ys[i], z), flat_col(xs[i%xs.size()], ys[i], z), weak_limit);
+      foreach (xs[i]) weaken(flat_row(xs[i], ys[i%ys.size()], z), flat_col(xs[i], ys[i%ys.size()], z), weak_limit);
+    end
+  endfunction
+
   function void weaken(int row, int col, int weak_limit);
     int magnitude = $urandom_range(weak_limit, 1);
     bit wrong = $urandom_range(3) == 0;
@@ -378,9 +397,9 @@ class engine_frame;
   endfunction
 
   // Lines of one pass to decode: band patterns none, all, one and some in turn
-  function void pick_lines(int mpar, int shortened, ref int lines[$]);
+  function void pick_lines(int mpar, int shortened, ref int lines[$], input int count = 128);
     int kind = $urandom_range(3);
-    for (int band = 0; band < 128 / mpar; band++) begin
+    for (int band = 0; band < count / mpar; band++) begin
       int open[$];
       for (int line = band * mpar; line < band * mpar + mpar; line++)
         if (line >= shortened) open.push_back(line);
