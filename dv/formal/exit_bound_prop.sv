@@ -19,9 +19,9 @@ module exit_bound_prop #(
     input wire [1:0] egr_take_slot,
     input wire egr_free,
     input wire [1:0] egr_free_slot,
-    input wire [7:0] flag_skip,
-    input wire [7:0] flag_codeword,
-    input wire [7:0] flag_changed
+    input wire [MPAR-1:0] flag_skip,
+    input wire [MPAR-1:0] flag_codeword,
+    input wire [MPAR-1:0] flag_changed
 );
 
   `include "ekt_params.vh"
@@ -336,9 +336,9 @@ module exit_bound_prop #(
       .flag_last(1'b1),
       .flag_limit(flag_limit_reg),
       .flag_et(flag_et_reg),
-      .flag_skip(flag_skip[MPAR-1:0]),
-      .flag_codeword(flag_codeword[MPAR-1:0]),
-      .flag_changed(flag_changed[MPAR-1:0]),
+      .flag_skip(flag_skip),
+      .flag_codeword(flag_codeword),
+      .flag_changed(flag_changed),
       .dec_valid(dec_valid),
       .dec_ctx(dec_ctx),
       .dec_stop(dec_stop),

@@ -299,7 +299,6 @@ module ekt_engine_checker #(
   // sized for the longest band, BAND_READS reads.
   localparam int WRITEBACK_BASE = (`EKT_RAM_RD_LAT + 2) + BAND_READS + WCHK_LAT + 6 + LANE_EMIT_OFS
       + LANE_EMIT_LAT + 1;
-  localparam int WRITEBACK_MAX = WRITEBACK_BASE + BAND_READS - 1;
 
   // Band periods. A Z band takes its 16 reads, and the Z pass reads tile
   // (I, J) again TILES3^2 bands later, which must come after the write.
@@ -334,32 +333,66 @@ module ekt_engine_checker #(
         + WRITEBACK_BASE + span + 3;
   endfunction
 
-  int since_final;
+  // Last bands of passes whose decision is still due. At m = 16 a square
+  // pass reads for 64 cycles, less than a decision's latency, so the other
+  // context's last band can start before this one's decision. Decisions come
+  // in the order of their last bands.
+  typedef struct {
+    longint due;
+    int span;
+    logic ctx;
+    logic [`EKT_HALF_W-1:0] half;
+    logic [`EKT_HALF_W-1:0] half_limit;
+    logic [`EKT_PASS_W-1:0] pass;
+    logic cube;
+  } final_band_t;
+
+  longint cycle;
+  final_band_t finals[$];
+  final_band_t final_band;
   int final_span;
   logic final_ctx;
   logic [`EKT_HALF_W-1:0] final_half;
   logic [`EKT_HALF_W-1:0] final_half_limit;
   logic [`EKT_PASS_W-1:0] final_pass;
   logic final_cube;
+  logic decision_due;
+
+  always_comb begin
+    final_band = (finals.size() != 0) ? finals[0] : '{default: 0};
+    final_span = final_band.span;
+    final_ctx = final_band.ctx;
+    final_half = final_band.half;
+    final_half_limit = final_band.half_limit;
+    final_pass = final_band.pass;
+    final_cube = final_band.cube;
+    decision_due = (finals.size() != 0) && (finals[0].due == cycle);
+  end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) since_final <= WRITEBACK_MAX + 2;
-    else if (band_start && band_last) since_final <= 1;
-    else if (since_final <= WRITEBACK_MAX + 1) since_final <= since_final + 1;
-    if (band_start && band_last) begin
-      final_ctx <= band_ctx;
-      final_half <= band_half;
-      final_half_limit <= 5'((band_limit + 1) * (band_cube ? 3 : 2));
-      final_pass <= band_pass;
-      final_cube <= band_cube;
-      final_span <= int'(band_span);
+    if (!rst_n) begin
+      cycle <= 0;
+      finals.delete();
+    end else begin
+      cycle <= cycle + 1;
+      if (decision_due) void'(finals.pop_front());
+      if (band_start && band_last)
+        finals.push_back('{
+            due: cycle + WRITEBACK_BASE + int'(band_span) + 1,
+            span: int'(band_span),
+            ctx: band_ctx,
+            half: band_half,
+            half_limit: 5'((band_limit + 1) * (band_cube ? 3 : 2)),
+            pass: band_pass,
+            cube: band_cube
+        });
     end
   end
 
   assign final_z = final_cube && final_pass == `EKT_PASS_Z;
 
   logic decision_on_time;
-  assign decision_on_time = (dec_valid == (since_final == WRITEBACK_BASE + final_span + 1))
+  assign decision_on_time = (dec_valid == decision_due)
       && (!dec_valid || (dec_ctx == final_ctx && dec_half == final_half));
 
   // Wait and frame time of each context. The wait limit and every pass's
@@ -407,7 +440,8 @@ module ekt_engine_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) decision_on_time)
   else
     $error(
-        "engine: decision %0d cycles after the last band of a pass started", since_final
+        "engine: decision or its absence off the due cycle %0d of the pass's last band",
+        final_band.due
     );
 
   a_wait_bound :
