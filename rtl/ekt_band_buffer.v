@@ -19,6 +19,10 @@ module ekt_band_buffer #(
     seg_data,
     seg_data_odd,
     seg_band_done,
+    wide_valid,
+    wide_slot,
+    wide_mask,
+    wide_data,
     half_full,
     half_open,
     frame_valid,
@@ -35,10 +39,13 @@ module ekt_band_buffer #(
   `include "ekt_params.vh"
 
   localparam integer LOG2M = $clog2(MPAR);
+  localparam integer WIDE_SEGS = 3;
 
   input wire clk;
   input wire rst_n;
 
+  // Each tile size uses one of the two write ports.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [1:0] seg_valid;
   input wire seg_half;
   input wire [LOG2M-1:0] seg_row;
@@ -46,6 +53,11 @@ module ekt_band_buffer #(
   input wire [`EKT_IN_SAMPLES*Q-1:0] seg_data;
   input wire [`EKT_IN_SAMPLES*Q-1:0] seg_data_odd;
   input wire seg_band_done;
+  input wire [WIDE_SEGS-1:0] wide_valid;
+  input wire [WIDE_SEGS*5-1:0] wide_slot;
+  input wire [WIDE_SEGS*`EKT_N-1:0] wide_mask;
+  input wire [WIDE_SEGS*`EKT_N*Q-1:0] wide_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [1:0] half_full;
   output wire [1:0] half_open;
 
@@ -79,26 +91,56 @@ module ekt_band_buffer #(
   // A tile word reads one slice of every row of a half in the same cycle, so
   // the rows are separate registers rather than one array. As an array the
   // flow would have to map 10,240 bits at MPAR = 8 to a RAM it cannot read
-  // that way. Even rows take lane 0 of the gearbox and odd rows lane 1.
+  // that way. Below m = 16 even rows take lane 0 of the gearbox and odd rows
+  // lane 1, and at m = 16 each of the three row segments of a chunk names its
+  // row and its columns.
   wire [2*MPAR*ROW_BITS-1:0] rows;
-  wire [LOG2M:0] seg_pair_index = {seg_half, seg_row} >> 1;
 
   genvar row;
   generate
-    for (row = 0; row < 2 * MPAR; row = row + 1) begin : g_row
-      localparam [LOG2M:0] PAIR_INDEX = row / 2;
-      localparam integer LANE = row % 2;
-      reg [ROW_BITS-1:0] data_reg;
-      wire row_hit = seg_valid[LANE] && (seg_pair_index == PAIR_INDEX);
-      wire [SEG_BITS-1:0] lane_data = (LANE == 0) ? seg_data : seg_data_odd;
-
-      always @(posedge clk) begin
-        if (row_hit) begin
-          data_reg[seg_index*SEG_BITS+:SEG_BITS] <= lane_data;
+    if (MPAR == 16) begin : g_wide
+      for (row = 0; row < 2 * MPAR; row = row + 1) begin : g_row
+        localparam [4:0] SLOT = row;
+        reg [ROW_BITS-1:0] data_reg;
+        wire [WIDE_SEGS-1:0] hit;
+        genvar seg;
+        for (seg = 0; seg < WIDE_SEGS; seg = seg + 1) begin : g_hit
+          assign hit[seg] = wide_valid[seg] && (wide_slot[seg*5+:5] == SLOT);
         end
-      end
 
-      assign rows[row*ROW_BITS+:ROW_BITS] = data_reg;
+        always @(posedge clk) begin : row_write
+          integer c;
+          for (c = 0; c < `EKT_N; c = c + 1) begin
+            if (hit[0] && wide_mask[c]) begin
+              data_reg[c*Q+:Q] <= wide_data[c*Q+:Q];
+            end else if (hit[1] && wide_mask[`EKT_N+c]) begin
+              data_reg[c*Q+:Q] <= wide_data[(`EKT_N+c)*Q+:Q];
+            end else if (hit[2] && wide_mask[2*`EKT_N+c]) begin
+              data_reg[c*Q+:Q] <= wide_data[(2*`EKT_N+c)*Q+:Q];
+            end
+          end
+        end
+
+        assign rows[row*ROW_BITS+:ROW_BITS] = data_reg;
+      end
+    end else begin : g_narrow
+      wire [LOG2M:0] seg_pair_index = {seg_half, seg_row} >> 1;
+
+      for (row = 0; row < 2 * MPAR; row = row + 1) begin : g_row
+        localparam [LOG2M:0] PAIR_INDEX = row / 2;
+        localparam integer LANE = row % 2;
+        reg [ROW_BITS-1:0] data_reg;
+        wire row_hit = seg_valid[LANE] && (seg_pair_index == PAIR_INDEX);
+        wire [SEG_BITS-1:0] lane_data = (LANE == 0) ? seg_data : seg_data_odd;
+
+        always @(posedge clk) begin
+          if (row_hit) begin
+            data_reg[seg_index*SEG_BITS+:SEG_BITS] <= lane_data;
+          end
+        end
+
+        assign rows[row*ROW_BITS+:ROW_BITS] = data_reg;
+      end
     end
   endgenerate
 

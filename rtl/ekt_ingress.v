@@ -166,11 +166,6 @@ module ekt_ingress #(
   // Input side
   reg in_frame_reg;
   reg drop_reg;
-  reg in_cube_reg;
-  reg [`EKT_SHORT_W-1:0] in_scol_reg;
-  reg [7:0] rowlen_reg;
-  reg [7:0] col_left_reg;
-  reg [8:0] rows_left_reg;
   reg [`EKT_SEQ_W-1:0] seq_reg;
 
   wire gear_room;
@@ -188,11 +183,113 @@ module ekt_ingress #(
   wire accept_data = accept && in_frame_reg && !drop_reg;
   wire accept_drop = accept && in_frame_reg && drop_reg;
 
-  // Rows a beat finishes. A square row is longer than a beat, but a beat can
-  // finish two 3D rows, when the current row ends within s_x samples.
-  wire ends_row = (col_left_reg <= 8'd32);
-  wire ends_two_rows = in_cube_reg && (col_left_reg <= {2'b00, in_scol_reg});
-  wire beat_is_last = ends_row && (rows_left_reg == 9'd1 || (ends_two_rows && rows_left_reg == 9'd2));
+  // Beat E of the frame, and the samples of it that count
+  localparam integer BEAT_COUNT_W = $clog2(IN_SAMPLES + 1);
+  wire beat_is_last;
+  wire [BEAT_COUNT_W-1:0] last_samples;
+
+  generate
+    if (MPAR == 16) begin : g_length_wide
+      // The frame's length is multiplied out once, a cycle after its first
+      // beat. Beat E is at least the 50th, so the compare never sees the
+      // product before it is written.
+      reg [7:0] beats_reg;
+      reg length_load_reg;
+      reg [7:0] rowlen_reg;
+      reg [9:0] lines_reg;
+      reg [13:0] last_index_reg;
+
+      // N is at most 2^14, whose low bits less one give N - 1 all the same.
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [17:0] samples = rowlen_reg * lines_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          beats_reg <= 8'd0;
+          length_load_reg <= 1'b0;
+        end else begin
+          length_load_reg <= accept_first;
+          if (accept_first) begin
+            beats_reg <= 8'd1;
+          end else if (accept_data) begin
+            beats_reg <= beats_reg + 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (accept_first) begin
+          if (named_cube) begin
+            rowlen_reg <= 8'd32 - {2'b00, named_scol};
+            lines_reg  <= {6'd32 - named_srow, 4'b0000};
+          end else begin
+            rowlen_reg <= 8'd128 - {2'b00, named_scol};
+            lines_reg  <= 10'd128 - {4'b0000, named_srow};
+          end
+        end
+        if (length_load_reg) begin
+          last_index_reg <= samples[13:0] - 1'b1;
+        end
+      end
+
+      // last_index_reg holds N - 1, so beat E is beat (N - 1) / 128 counted
+      // from zero, and it holds (N - 1) mod 128 + 1 samples of the frame.
+      assign beat_is_last = (beats_reg == {1'b0, last_index_reg[13:7]});
+      assign last_samples = {1'b0, last_index_reg[6:0]} + 1'b1;
+    end else begin : g_length
+      reg in_cube_reg;
+      reg [`EKT_SHORT_W-1:0] in_scol_reg;
+      reg [7:0] rowlen_reg;
+      reg [7:0] col_left_reg;
+      reg [8:0] rows_left_reg;
+
+      // Rows a beat finishes. A square row is longer than a beat, but a beat
+      // can finish two 3D rows, when the current row ends within s_x samples.
+      wire ends_row = (col_left_reg <= 8'd32);
+      wire ends_two_rows = in_cube_reg && (col_left_reg <= {2'b00, in_scol_reg});
+      assign beat_is_last = ends_row && (rows_left_reg == 9'd1 ||
+          (ends_two_rows && rows_left_reg == 9'd2));
+      assign last_samples = (ends_two_rows && rows_left_reg == 9'd2) ?
+          col_left_reg[5:0] + rowlen_reg[5:0] : col_left_reg[5:0];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          in_cube_reg <= 1'b0;
+          in_scol_reg <= {`EKT_SHORT_W{1'b0}};
+          rowlen_reg <= 8'd0;
+          col_left_reg <= 8'd0;
+          rows_left_reg <= 9'd0;
+        end else begin
+          if (accept_first) begin
+            in_cube_reg <= named_cube;
+            in_scol_reg <= named_scol;
+            if (named_cube) begin
+              // The first beat ends row 0.
+              rowlen_reg <= 8'd32 - {2'b00, named_scol};
+              col_left_reg <= 8'd32 - {1'b0, named_scol, 1'b0};
+              rows_left_reg <= {5'd31 - named_srow[4:0], 4'b1111};
+            end else begin
+              rowlen_reg <= 8'd128 - {2'b00, named_scol};
+              col_left_reg <= 8'd96 - {2'b00, named_scol};
+              rows_left_reg <= 9'd128 - {3'b000, named_srow};
+            end
+          end
+          if (accept_data) begin
+            if (ends_two_rows) begin
+              col_left_reg  <= col_left_reg + {rowlen_reg[6:0], 1'b0} - 8'd32;
+              rows_left_reg <= rows_left_reg - 9'd2;
+            end else if (ends_row) begin
+              col_left_reg  <= col_left_reg + rowlen_reg - 8'd32;
+              rows_left_reg <= rows_left_reg - 1'b1;
+            end else begin
+              col_left_reg <= col_left_reg - 8'd32;
+            end
+          end
+        end
+      end
+    end
+  endgenerate
 
   wire early_end = accept_data && s_axis_tlast && !beat_is_last;
   wire late_end = accept_data && !s_axis_tlast && beat_is_last;
@@ -203,42 +300,16 @@ module ekt_ingress #(
     if (!rst_n) begin
       in_frame_reg <= 1'b0;
       drop_reg <= 1'b0;
-      in_cube_reg <= 1'b0;
-      in_scol_reg <= {`EKT_SHORT_W{1'b0}};
-      rowlen_reg <= 8'd0;
-      col_left_reg <= 8'd0;
-      rows_left_reg <= 9'd0;
       seq_reg <= {`EKT_SEQ_W{1'b0}};
       rr_reg <= {ENG_W{1'b0}};
     end else begin
       if (accept_first) begin
         in_frame_reg <= !s_axis_tlast;
         drop_reg <= 1'b0;
-        in_cube_reg <= named_cube;
-        in_scol_reg <= named_scol;
-        if (named_cube) begin
-          // The first beat ends row 0.
-          rowlen_reg <= 8'd32 - {2'b00, named_scol};
-          col_left_reg <= 8'd32 - {1'b0, named_scol, 1'b0};
-          rows_left_reg <= {5'd31 - named_srow[4:0], 4'b1111};
-        end else begin
-          rowlen_reg <= 8'd128 - {2'b00, named_scol};
-          col_left_reg <= 8'd96 - {2'b00, named_scol};
-          rows_left_reg <= 9'd128 - {3'b000, named_srow};
-        end
         seq_reg <= seq_reg + 1'b1;
         rr_reg  <= (alloc_eng_reg == NENG[ENG_W-1:0] - 1'b1) ? {ENG_W{1'b0}} : alloc_eng_reg + 1'b1;
       end
       if (accept_data) begin
-        if (ends_two_rows) begin
-          col_left_reg  <= col_left_reg + {rowlen_reg[6:0], 1'b0} - 8'd32;
-          rows_left_reg <= rows_left_reg - 9'd2;
-        end else if (ends_row) begin
-          col_left_reg  <= col_left_reg + rowlen_reg - 8'd32;
-          rows_left_reg <= rows_left_reg - 1'b1;
-        end else begin
-          col_left_reg <= col_left_reg - 8'd32;
-        end
         if (s_axis_tlast) begin
           in_frame_reg <= 1'b0;
         end else if (beat_is_last) begin
@@ -304,25 +375,25 @@ module ekt_ingress #(
   // the tree, because the next frame's first beat can follow at once.
   localparam integer MAG_BITS = Q - 1;
   localparam integer QUAD_W = MAG_BITS + 2;
-  localparam integer HALF_SUM_W = MAG_BITS + 4;
-  localparam integer NQUAD = `EKT_IN_SAMPLES / 4;
+  localparam integer NQUAD = IN_SAMPLES / 4;
+  localparam integer PART_W = (MPAR == 16) ? MAG_BITS + 4 : QUAD_W;
+  localparam integer HALF_SUM_W = PART_W + 2;
 
-  wire [5:0] last_samples = (ends_two_rows && rows_left_reg == 9'd2) ?
-      col_left_reg[5:0] + rowlen_reg[5:0] : col_left_reg[5:0];
-  wire [5:0] beat_samples = (accept_data && beat_is_last) ? last_samples : 6'd32;
+  wire [BEAT_COUNT_W-1:0] beat_samples = (accept_data && beat_is_last) ?
+      last_samples : IN_SAMPLES[BEAT_COUNT_W-1:0];
 
   reg sr_valid1_reg;
   reg sr_first1_reg;
   reg sr_last1_reg;
   reg sr_rec1_reg;
-  reg [`EKT_IN_SAMPLES*MAG_BITS-1:0] sr_mag_reg;
+  reg [IN_SAMPLES*MAG_BITS-1:0] sr_mag_reg;
 
   always @(posedge clk) begin : sr_stage1
     integer n;
     if (beat_valid) begin
-      for (n = 0; n < `EKT_IN_SAMPLES; n = n + 1) begin
-        sr_mag_reg[n*MAG_BITS+:MAG_BITS] <=
-            (n[5:0] < beat_samples) ? s_axis_tdata[n*Q+:MAG_BITS] : {MAG_BITS{1'b0}};
+      for (n = 0; n < IN_SAMPLES; n = n + 1) begin
+        sr_mag_reg[n*MAG_BITS+:MAG_BITS] <= (n[BEAT_COUNT_W-1:0] < beat_samples) ?
+            s_axis_tdata[n*Q+:MAG_BITS] : {MAG_BITS{1'b0}};
       end
     end
   end
@@ -350,14 +421,74 @@ module ekt_ingress #(
     end
   end
 
-  // Sums of sixteen magnitudes
+  // Eight parts of a beat, the quads themselves below m = 16, and sums of
+  // sixteen magnitudes in a stage of their own at m = 16
+  wire part_valid;
+  wire part_first;
+  wire part_last;
+  wire part_rec;
+  wire [8*PART_W-1:0] parts;
+
+  generate
+    if (MPAR == 16) begin : g_sum_wide
+      reg valid_reg;
+      reg first_reg;
+      reg last_reg;
+      reg rec_reg;
+      reg [8*PART_W-1:0] sum_reg;
+      reg [8*PART_W-1:0] sum_next;
+
+      always @(*) begin : sr_sixteens
+        integer n;
+        for (n = 0; n < 8; n = n + 1) begin
+          sum_next[n*PART_W+:PART_W] =
+              ({2'b00, sr_quad_reg[(4*n)*QUAD_W+:QUAD_W]} + {2'b00, sr_quad_reg[(4*n+1)*QUAD_W+:QUAD_W]}) +
+              ({2'b00, sr_quad_reg[(4*n+2)*QUAD_W+:QUAD_W]} + {2'b00, sr_quad_reg[(4*n+3)*QUAD_W+:QUAD_W]});
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg <= 1'b0;
+          first_reg <= 1'b0;
+          last_reg  <= 1'b0;
+          rec_reg   <= 1'b0;
+        end else begin
+          valid_reg <= sr_valid2_reg;
+          first_reg <= sr_first2_reg;
+          last_reg  <= sr_last2_reg;
+          rec_reg   <= sr_rec2_reg;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (sr_valid2_reg) begin
+          sum_reg <= sum_next;
+        end
+      end
+
+      assign part_valid = valid_reg;
+      assign part_first = first_reg;
+      assign part_last = last_reg;
+      assign part_rec = rec_reg;
+      assign parts = sum_reg;
+    end else begin : g_sum
+      assign part_valid = sr_valid2_reg;
+      assign part_first = sr_first2_reg;
+      assign part_last = sr_last2_reg;
+      assign part_rec = sr_rec2_reg;
+      assign parts = sr_quad_reg;
+    end
+  endgenerate
+
+  // Two halves of a beat
   reg [2*HALF_SUM_W-1:0] half_next;
   always @(*) begin : sr_halves
     integer n;
     for (n = 0; n < 2; n = n + 1) begin
       half_next[n*HALF_SUM_W+:HALF_SUM_W] =
-          ({2'b00, sr_quad_reg[(4*n)*QUAD_W+:QUAD_W]} + {2'b00, sr_quad_reg[(4*n+1)*QUAD_W+:QUAD_W]}) +
-          ({2'b00, sr_quad_reg[(4*n+2)*QUAD_W+:QUAD_W]} + {2'b00, sr_quad_reg[(4*n+3)*QUAD_W+:QUAD_W]});
+          ({2'b00, parts[(4*n)*PART_W+:PART_W]} + {2'b00, parts[(4*n+1)*PART_W+:PART_W]}) +
+          ({2'b00, parts[(4*n+2)*PART_W+:PART_W]} + {2'b00, parts[(4*n+3)*PART_W+:PART_W]});
     end
   end
 
@@ -368,7 +499,7 @@ module ekt_ingress #(
   reg [2*HALF_SUM_W-1:0] sr_half_reg;
 
   always @(posedge clk) begin
-    if (sr_valid2_reg) begin
+    if (part_valid) begin
       sr_half_reg <= half_next;
     end
   end
@@ -413,10 +544,10 @@ module ekt_ingress #(
       sr_first2_reg <= sr_first1_reg;
       sr_last2_reg  <= sr_last1_reg;
       sr_rec2_reg   <= sr_rec1_reg;
-      sr_valid3_reg <= sr_valid2_reg;
-      sr_first3_reg <= sr_first2_reg;
-      sr_last3_reg  <= sr_last2_reg;
-      sr_rec3_reg   <= sr_rec2_reg;
+      sr_valid3_reg <= part_valid;
+      sr_first3_reg <= part_first;
+      sr_last3_reg  <= part_last;
+      sr_rec3_reg   <= part_rec;
     end
   end
 
@@ -453,9 +584,16 @@ module ekt_ingress #(
   assign order_push = claim_valid_reg;
   assign order_data = {claim_eng_reg, claim_slot_reg};
 
-  // Gearbox and band buffer
+  // Gearbox and band buffer. Below m = 16 the gearbox cuts 32-column
+  // segments and 3D row pairs from a ring of beats, and at m = 16 it writes
+  // up to three row segments of a beat, or of a quarter beat of a 3D frame,
+  // in one cycle.
+  localparam integer WIDE_SEGS = 3;
+
   wire [1:0] half_full;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] half_open;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] seg_valid;
   wire seg_half;
   wire [LOG2M-1:0] seg_row;
@@ -463,32 +601,75 @@ module ekt_ingress #(
   wire [`EKT_IN_SAMPLES*Q-1:0] seg_data;
   wire [`EKT_IN_SAMPLES*Q-1:0] seg_data_odd;
   wire seg_band_done;
+  wire [WIDE_SEGS-1:0] wide_valid;
+  wire [WIDE_SEGS*5-1:0] wide_slot;
+  wire [WIDE_SEGS*`EKT_N-1:0] wide_mask;
+  wire [WIDE_SEGS*`EKT_N*Q-1:0] wide_data;
 
-  ekt_gearbox #(
-      .MPAR(MPAR),
-      .LLR_WIDTH(LLR_WIDTH)
-  ) u_gearbox (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start(accept_first),
-      .start_srow(named_srow),
-      .start_scol(named_scol),
-      .start_cube(named_cube),
-      .beat_valid(beat_valid),
-      .beat_data(s_axis_tdata),
-      .input_end(input_end),
-      .room(gear_room),
-      .busy(gear_busy),
-      .half_full(half_full),
-      .half_open(half_open),
-      .seg_valid(seg_valid),
-      .seg_half(seg_half),
-      .seg_row(seg_row),
-      .seg_index(seg_index),
-      .seg_data(seg_data),
-      .seg_data_odd(seg_data_odd),
-      .seg_band_done(seg_band_done)
-  );
+  generate
+    if (MPAR == 16) begin : g_wide
+      ekt_wide_gearbox #(
+          .MPAR(MPAR),
+          .LLR_WIDTH(LLR_WIDTH)
+      ) u_wide_gearbox (
+          .clk(clk),
+          .rst_n(rst_n),
+          .start(accept_first),
+          .start_srow(named_srow),
+          .start_scol(named_scol),
+          .start_cube(named_cube),
+          .beat_valid(beat_valid),
+          .beat_data(s_axis_tdata),
+          .input_end(input_end),
+          .room(gear_room),
+          .busy(gear_busy),
+          .half_full(half_full),
+          .seg_valid(wide_valid),
+          .seg_slot(wide_slot),
+          .seg_mask(wide_mask),
+          .seg_data(wide_data),
+          .seg_band_done(seg_band_done),
+          .seg_half(seg_half)
+      );
+
+      assign seg_valid = 2'b00;
+      assign seg_row = {LOG2M{1'b0}};
+      assign seg_index = 2'd0;
+      assign seg_data = {(`EKT_IN_SAMPLES * Q) {1'b0}};
+      assign seg_data_odd = {(`EKT_IN_SAMPLES * Q) {1'b0}};
+    end else begin : g_narrow
+      ekt_gearbox #(
+          .MPAR(MPAR),
+          .LLR_WIDTH(LLR_WIDTH)
+      ) u_gearbox (
+          .clk(clk),
+          .rst_n(rst_n),
+          .start(accept_first),
+          .start_srow(named_srow),
+          .start_scol(named_scol),
+          .start_cube(named_cube),
+          .beat_valid(beat_valid),
+          .beat_data(s_axis_tdata),
+          .input_end(input_end),
+          .room(gear_room),
+          .busy(gear_busy),
+          .half_full(half_full),
+          .half_open(half_open),
+          .seg_valid(seg_valid),
+          .seg_half(seg_half),
+          .seg_row(seg_row),
+          .seg_index(seg_index),
+          .seg_data(seg_data),
+          .seg_data_odd(seg_data_odd),
+          .seg_band_done(seg_band_done)
+      );
+
+      assign wide_valid = {WIDE_SEGS{1'b0}};
+      assign wide_slot = {(WIDE_SEGS * 5) {1'b0}};
+      assign wide_mask = {(WIDE_SEGS * `EKT_N) {1'b0}};
+      assign wide_data = {(WIDE_SEGS * `EKT_N * Q) {1'b0}};
+    end
+  endgenerate
 
   wire wr_valid;
   wire [ADDR_W-1:0] wr_addr;
@@ -507,6 +688,10 @@ module ekt_ingress #(
       .seg_data(seg_data),
       .seg_data_odd(seg_data_odd),
       .seg_band_done(seg_band_done),
+      .wide_valid(wide_valid),
+      .wide_slot(wide_slot),
+      .wide_mask(wide_mask),
+      .wide_data(wide_data),
       .half_full(half_full),
       .half_open(half_open),
       .frame_valid(rec_valid_reg[rec_pop_ptr_reg]),

@@ -1,6 +1,7 @@
 -F ekt_engine.f
 ekt_fifo.v
 ekt_gearbox.v
+ekt_wide_gearbox.v
 ekt_band_buffer.v
 ekt_egress_soft.v
 ekt_ingress.v

@@ -23,17 +23,10 @@ module ekt_ingress_checker #(
     input wire                                 rec_pop_ptr,
     input wire                                 rec_in_ptr,
     input wire                                 writer_done,
-    input wire                                 gear_start,
-    input wire                                 gear_beat,
-    input wire                                 gear_active,
-    input wire                                 gear_ended,
-    input wire                                 gear_emit,
-    input wire                                 gear_frame_done,
-    input wire [                          6:0] ring_count,
-    input wire [                          6:0] ring_take,
-    input wire [                          6:0] ring_read,
-    input wire [                          1:0] ring_write,
+    input wire                                 gear_busy,
     input wire [                          1:0] seg_valid,
+    input wire [                          2:0] wide_valid,
+    input wire [                         14:0] wide_slot,
     input wire                                 seg_half,
     input wire                                 seg_band_done,
     input wire [                          1:0] full,
@@ -43,7 +36,7 @@ module ekt_ingress_checker #(
     input wire                                 writer_shortened,
     input wire                                 release_half,
     input wire                                 accept,
-    input wire [`EKT_IN_SAMPLES*LLR_WIDTH-1:0] beat_data,
+    input wire [`EKT_IN_SAMPLES_M(MPAR)*LLR_WIDTH-1:0] beat_data,
     input wire                                 beat_tlast,
     input wire [             `EKT_SHORT_W-1:0] named_srow,
     input wire [             `EKT_SHORT_W-1:0] named_scol,
@@ -52,8 +45,8 @@ module ekt_ingress_checker #(
     input wire                                 beat_last,
     input wire                                 sum_beat,
     input wire                                 sum_beat_rec,
-    input wire [                          2:0] sum_valid,
-    input wire [                          2:0] sum_rec,
+    input wire [                          3:0] sum_valid,
+    input wire [                          3:0] sum_rec,
     input wire                                 sum_masked,
     input wire                                 ready_valid,
     input wire [                  SR_BITS-1:0] ready_sr,
@@ -64,9 +57,6 @@ module ekt_ingress_checker #(
 );
 
   `include "ekt_params.vh"
-
-  localparam integer RING = 3 * `EKT_IN_SAMPLES;
-  localparam integer ROOM = RING - `EKT_IN_SAMPLES;
 
   function automatic logic [`EKT_SLOT_W-1:0] state_of(input logic [1:0] engine,
                                                       input logic [`EKT_SLOT_IDX_W-1:0] slot);
@@ -135,33 +125,7 @@ module ekt_ingress_checker #(
 
   a_rec_gearbox :
   assert property (@(posedge clk) disable iff (!rst_n)
-      gear_active |-> rec_valid[rec_in_ptr] && rec_in_ptr != rec_push_ptr);
-
-  // Gearbox ring. Beats are written whole, so one lands only on a free third.
-  a_ring_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ring_count <= RING);
-
-  a_ring_room :
-  assert property (@(posedge clk) disable iff (!rst_n) gear_beat |-> ring_count - ring_take <= ROOM)
-  else $error("ingress: beat written over %0d unread samples", ring_count - ring_take);
-
-  a_ring_position :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gear_active && !gear_ended |-> (ring_read + ring_count) % RING == ring_write * `EKT_IN_SAMPLES);
-
-  a_ring_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !gear_active |-> ring_count == 0 && ring_read == 0 && ring_write == 0 && !gear_ended);
-
-  a_beat_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      gear_beat |-> (gear_start ? !gear_active : gear_active && !gear_ended));
-
-  a_gear_done_after_input :
-  assert property (@(posedge clk) disable iff (!rst_n) gear_emit && gear_frame_done |-> gear_ended);
-
-  c_ring_full :
-  cover property (@(posedge clk) disable iff (!rst_n) ring_count == RING);
+      gear_busy |-> rec_valid[rec_in_ptr] && rec_in_ptr != rec_push_ptr);
 
   // Band buffer halves. The gearbox fills them in turn and the writer reads
   // them in the same turn, each keeping its own half_reg, so the halves that
@@ -191,6 +155,26 @@ module ekt_ingress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       seg_valid != 2'b00 |-> filled < 2 && seg_half == fill_half
       || filled == 2 && open_half[oldest] && seg_half == oldest);
+
+  // At m = 16 the first row segment of a chunk goes to the half being filled,
+  // and a later one goes to the other half only when the chunk completes
+  // its own half and the other is empty.
+  for (genvar k = 0; k < 3; k++) begin : g_wide_fill
+    wire wide_half = wide_slot[k*5+4];
+
+    a_wide_fill_free :
+    assert property (@(posedge clk) disable iff (!rst_n) wide_valid[k] |-> !full[wide_half])
+    else $error("ingress: row segment %0d written into full band buffer half %0d", k, wide_half);
+
+    a_wide_fill_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wide_valid[k] |-> filled < 2 && (wide_half == fill_half
+        || k != 0 && seg_band_done && seg_half == fill_half && filled == 0));
+  end
+
+  c_wide_spill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wide_valid[1] && wide_slot[9] != wide_slot[4]);
 
   // A 3D half refilled early is full again only after its last word was read.
   a_half_refill :
@@ -224,7 +208,8 @@ module ekt_ingress_checker #(
   wire sum_pending = (sum_beat && sum_beat_rec == rec_pop_ptr)
       || (sum_valid[0] && sum_rec[0] == rec_pop_ptr)
       || (sum_valid[1] && sum_rec[1] == rec_pop_ptr)
-      || (sum_valid[2] && sum_rec[2] == rec_pop_ptr);
+      || (sum_valid[2] && sum_rec[2] == rec_pop_ptr)
+      || (sum_valid[3] && sum_rec[3] == rec_pop_ptr);
 
   a_sr_complete :
   assert property (@(posedge clk) disable iff (!rst_n) writer_done |-> !sum_pending)
@@ -232,7 +217,7 @@ module ekt_ingress_checker #(
 
   // Reference frame, built from the accepted beats and the named profile
   // alone. A frame expects (128 - s_r)(128 - s_c) samples, or
-  // (32 - s_x)(32 - s_y) x 16 for a 3D frame, in ceil(/32) beats.
+  // (32 - s_x)(32 - s_y) x 16 for a 3D frame, in ceil(N / IN_SAMPLES) beats.
   int ref_expected;
   int ref_count;
   int ref_beats;
@@ -266,7 +251,7 @@ module ekt_ingress_checker #(
         beats = accept_first ? 0 : ref_beats;
         sum = accept_first ? 0 : ref_sum;
         rec = accept_first ? rec_push_ptr : ref_rec;
-        for (int n = 0; n < `EKT_IN_SAMPLES; n++) begin
+        for (int n = 0; n < IN_SAMPLES; n++) begin
           if (counted < expected) begin
             sum += longint'(beat_data[n*LLR_WIDTH+:LLR_WIDTH-1]);
             counted++;
@@ -279,8 +264,8 @@ module ekt_ingress_checker #(
         ref_rec <= rec;
         if (beat_tlast) begin
           ref_sr[rec] <= sum;
-          ref_lenerr[rec] <= (beats + 1) * `EKT_IN_SAMPLES < expected ||
-              beats * `EKT_IN_SAMPLES >= expected;
+          ref_lenerr[rec] <= (beats + 1) * IN_SAMPLES < expected ||
+              beats * IN_SAMPLES >= expected;
         end
       end
       if (writer_done) begin
@@ -291,11 +276,11 @@ module ekt_ingress_checker #(
   end
 
   // Beat E of the frame, and no other, is its last expected beat.
-  wire [31:0] beat_end = 32'((ref_beats + 1) * `EKT_IN_SAMPLES);
+  wire [31:0] beat_end = 32'((ref_beats + 1) * IN_SAMPLES);
 
   a_length_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_in_frame |-> beat_last == (beat_end >= ref_expected && beat_end < ref_expected + 32))
+      beat_in_frame |-> beat_last == (beat_end >= ref_expected && beat_end < ref_expected + IN_SAMPLES))
   else
     $error(
         "ingress: beat %0d of a frame of %0d samples taken as last %0d",
@@ -322,6 +307,77 @@ module ekt_ingress_checker #(
 
   c_sr_tail_masked :
   cover property (@(posedge clk) disable iff (!rst_n) sum_masked);
+
+  // Ingress time: a frame of its expected length is READY within the
+  // ingress bound I of its TLAST beat, as the top checker's a_ingress_time
+  // states it. The limits are restated here so that the unit testbench
+  // checks the same figures at every MPAR.
+  localparam int CUBE_ROW = `EKT_N3 - `EKT_SMAX3;
+  localparam int CUBE_HALF_ROWS = (`EKT_N / `EKT_N3) * MPAR;
+  localparam int CUBE_LAST_ROWS = (CUBE_HALF_ROWS < CUBE_ROW) ? CUBE_HALF_ROWS : CUBE_ROW;
+  localparam int CUBE_LAST_HALF = CUBE_LAST_ROWS * CUBE_ROW;
+  localparam int CUBE_RING = 2 * `EKT_IN_SAMPLES + `EKT_SMAX3;
+  localparam int CUBE_BEATS_AFTER =
+      (CUBE_LAST_HALF - CUBE_RING + `EKT_IN_SAMPLES - 1) / `EKT_IN_SAMPLES;
+  localparam int SQUARE_LIMIT = (MPAR == 16) ? TILES + 9 : (MPAR == 8) ? TILES + 12 : 2 * TILES + 7;
+  localparam int CUBE_LIMIT = (MPAR == 16) ? TILES + 12 : 2 * TILES + 8 - CUBE_BEATS_AFTER;
+
+  longint cycle;
+  longint tlast_time[$];
+  bit frame_cube[$];
+  int worst_square;
+  int worst_cube;
+  bit ingress_report;
+
+  initial ingress_report = $test$plusargs("ingress_report");
+
+  wire [31:0] ready_cycles = (tlast_time.size() != 0) ? 32'(cycle + 1 - tlast_time[0]) : 32'hffff_ffff;
+  wire ready_cube = (frame_cube.size() != 0) ? frame_cube[0] : 1'b0;
+  wire [31:0] ready_limit = ready_cube ? CUBE_LIMIT : SQUARE_LIMIT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      tlast_time.delete();
+      frame_cube.delete();
+    end else begin
+      cycle <= cycle + 1;
+      if (ready_valid && !ready_lenerr && tlast_time.size() != 0) begin
+        if (ready_cube && int'(ready_cycles) > worst_cube) worst_cube <= int'(ready_cycles);
+        if (!ready_cube && int'(ready_cycles) > worst_square) worst_square <= int'(ready_cycles);
+      end
+      if (ready_valid && tlast_time.size() != 0) void'(tlast_time.pop_front());
+      if (ready_valid && frame_cube.size() != 0) void'(frame_cube.pop_front());
+      if (accept && beat_tlast) tlast_time.push_back(cycle);
+      if (accept_first) frame_cube.push_back(named_cube);
+    end
+  end
+
+  initial begin
+    worst_square = 0;
+    worst_cube = 0;
+  end
+
+  a_ingress_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ready_valid && !ready_lenerr |-> tlast_time.size() != 0 && ready_cycles <= ready_limit)
+  else
+    $error(
+        "ingress: frame READY %0d cycles after its TLAST beat, limit %0d (%s)",
+        ready_cycles,
+        ready_limit,
+        ready_cube ? "3D" : "square"
+    );
+
+  final
+    if (ingress_report)
+      $display(
+          "ingress: worst ingress time %0d cycles for square frames (limit %0d), %0d for 3D frames (limit %0d)",
+          worst_square,
+          SQUARE_LIMIT,
+          worst_cube,
+          CUBE_LIMIT
+      );
 
   // Tile words. Each record keeps the R that every matrix position must get,
   // zero until a sample arrives, and every word written is compared with it,
@@ -433,7 +489,7 @@ module ekt_ingress_checker #(
         end
         expected_count =
             expected_samples(image_cube[image_rec], image_srow[image_rec], image_scol[image_rec]);
-        for (int n = 0; n < `EKT_IN_SAMPLES; n++) begin
+        for (int n = 0; n < IN_SAMPLES; n++) begin
           if (image_count < expected_count) begin
             image_r[image_rec][position_of(image_cube[image_rec], image_srow[image_rec],
                                            image_scol[image_rec], image_count)] =
@@ -468,17 +524,10 @@ bind ekt_ingress ekt_ingress_checker #(
     .rec_pop_ptr     (rec_pop_ptr_reg),
     .rec_in_ptr      (rec_in_ptr_reg),
     .writer_done     (writer_done),
-    .gear_start      (u_gearbox.start),
-    .gear_beat       (u_gearbox.beat_valid),
-    .gear_active     (u_gearbox.active_reg),
-    .gear_ended      (u_gearbox.ended_reg),
-    .gear_emit       (u_gearbox.emit),
-    .gear_frame_done (u_gearbox.frame_done),
-    .ring_count      (u_gearbox.cnt_reg),
-    .ring_take       (u_gearbox.emit ? u_gearbox.take : 7'd0),
-    .ring_read       (u_gearbox.rp_reg),
-    .ring_write      (u_gearbox.wp_reg),
+    .gear_busy       (gear_busy),
     .seg_valid       (u_band_buffer.seg_valid),
+    .wide_valid      (u_band_buffer.wide_valid),
+    .wide_slot       (u_band_buffer.wide_slot),
     .seg_half        (u_band_buffer.seg_half),
     .seg_band_done   (u_band_buffer.seg_band_done),
     .full            (u_band_buffer.full_reg),
@@ -497,13 +546,151 @@ bind ekt_ingress ekt_ingress_checker #(
     .beat_last       (beat_is_last),
     .sum_beat        (beat_valid),
     .sum_beat_rec    (accept_first ? rec_push_ptr_reg : rec_in_ptr_reg),
-    .sum_valid       ({sr_valid3_reg, sr_valid2_reg, sr_valid1_reg}),
-    .sum_rec         ({sr_rec3_reg, sr_rec2_reg, sr_rec1_reg}),
-    .sum_masked      (beat_valid && beat_samples != 6'd32),
+    .sum_valid       ({sr_valid3_reg, part_valid, sr_valid2_reg, sr_valid1_reg}),
+    .sum_rec         ({sr_rec3_reg, part_rec, sr_rec2_reg, sr_rec1_reg}),
+    .sum_masked      (beat_valid && beat_samples != IN_SAMPLES),
     .ready_valid     (ready_valid_reg),
     .ready_sr        (ing_ready_sr),
     .ready_lenerr    (ing_ready_lenerr),
     .wr_valid        (wr_valid),
     .wr_addr         (wr_addr),
     .wr_data         (wr_data)
+);
+
+// Gearbox ring below m = 16
+module ekt_gearbox_checker (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       start,
+    input wire       beat,
+    input wire       active,
+    input wire       ended,
+    input wire       emit,
+    input wire       frame_done,
+    input wire [6:0] ring_count,
+    input wire [6:0] ring_take,
+    input wire [6:0] ring_read,
+    input wire [1:0] ring_write
+);
+
+  localparam integer RING = 3 * `EKT_IN_SAMPLES;
+  localparam integer ROOM = RING - `EKT_IN_SAMPLES;
+
+  // Beats are written whole, so one lands only on a free third.
+  a_ring_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_count <= RING);
+
+  a_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat |-> ring_count - ring_take <= ROOM)
+  else $error("ingress: beat written over %0d unread samples", ring_count - ring_take);
+
+  a_ring_position :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active && !ended |-> (ring_read + ring_count) % RING == ring_write * `EKT_IN_SAMPLES);
+
+  a_ring_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !active |-> ring_count == 0 && ring_read == 0 && ring_write == 0 && !ended);
+
+  a_beat_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat |-> (start ? !active : active && !ended));
+
+  a_gear_done_after_input :
+  assert property (@(posedge clk) disable iff (!rst_n) emit && frame_done |-> ended);
+
+  c_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_count == RING);
+
+endmodule
+
+bind ekt_gearbox ekt_gearbox_checker u_gearbox_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .beat      (beat_valid),
+    .active    (active_reg),
+    .ended     (ended_reg),
+    .emit      (emit),
+    .frame_done(frame_done),
+    .ring_count(cnt_reg),
+    .ring_take (emit ? take : 7'd0),
+    .ring_read (rp_reg),
+    .ring_write(wp_reg)
+);
+
+// Hold and chunk geometry of the gearbox at m = 16
+module ekt_wide_gearbox_checker (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        start,
+    input wire        beat,
+    input wire        room,
+    input wire        busy,
+    input wire        hold_valid,
+    input wire        active,
+    input wire        cube,
+    input wire        go,
+    input wire        completes,
+    input wire [ 2:0] valid,
+    input wire [ 7:0] chunk,
+    input wire [ 7:0] len0,
+    input wire [ 7:0] len1,
+    input wire [ 7:0] len2,
+    input wire [14:0] slots,
+    input wire [ 1:0] quarter
+);
+
+  a_wide_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat |-> room);
+
+  a_wide_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  a_wide_hold_active :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> active);
+
+  a_wide_quarter :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid && !cube |-> quarter == 2'd0);
+
+  // Every sample of a chunk lands in one segment, unless the frame ends in it.
+  wire [9:0] placed = 10'(len0) + (valid[1] ? 10'(len1) : 10'd0) + (valid[2] ? 10'(len2) : 10'd0);
+
+  a_wide_chunk_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go |-> completes ? placed <= 10'(chunk) : placed == 10'(chunk))
+  else $error("ingress: chunk of %0d samples placed as %0d", chunk, placed);
+
+  a_wide_rows_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go && valid[1] |-> slots[9:5] != slots[4:0]
+      && (!valid[2] || slots[14:10] != slots[9:5] && slots[14:10] != slots[4:0]));
+
+  c_wide_three_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) go && valid[2]);
+
+  c_wide_erasure :
+  cover property (@(posedge clk) disable iff (!rst_n) go && !hold_valid);
+
+endmodule
+
+bind ekt_wide_gearbox ekt_wide_gearbox_checker u_wide_gearbox_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start),
+    .beat      (beat_valid),
+    .room      (room),
+    .busy      (busy),
+    .hold_valid(hold_valid_reg),
+    .active    (active_reg),
+    .cube      (cube_reg),
+    .go        (go),
+    .completes (completes),
+    .valid     ({valid2, valid1, 1'b1}),
+    .chunk     (chunk),
+    .len0      (len0),
+    .len1      (len1),
+    .len2      (rem2),
+    .slots     ({half2, row2[3:0], half1, row1[3:0], half_reg, row0[3:0]}),
+    .quarter   (quarter_reg)
 );
