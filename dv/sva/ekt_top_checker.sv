@@ -292,10 +292,11 @@ module ekt_top_checker #(
       && (!claim_cube || int'(ing_claim_profile[PF_LIMIT_LSB+:`EKT_LIMIT_W]) < `EKT_LIMIT3_MAX));
 
   // Ingress time: a frame of its expected length is READY within
-  // INGRESS_LIMIT cycles of its TLAST beat. At m = 8 the tile writer keeps up
-  // with the input, and at smaller tiles it may still owe the band before the
-  // last. Frames become READY in the order of their TLAST beats.
-  localparam int INGRESS_LIMIT = (MPAR == 8) ? TILES + 12 : 2 * TILES + 7;
+  // INGRESS_LIMIT cycles of its TLAST beat. At m = 8 and 16 the tile writer
+  // keeps up with the input, and at smaller tiles it may still owe the band
+  // before the last. At m = 16 the TLAST beat leaves the gearbox in the next
+  // cycle, so I = T + 9. Frames become READY in the order of their TLAST beats.
+  localparam int INGRESS_LIMIT = (MPAR == 16) ? TILES + 9 : (MPAR == 8) ? TILES + 12 : 2 * TILES + 7;
 
   // A 3D half of fewer than 32T samples leaves the gearbox faster than its
   // words are written, so at the TLAST beat the writer can still owe the half
@@ -303,6 +304,9 @@ module ekt_top_checker #(
   // the last row of that half, and the TLAST beat comes at least
   // ceil((N - 64 - s_x) / 32) cycles after that row, N being the samples of
   // the last half. The smallest last half, at s_x = s_y = 12, sets the limit.
+  // At m = 16 a half of two planes takes at least 25 quarter beats against
+  // the writer's 8 words, so the writer owes nothing, and the last quarter of
+  // the TLAST beat leaves the gearbox 3 cycles after a square beat would.
   localparam int CUBE_ROW = `EKT_N3 - `EKT_SMAX3;
   localparam int CUBE_HALF_ROWS = (`EKT_N / `EKT_N3) * MPAR;
   localparam int CUBE_LAST_ROWS = (CUBE_HALF_ROWS < CUBE_ROW) ? CUBE_HALF_ROWS : CUBE_ROW;
@@ -310,7 +314,7 @@ module ekt_top_checker #(
   localparam int CUBE_RING = 2 * `EKT_IN_SAMPLES + `EKT_SMAX3;
   localparam int CUBE_BEATS_AFTER =
       (CUBE_LAST_HALF - CUBE_RING + `EKT_IN_SAMPLES - 1) / `EKT_IN_SAMPLES;
-  localparam int INGRESS_LIMIT_CUBE = 2 * TILES + 8 - CUBE_BEATS_AFTER;
+  localparam int INGRESS_LIMIT_CUBE = (MPAR == 16) ? TILES + 12 : 2 * TILES + 8 - CUBE_BEATS_AFTER;
 
   typedef struct packed {
     bit cube;

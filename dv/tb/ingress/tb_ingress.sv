@@ -84,6 +84,10 @@ module tb_ingress #(
   int gap_pct = 20;
   int resets = 0;
   int hold_max = 200;
+  int shorten_pct = 100;
+  bit expect_full_rate;
+  int stalls = 0;
+  int paced_left = 0;
   int errors = 0;
   bit verbose;
 
@@ -196,6 +200,8 @@ module tb_ingress #(
   // the falling edge and TREADY is sampled at the rising edge.
   clocking cb @(posedge clk);
     input s_axis_tready;
+    input s_axis_tvalid;
+    input rst_n;
   endclocking
 
   task automatic send_beat(input logic last, input int prof, input int gap);
@@ -231,15 +237,17 @@ module tb_ingress #(
     int expected;
     int sent;
     int mode;
+    bit shorten;
     cube = ($urandom_range(99, 0) < cube_pct);
+    shorten = ($urandom_range(99, 0) < shorten_pct);
     code = cube ? 2'd3 : 2'($urandom_range(2, 0));
     if (cube) begin
-      srow = ($urandom_range(3, 0) == 0) ? 12 : $urandom_range(12, 0);
-      scol = ($urandom_range(3, 0) == 0) ? 12 : $urandom_range(12, 0);
+      srow = !shorten ? 0 : ($urandom_range(3, 0) == 0) ? 12 : $urandom_range(12, 0);
+      scol = !shorten ? 0 : ($urandom_range(3, 0) == 0) ? 12 : $urandom_range(12, 0);
       samples = (32 - srow) * (32 - scol) * 16;
     end else begin
-      srow = ($urandom_range(3, 0) == 0) ? 48 : $urandom_range(48, 0);
-      scol = ($urandom_range(3, 0) == 0) ? 48 : $urandom_range(48, 0);
+      srow = !shorten ? 0 : ($urandom_range(3, 0) == 0) ? 48 : $urandom_range(48, 0);
+      scol = !shorten ? 0 : ($urandom_range(3, 0) == 0) ? 48 : $urandom_range(48, 0);
       samples = (128 - srow) * (128 - scol);
     end
     expected = (samples + IN_SAMPLES - 1) / IN_SAMPLES;
@@ -256,6 +264,12 @@ module tb_ingress #(
         return;
       end
       send_beat(b == sent - 1, prof, ($urandom_range(99, 0) < gap_pct) ? $urandom_range(3, 1) : 0);
+      // At m = 16 a 3D beat before beat E is followed by three cycles with
+      // TREADY low, and beat E by one for each further quarter of it that
+      // holds samples of the frame. Beats dropped after beat E are not paced.
+      if (MPAR == 16 && cube && b < expected - 1) paced_left = 3;
+      if (MPAR == 16 && cube && b == expected - 1 && sent == expected)
+        paced_left = (samples - b * IN_SAMPLES + 31) / 32 - 1;
     end
   endtask
 
@@ -284,6 +298,21 @@ module tb_ingress #(
     for (int b = 1; b < 16384 / IN_SAMPLES; b++) send_beat(b == 16384 / IN_SAMPLES - 1, 0, 0);
   endtask
 
+  // Input stalls, and the pause after each 3D beat at m = 16
+  initial begin
+    forever begin
+      @(cb);
+      if (cb.rst_n && cb.s_axis_tvalid && !cb.s_axis_tready) stalls++;
+      if (paced_left > 0) begin
+        if (cb.s_axis_tready) begin
+          $error("tb: TREADY high %0d cycles after a 3D beat", 4 - paced_left);
+          errors++;
+        end
+        paced_left--;
+      end
+    end
+  end
+
   initial begin
     int wait_cycles;
     void'($value$plusargs("frames=%d", frames));
@@ -292,6 +321,8 @@ module tb_ingress #(
     void'($value$plusargs("gap_pct=%d", gap_pct));
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("hold_max=%d", hold_max));
+    void'($value$plusargs("shorten_pct=%d", shorten_pct));
+    expect_full_rate = $test$plusargs("expect_full_rate");
     reset_done = 1'b0;
     verbose = $test$plusargs("verbose");
     reset_at_beat = $urandom_range(40, 2);
@@ -317,8 +348,12 @@ module tb_ingress #(
       errors++;
     end
     repeat (10) @(posedge clk);
-    $display("tb: %0d frames made ready (%0d with a length error), %0d beats in %0d cycles",
-             frames_ready, lenerr_seen, beats_in, busy_cycles);
+    $display("tb: %0d frames made ready (%0d with a length error), %0d beats in %0d cycles, %0d cycles with TVALID and no TREADY",
+             frames_ready, lenerr_seen, beats_in, busy_cycles, stalls);
+    if (expect_full_rate && stalls != 0) begin
+      $error("tb: input stalled for %0d cycles, one beat a cycle expected", stalls);
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
