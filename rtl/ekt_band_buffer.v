@@ -101,7 +101,7 @@ module ekt_band_buffer #(
     if (MPAR == 16) begin : g_wide
       for (row = 0; row < 2 * MPAR; row = row + 1) begin : g_row
         localparam [4:0] SLOT = row;
-        reg [ROW_BITS-1:0] data_reg;
+        reg  [ ROW_BITS-1:0] data_reg;
         wire [WIDE_SEGS-1:0] hit;
         genvar seg;
         for (seg = 0; seg < WIDE_SEGS; seg = seg + 1) begin : g_hit

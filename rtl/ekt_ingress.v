@@ -307,7 +307,7 @@ module ekt_ingress #(
         in_frame_reg <= !s_axis_tlast;
         drop_reg <= 1'b0;
         seq_reg <= seq_reg + 1'b1;
-        rr_reg  <= (alloc_eng_reg == NENG[ENG_W-1:0] - 1'b1) ? {ENG_W{1'b0}} : alloc_eng_reg + 1'b1;
+        rr_reg <= (alloc_eng_reg == NENG[ENG_W-1:0] - 1'b1) ? {ENG_W{1'b0}} : alloc_eng_reg + 1'b1;
       end
       if (accept_data) begin
         if (s_axis_tlast) begin
@@ -665,9 +665,9 @@ module ekt_ingress #(
       );
 
       assign wide_valid = {WIDE_SEGS{1'b0}};
-      assign wide_slot = {(WIDE_SEGS * 5) {1'b0}};
-      assign wide_mask = {(WIDE_SEGS * `EKT_N) {1'b0}};
-      assign wide_data = {(WIDE_SEGS * `EKT_N * Q) {1'b0}};
+      assign wide_slot  = {(WIDE_SEGS * 5) {1'b0}};
+      assign wide_mask  = {(WIDE_SEGS * `EKT_N) {1'b0}};
+      assign wide_data  = {(WIDE_SEGS * `EKT_N * Q) {1'b0}};
     end
   endgenerate
 

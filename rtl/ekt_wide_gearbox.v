@@ -231,8 +231,8 @@ module ekt_wide_gearbox #(
       end
 
       if (go) begin
-        row_reg <= ends1 ? row2 : ends0 ? row1 : row0;
-        off_reg <= ends1 ? rem2 : ends0 ? rem1 : off_reg + chunk;
+        row_reg  <= ends1 ? row2 : ends0 ? row1 : row0;
+        off_reg  <= ends1 ? rem2 : ends0 ? rem1 : off_reg + chunk;
         half_reg <= half2;
         if (completes) begin
           active_reg <= 1'b0;

@@ -10,50 +10,50 @@ module ekt_ingress_checker #(
     parameter integer ADDR_BITS = 1,
     parameter integer WORD_BITS = 1
 ) (
-    input wire                                 clk,
-    input wire                                 rst_n,
-    input wire [       NENG*3*`EKT_SLOT_W-1:0] slot_state,
-    input wire                                 accept_first,
-    input wire [                          1:0] alloc_eng,
-    input wire [          `EKT_SLOT_IDX_W-1:0] alloc_slot,
-    input wire                                 in_frame,
-    input wire [                          1:0] rec_valid,
-    input wire [                          1:0] rec_tlast,
-    input wire                                 rec_push_ptr,
-    input wire                                 rec_pop_ptr,
-    input wire                                 rec_in_ptr,
-    input wire                                 writer_done,
-    input wire                                 gear_busy,
-    input wire [                          1:0] seg_valid,
-    input wire [                          2:0] wide_valid,
-    input wire [                         14:0] wide_slot,
-    input wire                                 seg_half,
-    input wire                                 seg_band_done,
-    input wire [                          1:0] full,
-    input wire [                          1:0] open_half,
-    input wire                                 writer_half,
-    input wire                                 writer_issue,
-    input wire                                 writer_shortened,
-    input wire                                 release_half,
-    input wire                                 accept,
+    input wire                                         clk,
+    input wire                                         rst_n,
+    input wire [               NENG*3*`EKT_SLOT_W-1:0] slot_state,
+    input wire                                         accept_first,
+    input wire [                                  1:0] alloc_eng,
+    input wire [                  `EKT_SLOT_IDX_W-1:0] alloc_slot,
+    input wire                                         in_frame,
+    input wire [                                  1:0] rec_valid,
+    input wire [                                  1:0] rec_tlast,
+    input wire                                         rec_push_ptr,
+    input wire                                         rec_pop_ptr,
+    input wire                                         rec_in_ptr,
+    input wire                                         writer_done,
+    input wire                                         gear_busy,
+    input wire [                                  1:0] seg_valid,
+    input wire [                                  2:0] wide_valid,
+    input wire [                                 14:0] wide_slot,
+    input wire                                         seg_half,
+    input wire                                         seg_band_done,
+    input wire [                                  1:0] full,
+    input wire [                                  1:0] open_half,
+    input wire                                         writer_half,
+    input wire                                         writer_issue,
+    input wire                                         writer_shortened,
+    input wire                                         release_half,
+    input wire                                         accept,
     input wire [`EKT_IN_SAMPLES_M(MPAR)*LLR_WIDTH-1:0] beat_data,
-    input wire                                 beat_tlast,
-    input wire [             `EKT_SHORT_W-1:0] named_srow,
-    input wire [             `EKT_SHORT_W-1:0] named_scol,
-    input wire                                 named_cube,
-    input wire                                 beat_in_frame,
-    input wire                                 beat_last,
-    input wire                                 sum_beat,
-    input wire                                 sum_beat_rec,
-    input wire [                          3:0] sum_valid,
-    input wire [                          3:0] sum_rec,
-    input wire                                 sum_masked,
-    input wire                                 ready_valid,
-    input wire [                  SR_BITS-1:0] ready_sr,
-    input wire                                 ready_lenerr,
-    input wire                                 wr_valid,
-    input wire [                ADDR_BITS-1:0] wr_addr,
-    input wire [                WORD_BITS-1:0] wr_data
+    input wire                                         beat_tlast,
+    input wire [                     `EKT_SHORT_W-1:0] named_srow,
+    input wire [                     `EKT_SHORT_W-1:0] named_scol,
+    input wire                                         named_cube,
+    input wire                                         beat_in_frame,
+    input wire                                         beat_last,
+    input wire                                         sum_beat,
+    input wire                                         sum_beat_rec,
+    input wire [                                  3:0] sum_valid,
+    input wire [                                  3:0] sum_rec,
+    input wire                                         sum_masked,
+    input wire                                         ready_valid,
+    input wire [                          SR_BITS-1:0] ready_sr,
+    input wire                                         ready_lenerr,
+    input wire                                         wr_valid,
+    input wire [                        ADDR_BITS-1:0] wr_addr,
+    input wire [                        WORD_BITS-1:0] wr_data
 );
 
   `include "ekt_params.vh"
@@ -264,8 +264,7 @@ module ekt_ingress_checker #(
         ref_rec <= rec;
         if (beat_tlast) begin
           ref_sr[rec] <= sum;
-          ref_lenerr[rec] <= (beats + 1) * IN_SAMPLES < expected ||
-              beats * IN_SAMPLES >= expected;
+          ref_lenerr[rec] <= (beats + 1) * IN_SAMPLES < expected || beats * IN_SAMPLES >= expected;
         end
       end
       if (writer_done) begin
@@ -355,7 +354,7 @@ module ekt_ingress_checker #(
 
   initial begin
     worst_square = 0;
-    worst_cube = 0;
+    worst_cube   = 0;
   end
 
   a_ingress_time :

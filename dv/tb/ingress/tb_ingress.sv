@@ -104,20 +104,20 @@ module tb_ingress #(
 
   always_comb begin
     for (int e = 0; e < NENG; e++)
-      for (int s = 0; s < 3; s++) slot_state[(e*3+s)*SLOT_W+:SLOT_W] = state[e][s];
+    for (int s = 0; s < 3; s++) slot_state[(e*3+s)*SLOT_W+:SLOT_W] = state[e][s];
   end
 
   always_ff @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
-      frames_ready <= 0;
+      frames_ready   <= 0;
       frames_claimed <= 0;
       for (int e = 0; e < NENG; e++)
-        for (int s = 0; s < 3; s++) begin
-          state[e][s] <= `EKT_SLOT_FREE;
-          release_in[e][s] <= 0;
-          words[e][s] <= 0;
-        end
+      for (int s = 0; s < 3; s++) begin
+        state[e][s] <= `EKT_SLOT_FREE;
+        release_in[e][s] <= 0;
+        words[e][s] <= 0;
+      end
     end else begin
       for (int e = 0; e < NENG; e++) begin
         for (int s = 0; s < 3; s++) begin
@@ -146,21 +146,29 @@ module tb_ingress #(
         end
         if (ing_wr_en[e]) begin
           if (state[e][ing_wr_slot] != `EKT_SLOT_LOADING) begin
-            $error("tb: word written to slot %0d of engine %0d, which is not loading", ing_wr_slot, e);
+            $error("tb: word written to slot %0d of engine %0d, which is not loading", ing_wr_slot,
+                   e);
             errors++;
           end
           words[e][ing_wr_slot] <= words[e][ing_wr_slot] + 1;
         end
         if (ing_ready[e]) begin
           if (state[e][ing_ready_slot] != `EKT_SLOT_LOADING || words[e][ing_ready_slot] != NWORDS) begin
-            $error("tb: slot %0d of engine %0d made ready in state %0d after %0d words", ing_ready_slot,
-                   e, state[e][ing_ready_slot], words[e][ing_ready_slot]);
+            $error("tb: slot %0d of engine %0d made ready in state %0d after %0d words",
+                   ing_ready_slot, e, state[e][ing_ready_slot], words[e][ing_ready_slot]);
             errors++;
           end
           state[e][ing_ready_slot] <= `EKT_SLOT_READY;
           release_in[e][ing_ready_slot] <= $urandom_range(hold_max, 0);
           frames_ready++;
-          if (verbose) $display("tb: %0t ready engine %0d slot %0d lenerr %0d", $time, e, ing_ready_slot, ing_ready_lenerr);
+          if (verbose)
+            $display(
+                "tb: %0t ready engine %0d slot %0d lenerr %0d",
+                $time,
+                e,
+                ing_ready_slot,
+                ing_ready_lenerr
+            );
           if (ing_ready_lenerr) lenerr_seen++;
         end
       end
@@ -176,7 +184,7 @@ module tb_ingress #(
                                                         input int scol);
     logic [PROFILE_W-1:0] value;
     for (int b = 0; b < PROFILE_W; b += 32) value[b+:32] = $urandom;
-    value[PF_CODE_LSB+:`EKT_CODE_W] = code;
+    value[PF_CODE_LSB+:`EKT_CODE_W]  = code;
     value[PF_SROW_LSB+:`EKT_SHORT_W] = 6'(srow);
     value[PF_SCOL_LSB+:`EKT_SHORT_W] = 6'(scol);
     return value;
@@ -252,11 +260,20 @@ module tb_ingress #(
     end
     expected = (samples + IN_SAMPLES - 1) / IN_SAMPLES;
     mode = ($urandom_range(99, 0) < lenerr_pct) ? $urandom_range(2, 1) : 0;
-    sent = (mode == 1) ? $urandom_range(expected - 1, 1) : (mode == 2) ? expected + $urandom_range(4, 1) : expected;
+    sent = (mode == 1) ?
+        $urandom_range(expected - 1, 1) : (mode == 2) ? expected + $urandom_range(4, 1) : expected;
     prof = $urandom_range(7, 0);
     if (verbose)
-      $display("tb: %0t frame %0d %s srow %0d scol %0d, %0d of %0d beats", $time, index,
-               cube ? "3D" : "square", srow, scol, sent, expected);
+      $display(
+          "tb: %0t frame %0d %s srow %0d scol %0d, %0d of %0d beats",
+          $time,
+          index,
+          cube ? "3D" : "square",
+          srow,
+          scol,
+          sent,
+          expected
+      );
     profiles[prof*PROFILE_W+:PROFILE_W] = make_profile(code, srow, scol);
     for (int b = 0; b < sent; b++) begin
       if (resets > 0 && !reset_done && index == frames / 2 && b == reset_at_beat) begin
@@ -282,8 +299,8 @@ module tb_ingress #(
     for (int c = 0; c < length; c++) @(negedge clk);
     random_data();
     s_axis_tvalid = 1'b1;
-    s_axis_tlast  = 1'b0;
-    s_axis_tuser  = 3'd0;
+    s_axis_tlast = 1'b0;
+    s_axis_tuser = 3'd0;
     profiles[0+:PROFILE_W] = make_profile(2'd0, 0, 0);
     rst_n = 1'b1;
     reset_done = 1'b1;
@@ -328,7 +345,8 @@ module tb_ingress #(
     reset_at_beat = $urandom_range(40, 2);
     beats_in = 0;
     engine_en = '1;
-    for (int p = 0; p < `EKT_NPROF; p++) profiles[p*PROFILE_W+:PROFILE_W] = make_profile(2'd0, 0, 0);
+    for (int p = 0; p < `EKT_NPROF; p++)
+    profiles[p*PROFILE_W+:PROFILE_W] = make_profile(2'd0, 0, 0);
     s_axis_tdata = '0;
     s_axis_tuser = '0;
     idle_stream();
@@ -348,8 +366,9 @@ module tb_ingress #(
       errors++;
     end
     repeat (10) @(posedge clk);
-    $display("tb: %0d frames made ready (%0d with a length error), %0d beats in %0d cycles, %0d cycles with TVALID and no TREADY",
-             frames_ready, lenerr_seen, beats_in, busy_cycles, stalls);
+    $display(
+        "tb: %0d frames made ready (%0d with a length error), %0d beats in %0d cycles, %0d cycles with TVALID and no TREADY",
+        frames_ready, lenerr_seen, beats_in, busy_cycles, stalls);
     if (expect_full_rate && stalls != 0) begin
       $error("tb: input stalled for %0d cycles, one beat a cycle expected", stalls);
       errors++;
