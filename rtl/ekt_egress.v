@@ -74,13 +74,13 @@ module ekt_egress #(
 
   output wire m_axis_tvalid;
   input wire m_axis_tready;
-  output wire [`EKT_OUT_W-1:0] m_axis_tdata;
+  output wire [OUT_W-1:0] m_axis_tdata;
   output wire m_axis_tlast;
   output wire [`EKT_ST_W-1:0] m_axis_tuser;
 
   output wire m_soft_axis_tvalid;
   input wire m_soft_axis_tready;
-  output wire [`EKT_SOFT_W-1:0] m_soft_axis_tdata;
+  output wire [SOFT_W-1:0] m_soft_axis_tdata;
   output wire m_soft_axis_tlast;
   output wire [`EKT_ST_W-1:0] m_soft_axis_tuser;
 
@@ -101,7 +101,8 @@ module ekt_egress #(
   localparam integer ENTRY_USER_LSB = SOFT_W + 1;
   localparam integer ENTRY_PORT_BIT = SOFT_W + 1 + `EKT_ST_W;
   localparam integer FIFO_W = ENTRY_PORT_BIT + 1;
-  localparam integer FIFO_DEPTH = 4;
+  localparam integer FIFO_DEPTH = (MPAR == 16) ? 5 : 4;
+  localparam integer COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
   localparam [LOG2M-1:0] LAST_ROW = {LOG2M{1'b1}};
   localparam integer PLANE_W = ADDR_W - 2 * TILE3_W;
@@ -187,8 +188,6 @@ module ekt_egress #(
   reg [TILE_W-1:0] band_hi_reg;
   reg [LOG2M-1:0] row_lo_reg;
   reg [LOG2M-1:0] row_hi_reg;
-  reg [1:0] chunk_last_reg;
-  reg [5:0] tail_length_reg;
 
   always @(posedge clk) begin
     if (state_reg == ST_PREP) begin
@@ -196,8 +195,6 @@ module ekt_egress #(
       band_hi_reg <= k_last[6:LOG2M];
       row_lo_reg <= srow_reg[LOG2M-1:0];
       row_hi_reg <= k_last[LOG2M-1:0];
-      chunk_last_reg <= row_length[6:5] - (row_length[4:0] == 5'd0 ? 2'd1 : 2'd0);
-      tail_length_reg <= (row_length[4:0] == 5'd0) ? 6'd32 : {1'b0, row_length[4:0]};
     end
   end
 
@@ -224,7 +221,10 @@ module ekt_egress #(
   wire read_final = !cube || (cube_plane == LAST_INFO_PLANE);
 
   wire read_info = (read_key >= band_lo_reg) && (read_key <= band_hi_reg) && read_plane_info;
-  wire read_issue = read_active_reg && (!read_info || !full_reg[read_half_reg]);
+  wire read_blocked;
+  wire half_release;
+  wire release_half;
+  wire read_issue = read_active_reg && (!read_info || !read_blocked);
   wire read_last_word = (read_word_reg == LAST_TILE);
   wire read_last = read_last_word && (read_band_reg == LAST_TILE);
 
@@ -260,6 +260,32 @@ module ekt_egress #(
       end
     end
   end
+
+  // At m = 16 a 3D band is two reads, fewer than the read latency and
+  // capture, so the reader would come back to a half before its full flag is
+  // set. There a half is claimed from its last read until its release.
+  generate
+    if (MPAR == 16) begin : g_claim
+      reg [1:0] claim_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          claim_reg <= 2'b00;
+        end else begin
+          if (read_issue && read_info && read_band_end) begin
+            claim_reg[read_half_reg] <= 1'b1;
+          end
+          if (half_release) begin
+            claim_reg[release_half] <= 1'b0;
+          end
+        end
+      end
+
+      assign read_blocked = claim_reg[read_half_reg];
+    end else begin : g_full
+      assign read_blocked = full_reg[read_half_reg];
+    end
+  endgenerate
 
   // Read port and the tags that wait for the data
   localparam integer TAG_W = 4 + TILE_W;
@@ -321,7 +347,7 @@ module ekt_egress #(
   integer n;
 
   always @(*) begin
-    word_pad = {ENG_MAX * WORD_W{1'b0}};
+    word_pad = {ENG_MAX{{WORD_W{1'b0}}}};
     word_pad[NENG*WORD_W-1:0] = egr_rd_data;
   end
 
@@ -448,98 +474,7 @@ module ekt_egress #(
     end
   end
 
-  // Extraction: row select, column shift, chunking
-  reg x_fresh_reg;
-  reg x_half_reg;
-  reg [LOG2M-1:0] x_row_reg;
-  reg row_valid_reg;
-  reg row_frame_end_reg;
-  reg [`EKT_N-1:0] row_bits_reg;
-  reg chunk_valid_reg;
-  reg chunk_frame_end_reg;
-  reg [`EKT_N-1:0] shifted_reg;
-  reg [1:0] chunk_reg;
-
-  wire [TILE_W-1:0] x_band = half_band_reg[x_half_reg];
-  wire [LOG2M-1:0] x_row_first = (x_band == band_lo_reg) ? row_lo_reg : {LOG2M{1'b0}};
-  wire [LOG2M-1:0] x_row_end = (x_band == band_hi_reg) ? row_hi_reg : LAST_ROW;
-  wire [LOG2M-1:0] x_row = x_fresh_reg ? x_row_first : x_row_reg;
-  wire x_half_end = (x_row == x_row_end);
-  wire x_frame_end = x_half_end && (x_band == band_hi_reg) && (!cube || half_final_reg[x_half_reg]);
-
-  wire out_full;
-  reg flush_reg;
-  wire chunk_frame_last = (chunk_reg == chunk_last_reg) && chunk_frame_end_reg;
-  wire pack = chunk_valid_reg && !out_full && !flush_reg && (!chunk_frame_last || corr_done_reg);
-  wire chunk_row_end = pack && (chunk_reg == chunk_last_reg);
-  wire chunk_load = !chunk_valid_reg || chunk_row_end;
-  wire row_move = row_valid_reg && chunk_load;
-  wire row_load = (state_reg == ST_RUN) && full_reg[x_half_reg] && (!row_valid_reg || row_move);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      full_reg <= 2'b00;
-      x_fresh_reg <= 1'b1;
-      x_half_reg <= 1'b0;
-      x_row_reg <= {LOG2M{1'b0}};
-      row_valid_reg <= 1'b0;
-      chunk_valid_reg <= 1'b0;
-      chunk_reg <= 2'd0;
-    end else begin
-      if (capture_band_end) begin
-        full_reg[capture_half] <= 1'b1;
-      end
-      if (row_load) begin
-        if (x_half_end) begin
-          full_reg[x_half_reg] <= 1'b0;
-          x_half_reg <= !x_half_reg;
-          x_fresh_reg <= 1'b1;
-        end else begin
-          x_fresh_reg <= 1'b0;
-          x_row_reg   <= x_row + 1'b1;
-        end
-      end
-      if (row_load) begin
-        row_valid_reg <= 1'b1;
-      end else if (row_move) begin
-        row_valid_reg <= 1'b0;
-      end
-      if (row_move) begin
-        chunk_valid_reg <= 1'b1;
-        chunk_reg <= 2'd0;
-      end else if (chunk_row_end) begin
-        chunk_valid_reg <= 1'b0;
-      end else if (pack) begin
-        chunk_reg <= chunk_reg + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (row_load) begin
-      row_frame_end_reg <= x_frame_end;
-    end
-    if (row_move) begin
-      chunk_frame_end_reg <= row_frame_end_reg;
-    end
-    if (row_load && !export_reg) begin
-      row_bits_reg <= dbuf_reg[{x_half_reg, x_row}];
-    end
-    if (row_move && !export_reg) begin
-      shifted_reg <= row_bits_reg >> scol_reg;
-    end
-  end
-
-  // Packing into 32-bit beats
-  wire [5:0] chunk_length = (chunk_reg == chunk_last_reg) ? tail_length_reg : 6'd32;
-  wire [OUT_W-1:0] chunk_mask = (chunk_length == 6'd32) ? {OUT_W{1'b1}} : ~({OUT_W{1'b1}} << chunk_length[4:0]);
-  wire [OUT_W-1:0] chunk_bits = shifted_reg[chunk_reg*OUT_W+:OUT_W] & chunk_mask;
-
-  reg [OUT_W-1:0] acc_reg;
-  reg [4:0] acc_count_reg;
-  wire [2*OUT_W-1:0] combined = {{OUT_W{1'b0}}, acc_reg} | ({{OUT_W{1'b0}}, chunk_bits} << acc_count_reg);
-  wire [6:0] total = {2'b00, acc_count_reg} + {1'b0, chunk_length};
-
+  // Status of the TLAST beat
   wire [`EKT_ST_W-1:0] status;
   assign status[`EKT_ST_HALF_LSB+:`EKT_HALF_W] = half_reg;
   assign status[`EKT_ST_CORR_LSB+:CORR_W] = corr_reg;
@@ -548,87 +483,361 @@ module ekt_egress #(
   assign status[`EKT_ST_PROF_LSB+:`EKT_PROF_W] = pidx_reg;
   assign status[`EKT_ST_W-1:`EKT_ST_PROF_LSB+`EKT_PROF_W] = {(`EKT_ST_W - `EKT_ST_PROF_LSB - `EKT_PROF_W) {1'b0}};
 
-  // Beat push and accumulator
-  wire flush_push = flush_reg && !out_full;
-  wire pack_last = pack && chunk_frame_last && (total <= 7'd32);
-  wire pack_carry = pack && !pack_last && (total >= 7'd32);
-  wire pack_append = pack && !pack_last && (total < 7'd32);
-  wire acc_clear = flush_push || pack_last;
-  wire frame_out_done = acc_clear;
-  wire push = acc_clear || pack_carry;
+  // Extraction results. The narrow extractor is paced by the full flag and
+  // the wide one by the count.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire out_full;
+  wire [COUNT_W-1:0] out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire push;
+  wire [FIFO_W-1:0] push_data;
+  wire frame_out_done;
+  wire extract_busy;
 
-  wire [OUT_W-1:0] hard_beat = flush_reg ? acc_reg : combined[OUT_W-1:0];
-  wire [SOFT_W-1:0] soft_beat;
-  wire [SOFT_W-1:0] beat = export_reg ? soft_beat : {{(SOFT_W - OUT_W) {1'b0}}, hard_beat};
-  wire [`EKT_ST_W-1:0] beat_user = frame_out_done ? status : {`EKT_ST_W{1'b0}};
-  wire [FIFO_W-1:0] push_data = {export_reg, beat_user, frame_out_done, beat};
+  // Views of the extractor that only the bound checker reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire extract_issue;
+  wire extract_half;
+  wire extract_fresh;
+  wire [OUT_W-1:0] hard_acc;
+  wire [SOFT_W-1:0] soft_acc;
+  wire [6:0] acc_fill;
+  wire acc_export;
+  wire soft_row_load;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire soft_write;
 
+  // Band buffer halves: filled by the reader, released by the extractor
   always @(posedge clk) begin
     if (!rst_n) begin
-      acc_count_reg <= 5'd0;
-      flush_reg <= 1'b0;
+      full_reg <= 2'b00;
     end else begin
-      if (acc_clear) begin
+      if (capture_band_end) begin
+        full_reg[capture_half] <= 1'b1;
+      end
+      if (half_release) begin
+        full_reg[release_half] <= 1'b0;
+      end
+    end
+  end
+
+  // Extraction. Below m = 16 one chunk of one row is packed a cycle.
+  generate
+    if (MPAR != 16) begin : g_narrow
+    // Chunk counts of a row
+    reg [1:0] chunk_last_reg;
+    reg [5:0] tail_length_reg;
+
+    always @(posedge clk) begin
+      if (state_reg == ST_PREP) begin
+        chunk_last_reg <= row_length[6:5] - (row_length[4:0] == 5'd0 ? 2'd1 : 2'd0);
+        tail_length_reg <= (row_length[4:0] == 5'd0) ? 6'd32 : {1'b0, row_length[4:0]};
+      end
+    end
+
+    // Extraction: row select, column shift, chunking
+    reg x_fresh_reg;
+    reg x_half_reg;
+    reg [LOG2M-1:0] x_row_reg;
+    reg row_valid_reg;
+    reg row_frame_end_reg;
+    reg [`EKT_N-1:0] row_bits_reg;
+    reg chunk_valid_reg;
+    reg chunk_frame_end_reg;
+    reg [`EKT_N-1:0] shifted_reg;
+    reg [1:0] chunk_reg;
+
+    wire [TILE_W-1:0] x_band = half_band_reg[x_half_reg];
+    wire [LOG2M-1:0] x_row_first = (x_band == band_lo_reg) ? row_lo_reg : {LOG2M{1'b0}};
+    wire [LOG2M-1:0] x_row_end = (x_band == band_hi_reg) ? row_hi_reg : LAST_ROW;
+    wire [LOG2M-1:0] x_row = x_fresh_reg ? x_row_first : x_row_reg;
+    wire x_half_end = (x_row == x_row_end);
+    wire x_frame_end = x_half_end && (x_band == band_hi_reg) && (!cube || half_final_reg[x_half_reg]);
+
+    reg flush_reg;
+    wire chunk_frame_last = (chunk_reg == chunk_last_reg) && chunk_frame_end_reg;
+    wire pack = chunk_valid_reg && !out_full && !flush_reg && (!chunk_frame_last || corr_done_reg);
+    wire chunk_row_end = pack && (chunk_reg == chunk_last_reg);
+    wire chunk_load = !chunk_valid_reg || chunk_row_end;
+    wire row_move = row_valid_reg && chunk_load;
+    wire row_load = (state_reg == ST_RUN) && full_reg[x_half_reg] && (!row_valid_reg || row_move);
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        x_fresh_reg <= 1'b1;
+        x_half_reg <= 1'b0;
+        x_row_reg <= {LOG2M{1'b0}};
+        row_valid_reg <= 1'b0;
+        chunk_valid_reg <= 1'b0;
+        chunk_reg <= 2'd0;
+      end else begin
+        if (row_load) begin
+          if (x_half_end) begin
+            x_half_reg <= !x_half_reg;
+            x_fresh_reg <= 1'b1;
+          end else begin
+            x_fresh_reg <= 1'b0;
+            x_row_reg   <= x_row + 1'b1;
+          end
+        end
+        if (row_load) begin
+          row_valid_reg <= 1'b1;
+        end else if (row_move) begin
+          row_valid_reg <= 1'b0;
+        end
+        if (row_move) begin
+          chunk_valid_reg <= 1'b1;
+          chunk_reg <= 2'd0;
+        end else if (chunk_row_end) begin
+          chunk_valid_reg <= 1'b0;
+        end else if (pack) begin
+          chunk_reg <= chunk_reg + 1'b1;
+        end
+      end
+    end
+
+    always @(posedge clk) begin
+      if (row_load) begin
+        row_frame_end_reg <= x_frame_end;
+      end
+      if (row_move) begin
+        chunk_frame_end_reg <= row_frame_end_reg;
+      end
+      if (row_load && !export_reg) begin
+        row_bits_reg <= dbuf_reg[{x_half_reg, x_row}];
+      end
+      if (row_move && !export_reg) begin
+        shifted_reg <= row_bits_reg >> scol_reg;
+      end
+    end
+
+    // Packing into 32-bit beats
+    wire [5:0] chunk_length = (chunk_reg == chunk_last_reg) ? tail_length_reg : 6'd32;
+    wire [OUT_W-1:0] chunk_mask = (chunk_length == 6'd32) ? {OUT_W{1'b1}} : ~({OUT_W{1'b1}} << chunk_length[4:0]);
+    wire [OUT_W-1:0] chunk_bits = shifted_reg[chunk_reg*OUT_W+:OUT_W] & chunk_mask;
+
+    reg [OUT_W-1:0] acc_reg;
+    reg [4:0] acc_count_reg;
+    wire [2*OUT_W-1:0] combined = {{OUT_W{1'b0}}, acc_reg} | ({{OUT_W{1'b0}}, chunk_bits} << acc_count_reg);
+    wire [6:0] total = {2'b00, acc_count_reg} + {1'b0, chunk_length};
+
+
+    // Beat push and accumulator
+    wire flush_push = flush_reg && !out_full;
+    wire pack_last = pack && chunk_frame_last && (total <= 7'd32);
+    wire pack_carry = pack && !pack_last && (total >= 7'd32);
+    wire pack_append = pack && !pack_last && (total < 7'd32);
+    wire acc_clear = flush_push || pack_last;
+    assign frame_out_done = acc_clear;
+    assign push = acc_clear || pack_carry;
+
+    wire [OUT_W-1:0] hard_beat = flush_reg ? acc_reg : combined[OUT_W-1:0];
+    wire [SOFT_W-1:0] soft_beat;
+    wire [SOFT_W-1:0] beat = export_reg ? soft_beat : {{(SOFT_W - OUT_W) {1'b0}}, hard_beat};
+    wire [`EKT_ST_W-1:0] beat_user = frame_out_done ? status : {`EKT_ST_W{1'b0}};
+    assign push_data = {export_reg, beat_user, frame_out_done, beat};
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
         acc_count_reg <= 5'd0;
-      end else if (pack_carry || pack_append) begin
-        acc_count_reg <= total[4:0];
-      end
-      if (flush_push) begin
         flush_reg <= 1'b0;
-      end else if (pack_carry) begin
-        flush_reg <= chunk_frame_last;
+      end else begin
+        if (acc_clear) begin
+          acc_count_reg <= 5'd0;
+        end else if (pack_carry || pack_append) begin
+          acc_count_reg <= total[4:0];
+        end
+        if (flush_push) begin
+          flush_reg <= 1'b0;
+        end else if (pack_carry) begin
+          flush_reg <= chunk_frame_last;
+        end
       end
     end
-  end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      acc_reg <= {OUT_W{1'b0}};
-    end else if (!export_reg) begin
-      if (acc_clear) begin
+    always @(posedge clk) begin
+      if (!rst_n) begin
         acc_reg <= {OUT_W{1'b0}};
-      end else if (pack_carry) begin
-        acc_reg <= combined[2*OUT_W-1:OUT_W];
-      end else if (pack_append) begin
-        acc_reg <= combined[OUT_W-1:0];
+      end else if (!export_reg) begin
+        if (acc_clear) begin
+          acc_reg <= {OUT_W{1'b0}};
+        end else if (pack_carry) begin
+          acc_reg <= combined[2*OUT_W-1:OUT_W];
+        end else if (pack_append) begin
+          acc_reg <= combined[OUT_W-1:0];
+        end
       end
     end
-  end
 
-  // Soft bytes of exported frames, moved by the same control
-  wire soft_capture = data_valid && export_reg;
-  wire soft_write = capture_info && export_reg;
-  wire soft_row_load = row_load && export_reg;
-  wire soft_row_move = row_move && export_reg;
+    // Soft bytes of exported frames, moved by the same control
+    wire soft_capture = data_valid && export_reg;
+    assign soft_write = capture_info && export_reg;
+    assign soft_row_load = row_load && export_reg;
+    wire soft_row_move = row_move && export_reg;
 
-  // The byte adders see zeros during hard frames so that they do not toggle
-  wire [WORD_W-1:0] soft_read_word = read_word & {WORD_W{export_reg}};
+    // The byte adders see zeros during hard frames so that they do not toggle
+    wire [WORD_W-1:0] soft_read_word = read_word & {WORD_W{export_reg}};
 
-  ekt_egress_soft #(
-      .MPAR(MPAR),
-      .LLR_WIDTH(LLR_WIDTH)
-  ) u_soft (
-      .clk(clk),
-      .rst_n(rst_n),
-      .read_word(soft_read_word),
-      .capture_enable(soft_capture),
-      .write_enable(soft_write),
-      .write_half(capture_half),
-      .write_word(capture_word),
-      .row_load(soft_row_load),
-      .row_half(x_half_reg),
-      .row_index(x_row),
-      .row_move(soft_row_move),
-      .shift(scol_reg),
-      .chunk(chunk_reg),
-      .chunk_length(chunk_length),
-      .acc_count(acc_count_reg),
-      .acc_clear(acc_clear && export_reg),
-      .acc_carry(pack_carry && export_reg),
-      .acc_append(pack_append && export_reg),
-      .beat_from_acc(flush_reg),
-      .beat(soft_beat)
-  );
+    ekt_egress_soft #(
+        .MPAR(MPAR),
+        .LLR_WIDTH(LLR_WIDTH)
+    ) u_soft (
+        .clk(clk),
+        .rst_n(rst_n),
+        .read_word(soft_read_word),
+        .capture_enable(soft_capture),
+        .write_enable(soft_write),
+        .write_half(capture_half),
+        .write_word(capture_word),
+        .row_load(soft_row_load),
+        .row_half(x_half_reg),
+        .row_index(x_row),
+        .row_move(soft_row_move),
+        .shift(scol_reg),
+        .chunk(chunk_reg),
+        .chunk_length(chunk_length),
+        .acc_count(acc_count_reg),
+        .acc_clear(acc_clear && export_reg),
+        .acc_carry(pack_carry && export_reg),
+        .acc_append(pack_append && export_reg),
+        .beat_from_acc(flush_reg),
+        .beat(soft_beat),
+        .acc(soft_acc)
+    );
+
+    // Views for the checker
+    assign half_release = row_load && x_half_end;
+    assign release_half = x_half_reg;
+    assign extract_issue = row_load;
+    assign extract_half = x_half_reg;
+    assign extract_fresh = x_fresh_reg;
+    assign extract_busy = 1'b0;
+    assign hard_acc = acc_reg;
+    assign acc_fill = {2'b00, acc_count_reg};
+    assign acc_export = export_reg;
+
+    end else begin : g_wide
+      localparam integer SELECT_W = LOG2M + 1;
+      localparam integer POS_W = 7;
+
+      // Rows of the D-bit halves
+      wire [2*MPAR*`EKT_N-1:0] dbuf_rows;
+
+      genvar gr;
+      for (gr = 0; gr < 2 * MPAR; gr = gr + 1) begin : g_dbuf_row
+        assign dbuf_rows[gr*`EKT_N+:`EKT_N] = dbuf_reg[gr];
+      end
+
+      wire select_soft;
+      wire [SELECT_W-1:0] select_a;
+      wire [SELECT_W-1:0] select_b;
+      wire segment_soft;
+      wire [POS_W-1:0] segment_shift_a;
+      wire [POS_W-1:0] segment_shift_b;
+      wire [POS_W-1:0] segment_count_a;
+      wire [POS_W-1:0] segment_count_b;
+      wire merge_soft;
+      wire [POS_W-1:0] merge_fill;
+      wire [POS_W-1:0] merge_fill_a;
+      wire merge_push;
+      wire wide_port;
+      wire wide_last;
+      wire [`EKT_ST_W-1:0] wide_user;
+      wire [OUT_W-1:0] wide_hard_beat;
+      wire [SOFT_W-1:0] wide_soft_beat;
+
+      ekt_egress_wide #(
+          .MPAR(MPAR),
+          .LLR_WIDTH(LLR_WIDTH),
+          .QUEUE_DEPTH(FIFO_DEPTH)
+      ) u_wide (
+          .clk(clk),
+          .rst_n(rst_n),
+          .run(state_reg == ST_RUN),
+          .prep(state_reg == ST_PREP),
+          .cube(cube),
+          .k_value(k_value),
+          .row_length(row_length),
+          .shift(scol_reg),
+          .export_frame(export_reg),
+          .band_lo(band_lo_reg),
+          .band_hi(band_hi_reg),
+          .row_lo(row_lo_reg),
+          .row_hi(row_hi_reg),
+          .full(full_reg),
+          .half_band({half_band_reg[1], half_band_reg[0]}),
+          .half_final(half_final_reg),
+          .corr_done(corr_done_reg),
+          .status(status),
+          .queue_count(out_count),
+          .rows(dbuf_rows),
+          .issue(extract_issue),
+          .cursor_half(extract_half),
+          .cursor_fresh(extract_fresh),
+          .release_valid(half_release),
+          .release_half(release_half),
+          .frame_done(frame_out_done),
+          .select_soft(select_soft),
+          .select_a(select_a),
+          .select_b(select_b),
+          .segment_soft(segment_soft),
+          .segment_shift_a(segment_shift_a),
+          .segment_shift_b(segment_shift_b),
+          .segment_count_a(segment_count_a),
+          .segment_count_b(segment_count_b),
+          .merge_soft(merge_soft),
+          .merge_fill(merge_fill),
+          .merge_fill_a(merge_fill_a),
+          .merge_push(merge_push),
+          .push(push),
+          .push_port(wide_port),
+          .push_last(wide_last),
+          .push_user(wide_user),
+          .hard_beat(wide_hard_beat),
+          .acc(hard_acc),
+          .acc_fill(acc_fill),
+          .acc_export(acc_export),
+          .busy(extract_busy)
+      );
+
+      // The byte adders see zeros during hard frames so that they do not toggle
+      wire [WORD_W-1:0] soft_read_word = read_word & {WORD_W{export_reg}};
+
+      assign soft_write = capture_info && export_reg;
+      assign soft_row_load = extract_issue && export_reg;
+
+      ekt_egress_wide_soft #(
+          .MPAR(MPAR),
+          .LLR_WIDTH(LLR_WIDTH)
+      ) u_soft (
+          .clk(clk),
+          .rst_n(rst_n),
+          .read_word(soft_read_word),
+          .capture_enable(data_valid && export_reg),
+          .write_enable(soft_write),
+          .write_half(capture_half),
+          .write_word(capture_word),
+          .select_valid(select_soft),
+          .select_a(select_a),
+          .select_b(select_b),
+          .segment_valid(segment_soft),
+          .shift_a(segment_shift_a),
+          .shift_b(segment_shift_b),
+          .count_a(segment_count_a),
+          .count_b(segment_count_b),
+          .merge_valid(merge_soft),
+          .fill(merge_fill),
+          .fill_a(merge_fill_a),
+          .merge_push(merge_push),
+          .beat(wide_soft_beat),
+          .acc(soft_acc)
+      );
+
+      assign push_data = {
+        wide_port, wide_user, wide_last, wide_port ? wide_soft_beat : {{(SOFT_W - OUT_W) {1'b0}}, wide_hard_beat}
+      };
+    end
+  endgenerate
 
   // Frame sequencing
   always @(posedge clk) begin
@@ -655,10 +864,6 @@ module ekt_egress #(
   wire out_empty;
   wire [FIFO_W-1:0] out_head;
   wire out_pop;
-  // The full flag is enough to pace the packer.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [$clog2(FIFO_DEPTH+1)-1:0] out_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   ekt_fifo #(
       .WIDTH(FIFO_W),
@@ -700,6 +905,6 @@ module ekt_egress #(
   assign frame_half = head_user[`EKT_ST_HALF_LSB+:`EKT_HALF_W];
   assign frame_fail = head_user[`EKT_ST_FAIL_BIT];
   assign frame_lenerr = head_user[`EKT_ST_LENERR_BIT];
-  assign busy = (state_reg != ST_IDLE) || !out_empty;
+  assign busy = (state_reg != ST_IDLE) || !out_empty || extract_busy;
 
 endmodule

@@ -29,7 +29,8 @@ module ekt_egress_soft #(
     acc_carry,
     acc_append,
     beat_from_acc,
-    beat
+    beat,
+    acc
 );
 
   `include "ekt_params.vh"
@@ -66,6 +67,7 @@ module ekt_egress_soft #(
   input wire acc_append;
   input wire beat_from_acc;
   output wire [SOFT_W-1:0] beat;
+  output wire [SOFT_W-1:0] acc;
 
   localparam integer VMAX_VALUE = VMAX;
   localparam [Q-1:0] MAG_LIMIT = VMAX_VALUE[Q-1:0];
@@ -168,5 +170,6 @@ module ekt_egress_soft #(
   end
 
   assign beat = beat_from_acc ? acc_reg : combined[SOFT_W-1:0];
+  assign acc = acc_reg;
 
 endmodule

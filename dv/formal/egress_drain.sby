@@ -17,7 +17,7 @@ m2: read_slang -I include egress_drain_prop.sv ekt_fifo.v ekt_egress.v ekt_egres
 m4: read_slang -I include egress_drain_prop.sv ekt_fifo.v ekt_egress.v ekt_egress_soft.v -G MPAR=4 --top egress_drain_prop
 # The soft unit only carries data, so its beat output is cut and its byte
 # flops drop out of the model.
-cutpoint w:u_egress.u_soft.beat
+cutpoint w:u_egress.g_narrow.u_soft.beat
 prep -top egress_drain_prop
 memory_map
 

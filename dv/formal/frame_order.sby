@@ -11,7 +11,7 @@ hierarchy -top frame_order_prop
 cutpoint -blackbox
 # The soft unit only carries data, so its beat output is cut and its byte
 # flops drop out of the model.
-cutpoint w:u_egress.u_soft.beat
+cutpoint w:u_egress.g_narrow.u_soft.beat
 prep -top frame_order_prop
 memory_map
 

@@ -20,28 +20,29 @@ module ekt_egress_checker #(
     input wire                   capture_half,
     input wire                   capture_band_end,
     input wire [            1:0] full,
-    input wire                   row_load,
-    input wire                   x_half,
-    input wire                   x_half_end,
-    input wire                   x_fresh,
-    input wire                   export_frame,
+    input wire                   extract_issue,
+    input wire                   extract_half,
+    input wire                   extract_fresh,
+    input wire                   release_valid,
+    input wire                   release_half,
+    input wire                   acc_export,
     input wire                   soft_write,
     input wire                   soft_row_load,
     input wire                   m_axis_tvalid,
     input wire                   m_axis_tready,
-    input wire [ `EKT_OUT_W-1:0] m_axis_tdata,
+    input wire [`EKT_OUT_W_M(MPAR)-1:0] m_axis_tdata,
     input wire                   m_axis_tlast,
     input wire [  `EKT_ST_W-1:0] m_axis_tuser,
     input wire                   m_soft_axis_tvalid,
     input wire                   m_soft_axis_tready,
-    input wire [`EKT_SOFT_W-1:0] m_soft_axis_tdata,
+    input wire [`EKT_SOFT_POS_M(MPAR)*`EKT_SOFT_BYTE_W-1:0] m_soft_axis_tdata,
     input wire                   m_soft_axis_tlast,
     input wire [  `EKT_ST_W-1:0] m_soft_axis_tuser,
     input wire                   frame_event,
     input wire [            2:0] out_count,
-    input wire [ `EKT_OUT_W-1:0] hard_acc,
-    input wire [`EKT_SOFT_W-1:0] soft_acc,
-    input wire [            4:0] acc_count
+    input wire [`EKT_OUT_W_M(MPAR)-1:0] hard_acc,
+    input wire [`EKT_SOFT_POS_M(MPAR)*`EKT_SOFT_BYTE_W-1:0] soft_acc,
+    input wire [            6:0] acc_fill
 );
 
   // head_ready_reg is formed from the head of the previous cycle, so the take
@@ -71,13 +72,11 @@ module ekt_egress_checker #(
   logic oldest;
   wire fill_half;
   wire [1:0] model_full;
-  wire release_half = row_load && x_half_end;
-
   ekt_two_half_model u_halves (
       .clk       (clk),
       .rst_n     (rst_n),
       .fill_done (capture_band_end),
-      .empty_done(release_half),
+      .empty_done(release_valid),
       .filled    (filled),
       .oldest    (oldest),
       .fill_half (fill_half),
@@ -93,7 +92,12 @@ module ekt_egress_checker #(
       capture_info |-> filled < 2 && capture_half == fill_half);
 
   a_dbuf_read_oldest :
-  assert property (@(posedge clk) disable iff (!rst_n) row_load |-> filled > 0 && x_half == oldest);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      extract_issue |-> filled > 0 && extract_half == oldest && full[extract_half]);
+
+  a_dbuf_release_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid |-> extract_issue && release_half == oldest);
 
   a_dbuf_flags :
   assert property (@(posedge clk) disable iff (!rst_n) full == model_full)
@@ -102,7 +106,7 @@ module ekt_egress_checker #(
   // Every frame leaves both halves empty and the two half pointers together
   a_dbuf_frame_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take |-> full == 2'b00 && !read_active && read_half == x_half && x_fresh);
+      take |-> full == 2'b00 && !read_active && read_half == extract_half && extract_fresh);
 
   c_dbuf_halves_full :
   cover property (@(posedge clk) disable iff (!rst_n) full == 2'b11);
@@ -113,19 +117,23 @@ module ekt_egress_checker #(
   else $error("egress: soft bytes written into full half %0d", capture_half);
 
   a_sbuf_read_full :
-  assert property (@(posedge clk) disable iff (!rst_n) soft_row_load |-> full[x_half]);
+  assert property (@(posedge clk) disable iff (!rst_n) soft_row_load |-> full[extract_half]);
 
   // Each accumulator is clear while the other kind of frame runs, and the
   // soft one holds no byte at or above the fill count
   a_hard_acc_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) export_frame |-> hard_acc == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) acc_export |-> hard_acc == '0);
 
   a_soft_acc_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !export_frame |-> soft_acc == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !acc_export |-> soft_acc == '0);
 
   a_soft_acc_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) (soft_acc >> {acc_count, 3'b000}) == '0)
-  else $error("egress: soft accumulator has bytes at or above count %0d", acc_count);
+  assert property (@(posedge clk) disable iff (!rst_n) (soft_acc >> {acc_fill, 3'b000}) == '0)
+  else $error("egress: soft accumulator has bytes at or above count %0d", acc_fill);
+
+  a_hard_acc_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) (hard_acc >> acc_fill) == '0)
+  else $error("egress: accumulator has bits at or above count %0d", acc_fill);
 
   // Output queue: one head, offered on its own stream until accepted
   wire hard_accept = m_axis_tvalid && m_axis_tready;
@@ -138,8 +146,8 @@ module ekt_egress_checker #(
   a_one_valid :
   assert property (@(posedge clk) disable iff (!rst_n) !(m_axis_tvalid && m_soft_axis_tvalid));
 
-  wire [`EKT_OUT_W+`EKT_ST_W:0] hard_beat = {m_axis_tlast, m_axis_tuser, m_axis_tdata};
-  wire [`EKT_SOFT_W+`EKT_ST_W:0] soft_beat = {
+  wire [$bits(m_axis_tdata)+`EKT_ST_W:0] hard_beat = {m_axis_tlast, m_axis_tuser, m_axis_tdata};
+  wire [$bits(m_soft_axis_tdata)+`EKT_ST_W:0] soft_beat = {
     m_soft_axis_tlast, m_soft_axis_tuser, m_soft_axis_tdata
   };
 
@@ -271,6 +279,23 @@ module ekt_egress_checker #(
         CUBE_DRAIN_LIMIT
     );
 
+  // Drain bound G of a square frame. Extraction sets it at m = 8 and 16,
+  // by 480 chunks of the (128,120) code at m = 8 and its 225 beats at
+  // m = 16, and the read of every word at m = 4 and 2.
+  localparam int EXTRACT_LIMIT = (MPAR == 16) ? TILES + 9 + 225 : TILES + 489;
+  localparam int DRAIN_LIMIT = (TILES * TILES + 10 > EXTRACT_LIMIT) ? TILES * TILES + 10 : EXTRACT_LIMIT;
+
+  a_drain_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_take.size() != 0 && !drain_oldest_cube && drain_oldest_held |->
+      cycle - drain_oldest_take <= DRAIN_LIMIT)
+  else
+    $error(
+        "egress: TLAST not sent %0d cycles after the take, limit %0d",
+        cycle - drain_oldest_take,
+        DRAIN_LIMIT
+    );
+
   c_cube_drain_ready :
   cover property (@(posedge clk) disable iff (!rst_n)
       frame_left && drain_oldest_cube && drain_oldest_held && drain_take.size() == 1);
@@ -296,11 +321,12 @@ bind ekt_egress ekt_egress_checker #(
     .capture_half      (capture_half),
     .capture_band_end  (capture_band_end),
     .full              (full_reg),
-    .row_load          (row_load),
-    .x_half            (x_half_reg),
-    .x_half_end        (x_half_end),
-    .x_fresh           (x_fresh_reg),
-    .export_frame      (export_reg),
+    .extract_issue     (extract_issue),
+    .extract_half      (extract_half),
+    .extract_fresh     (extract_fresh),
+    .release_valid     (half_release),
+    .release_half      (release_half),
+    .acc_export        (acc_export),
     .soft_write        (soft_write),
     .soft_row_load     (soft_row_load),
     .m_axis_tvalid     (m_axis_tvalid),
@@ -315,7 +341,7 @@ bind ekt_egress ekt_egress_checker #(
     .m_soft_axis_tuser (m_soft_axis_tuser),
     .frame_event       (frame_event),
     .out_count         (out_count),
-    .hard_acc          (acc_reg),
-    .soft_acc          (u_soft.acc_reg),
-    .acc_count         (acc_count_reg)
+    .hard_acc          (hard_acc),
+    .soft_acc          (soft_acc),
+    .acc_fill          (acc_fill)
 );

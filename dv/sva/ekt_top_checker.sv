@@ -412,7 +412,8 @@ module ekt_top_checker #(
   // Frames taken and not yet left, oldest first, with their sequence number,
   // stream, descriptor status fields (CORR is not in the descriptor), take
   // cycle, and whether the head's own TREADY has stayed high since the take.
-  localparam int DRAIN_LIMIT = (TILES * TILES + 10 > TILES + 489) ? TILES * TILES + 10 : TILES + 489;
+  localparam int EXTRACT_LIMIT = (MPAR == 16) ? TILES + 9 + 225 : TILES + 489;
+  localparam int DRAIN_LIMIT = (TILES * TILES + 10 > EXTRACT_LIMIT) ? TILES * TILES + 10 : EXTRACT_LIMIT;
   localparam int UNSENT_LIMIT = 6;
   localparam logic [31:0] CORR_MASK = ((32'd1 << `EKT_ST_CORR_W) - 1) << `EKT_ST_CORR_LSB;
 
@@ -517,8 +518,8 @@ module ekt_top_checker #(
 
   // Egress drain: with the head's own TREADY high since the take, the frame's
   // TLAST beat leaves within DRAIN_LIMIT cycles of it. The read of every word
-  // bounds it at small tiles, and the 480 row chunks of an unshortened
-  // (128,120) frame at m = 8.
+  // bounds it at small tiles, the 480 row chunks of an unshortened (128,120)
+  // frame at m = 8 and its 225 beats at m = 16.
   a_drain_time :
   assert property (@(posedge clk) disable iff (!rst_n)
       unsent_count != 0 && oldest_held |-> cycle - oldest_take <= DRAIN_LIMIT)
