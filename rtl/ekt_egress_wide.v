@@ -146,7 +146,7 @@ module ekt_egress_wide #(
   reg cursor_fresh_reg;
   reg [LOG2M-1:0] cursor_row_reg;
   reg [POS_W-1:0] rem_reg;
-  reg [POS_W-1:0] fill_reg;
+  reg [POS_W-1:0] space_reg;
   reg [POS_W-1:0] length_reg;
 
   wire half_a = cursor_half_reg;
@@ -165,9 +165,10 @@ module ekt_egress_wide #(
   wire b_frame_end = b_half_end && final_band[half_b];
   wire b_ready = !b_other || full[half_o];
 
-  // Positions taken. A row B that is the only row of the other half is
-  // left for the next take, so that one take never releases both halves.
-  wire [POS_W-1:0] space = BEAT - fill_reg;
+  // Positions taken, up to the space left in the beat. A row B that is the
+  // only row of the other half is left for the next take, so that one take
+  // never releases both halves.
+  wire [POS_W-1:0] space = space_reg;
   wire a_fills = (rem_a >= space);
   wire [POS_W-1:0] gap = space - rem_a;
   wire [POS_W-1:0] gap_after_b = gap - length_reg;
@@ -182,7 +183,7 @@ module ekt_egress_wide #(
   wire [POS_W-1:0] count_b = b_part ? gap : b_whole ? length_reg : {POS_W{1'b0}};
   wire take_push = a_fills || a_frame_end || b_part || (b_whole && (gap_after_b == 0 || b_frame_end));
   wire take_last = (a_frame_end && a_done) || (b_whole && b_frame_end);
-  wire [POS_W-1:0] fill_next = take_push ? {POS_W{1'b0}} : a_alone ? BEAT - gap : BEAT - gap_after_b;
+  wire [POS_W-1:0] space_next = take_push ? BEAT : a_alone ? gap : gap_after_b;
 
   // Queue room for every beat still in the pipeline and this one
   reg select_valid_reg;
@@ -213,9 +214,9 @@ module ekt_egress_wide #(
       cursor_fresh_reg <= 1'b1;
       cursor_row_reg <= {LOG2M{1'b0}};
       rem_reg <= {POS_W{1'b0}};
-      fill_reg <= {POS_W{1'b0}};
+      space_reg <= BEAT;
     end else if (issue) begin
-      fill_reg <= fill_next;
+      space_reg <= space_next;
       if (!a_done) begin
         cursor_fresh_reg <= 1'b0;
         cursor_row_reg <= row_a;
@@ -260,7 +261,7 @@ module ekt_egress_wide #(
   reg [POS_W-1:0] select_shift_b_reg;
   reg [POS_W-1:0] select_count_a_reg;
   reg [POS_W-1:0] select_count_b_reg;
-  reg [POS_W-1:0] select_fill_reg;
+  reg [POS_W-1:0] select_space_reg;
   reg select_last_reg;
   reg select_export_reg;
   reg [`EKT_ST_W-1:0] select_user_reg;
@@ -281,7 +282,7 @@ module ekt_egress_wide #(
       select_shift_b_reg <= {1'b0, shift};
       select_count_a_reg <= count_a;
       select_count_b_reg <= count_b;
-      select_fill_reg <= fill_reg;
+      select_space_reg <= space;
       select_push_reg <= take_push;
       select_last_reg <= take_last;
       select_export_reg <= export_frame;
@@ -315,7 +316,7 @@ module ekt_egress_wide #(
       segment_shift_b_reg <= select_shift_b_reg;
       segment_count_a_reg <= select_count_a_reg;
       segment_count_b_reg <= select_count_b_reg;
-      segment_fill_reg <= select_fill_reg;
+      segment_fill_reg <= BEAT - select_space_reg;
       segment_push_reg <= select_push_reg;
       segment_last_reg <= select_last_reg;
       segment_export_reg <= select_export_reg;

@@ -217,9 +217,10 @@ module ekt_egress_checker #(
   // each remembers whether the stream of the frame at the head of the queue
   // has stayed ready since its take. A 3D frame's bound is the read of every
   // word at m = 4 and 2, and the band buffer's turnaround at m = 8, where an
-  // unshortened plane takes 32 cycles to read.
+  // unshortened plane takes 32 cycles to read. At m = 16 it is extraction,
+  // two takes for each of the 117 beats of an unshortened frame.
   localparam int TILES = 128 / MPAR;
-  localparam int CUBE_TURN_LIMIT = 438;
+  localparam int CUBE_TURN_LIMIT = (MPAR == 16) ? TILES + 9 + 234 : 438;
   localparam int CUBE_DRAIN_LIMIT = (TILES * TILES + 10 > CUBE_TURN_LIMIT) ? TILES * TILES + 10
       : CUBE_TURN_LIMIT;
 

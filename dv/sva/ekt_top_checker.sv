@@ -414,6 +414,9 @@ module ekt_top_checker #(
   // cycle, and whether the head's own TREADY has stayed high since the take.
   localparam int EXTRACT_LIMIT = (MPAR == 16) ? TILES + 9 + 225 : TILES + 489;
   localparam int DRAIN_LIMIT = (TILES * TILES + 10 > EXTRACT_LIMIT) ? TILES * TILES + 10 : EXTRACT_LIMIT;
+  // A 3D frame's drain is within G except at m = 16, where its extraction
+  // takes two takes a beat
+  localparam int CUBE_DRAIN_LIMIT = (MPAR == 16) ? TILES + 9 + 234 : DRAIN_LIMIT;
   localparam int UNSENT_LIMIT = 6;
   localparam logic [31:0] CORR_MASK = ((32'd1 << `EKT_ST_CORR_W) - 1) << `EKT_ST_CORR_LSB;
 
@@ -439,6 +442,7 @@ module ekt_top_checker #(
   end
 
   bit unsent_export[$];
+  bit unsent_cube[$];
   logic [31:0] unsent_status[$];
   logic [`EKT_SEQ_W-1:0] unsent_seq[$];
   longint unsent_take[$];
@@ -450,6 +454,7 @@ module ekt_top_checker #(
   logic [`EKT_SEQ_W-1:0] oldest_seq;
   longint oldest_take;
   logic oldest_held;
+  logic oldest_cube;
   logic head_stream_ready;
 
   always_comb begin
@@ -459,6 +464,7 @@ module ekt_top_checker #(
     oldest_seq = unsent_count != 0 ? unsent_seq[0] : '0;
     oldest_take = unsent_count != 0 ? unsent_take[0] : 0;
     oldest_held = unsent_count != 0 && unsent_held[0];
+    oldest_cube = unsent_count != 0 && unsent_cube[0];
     head_stream_ready = unsent_count == 0 || (oldest_export ? m_soft_axis_tready : m_axis_tready);
   end
 
@@ -467,6 +473,7 @@ module ekt_top_checker #(
     ready_now = head_stream_ready;
     if (!rst_n) begin
       unsent_export.delete();
+      unsent_cube.delete();
       unsent_status.delete();
       unsent_seq.delete();
       unsent_take.delete();
@@ -476,6 +483,7 @@ module ekt_top_checker #(
       foreach (unsent_held[i]) unsent_held[i] = unsent_held[i] && ready_now;
       if (last_out && unsent_count != 0) begin
         void'(unsent_export.pop_front());
+        void'(unsent_cube.pop_front());
         void'(unsent_status.pop_front());
         void'(unsent_seq.pop_front());
         void'(unsent_take.pop_front());
@@ -484,6 +492,7 @@ module ekt_top_checker #(
       if (last_out) left_count <= left_count + 1'b1;
       if (take_now) begin
         unsent_export.push_back(taken_desc[DS_PROFILE_LSB+PF_EXPORT_BIT]);
+        unsent_cube.push_back(taken_desc[DS_PROFILE_LSB+PF_CODE_LSB+:`EKT_CODE_W] == `EKT_CODE_3D);
         unsent_status.push_back(taken_status);
         unsent_seq.push_back(taken_seq);
         unsent_take.push_back(cycle);
@@ -522,10 +531,13 @@ module ekt_top_checker #(
   // frame at m = 8 and its 225 beats at m = 16.
   a_drain_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      unsent_count != 0 && oldest_held |-> cycle - oldest_take <= DRAIN_LIMIT)
+      unsent_count != 0 && oldest_held |->
+      cycle - oldest_take <= (oldest_cube ? CUBE_DRAIN_LIMIT : DRAIN_LIMIT))
   else
     $error(
-        "top: TLAST not sent %0d cycles after the take, limit %0d", cycle - oldest_take, DRAIN_LIMIT
+        "top: TLAST not sent %0d cycles after the take, limit %0d",
+        cycle - oldest_take,
+        oldest_cube ? CUBE_DRAIN_LIMIT : DRAIN_LIMIT
     );
 
   c_drain_ready :

@@ -20,7 +20,8 @@ module tb_egress #(
   // Drain bound G of a square frame, and the 3D frame's bound
   localparam int EXTRACT_LIMIT = (MPAR == 16) ? T + 9 + 225 : T + 489;
   localparam int DRAIN_LIMIT = (T * T + 10 > EXTRACT_LIMIT) ? T * T + 10 : EXTRACT_LIMIT;
-  localparam int CUBE_LIMIT = (T * T + 10 > 438) ? T * T + 10 : 438;
+  localparam int CUBE_TURN_LIMIT = (MPAR == 16) ? T + 9 + 234 : 438;
+  localparam int CUBE_LIMIT = (T * T + 10 > CUBE_TURN_LIMIT) ? T * T + 10 : CUBE_TURN_LIMIT;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -102,7 +103,8 @@ module tb_egress #(
   int frames = 40;
   int ready_percent = 70;
   int max_delay = 600;
-  longint watchdog_cycles = 2_000_000;
+  int cube_percent = 17;
+  longint watchdog_cycles;
   int errors = 0;
   bit verbose = 0;
 
@@ -333,9 +335,21 @@ module tb_egress #(
     frame_t f;
     if (mode == "directed") begin
       f = directed_list[created%directed_list.size()];
+    end else if (mode == "square_sweep") begin
+      f = '{default: 0};
+      f.code = created / ((SMAX + 1) * (SMAX + 1));
+      f.srow = (created / (SMAX + 1)) % (SMAX + 1);
+      f.scol = created % (SMAX + 1);
+      f.export_frame = $urandom_range(1, 0);
+    end else if (mode == "cube_sweep") begin
+      f = '{default: 0};
+      f.code = 3;
+      f.srow = (created / (SMAX3 + 1)) % (SMAX3 + 1);
+      f.scol = created % (SMAX3 + 1);
+      f.export_frame = $urandom_range(1, 0);
     end else begin
       f = '{default: 0};
-      f.code = ($urandom_range(5, 0) == 0) ? 3 : $urandom_range(2, 0);
+      f.code = ($urandom_range(99, 0) < cube_percent) ? 3 : $urandom_range(2, 0);
       f.srow = random_shortening(f.code == 3 ? SMAX3 : SMAX);
       f.scol = random_shortening(f.code == 3 ? SMAX3 : SMAX);
       f.export_frame = $urandom_range(1, 0);
@@ -478,6 +492,9 @@ module tb_egress #(
     f = in_flight.pop_front();
     drain = cycle - take_cycle.pop_front();
     kind = f.export_frame ? 1 : 0;
+    if (verbose)
+      $display("tb: frame %0d code %0d s_r %0d s_c %0d export %0d: take to TLAST %0d", f.id, f.code, f.srow,
+               f.scol, f.export_frame, drain);
     if (f.code == 3) begin
       if (drain > worst_cube) worst_cube = int'(drain);
     end else begin
@@ -510,9 +527,13 @@ module tb_egress #(
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("ready_percent=%d", ready_percent));
     void'($value$plusargs("max_delay=%d", max_delay));
+    void'($value$plusargs("cube_percent=%d", cube_percent));
     verbose = $test$plusargs("verbose");
     build_directed();
     if (mode == "directed") frames = directed_list.size();
+    if (mode == "cube_sweep") frames = (SMAX3 + 1) * (SMAX3 + 1);
+    if (mode == "square_sweep") frames = 3 * (SMAX + 1) * (SMAX + 1);
+    watchdog_cycles = 200_000 + longint'(frames) * (ready_mode == "always" ? 1_000 : 8_000);
     for (int s = 0; s < NSLOT; s++) begin
       state[s] = `EKT_SLOT_FREE;
       desc[s] = '0;
