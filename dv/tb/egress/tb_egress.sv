@@ -172,6 +172,8 @@ module tb_egress #(
   int created = 0;
   int taken = 0;
   int left = 0;
+  int lost = 0;
+  int resets = 0;
   int worst_square = 0;
   int worst_cube = 0;
   int unshortened_drain[2][3];
@@ -366,6 +368,13 @@ module tb_egress #(
   // acceptance order. Take, reads and free are checked against the states.
   always @(posedge clk) begin
     if (!rst_n) begin
+      // A reset loses every frame in flight and empties the slots
+      lost += in_flight.size();
+      in_flight.delete();
+      expected.delete();
+      take_cycle.delete();
+      order_q.delete();
+      for (int s = 0; s < NSLOT; s++) state[s] <= `EKT_SLOT_FREE;
       order_valid <= 1'b0;
       order_data <= '0;
     end else begin
@@ -528,6 +537,7 @@ module tb_egress #(
     void'($value$plusargs("ready_percent=%d", ready_percent));
     void'($value$plusargs("max_delay=%d", max_delay));
     void'($value$plusargs("cube_percent=%d", cube_percent));
+    void'($value$plusargs("resets=%d", resets));
     verbose = $test$plusargs("verbose");
     build_directed();
     if (mode == "directed") frames = directed_list.size();
@@ -542,7 +552,15 @@ module tb_egress #(
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    wait (left == frames);
+    // Resets in mid-traffic, each of one to four cycles
+    for (int i = 0; i < resets; i++) begin
+      repeat ($urandom_range(3000, 200)) @(posedge clk);
+      if (left + lost == frames) break;
+      rst_n <= 1'b0;
+      repeat ($urandom_range(4, 1)) @(posedge clk);
+      rst_n <= 1'b1;
+    end
+    wait (left + lost == frames);
     repeat (20) @(posedge clk);
     if (busy) begin
       $display("tb error: egress still busy after the last frame");
@@ -552,8 +570,8 @@ module tb_egress #(
       $display("tb error: %0d beats never sent", expected.size());
       errors++;
     end
-    $display("tb: MPAR %0d, %0d frames, ready %s, drain bound %0d (3D %0d)", MPAR, frames, ready_mode,
-             DRAIN_LIMIT, CUBE_LIMIT);
+    $display("tb: MPAR %0d, %0d frames (%0d lost at resets), ready %s, drain bound %0d (3D %0d)", MPAR,
+             frames, lost, ready_mode, DRAIN_LIMIT, CUBE_LIMIT);
     $display("tb: worst take to TLAST %0d cycles for square frames, %0d for 3D frames", worst_square,
              worst_cube);
     for (int x = 0; x < 2; x++) begin
