@@ -104,7 +104,6 @@ module ekt_egress #(
   localparam integer FIFO_DEPTH = (MPAR == 16) ? 5 : 4;
   localparam integer COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam [TILE_W-1:0] LAST_TILE = {TILE_W{1'b1}};
-  localparam [LOG2M-1:0] LAST_ROW = {LOG2M{1'b1}};
   localparam integer PLANE_W = ADDR_W - 2 * TILE3_W;
   localparam [PLANE_W-1:0] LAST_INFO_PLANE = 10;
   localparam [TILE3_W-1:0] LAST_TILE3 = {TILE3_W{1'b1}};
@@ -504,8 +503,8 @@ module ekt_egress #(
   wire [6:0] acc_fill;
   wire acc_export;
   wire soft_row_load;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire soft_write;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Band buffer halves: filled by the reader, released by the extractor
   always @(posedge clk) begin
@@ -524,198 +523,58 @@ module ekt_egress #(
   // Extraction. Below m = 16 one chunk of one row is packed a cycle.
   generate
     if (MPAR != 16) begin : g_narrow
-    // Chunk counts of a row
-    reg [1:0] chunk_last_reg;
-    reg [5:0] tail_length_reg;
+      wire [2*MPAR*`EKT_N-1:0] dbuf_rows;
 
-    always @(posedge clk) begin
-      if (state_reg == ST_PREP) begin
-        chunk_last_reg <= row_length[6:5] - (row_length[4:0] == 5'd0 ? 2'd1 : 2'd0);
-        tail_length_reg <= (row_length[4:0] == 5'd0) ? 6'd32 : {1'b0, row_length[4:0]};
+      genvar gr;
+      for (gr = 0; gr < 2 * MPAR; gr = gr + 1) begin : g_dbuf_row
+        assign dbuf_rows[gr*`EKT_N+:`EKT_N] = dbuf_reg[gr];
       end
-    end
 
-    // Extraction: row select, column shift, chunking
-    reg x_fresh_reg;
-    reg x_half_reg;
-    reg [LOG2M-1:0] x_row_reg;
-    reg row_valid_reg;
-    reg row_frame_end_reg;
-    reg [`EKT_N-1:0] row_bits_reg;
-    reg chunk_valid_reg;
-    reg chunk_frame_end_reg;
-    reg [`EKT_N-1:0] shifted_reg;
-    reg [1:0] chunk_reg;
+      ekt_egress_chunk #(
+          .MPAR(MPAR),
+          .LLR_WIDTH(LLR_WIDTH)
+      ) u_chunk (
+          .clk(clk),
+          .rst_n(rst_n),
+          .prep(state_reg == ST_PREP),
+          .run(state_reg == ST_RUN),
+          .cube(cube),
+          .row_length(row_length),
+          .shift(scol_reg),
+          .export_frame(export_reg),
+          .band_lo(band_lo_reg),
+          .band_hi(band_hi_reg),
+          .row_lo(row_lo_reg),
+          .row_hi(row_hi_reg),
+          .full(full_reg),
+          .half_band({half_band_reg[1], half_band_reg[0]}),
+          .half_final(half_final_reg),
+          .corr_done(corr_done_reg),
+          .status(status),
+          .out_full(out_full),
+          .rows(dbuf_rows),
+          .read_word(read_word),
+          .data_valid(data_valid),
+          .capture_info(capture_info),
+          .capture_half(capture_half),
+          .capture_word(capture_word),
+          .push(push),
+          .push_data(push_data),
+          .frame_done(frame_out_done),
+          .release_valid(half_release),
+          .release_half(release_half),
+          .row_load(extract_issue),
+          .cursor_half(extract_half),
+          .cursor_fresh(extract_fresh),
+          .hard_acc(hard_acc),
+          .soft_acc(soft_acc),
+          .acc_fill(acc_fill),
+          .soft_write(soft_write),
+          .soft_row_load(soft_row_load)
+      );
 
-    wire [TILE_W-1:0] x_band = half_band_reg[x_half_reg];
-    wire [LOG2M-1:0] x_row_first = (x_band == band_lo_reg) ? row_lo_reg : {LOG2M{1'b0}};
-    wire [LOG2M-1:0] x_row_end = (x_band == band_hi_reg) ? row_hi_reg : LAST_ROW;
-    wire [LOG2M-1:0] x_row = x_fresh_reg ? x_row_first : x_row_reg;
-    wire x_half_end = (x_row == x_row_end);
-    wire x_frame_end = x_half_end && (x_band == band_hi_reg) && (!cube || half_final_reg[x_half_reg]);
-
-    reg flush_reg;
-    wire chunk_frame_last = (chunk_reg == chunk_last_reg) && chunk_frame_end_reg;
-    wire pack = chunk_valid_reg && !out_full && !flush_reg && (!chunk_frame_last || corr_done_reg);
-    wire chunk_row_end = pack && (chunk_reg == chunk_last_reg);
-    wire chunk_load = !chunk_valid_reg || chunk_row_end;
-    wire row_move = row_valid_reg && chunk_load;
-    wire row_load = (state_reg == ST_RUN) && full_reg[x_half_reg] && (!row_valid_reg || row_move);
-
-    always @(posedge clk) begin
-      if (!rst_n) begin
-        x_fresh_reg <= 1'b1;
-        x_half_reg <= 1'b0;
-        x_row_reg <= {LOG2M{1'b0}};
-        row_valid_reg <= 1'b0;
-        chunk_valid_reg <= 1'b0;
-        chunk_reg <= 2'd0;
-      end else begin
-        if (row_load) begin
-          if (x_half_end) begin
-            x_half_reg <= !x_half_reg;
-            x_fresh_reg <= 1'b1;
-          end else begin
-            x_fresh_reg <= 1'b0;
-            x_row_reg   <= x_row + 1'b1;
-          end
-        end
-        if (row_load) begin
-          row_valid_reg <= 1'b1;
-        end else if (row_move) begin
-          row_valid_reg <= 1'b0;
-        end
-        if (row_move) begin
-          chunk_valid_reg <= 1'b1;
-          chunk_reg <= 2'd0;
-        end else if (chunk_row_end) begin
-          chunk_valid_reg <= 1'b0;
-        end else if (pack) begin
-          chunk_reg <= chunk_reg + 1'b1;
-        end
-      end
-    end
-
-    always @(posedge clk) begin
-      if (row_load) begin
-        row_frame_end_reg <= x_frame_end;
-      end
-      if (row_move) begin
-        chunk_frame_end_reg <= row_frame_end_reg;
-      end
-      if (row_load && !export_reg) begin
-        row_bits_reg <= dbuf_reg[{x_half_reg, x_row}];
-      end
-      if (row_move && !export_reg) begin
-        shifted_reg <= row_bits_reg >> scol_reg;
-      end
-    end
-
-    // Packing into 32-bit beats
-    wire [5:0] chunk_length = (chunk_reg == chunk_last_reg) ? tail_length_reg : 6'd32;
-    wire [OUT_W-1:0] chunk_mask = (chunk_length == 6'd32) ? {OUT_W{1'b1}} : ~({OUT_W{1'b1}} << chunk_length[4:0]);
-    wire [OUT_W-1:0] chunk_bits = shifted_reg[chunk_reg*OUT_W+:OUT_W] & chunk_mask;
-
-    reg [OUT_W-1:0] acc_reg;
-    reg [4:0] acc_count_reg;
-    wire [2*OUT_W-1:0] combined = {{OUT_W{1'b0}}, acc_reg} | ({{OUT_W{1'b0}}, chunk_bits} << acc_count_reg);
-    wire [6:0] total = {2'b00, acc_count_reg} + {1'b0, chunk_length};
-
-
-    // Beat push and accumulator
-    wire flush_push = flush_reg && !out_full;
-    wire pack_last = pack && chunk_frame_last && (total <= 7'd32);
-    wire pack_carry = pack && !pack_last && (total >= 7'd32);
-    wire pack_append = pack && !pack_last && (total < 7'd32);
-    wire acc_clear = flush_push || pack_last;
-    assign frame_out_done = acc_clear;
-    assign push = acc_clear || pack_carry;
-
-    wire [OUT_W-1:0] hard_beat = flush_reg ? acc_reg : combined[OUT_W-1:0];
-    wire [SOFT_W-1:0] soft_beat;
-    wire [SOFT_W-1:0] beat = export_reg ? soft_beat : {{(SOFT_W - OUT_W) {1'b0}}, hard_beat};
-    wire [`EKT_ST_W-1:0] beat_user = frame_out_done ? status : {`EKT_ST_W{1'b0}};
-    assign push_data = {export_reg, beat_user, frame_out_done, beat};
-
-    always @(posedge clk) begin
-      if (!rst_n) begin
-        acc_count_reg <= 5'd0;
-        flush_reg <= 1'b0;
-      end else begin
-        if (acc_clear) begin
-          acc_count_reg <= 5'd0;
-        end else if (pack_carry || pack_append) begin
-          acc_count_reg <= total[4:0];
-        end
-        if (flush_push) begin
-          flush_reg <= 1'b0;
-        end else if (pack_carry) begin
-          flush_reg <= chunk_frame_last;
-        end
-      end
-    end
-
-    always @(posedge clk) begin
-      if (!rst_n) begin
-        acc_reg <= {OUT_W{1'b0}};
-      end else if (!export_reg) begin
-        if (acc_clear) begin
-          acc_reg <= {OUT_W{1'b0}};
-        end else if (pack_carry) begin
-          acc_reg <= combined[2*OUT_W-1:OUT_W];
-        end else if (pack_append) begin
-          acc_reg <= combined[OUT_W-1:0];
-        end
-      end
-    end
-
-    // Soft bytes of exported frames, moved by the same control
-    wire soft_capture = data_valid && export_reg;
-    assign soft_write = capture_info && export_reg;
-    assign soft_row_load = row_load && export_reg;
-    wire soft_row_move = row_move && export_reg;
-
-    // The byte adders see zeros during hard frames so that they do not toggle
-    wire [WORD_W-1:0] soft_read_word = read_word & {WORD_W{export_reg}};
-
-    ekt_egress_soft #(
-        .MPAR(MPAR),
-        .LLR_WIDTH(LLR_WIDTH)
-    ) u_soft (
-        .clk(clk),
-        .rst_n(rst_n),
-        .read_word(soft_read_word),
-        .capture_enable(soft_capture),
-        .write_enable(soft_write),
-        .write_half(capture_half),
-        .write_word(capture_word),
-        .row_load(soft_row_load),
-        .row_half(x_half_reg),
-        .row_index(x_row),
-        .row_move(soft_row_move),
-        .shift(scol_reg),
-        .chunk(chunk_reg),
-        .chunk_length(chunk_length),
-        .acc_count(acc_count_reg),
-        .acc_clear(acc_clear && export_reg),
-        .acc_carry(pack_carry && export_reg),
-        .acc_append(pack_append && export_reg),
-        .beat_from_acc(flush_reg),
-        .beat(soft_beat),
-        .acc(soft_acc)
-    );
-
-    // Views for the checker
-    assign half_release = row_load && x_half_end;
-    assign release_half = x_half_reg;
-    assign extract_issue = row_load;
-    assign extract_half = x_half_reg;
-    assign extract_fresh = x_fresh_reg;
-    assign extract_busy = 1'b0;
-    assign hard_acc = acc_reg;
-    assign acc_fill = {2'b00, acc_count_reg};
-    assign acc_export = export_reg;
-
+      assign extract_busy = 1'b0;
+      assign acc_export = export_reg;
     end else begin : g_wide
       localparam integer SELECT_W = LOG2M + 1;
       localparam integer POS_W = 7;

@@ -262,13 +262,13 @@ module egress_drain_prop #(
   wire [TAG_W-1:0] tag_2 = u_egress.tag_reg[2];
   wire capture_valid = u_egress.capture_valid_reg;
   wire [TAG_W-1:0] capture_tag = u_egress.capture_tag_reg;
-  wire row_valid = u_egress.g_narrow.row_valid_reg;
-  wire chunk_valid = u_egress.g_narrow.chunk_valid_reg;
-  wire chunk_waits = chunk_valid && u_egress.g_narrow.chunk_frame_end_reg
-      && u_egress.g_narrow.chunk_reg == u_egress.g_narrow.chunk_last_reg && !row_valid && !u_egress.g_narrow.flush_reg
-      && full == 2'b00 && u_egress.g_narrow.x_fresh_reg && u_egress.g_narrow.x_half_reg == read_half;
-  wire extract_idle = !row_valid && !chunk_valid && !u_egress.g_narrow.flush_reg && full == 2'b00
-      && u_egress.g_narrow.x_fresh_reg && u_egress.g_narrow.x_half_reg == read_half;
+  wire row_valid = u_egress.g_narrow.u_chunk.row_valid_reg;
+  wire chunk_valid = u_egress.g_narrow.u_chunk.chunk_valid_reg;
+  wire chunk_waits = chunk_valid && u_egress.g_narrow.u_chunk.chunk_frame_end_reg
+      && u_egress.g_narrow.u_chunk.chunk_reg == u_egress.g_narrow.u_chunk.chunk_last_reg && !row_valid && !u_egress.g_narrow.u_chunk.flush_reg
+      && full == 2'b00 && u_egress.g_narrow.u_chunk.x_fresh_reg && u_egress.g_narrow.u_chunk.x_half_reg == read_half;
+  wire extract_idle = !row_valid && !chunk_valid && !u_egress.g_narrow.u_chunk.flush_reg && full == 2'b00
+      && u_egress.g_narrow.u_chunk.x_fresh_reg && u_egress.g_narrow.u_chunk.x_half_reg == read_half;
   wire [2:0] fifo_count = u_egress.u_out_fifo.count_reg;
   wire [1:0] fifo_read = u_egress.u_out_fifo.rd_ptr_reg;
   wire [1:0] fifo_write = u_egress.u_out_fifo.wr_ptr_reg;
@@ -361,8 +361,8 @@ module egress_drain_prop #(
       && read_column <= CUBE_CALM_LAST;
   wire [ADDR_W-1:0] previous_address = read_address - TILES3;
   wire previous_info = band_order(read_address) != 0 && info_word(previous_address);
-  wire extract_calm = !row_valid && !chunk_valid && !u_egress.g_narrow.flush_reg && full == 2'b00
-      && u_egress.g_narrow.x_fresh_reg && u_egress.g_narrow.x_half_reg == (read_half ^ previous_info);
+  wire extract_calm = !row_valid && !chunk_valid && !u_egress.g_narrow.u_chunk.flush_reg && full == 2'b00
+      && u_egress.g_narrow.u_chunk.x_fresh_reg && u_egress.g_narrow.u_chunk.x_half_reg == (read_half ^ previous_info);
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -381,7 +381,7 @@ module egress_drain_prop #(
       if (state == IDLE || state == PREP) begin
         assert (!read_active && tag_valid == 3'b000 && !capture_valid && !u_egress.port_valid_reg);
         assert (!u_egress.free_reg && !u_egress.row_count_end_reg && !u_egress.word_count_end_reg);
-        assert (extract_idle && u_egress.g_narrow.acc_count_reg == 5'd0);
+        assert (extract_idle && u_egress.g_narrow.u_chunk.acc_count_reg == 5'd0);
       end
       if (state == PREP) assert (pending_reg && s == 1 && fifo_count == 0 && draining_reg);
       assert (state != 2'd3);
@@ -394,8 +394,8 @@ module egress_drain_prop #(
         assert (band_lo == srow[5:LOG2M] && band_hi == k_last[6:LOG2M]);
         assert (u_egress.row_lo_reg == srow[LOG2M-1:0]);
         assert (u_egress.row_hi_reg == k_last[LOG2M-1:0]);
-        assert (u_egress.g_narrow.chunk_last_reg == (k_value - scol - 1'b1) / 32);
-        assert (u_egress.g_narrow.tail_length_reg == (k_value - scol - 1'b1) % 32 + 1'b1);
+        assert (u_egress.g_narrow.u_chunk.chunk_last_reg == (k_value - scol - 1'b1) / 32);
+        assert (u_egress.g_narrow.u_chunk.tail_length_reg == (k_value - scol - 1'b1) % 32 + 1'b1);
         assert (draining_reg == (s <= NWORDS + 6));
         if (draining_reg)
           assert (drain_eng_reg == (1 << u_egress.eng_reg) && drain_slot_reg == u_egress.slot_reg);
@@ -440,7 +440,7 @@ module egress_drain_prop #(
           end
         end
         if (s > NWORDS + 1 && s <= NWORDS + 8) assert (chunk_waits);
-        if (s == NWORDS + 9) assert (u_egress.g_narrow.flush_reg && !chunk_valid && !row_valid);
+        if (s == NWORDS + 9) assert (u_egress.g_narrow.u_chunk.flush_reg && !chunk_valid && !row_valid);
       end
     end
   end

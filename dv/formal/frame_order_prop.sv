@@ -518,14 +518,14 @@ module frame_order_prop #(
   wire [TILE_W+3:0] tag_2 = u_egress.tag_reg[2];
   wire capture_valid = u_egress.capture_valid_reg;
   wire [TILE_W+3:0] capture_tag = u_egress.capture_tag_reg;
-  wire x_half = u_egress.g_narrow.x_half_reg;
-  wire x_fresh = u_egress.g_narrow.x_fresh_reg;
-  wire [LOG2M-1:0] x_row = u_egress.g_narrow.x_row_reg;
-  wire row_valid = u_egress.g_narrow.row_valid_reg;
-  wire row_frame_end = u_egress.g_narrow.row_frame_end_reg;
-  wire chunk_valid = u_egress.g_narrow.chunk_valid_reg;
-  wire chunk_frame_end = u_egress.g_narrow.chunk_frame_end_reg;
-  wire flush = u_egress.g_narrow.flush_reg;
+  wire x_half = u_egress.g_narrow.u_chunk.x_half_reg;
+  wire x_fresh = u_egress.g_narrow.u_chunk.x_fresh_reg;
+  wire [LOG2M-1:0] x_row = u_egress.g_narrow.u_chunk.x_row_reg;
+  wire row_valid = u_egress.g_narrow.u_chunk.row_valid_reg;
+  wire row_frame_end = u_egress.g_narrow.u_chunk.row_frame_end_reg;
+  wire chunk_valid = u_egress.g_narrow.u_chunk.chunk_valid_reg;
+  wire chunk_frame_end = u_egress.g_narrow.u_chunk.chunk_frame_end_reg;
+  wire flush = u_egress.g_narrow.u_chunk.flush_reg;
   wire row_count_end = u_egress.row_count_end_reg;
   wire word_count_end = u_egress.word_count_end_reg;
   wire corr_done = u_egress.corr_done_reg;
@@ -627,7 +627,7 @@ module frame_order_prop #(
         assert (!u_egress.port_valid_reg && !u_egress.free_reg);
         assert (!row_count_end && !word_count_end);
         assert (!row_valid && !chunk_valid && !flush && full == 2'b00);
-        assert (x_fresh && x_half == read_half && u_egress.g_narrow.acc_count_reg == 5'd0);
+        assert (x_fresh && x_half == read_half && u_egress.g_narrow.u_chunk.acc_count_reg == 5'd0);
       end
       if (state != IDLE) begin
         assert (srow <= `EKT_SMAX && scol <= `EKT_SMAX);

@@ -1,5 +1,6 @@
 ../../../rtl/ekt_fifo.v
 ../../../rtl/ekt_egress_soft.v
+../../../rtl/ekt_egress_chunk.v
 ../../../rtl/ekt_egress_wide.v
 ../../../rtl/ekt_egress_wide_soft.v
 ../../../rtl/ekt_egress.v
