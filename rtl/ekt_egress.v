@@ -192,8 +192,8 @@ module ekt_egress #(
     if (state_reg == ST_PREP) begin
       band_lo_reg <= {1'b0, srow_reg[`EKT_SHORT_W-1:LOG2M]};
       band_hi_reg <= k_last[6:LOG2M];
-      row_lo_reg <= srow_reg[LOG2M-1:0];
-      row_hi_reg <= k_last[LOG2M-1:0];
+      row_lo_reg  <= srow_reg[LOG2M-1:0];
+      row_hi_reg  <= k_last[LOG2M-1:0];
     end
   end
 
@@ -506,7 +506,7 @@ module ekt_egress #(
   wire soft_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Band buffer halves: filled by the reader, released by the extractor
+  // Band buffer halves, filled by the reader and released by the extractor
   always @(posedge clk) begin
     if (!rst_n) begin
       full_reg <= 2'b00;
@@ -574,7 +574,7 @@ module ekt_egress #(
       );
 
       assign extract_busy = 1'b0;
-      assign acc_export = export_reg;
+      assign acc_export   = export_reg;
     end else begin : g_wide
       localparam integer SELECT_W = LOG2M + 1;
       localparam integer POS_W = 7;
@@ -693,7 +693,10 @@ module ekt_egress #(
       );
 
       assign push_data = {
-        wide_port, wide_user, wide_last, wide_port ? wide_soft_beat : {{(SOFT_W - OUT_W) {1'b0}}, wide_hard_beat}
+        wide_port,
+        wide_user,
+        wide_last,
+        wide_port ? wide_soft_beat : {{(SOFT_W - OUT_W) {1'b0}}, wide_hard_beat}
       };
     end
   endgenerate

@@ -101,7 +101,7 @@ module ekt_egress_chunk #(
 
   always @(posedge clk) begin
     if (prep) begin
-      chunk_last_reg <= row_length[6:5] - (row_length[4:0] == 5'd0 ? 2'd1 : 2'd0);
+      chunk_last_reg  <= row_length[6:5] - (row_length[4:0] == 5'd0 ? 2'd1 : 2'd0);
       tail_length_reg <= (row_length[4:0] == 5'd0) ? 6'd32 : {1'b0, row_length[4:0]};
     end
   end
@@ -144,7 +144,7 @@ module ekt_egress_chunk #(
     end else begin
       if (row_load) begin
         if (x_half_end) begin
-          x_half_reg <= !x_half_reg;
+          x_half_reg  <= !x_half_reg;
           x_fresh_reg <= 1'b1;
         end else begin
           x_fresh_reg <= 1'b0;

@@ -170,6 +170,6 @@ module ekt_egress_soft #(
   end
 
   assign beat = beat_from_acc ? acc_reg : combined[SOFT_W-1:0];
-  assign acc = acc_reg;
+  assign acc  = acc_reg;
 
 endmodule

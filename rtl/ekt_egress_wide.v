@@ -1,11 +1,11 @@
 `include "ekt_defs.vh"
 
 // Extractor of egress at m = 16. A cursor walks the information rows of the
-// two band buffer halves and every cycle takes the next positions of the
+// two band buffer halves, and every cycle it takes the next positions of the
 // frame, up to a whole 64-position beat, from the end of one row and the
 // start of the next, which may lie in the other half. Each take becomes a
-// record that selects the two rows, shifts each segment out of its row and
-// merges both into the beat in three register stages. The soft unit follows
+// record that selects both rows, shifts each segment out of its row and
+// merges them into the beat in three register stages. The soft unit follows
 // the same records with bytes.
 module ekt_egress_wide #(
     parameter integer MPAR = 16,
@@ -127,7 +127,7 @@ module ekt_egress_wide #(
   output wire acc_export;
   output wire busy;
 
-  // Rows of each half: first, last, and whether it ends the frame
+  // First and last rows of each half, and whether it ends the frame
   reg [LOG2M-1:0] first_row[0:1];
   reg [LOG2M-1:0] last_row[0:1];
   reg final_band[0:1];
@@ -135,13 +135,13 @@ module ekt_egress_wide #(
   always @(*) begin : half_rows
     integer h;
     for (h = 0; h < 2; h = h + 1) begin
-      first_row[h] = (half_band[h*TILE_W+:TILE_W] == band_lo) ? row_lo : {LOG2M{1'b0}};
-      last_row[h] = (half_band[h*TILE_W+:TILE_W] == band_hi) ? row_hi : LAST_ROW;
+      first_row[h]  = (half_band[h*TILE_W+:TILE_W] == band_lo) ? row_lo : {LOG2M{1'b0}};
+      last_row[h]   = (half_band[h*TILE_W+:TILE_W] == band_hi) ? row_hi : LAST_ROW;
       final_band[h] = (half_band[h*TILE_W+:TILE_W] == band_hi) && (!cube || half_final[h]);
     end
   end
 
-  // Cursor: row A is where the next position lies, row B the row after it
+  // Cursor. Row A holds the next position and row B is the row after it.
   reg cursor_half_reg;
   reg cursor_fresh_reg;
   reg [LOG2M-1:0] cursor_row_reg;
@@ -166,8 +166,8 @@ module ekt_egress_wide #(
   wire b_ready = !b_other || full[half_o];
 
   // Positions taken, up to the space left in the beat. A row B that is the
-  // only row of the other half is left for the next take, so that one take
-  // never releases both halves.
+  // only row of the other half is never taken whole together with A, so
+  // that one take never releases both halves.
   wire [POS_W-1:0] space = space_reg;
   wire a_fills = (rem_a >= space);
   wire [POS_W-1:0] gap = space - rem_a;
@@ -198,7 +198,7 @@ module ekt_egress_wide #(
 
   assign issue = run && full[half_a] && room && (!take_last || corr_done);
 
-  // Cursor moves: next row after A, into B, or past B
+  // Cursor moves to the row after A, into B or past B
   wire move_a = a_done && !b_part && !b_whole;
   wire leave_half = (move_a && a_half_end) || ((b_part || b_whole) && b_other) || (b_whole && b_half_end);
 
@@ -290,7 +290,7 @@ module ekt_egress_wide #(
     end
   end
 
-  // Segment stage: both rows selected
+  // Both rows of a take
   reg [ROW_BITS-1:0] row_a_reg;
   reg [ROW_BITS-1:0] row_b_reg;
   reg [POS_W-1:0] segment_shift_a_reg;
@@ -328,8 +328,8 @@ module ekt_egress_wide #(
     end
   end
 
-  // Merge stage: each segment shifted down and cut to its count
-  // Only the low beat of each shifted row is kept.
+  // Each segment shifted down and cut to its count. Only the low beat of each
+  // shifted row is kept.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ROW_BITS-1:0] row_a_shifted = row_a_reg >> segment_shift_a_reg;
   wire [ROW_BITS-1:0] row_b_shifted = row_b_reg >> segment_shift_b_reg;
@@ -370,8 +370,8 @@ module ekt_egress_wide #(
     end
   end
 
-  // Beat: the accumulator holds the positions of a beat that one take
-  // could not fill, which happens only for rows under 64 positions
+  // The accumulator holds the positions of a beat that one take could not
+  // fill, which happens only for rows under 64 positions.
   reg [OUT_W-1:0] acc_reg;
   reg [POS_W-1:0] acc_fill_reg;
   reg acc_export_reg;
@@ -387,10 +387,10 @@ module ekt_egress_wide #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acc_fill_reg <= {POS_W{1'b0}};
+      acc_fill_reg   <= {POS_W{1'b0}};
       acc_export_reg <= 1'b0;
     end else if (merge_valid_reg) begin
-      acc_fill_reg <= merge_fill_end_reg;
+      acc_fill_reg   <= merge_fill_end_reg;
       acc_export_reg <= merge_export_reg;
     end
   end

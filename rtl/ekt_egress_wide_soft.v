@@ -3,8 +3,8 @@
 // Soft data path of egress at m = 16. Every sample of a word read becomes
 // the byte {D, SIGN, MAG} of sat(R + V), a band of bytes is kept in a
 // double-buffered register array, and the extractor's records move the
-// bytes of the two row segments of each take into a 64-byte beat, one
-// stage behind the other as the hard bits move.
+// bytes of the two row segments of each take into a 64-byte beat in step
+// with the hard bits.
 module ekt_egress_wide_soft #(
     parameter integer MPAR = 16,
     parameter integer LLR_WIDTH = 5
@@ -121,7 +121,7 @@ module ekt_egress_wide_soft #(
     end
   endgenerate
 
-  // Segment stage: both rows selected
+  // Both rows of a take
   reg [ROW_BITS-1:0] row_a_reg;
   reg [ROW_BITS-1:0] row_b_reg;
 
@@ -132,8 +132,8 @@ module ekt_egress_wide_soft #(
     end
   end
 
-  // Merge stage: each segment shifted down by whole bytes and cut to its count
-  // Only the low beat of each shifted row is kept.
+  // Each segment shifted down by whole bytes and cut to its count. Only the
+  // low beat of each shifted row is kept.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ROW_BITS-1:0] row_a_shifted = row_a_reg >> {shift_a, 3'b000};
   wire [ROW_BITS-1:0] row_b_shifted = row_b_reg >> {shift_b, 3'b000};

@@ -440,7 +440,8 @@ module egress_drain_prop #(
           end
         end
         if (s > NWORDS + 1 && s <= NWORDS + 8) assert (chunk_waits);
-        if (s == NWORDS + 9) assert (u_egress.g_narrow.u_chunk.flush_reg && !chunk_valid && !row_valid);
+        if (s == NWORDS + 9)
+          assert (u_egress.g_narrow.u_chunk.flush_reg && !chunk_valid && !row_valid);
       end
     end
   end

@@ -4,45 +4,45 @@
 module ekt_egress_checker #(
     parameter int MPAR = 8
 ) (
-    input wire                   clk,
-    input wire                   rst_n,
-    input wire                   order_valid,
-    input wire [            3:0] order_data,
-    input wire                   order_pop,
-    input wire [`EKT_SLOT_W-1:0] head_state,
-    input wire                   head_ready,
-    input wire                   take,
-    input wire                   take_cube,
-    input wire                   take_export,
-    input wire                   read_active,
-    input wire                   read_half,
-    input wire                   capture_info,
-    input wire                   capture_half,
-    input wire                   capture_band_end,
-    input wire [            1:0] full,
-    input wire                   extract_issue,
-    input wire                   extract_half,
-    input wire                   extract_fresh,
-    input wire                   release_valid,
-    input wire                   release_half,
-    input wire                   acc_export,
-    input wire                   soft_write,
-    input wire                   soft_row_load,
-    input wire                   m_axis_tvalid,
-    input wire                   m_axis_tready,
-    input wire [`EKT_OUT_W_M(MPAR)-1:0] m_axis_tdata,
-    input wire                   m_axis_tlast,
-    input wire [  `EKT_ST_W-1:0] m_axis_tuser,
-    input wire                   m_soft_axis_tvalid,
-    input wire                   m_soft_axis_tready,
+    input wire                                              clk,
+    input wire                                              rst_n,
+    input wire                                              order_valid,
+    input wire [                                       3:0] order_data,
+    input wire                                              order_pop,
+    input wire [                           `EKT_SLOT_W-1:0] head_state,
+    input wire                                              head_ready,
+    input wire                                              take,
+    input wire                                              take_cube,
+    input wire                                              take_export,
+    input wire                                              read_active,
+    input wire                                              read_half,
+    input wire                                              capture_info,
+    input wire                                              capture_half,
+    input wire                                              capture_band_end,
+    input wire [                                       1:0] full,
+    input wire                                              extract_issue,
+    input wire                                              extract_half,
+    input wire                                              extract_fresh,
+    input wire                                              release_valid,
+    input wire                                              release_half,
+    input wire                                              acc_export,
+    input wire                                              soft_write,
+    input wire                                              soft_row_load,
+    input wire                                              m_axis_tvalid,
+    input wire                                              m_axis_tready,
+    input wire [                    `EKT_OUT_W_M(MPAR)-1:0] m_axis_tdata,
+    input wire                                              m_axis_tlast,
+    input wire [                             `EKT_ST_W-1:0] m_axis_tuser,
+    input wire                                              m_soft_axis_tvalid,
+    input wire                                              m_soft_axis_tready,
     input wire [`EKT_SOFT_POS_M(MPAR)*`EKT_SOFT_BYTE_W-1:0] m_soft_axis_tdata,
-    input wire                   m_soft_axis_tlast,
-    input wire [  `EKT_ST_W-1:0] m_soft_axis_tuser,
-    input wire                   frame_event,
-    input wire [            2:0] out_count,
-    input wire [`EKT_OUT_W_M(MPAR)-1:0] hard_acc,
+    input wire                                              m_soft_axis_tlast,
+    input wire [                             `EKT_ST_W-1:0] m_soft_axis_tuser,
+    input wire                                              frame_event,
+    input wire [                                       2:0] out_count,
+    input wire [                    `EKT_OUT_W_M(MPAR)-1:0] hard_acc,
     input wire [`EKT_SOFT_POS_M(MPAR)*`EKT_SOFT_BYTE_W-1:0] soft_acc,
-    input wire [            6:0] acc_fill
+    input wire [                                       6:0] acc_fill
 );
 
   // head_ready_reg is formed from the head of the previous cycle, so the take
@@ -147,7 +147,9 @@ module ekt_egress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(m_axis_tvalid && m_soft_axis_tvalid));
 
   wire [$bits(m_axis_tdata)+`EKT_ST_W:0] hard_beat = {m_axis_tlast, m_axis_tuser, m_axis_tdata};
-  wire [$bits(m_soft_axis_tdata)+`EKT_ST_W:0] soft_beat = {
+  wire [$bits(
+m_soft_axis_tdata
+)+`EKT_ST_W:0] soft_beat = {
     m_soft_axis_tlast, m_soft_axis_tuser, m_soft_axis_tdata
   };
 

@@ -25,7 +25,7 @@ module tb_egress #(
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
-  logic rst_n;
+  logic   rst_n;
   longint cycle = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -236,12 +236,12 @@ module tb_egress #(
           logic [BYTE_W-1:0] soft_byte;
           if (f.code == 3) begin
             slot_row = 32 * z + r;
-            address = (slot_row / MPAR) * (32 / MPAR) + c / MPAR;
+            address  = (slot_row / MPAR) * (32 / MPAR) + c / MPAR;
           end else begin
             slot_row = r;
-            address = (r / MPAR) * (128 / MPAR) + c / MPAR;
+            address  = (r / MPAR) * (128 / MPAR) + c / MPAR;
           end
-          index = (slot_row % MPAR) * MPAR + c % MPAR;
+          index  = (slot_row % MPAR) * MPAR + c % MPAR;
           sample = mem[f.slot][address][index*SAMPLE_W+:SAMPLE_W];
           if (f.export_frame) begin
             r_value = sample[SMP_R_LSB+:R_W];
@@ -285,7 +285,9 @@ module tb_egress #(
   endfunction
 
   function automatic int random_shortening(int limit);
-    case ($urandom_range(5, 0))
+    case ($urandom_range(
+        5, 0
+    ))
       0: return 0;
       1: return limit;
       2: return $urandom_range(limit, limit - 6);
@@ -356,9 +358,9 @@ module tb_egress #(
       f.scol = random_shortening(f.code == 3 ? SMAX3 : SMAX);
       f.export_frame = $urandom_range(1, 0);
     end
-    f.pidx = $urandom_range(7, 0);
-    f.half = $urandom_range(16, 1);
-    f.fail = $urandom_range(3, 0) == 0;
+    f.pidx   = $urandom_range(7, 0);
+    f.half   = $urandom_range(16, 1);
+    f.fail   = $urandom_range(3, 0) == 0;
     f.lenerr = $urandom_range(7, 0) == 0;
     return f;
   endfunction
@@ -376,14 +378,15 @@ module tb_egress #(
       order_q.delete();
       for (int s = 0; s < NSLOT; s++) state[s] <= `EKT_SLOT_FREE;
       order_valid <= 1'b0;
-      order_data <= '0;
+      order_data  <= '0;
     end else begin
       for (int e = 0; e < NENG; e++) begin
         int s;
         s = e * 3 + int'(egr_take_slot);
         if (egr_take[e]) begin
           if (order_q.size() == 0 || order_q[0] != s || state[s] != `EKT_SLOT_DONE) begin
-            $display("tb error: take of engine %0d slot %0d is not the DONE head", e, egr_take_slot);
+            $display("tb error: take of engine %0d slot %0d is not the DONE head", e,
+                     egr_take_slot);
             errors++;
           end
           state[s] <= `EKT_SLOT_DRAINING;
@@ -399,7 +402,8 @@ module tb_egress #(
         s = e * 3 + int'(egr_free_slot);
         if (egr_free[e]) begin
           if (state[s] != `EKT_SLOT_DRAINING) begin
-            $display("tb error: free of engine %0d slot %0d, which is not DRAINING", e, egr_free_slot);
+            $display("tb error: free of engine %0d slot %0d, which is not DRAINING", e,
+                     egr_free_slot);
             errors++;
           end
           state[s] <= `EKT_SLOT_FREE;
@@ -416,7 +420,7 @@ module tb_egress #(
         if (free_slots.size() != 0) begin
           frame_t f;
           int s;
-          s = free_slots[$urandom_range(free_slots.size() - 1, 0)];
+          s = free_slots[$urandom_range(free_slots.size()-1, 0)];
           f = next_profile();
           f.id = created;
           f.slot = s;
@@ -428,8 +432,16 @@ module tb_egress #(
           order_q.push_back(s);
           in_flight.push_back(f);
           if (verbose)
-            $display("tb: cycle %0d frame %0d in slot %0d: code %0d s_r %0d s_c %0d export %0d", cycle,
-                     f.id, s, f.code, f.srow, f.scol, f.export_frame);
+            $display(
+                "tb: cycle %0d frame %0d in slot %0d: code %0d s_r %0d s_c %0d export %0d",
+                cycle,
+                f.id,
+                s,
+                f.code,
+                f.srow,
+                f.scol,
+                f.export_frame
+            );
           created++;
         end
       end
@@ -502,8 +514,15 @@ module tb_egress #(
     drain = cycle - take_cycle.pop_front();
     kind = f.export_frame ? 1 : 0;
     if (verbose)
-      $display("tb: frame %0d code %0d s_r %0d s_c %0d export %0d: take to TLAST %0d", f.id, f.code, f.srow,
-               f.scol, f.export_frame, drain);
+      $display(
+          "tb: frame %0d code %0d s_r %0d s_c %0d export %0d: take to TLAST %0d",
+          f.id,
+          f.code,
+          f.srow,
+          f.scol,
+          f.export_frame,
+          drain
+      );
     if (f.code == 3) begin
       if (drain > worst_cube) worst_cube = int'(drain);
     end else begin
@@ -512,8 +531,9 @@ module tb_egress #(
         unshortened_drain[kind][f.code] = int'(drain);
     end
     if (ready_mode == "always" && drain > (f.code == 3 ? CUBE_LIMIT : DRAIN_LIMIT)) begin
-      $display("tb error: frame %0d (code %0d, s_r %0d, s_c %0d, export %0d) left %0d cycles after its take",
-             f.id, f.code, f.srow, f.scol, f.export_frame, drain);
+      $display(
+          "tb error: frame %0d (code %0d, s_r %0d, s_c %0d, export %0d) left %0d cycles after its take",
+          f.id, f.code, f.srow, f.scol, f.export_frame, drain);
       errors++;
     end
     if (last_tlast >= 0 && f.code != 3 && f.srow == 0 && f.scol == 0 &&
@@ -570,17 +590,18 @@ module tb_egress #(
       $display("tb error: %0d beats never sent", expected.size());
       errors++;
     end
-    $display("tb: MPAR %0d, %0d frames (%0d lost at resets), ready %s, drain bound %0d (3D %0d)", MPAR,
-             frames, lost, ready_mode, DRAIN_LIMIT, CUBE_LIMIT);
-    $display("tb: worst take to TLAST %0d cycles for square frames, %0d for 3D frames", worst_square,
-             worst_cube);
+    $display("tb: MPAR %0d, %0d frames (%0d lost at resets), ready %s, drain bound %0d (3D %0d)",
+             MPAR, frames, lost, ready_mode, DRAIN_LIMIT, CUBE_LIMIT);
+    $display("tb: worst take to TLAST %0d cycles for square frames, %0d for 3D frames",
+             worst_square, worst_cube);
     for (int x = 0; x < 2; x++) begin
       $display("tb: unshortened %s take to TLAST: (128,106) %0d, (128,113) %0d, (128,120) %0d",
                x ? "exported" : "hard", unshortened_drain[x][0], unshortened_drain[x][1],
                unshortened_drain[x][2]);
-      $display("tb: unshortened %s worst TLAST interval: (128,106) %0d, (128,113) %0d, (128,120) %0d",
-               x ? "exported" : "hard", worst_interval[x][0], worst_interval[x][1],
-               worst_interval[x][2]);
+      $display(
+          "tb: unshortened %s worst TLAST interval: (128,106) %0d, (128,113) %0d, (128,120) %0d",
+          x ? "exported" : "hard", worst_interval[x][0], worst_interval[x][1],
+          worst_interval[x][2]);
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
