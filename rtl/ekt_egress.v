@@ -576,34 +576,12 @@ module ekt_egress #(
       assign extract_busy = 1'b0;
       assign acc_export   = export_reg;
     end else begin : g_wide
-      localparam integer SELECT_W = LOG2M + 1;
-      localparam integer POS_W = 7;
-
-      // Rows of the D-bit halves
       wire [2*MPAR*`EKT_N-1:0] dbuf_rows;
 
       genvar gr;
       for (gr = 0; gr < 2 * MPAR; gr = gr + 1) begin : g_dbuf_row
         assign dbuf_rows[gr*`EKT_N+:`EKT_N] = dbuf_reg[gr];
       end
-
-      wire select_soft;
-      wire [SELECT_W-1:0] select_a;
-      wire [SELECT_W-1:0] select_b;
-      wire segment_soft;
-      wire [POS_W-1:0] segment_shift_a;
-      wire [POS_W-1:0] segment_shift_b;
-      wire [POS_W-1:0] segment_count_a;
-      wire [POS_W-1:0] segment_count_b;
-      wire merge_soft;
-      wire [POS_W-1:0] merge_fill;
-      wire [POS_W-1:0] merge_fill_a;
-      wire merge_push;
-      wire wide_port;
-      wire wide_last;
-      wire [`EKT_ST_W-1:0] wide_user;
-      wire [OUT_W-1:0] wide_hard_beat;
-      wire [SOFT_W-1:0] wide_soft_beat;
 
       ekt_egress_wide #(
           .MPAR(MPAR),
@@ -630,74 +608,27 @@ module ekt_egress #(
           .status(status),
           .queue_count(out_count),
           .rows(dbuf_rows),
+          .read_word(read_word),
+          .data_valid(data_valid),
+          .capture_info(capture_info),
+          .capture_half(capture_half),
+          .capture_word(capture_word),
           .issue(extract_issue),
           .cursor_half(extract_half),
           .cursor_fresh(extract_fresh),
           .release_valid(half_release),
           .release_half(release_half),
           .frame_done(frame_out_done),
-          .select_soft(select_soft),
-          .select_a(select_a),
-          .select_b(select_b),
-          .segment_soft(segment_soft),
-          .segment_shift_a(segment_shift_a),
-          .segment_shift_b(segment_shift_b),
-          .segment_count_a(segment_count_a),
-          .segment_count_b(segment_count_b),
-          .merge_soft(merge_soft),
-          .merge_fill(merge_fill),
-          .merge_fill_a(merge_fill_a),
-          .merge_push(merge_push),
           .push(push),
-          .push_port(wide_port),
-          .push_last(wide_last),
-          .push_user(wide_user),
-          .hard_beat(wide_hard_beat),
+          .push_data(push_data),
           .acc(hard_acc),
           .acc_fill(acc_fill),
           .acc_export(acc_export),
+          .soft_acc(soft_acc),
+          .soft_write(soft_write),
+          .soft_row_load(soft_row_load),
           .busy(extract_busy)
       );
-
-      // The byte adders see zeros during hard frames so that they do not toggle
-      wire [WORD_W-1:0] soft_read_word = read_word & {WORD_W{export_reg}};
-
-      assign soft_write = capture_info && export_reg;
-      assign soft_row_load = extract_issue && export_reg;
-
-      ekt_egress_wide_soft #(
-          .MPAR(MPAR),
-          .LLR_WIDTH(LLR_WIDTH)
-      ) u_soft (
-          .clk(clk),
-          .rst_n(rst_n),
-          .read_word(soft_read_word),
-          .capture_enable(data_valid && export_reg),
-          .write_enable(soft_write),
-          .write_half(capture_half),
-          .write_word(capture_word),
-          .select_valid(select_soft),
-          .select_a(select_a),
-          .select_b(select_b),
-          .segment_valid(segment_soft),
-          .shift_a(segment_shift_a),
-          .shift_b(segment_shift_b),
-          .count_a(segment_count_a),
-          .count_b(segment_count_b),
-          .merge_valid(merge_soft),
-          .fill(merge_fill),
-          .fill_a(merge_fill_a),
-          .merge_push(merge_push),
-          .beat(wide_soft_beat),
-          .acc(soft_acc)
-      );
-
-      assign push_data = {
-        wide_port,
-        wide_user,
-        wide_last,
-        wide_port ? wide_soft_beat : {{(SOFT_W - OUT_W) {1'b0}}, wide_hard_beat}
-      };
     end
   endgenerate
 

@@ -5,8 +5,8 @@
 // frame, up to a whole 64-position beat, from the end of one row and the
 // start of the next, which may lie in the other half. Each take becomes a
 // record that selects both rows, shifts each segment out of its row and
-// merges them into the beat in three register stages. The soft unit follows
-// the same records with bytes.
+// merges them into the beat in three register stages. The soft unit under
+// it follows the same records with bytes.
 module ekt_egress_wide #(
     parameter integer MPAR = 16,
     parameter integer LLR_WIDTH = 5,
@@ -32,32 +32,25 @@ module ekt_egress_wide #(
     status,
     queue_count,
     rows,
+    read_word,
+    data_valid,
+    capture_info,
+    capture_half,
+    capture_word,
     issue,
     cursor_half,
     cursor_fresh,
     release_valid,
     release_half,
     frame_done,
-    select_soft,
-    select_a,
-    select_b,
-    segment_soft,
-    segment_shift_a,
-    segment_shift_b,
-    segment_count_a,
-    segment_count_b,
-    merge_soft,
-    merge_fill,
-    merge_fill_a,
-    merge_push,
     push,
-    push_port,
-    push_last,
-    push_user,
-    hard_beat,
+    push_data,
     acc,
     acc_fill,
     acc_export,
+    soft_acc,
+    soft_write,
+    soft_row_load,
     busy
 );
 
@@ -73,6 +66,7 @@ module ekt_egress_wide #(
   localparam integer DEPTH_VALUE = QUEUE_DEPTH;
   localparam [COUNT_W:0] QUEUE_LIMIT = DEPTH_VALUE[COUNT_W:0];
   localparam [LOG2M-1:0] LAST_ROW = {LOG2M{1'b1}};
+  localparam integer FIFO_W = SOFT_W + 2 + `EKT_ST_W;
 
   input wire clk;
   input wire rst_n;
@@ -97,6 +91,12 @@ module ekt_egress_wide #(
   input wire [COUNT_W-1:0] queue_count;
   input wire [2*MPAR*ROW_BITS-1:0] rows;
 
+  input wire [WORD_W-1:0] read_word;
+  input wire data_valid;
+  input wire capture_info;
+  input wire capture_half;
+  input wire [TILE_W-1:0] capture_word;
+
   output wire issue;
   output wire cursor_half;
   output wire cursor_fresh;
@@ -104,27 +104,14 @@ module ekt_egress_wide #(
   output wire release_half;
   output wire frame_done;
 
-  output wire select_soft;
-  output wire [SELECT_W-1:0] select_a;
-  output wire [SELECT_W-1:0] select_b;
-  output wire segment_soft;
-  output wire [POS_W-1:0] segment_shift_a;
-  output wire [POS_W-1:0] segment_shift_b;
-  output wire [POS_W-1:0] segment_count_a;
-  output wire [POS_W-1:0] segment_count_b;
-  output wire merge_soft;
-  output wire [POS_W-1:0] merge_fill;
-  output wire [POS_W-1:0] merge_fill_a;
-  output wire merge_push;
-
   output wire push;
-  output wire push_port;
-  output wire push_last;
-  output wire [`EKT_ST_W-1:0] push_user;
-  output wire [OUT_W-1:0] hard_beat;
+  output wire [FIFO_W-1:0] push_data;
   output wire [OUT_W-1:0] acc;
   output wire [POS_W-1:0] acc_fill;
   output wire acc_export;
+  output wire [SOFT_W-1:0] soft_acc;
+  output wire soft_write;
+  output wire soft_row_load;
   output wire busy;
 
   // First and last rows of each half, and whether it ends the frame
@@ -395,24 +382,49 @@ module ekt_egress_wide #(
     end
   end
 
-  assign select_soft = select_valid_reg && select_export_reg;
-  assign select_a = select_a_reg;
-  assign select_b = select_b_reg;
-  assign segment_soft = segment_valid_reg && segment_export_reg;
-  assign segment_shift_a = segment_shift_a_reg;
-  assign segment_shift_b = segment_shift_b_reg;
-  assign segment_count_a = segment_count_a_reg;
-  assign segment_count_b = segment_count_b_reg;
-  assign merge_soft = merge_valid_reg && merge_export_reg;
-  assign merge_fill = merge_fill_reg;
-  assign merge_fill_a = merge_fill_a_reg;
-  assign merge_push = merge_push_reg;
+  // Soft bytes of exported frames, moved by the same records. The byte
+  // adders see zeros during hard frames so that they do not toggle.
+  wire [SOFT_W-1:0] soft_beat;
+  wire [WORD_W-1:0] soft_read_word = read_word & {WORD_W{export_frame}};
 
+  assign soft_write = capture_info && export_frame;
+  assign soft_row_load = issue && export_frame;
+
+  ekt_egress_wide_soft #(
+      .MPAR(MPAR),
+      .LLR_WIDTH(LLR_WIDTH)
+  ) u_soft (
+      .clk(clk),
+      .rst_n(rst_n),
+      .read_word(soft_read_word),
+      .capture_enable(data_valid && export_frame),
+      .write_enable(soft_write),
+      .write_half(capture_half),
+      .write_word(capture_word),
+      .select_valid(select_valid_reg && select_export_reg),
+      .select_a(select_a_reg),
+      .select_b(select_b_reg),
+      .segment_valid(segment_valid_reg && segment_export_reg),
+      .shift_a(segment_shift_a_reg),
+      .shift_b(segment_shift_b_reg),
+      .count_a(segment_count_a_reg),
+      .count_b(segment_count_b_reg),
+      .merge_valid(merge_valid_reg && merge_export_reg),
+      .fill(merge_fill_reg),
+      .fill_a(merge_fill_a_reg),
+      .merge_push(merge_push_reg),
+      .beat(soft_beat),
+      .acc(soft_acc)
+  );
+
+  // Queue entry: port bit, TUSER, TLAST and the beat of its stream
   assign push = merge_valid_reg && merge_push_reg;
-  assign push_port = merge_export_reg;
-  assign push_last = merge_last_reg;
-  assign push_user = merge_user_reg;
-  assign hard_beat = merged;
+  assign push_data = {
+    merge_export_reg,
+    merge_user_reg,
+    merge_last_reg,
+    merge_export_reg ? soft_beat : {{(SOFT_W - OUT_W) {1'b0}}, merged}
+  };
   assign acc = acc_reg;
   assign acc_fill = acc_fill_reg;
   assign acc_export = acc_export_reg;
