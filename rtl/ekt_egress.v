@@ -4,7 +4,8 @@
 // FIFO to be DONE, take it with a copy of its descriptor, and read it band by
 // band. Every word adds to the corrected-bit count, and the D bits of bands
 // holding information rows go to a double-buffered band buffer, from which
-// the rows are cut into chunks of up to 32 bits and packed into output beats.
+// an extractor packs them into output beats, one chunk of one row a cycle
+// below m = 16 and a whole beat across row ends at m = 16.
 // A 3D frame is read in the same address order, as m rows of one plane a
 // band, and its rows take the low 32 bits of the buffer rows. Beats of both
 // streams share one output queue, and only its head is offered, on the
