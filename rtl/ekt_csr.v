@@ -59,9 +59,12 @@ module ekt_csr #(
   input wire frame_fail;
   input wire frame_lenerr;
 
-  input wire [4*NENG-1:0] skip_row_inc;
-  input wire [4*NENG-1:0] skip_col_inc;
-  input wire [4*NENG-1:0] skip_z_inc;
+  // Skipped words of one engine in a cycle, up to the 16 lanes of m = 16
+  localparam integer SKIP_INC_W = (MPAR == 16) ? 5 : 4;
+
+  input wire [SKIP_INC_W*NENG-1:0] skip_row_inc;
+  input wire [SKIP_INC_W*NENG-1:0] skip_col_inc;
+  input wire [SKIP_INC_W*NENG-1:0] skip_z_inc;
 
   input wire [NENG-1:0] engine_busy;
   input wire ingress_busy;
@@ -330,9 +333,12 @@ module ekt_csr #(
     case (setup_index_reg)
       RI_ID: read_value = `EKT_ID_VALUE;
       RI_CONFIG: begin
+        // The high bit of MPAR sits above LLR_WIDTH, so 2, 4 and 8 read as
+        // they always have and 16 reads as zero in bits 7:4.
         read_value[3:0]  = NENG[3:0];
         read_value[7:4]  = MPAR[3:0];
         read_value[11:8] = LLR_WIDTH[3:0];
+        read_value[12]   = MPAR[4];
       end
       RI_ENGINE_EN: read_value[NENG-1:0] = engine_en_reg;
       RI_IRQ_STATUS: read_value[`EKT_IRQ_W-1:0] = irq_status_reg;
@@ -501,9 +507,9 @@ module ekt_csr #(
     col_sum = {SKIP_SUM_W{1'b0}};
     z_sum   = {SKIP_SUM_W{1'b0}};
     for (engine = 0; engine < NENG; engine = engine + 1) begin
-      row_sum = row_sum + {3'd0, skip_row_inc[engine*4+:4]};
-      col_sum = col_sum + {3'd0, skip_col_inc[engine*4+:4]};
-      z_sum   = z_sum + {3'd0, skip_z_inc[engine*4+:4]};
+      row_sum = row_sum + {{(SKIP_SUM_W - SKIP_INC_W) {1'b0}}, skip_row_inc[engine*SKIP_INC_W+:SKIP_INC_W]};
+      col_sum = col_sum + {{(SKIP_SUM_W - SKIP_INC_W) {1'b0}}, skip_col_inc[engine*SKIP_INC_W+:SKIP_INC_W]};
+      z_sum   = z_sum + {{(SKIP_SUM_W - SKIP_INC_W) {1'b0}}, skip_z_inc[engine*SKIP_INC_W+:SKIP_INC_W]};
     end
   end
 

@@ -10,7 +10,8 @@ module tb_csr #(
 
   localparam integer NHIST = `EKT_NHALF;
   localparam integer NCOUNT = 6 + NHIST;
-  localparam integer SKIP_MAX = 15;
+  localparam integer SKIP_INC_W = (MPAR == 16) ? 5 : 4;
+  localparam integer SKIP_MAX = (1 << SKIP_INC_W) - 1;
   localparam longint unsigned FULL = 64'hFFFF_FFFF;
 
   // Counter numbering of this testbench
@@ -41,9 +42,9 @@ module tb_csr #(
   logic [`EKT_HALF_W-1:0] frame_half;
   logic frame_fail;
   logic frame_lenerr;
-  logic [4*NENG-1:0] skip_row_inc;
-  logic [4*NENG-1:0] skip_col_inc;
-  logic [4*NENG-1:0] skip_z_inc;
+  logic [SKIP_INC_W*NENG-1:0] skip_row_inc;
+  logic [SKIP_INC_W*NENG-1:0] skip_col_inc;
+  logic [SKIP_INC_W*NENG-1:0] skip_z_inc;
   logic [`EKT_NPROF*PROFILE_W-1:0] profiles;
 
   ekt_csr #(
@@ -145,15 +146,21 @@ module tb_csr #(
     expected[index] = value;
   endtask
 
+  // Skipped words of one engine in a cycle, nonzero in 70% of the cycles
+  function automatic logic [SKIP_INC_W-1:0] skip_draw(bit skips);
+    if (!skips || $urandom_range(99, 0) >= 70) return '0;
+    return SKIP_INC_W'($urandom_range(SKIP_MAX, 1));
+  endfunction
+
   // One cycle of inputs, driven after the rising edge. Idle cycles carry
   // random status fields, which must not count.
   task automatic drive(bit event_valid, int half, bit skips);
     int rows;
     int cols;
     int lines;
-    logic [4*NENG-1:0] row_inc;
-    logic [4*NENG-1:0] col_inc;
-    logic [4*NENG-1:0] z_inc;
+    logic [SKIP_INC_W*NENG-1:0] row_inc;
+    logic [SKIP_INC_W*NENG-1:0] col_inc;
+    logic [SKIP_INC_W*NENG-1:0] z_inc;
     bit fail;
     bit lenerr;
 
@@ -164,12 +171,12 @@ module tb_csr #(
     cols   = 0;
     lines  = 0;
     for (int engine = 0; engine < NENG; engine++) begin
-      row_inc[engine*4+:4] = (skips && $urandom_range(99, 0) < 70) ? 4'($urandom_range(SKIP_MAX, 1)) : 4'd0;
-      col_inc[engine*4+:4] = (skips && $urandom_range(99, 0) < 70) ? 4'($urandom_range(SKIP_MAX, 1)) : 4'd0;
-      z_inc[engine*4+:4]   = (skips && $urandom_range(99, 0) < 70) ? 4'($urandom_range(SKIP_MAX, 1)) : 4'd0;
-      rows += row_inc[engine*4+:4];
-      cols += col_inc[engine*4+:4];
-      lines += z_inc[engine*4+:4];
+      row_inc[engine*SKIP_INC_W+:SKIP_INC_W] = skip_draw(skips);
+      col_inc[engine*SKIP_INC_W+:SKIP_INC_W] = skip_draw(skips);
+      z_inc[engine*SKIP_INC_W+:SKIP_INC_W]   = skip_draw(skips);
+      rows += row_inc[engine*SKIP_INC_W+:SKIP_INC_W];
+      cols += col_inc[engine*SKIP_INC_W+:SKIP_INC_W];
+      lines += z_inc[engine*SKIP_INC_W+:SKIP_INC_W];
     end
     frame_event  <= event_valid;
     frame_half   <= event_valid ? `EKT_HALF_W'(half) : `EKT_HALF_W'($urandom);
@@ -853,6 +860,49 @@ module tb_csr #(
              seed, test_name, NENG, LLR_WIDTH, reads, z_total, vector_checks);
   endtask
 
+  // CONFIG as the interface chapter lays it out: NENG in bits 3:0, LLR_WIDTH
+  // in bits 11:8, and MPAR as {CONFIG[12], CONFIG[7:4]}. It reads the same
+  // after a refused write, after a reset and in the first cycle after one.
+  task automatic check_config(string when);
+    logic [31:0] value;
+    logic error;
+    int mpar_read;
+    apb(0, `EKT_REG_CONFIG, $urandom, value, error);
+    mpar_read = (int'(value[12]) << 4) | int'(value[7:4]);
+    if (error) $fatal(1, "seed %0d: CONFIG read %s ended with PSLVERR", seed, when);
+    if (int'(value[3:0]) != NENG || mpar_read != MPAR || int'(value[11:8]) != LLR_WIDTH
+        || value[31:13] != '0) begin
+      $display("CONFIG %s read 0x%08x: NENG %0d, MPAR %0d, LLR_WIDTH %0d, expected %0d, %0d, %0d", when, value,
+               value[3:0], mpar_read, value[11:8], NENG, MPAR, LLR_WIDTH);
+      $fatal(1, "seed %0d: CONFIG mismatch", seed);
+    end
+  endtask
+
+  task automatic config_test();
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+    check_config("after reset");
+    write(`EKT_REG_CONFIG, $urandom, 1, "CONFIG write");
+    check_config("after a refused write");
+    write(`EKT_REG_CONFIG, 32'h0000_1000, 1, "CONFIG write of bit 12");
+    check_config("after a refused write of bit 12");
+
+    // A reset that ends between the read's setup and access phases
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    fork
+      begin
+        repeat (2) @(posedge clk);
+        rst_n <= 1'b1;
+      end
+      check_config("across the end of a reset");
+    join
+    check_config("after a second reset");
+    $display("seed %0d, csr_config at NENG=%0d MPAR=%0d LLR_WIDTH=%0d: five reads of CONFIG", seed, NENG, MPAR,
+             LLR_WIDTH);
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
@@ -879,6 +929,7 @@ module tb_csr #(
       "csr_export": flag_test("EXPORT", EXPORT_BIT);
       "csr_adapt": flag_test("ADAPT", ADAPT_BIT);
       "csr_cube": cube_test();
+      "csr_config": config_test();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     $display("TEST PASSED");
