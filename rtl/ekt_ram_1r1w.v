@@ -3,8 +3,10 @@
 
 // Read data appears EKT_RAM_RD_LAT cycles after rd_en and holds until the next
 // read. Simulation uses a plain array. With EKT_ASAP7_MACROS defined, arrays
-// over 4,096 bits are tiled from fakeregfile_128x64 macros (one read cycle in
-// the macro, one in our output register), and smaller ones stay in flops.
+// over 4,096 bits are tiled from register file macros (one read cycle in the
+// macro, one in our output register), and smaller ones stay in flops. A
+// 64-word array, such as a frame store slot at MPAR = 16, fills the
+// fakeregfile_64x64 exactly. Every other depth keeps fakeregfile_128x64.
 module ekt_ram_1r1w (
     clk,
     rst_n,
@@ -22,9 +24,11 @@ module ekt_ram_1r1w (
 
 `ifdef EKT_ASAP7_MACROS
   localparam integer FLOP_LIMIT = 4096;
-  localparam integer MACRO_DEPTH = 128;
+  localparam integer SHORT_DEPTH = 64;
+  localparam SHORT_MACRO = (DEPTH == SHORT_DEPTH);
+  localparam integer MACRO_DEPTH = SHORT_MACRO ? SHORT_DEPTH : 128;
   localparam integer MACRO_WIDTH = 64;
-  localparam integer MACRO_ADDR_W = 7;
+  localparam integer MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam USE_MACROS = (DEPTH * WIDTH > FLOP_LIMIT);
 `else
   localparam USE_MACROS = 1'b0;
@@ -76,9 +80,14 @@ module ekt_ram_1r1w (
         assign read_line  = rd_addr[MACRO_ADDR_W-1:0];
         assign write_row  = wr_addr[ADDR_W-1:MACRO_ADDR_W];
         assign read_row   = rd_addr[ADDR_W-1:MACRO_ADDR_W];
-      end else begin : g_one_row
+      end else if (ADDR_W < MACRO_ADDR_W) begin : g_one_row
         assign write_line = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, wr_addr};
         assign read_line  = {{(MACRO_ADDR_W - ADDR_W) {1'b0}}, rd_addr};
+        assign write_row  = 1'b0;
+        assign read_row   = 1'b0;
+      end else begin : g_full_row
+        assign write_line = wr_addr;
+        assign read_line  = rd_addr;
         assign write_row  = 1'b0;
         assign read_row   = 1'b0;
       end
@@ -93,17 +102,31 @@ module ekt_ram_1r1w (
       genvar col;
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         for (col = 0; col < COLS; col = col + 1) begin : g_col
-          fakeregfile_128x64 u_macro (
-              .rclk     (clk),
-              .wclk     (clk),
-              .rdata_out(read_rows[row*PAD_W+col*MACRO_WIDTH+:MACRO_WIDTH]),
-              .ren_in   (rd_en && (read_row == row)),
-              .raddr_in (read_line),
-              .wen_in   (wr_en && (write_row == row)),
-              .waddr_in (write_line),
-              .wdata_in (write_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ({MACRO_WIDTH{1'b1}})
-          );
+          if (SHORT_MACRO) begin : g_short
+            fakeregfile_64x64 u_macro (
+                .rclk     (clk),
+                .wclk     (clk),
+                .rdata_out(read_rows[row*PAD_W+col*MACRO_WIDTH+:MACRO_WIDTH]),
+                .ren_in   (rd_en && (read_row == row)),
+                .raddr_in (read_line),
+                .wen_in   (wr_en && (write_row == row)),
+                .waddr_in (write_line),
+                .wdata_in (write_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in ({MACRO_WIDTH{1'b1}})
+            );
+          end else begin : g_tall
+            fakeregfile_128x64 u_macro (
+                .rclk     (clk),
+                .wclk     (clk),
+                .rdata_out(read_rows[row*PAD_W+col*MACRO_WIDTH+:MACRO_WIDTH]),
+                .ren_in   (rd_en && (read_row == row)),
+                .raddr_in (read_line),
+                .wen_in   (wr_en && (write_row == row)),
+                .waddr_in (write_line),
+                .wdata_in (write_padded[col*MACRO_WIDTH+:MACRO_WIDTH]),
+                .wmask_in ({MACRO_WIDTH{1'b1}})
+            );
+          end
         end
       end
 

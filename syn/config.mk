@@ -40,9 +40,12 @@ export SYNTH_BLACKBOXES = $(EKT_BLACKBOXES)
 export SYNTH_KEEP_MODULES = $(subst @,$$,$(EKT_KEEP))
 export SYNTH_HIERARCHICAL = $(if $(EKT_BLACKBOXES),0,1)
 
-# Frame store slots and band delays are tiled from the 1R1W register file macro
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+# Frame store slots and band delays are tiled from the 1R1W register file
+# macros, the 64-word one for 64-word arrays (a slot at MPAR = 16)
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
 export GDS_ALLOW_EMPTY = fake.*
 
 # The emit feed's held-word ring (LANE_EMIT_LAT words of 832 bits at MPAR=8)

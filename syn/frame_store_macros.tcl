@@ -1,17 +1,18 @@
-# Frame store macro placement: the 72 register file macros in a grid of
+# Frame store macro placement: the slots' register file macros in a grid of
 # back-to-back pairs, run by the flow's macro placement step
 #
-# Each fakeregfile_128x64 has all its signal pins on one 33.6 um edge on M4.
-# Macro column c holds the 64-bit column c of every slot's word, and macro
-# row 2s+r holds slot s, macro row r, so the six macros of a column share
-# their write data and feed the same read multiplexers. Even columns keep the
-# pin edge on the left (R0) and odd columns are mirrored (MY), so the two
-# columns of a pair sit back to back and every vertical channel between
-# pairs faces the pins of two columns. The channels hold the column's
-# multiplexers and read registers. The pairs are spread evenly across the
-# core, leaving a channel at each side, and the six rows are stacked in the
-# middle of the core with a small gap. The core area set in config.mk fixes
-# the channel width.
+# Each fakeregfile_128x64 has all its signal pins on one 33.6 um edge on M4,
+# and a fakeregfile_64x64 on one 28 um edge. Macro column c holds the 64-bit
+# column c of every slot's word, and macro row Rs+r holds slot s, macro row
+# r, for the R macro rows of a slot (two at MPAR = 8, one at MPAR = 16). The
+# macros of a column share their write data and feed the same read
+# multiplexers. Even columns keep the pin edge on the left (R0) and
+# odd columns are mirrored (MY), so the two columns of a pair sit back to
+# back and every vertical channel between pairs faces the pins of two
+# columns. The channels hold the column's multiplexers and read registers.
+# The pairs are spread evenly across the core, leaving a channel at each
+# side, and the rows are stacked in the middle of the core with a small gap.
+# The core area set in config.mk fixes the channel width.
 
 set pair_gap 0.432
 set row_gap 3.12
@@ -26,8 +27,8 @@ set core_w [expr {double([$core dx]) / $dbu}]
 set core_h [expr {double([$core dy]) / $dbu}]
 
 set cols 0
-set rows 0
-set macros {}
+set slot_rows 0
+set found {}
 foreach inst [$block getInsts] {
   if { ![[$inst getMaster] isBlock] } {
     continue
@@ -36,9 +37,19 @@ foreach inst [$block getInsts] {
   if { ![regexp {g_slot\\?\[(\d+)\\?\].*g_row\\?\[(\d+)\\?\].*g_col\\?\[(\d+)\\?\]} $name -> slot row col] } {
     error "frame store macro $name has no slot, row and column in its name"
   }
-  set grid_row [expr {2 * $slot + $row}]
-  lappend macros [list $name $grid_row $col $inst]
+  lappend found [list $name $slot $row $col $inst]
   set cols [expr {max($cols, $col + 1)}]
+  set slot_rows [expr {max($slot_rows, $row + 1)}]
+}
+
+# Macro rows of one slot: two of fakeregfile_128x64 at MPAR = 8, one of
+# fakeregfile_64x64 at MPAR = 16
+set rows 0
+set macros {}
+foreach macro $found {
+  lassign $macro name slot row col inst
+  set grid_row [expr {$slot_rows * $slot + $row}]
+  lappend macros [list $name $grid_row $col $inst]
   set rows [expr {max($rows, $grid_row + 1)}]
 }
 if { [llength $macros] != $rows * $cols || $cols % 2 != 0 } {

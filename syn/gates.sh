@@ -45,6 +45,7 @@ reads=$(for lib in $libs; do printf 'read_liberty -ignore_miss_func %s; ' "$lib"
 /usr/bin/time -v -o "$out/flatten.time" yosys -q -l "$out/flatten.log" -p "
   $reads
   read_liberty -lib $FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+  read_liberty -lib $FLOW_HOME/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib
   read_verilog $netlist
   hierarchy -top ekt_top
   select -assert-none t:ICG*
@@ -70,7 +71,7 @@ model=$(ls "$root"/dv/model/*.c | grep -v '_main\.c$')
   -CFLAGS "-I$root/dv/model" -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
   -Mdir "$out/verilator" --top-module tb_top -o sim \
   -GNENG=$neng -GMPAR=$mpar -GLLR_WIDTH=$llr_width \
-  "$out/ekt_top_functional.v" "$root/dv/models/fakeregfile_128x64.v" \
+  "$out/ekt_top_functional.v" "$root/dv/models/fakeregfile_128x64.v" "$root/dv/models/fakeregfile_64x64.v" \
   "$root/dv/tb/gates/ekt_top_netlist_shell.sv" $sources $model >"$out/verilator_build.log" 2>&1 || {
   echo "gates: Verilator build failed, see $out/verilator_build.log" >&2
   exit 1
@@ -102,7 +103,7 @@ cube_done=$(date +%s)
 sed 's/^module ekt_top(/module ekt_top_netlist(/' "$netlist" >"$out/ekt_top_netlist.v"
 /usr/bin/time -v -o "$out/iverilog.time" iverilog -g2005 -o "$out/reset_x.vvp" $defines -s tb_gates_reset \
   "$root/dv/tb/gates/tb_gates_reset.v" "$out/ekt_top_netlist.v" \
-  "$root/dv/models/fakeregfile_128x64.v" "$stdcell"/*RVT*.v "$stdcell/empty.v" >"$out/iverilog.log" 2>&1 || {
+  "$root/dv/models/fakeregfile_128x64.v" "$root/dv/models/fakeregfile_64x64.v" "$stdcell"/*RVT*.v "$stdcell/empty.v" >"$out/iverilog.log" 2>&1 || {
   echo "gates: Icarus build failed, see $out/iverilog.log" >&2
   exit 1
 }

@@ -39,9 +39,9 @@ for group in SIMPLE INVBUF AO OA SEQ; do
   libs+=("$target")
 done
 seq_lib=${libs[4]}
-macro_lib=$nldm/fakeregfile_128x64.lib
+macro_libs="$nldm/fakeregfile_128x64.lib $nldm/fakeregfile_64x64.lib"
 liberty_args=$(printf -- '-liberty %s ' "${libs[@]}")
-liberty_reads=$(printf 'read_liberty -lib %s; ' "${libs[@]}" "$macro_lib")
+liberty_reads=$(printf 'read_liberty -lib %s; ' "${libs[@]}" $macro_libs)
 
 sources=$(cd "$root/rtl" && grep -h '\.v$' ekt_lane.f ekt_engine.f ekt_top.f | sort -u | sed "s|^|$root/rtl/|" | tr '\n' ' ')
 
@@ -81,7 +81,7 @@ yosys -q -l "$out/yosys.log" -p "
 # The gated clock port of the lane units is timed as an ideal copy of clk
 io_delay=$((period / 5))
 cat >"$out/sta.tcl" <<TCL
-foreach lib {${libs[*]} $macro_lib} { read_liberty \$lib }
+foreach lib {${libs[*]} $macro_libs} { read_liberty \$lib }
 read_verilog $out/netlist.v
 link_design $unit
 create_clock -name clk -period $period [get_ports -quiet {clk clk_gated}]
