@@ -11,23 +11,23 @@ module ekt_top #(
     input wire rst_n,
     input wire test_en,
 
-    input  wire                    s_axis_tvalid,
-    output wire                    s_axis_tready,
-    input  wire [32*LLR_WIDTH-1:0] s_axis_tdata,
-    input  wire                    s_axis_tlast,
-    input  wire [             2:0] s_axis_tuser,
+    input  wire                                         s_axis_tvalid,
+    output wire                                         s_axis_tready,
+    input  wire [`EKT_IN_SAMPLES_M(MPAR)*LLR_WIDTH-1:0] s_axis_tdata,
+    input  wire                                         s_axis_tlast,
+    input  wire [                                  2:0] s_axis_tuser,
 
-    output wire        m_axis_tvalid,
-    input  wire        m_axis_tready,
-    output wire [31:0] m_axis_tdata,
-    output wire        m_axis_tlast,
-    output wire [31:0] m_axis_tuser,
+    output wire                          m_axis_tvalid,
+    input  wire                          m_axis_tready,
+    output wire [`EKT_OUT_W_M(MPAR)-1:0] m_axis_tdata,
+    output wire                          m_axis_tlast,
+    output wire [                  31:0] m_axis_tuser,
 
-    output wire         m_soft_axis_tvalid,
-    input  wire         m_soft_axis_tready,
-    output wire [255:0] m_soft_axis_tdata,
-    output wire         m_soft_axis_tlast,
-    output wire [ 31:0] m_soft_axis_tuser,
+    output wire                                              m_soft_axis_tvalid,
+    input  wire                                              m_soft_axis_tready,
+    output wire [`EKT_SOFT_POS_M(MPAR)*`EKT_SOFT_BYTE_W-1:0] m_soft_axis_tdata,
+    output wire                                              m_soft_axis_tlast,
+    output wire [                                      31:0] m_soft_axis_tuser,
 
     input  wire        s_apb_psel,
     input  wire        s_apb_penable,
@@ -65,14 +65,15 @@ module ekt_top #(
   localparam integer SLOT_W = `EKT_SLOT_W;
   localparam integer ORDER_W = ENG_W + SIDX_W;
   localparam integer ORDER_DEPTH = 3 * NENG;
+  localparam integer SKIP_INC_W = (MPAR == 16) ? 5 : 4;
 
   // Register block
   wire [`EKT_NPROF*PROFILE_W-1:0] profiles;
   wire [NENG-1:0] engine_en;
   wire [NENG-1:0] engine_busy;
-  wire [4*NENG-1:0] skip_row_inc;
-  wire [4*NENG-1:0] skip_col_inc;
-  wire [4*NENG-1:0] skip_z_inc;
+  wire [SKIP_INC_W*NENG-1:0] skip_row_inc;
+  wire [SKIP_INC_W*NENG-1:0] skip_col_inc;
+  wire [SKIP_INC_W*NENG-1:0] skip_z_inc;
   wire ingress_busy;
   wire egress_busy;
   wire frame_event;
@@ -351,9 +352,9 @@ module ekt_top #(
           .eng_done_half(eng_done_half),
           .eng_done_fail(eng_done_fail),
           .busy(engine_busy[ge]),
-          .skip_row_inc(skip_row_inc[4*ge+:4]),
-          .skip_col_inc(skip_col_inc[4*ge+:4]),
-          .skip_z_inc(skip_z_inc[4*ge+:4]),
+          .skip_row_inc(skip_row_inc[SKIP_INC_W*ge+:SKIP_INC_W]),
+          .skip_col_inc(skip_col_inc[SKIP_INC_W*ge+:SKIP_INC_W]),
+          .skip_z_inc(skip_z_inc[SKIP_INC_W*ge+:SKIP_INC_W]),
           .lane_gate_en(lane_gate_en[ge*3*MPAR+:3*MPAR])
       );
     end

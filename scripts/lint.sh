@@ -5,8 +5,9 @@ cd "$(dirname "$0")/.."
 mkdir -p build
 
 # NENG MPAR LLR_WIDTH, and a define with the sources it needs
-builds=("4 8 5" "1 2 5" "2 4 4" "3 8 6" "1 8 4" "4 2 6" "4 8 5 EKT_ASAP7_MACROS")
-macro_model=dv/models/fakeregfile_128x64.v
+builds=("4 8 5" "1 2 5" "2 4 4" "3 8 6" "1 8 4" "4 2 6" "4 8 5 EKT_ASAP7_MACROS"
+  "1 16 5" "2 16 6" "4 16 5 EKT_ASAP7_MACROS")
+macro_model="dv/models/fakeregfile_128x64.v dv/models/fakeregfile_64x64.v"
 status=0
 for build in "${builds[@]}"; do
   read -r neng mpar q define <<<"$build"

@@ -62,12 +62,12 @@ module ekt_top_checker #(
   input wire s_axis_tready;
   input wire m_axis_tvalid;
   input wire m_axis_tready;
-  input wire [31:0] m_axis_tdata;
+  input wire [OUT_W-1:0] m_axis_tdata;
   input wire m_axis_tlast;
   input wire [31:0] m_axis_tuser;
   input wire m_soft_axis_tvalid;
   input wire m_soft_axis_tready;
-  input wire [`EKT_SOFT_W-1:0] m_soft_axis_tdata;
+  input wire [SOFT_W-1:0] m_soft_axis_tdata;
   input wire m_soft_axis_tlast;
   input wire [31:0] m_soft_axis_tuser;
 
