@@ -33,13 +33,16 @@
 #define EKT_REG_IRQ_ENABLE_RESET   0x0u
 #define EKT_REG_PROF_SHORT_RESET   0x0u
 
-/* CONFIG */
+/* CONFIG. The tile size is MPAR_HIGH * 16 + MPAR, so MPAR = 16 reads as 0 with
+   MPAR_HIGH set. */
 #define EKT_CONFIG_NENG_LSB        0
 #define EKT_CONFIG_NENG_W          4
 #define EKT_CONFIG_MPAR_LSB        4
 #define EKT_CONFIG_MPAR_W          4
 #define EKT_CONFIG_LLR_WIDTH_LSB   8
 #define EKT_CONFIG_LLR_WIDTH_W     4
+#define EKT_CONFIG_MPAR_HIGH_LSB   12
+#define EKT_CONFIG_MPAR_HIGH_W     1
 
 /* ENGINE_EN: bits NENG-1:0, reset all ones */
 #define EKT_ENGINE_EN_LSB          0
@@ -118,6 +121,7 @@
 
 /* Soft output byte, position n of a beat in TDATA bits 8n+7:8n */
 #define EKT_SOFT_BEAT_POSITIONS      32u
+#define EKT_SOFT_BEAT_POSITIONS_M16  64u
 #define EKT_SOFT_BYTE_W              8
 #define EKT_SOFT_MAG_LSB             0
 #define EKT_SOFT_MAG_W               6

@@ -16,6 +16,11 @@ module tb_regs_header #(
   );
 
   localparam integer Q = LLR_WIDTH;
+  localparam integer IN_SAMPLES = `EKT_IN_SAMPLES_M(MPAR);
+  localparam integer OUT_W = `EKT_OUT_W_M(MPAR);
+  localparam integer SOFT_W = `EKT_SOFT_POS_M(MPAR) * `EKT_SOFT_BYTE_W;
+  // The model packs its output in words of 32 bits or positions
+  localparam integer MODEL_WORD_W = 32;
   localparam integer VMAX = (1 << Q) - 1;
   localparam integer BETA_MAX = (1 << (Q + 1)) - 1;
 
@@ -27,17 +32,17 @@ module tb_regs_header #(
   logic rst_n = 1'b0;
   logic s_axis_tvalid = 1'b0;
   wire s_axis_tready;
-  logic [32*Q-1:0] s_axis_tdata = '0;
+  logic [IN_SAMPLES*Q-1:0] s_axis_tdata = '0;
   logic s_axis_tlast = 1'b0;
   logic [2:0] s_axis_tuser = '0;
   wire m_axis_tvalid;
   logic m_axis_tready = 1'b1;
-  wire [31:0] m_axis_tdata;
+  wire [OUT_W-1:0] m_axis_tdata;
   wire m_axis_tlast;
   wire [31:0] m_axis_tuser;
   wire m_soft_axis_tvalid;
   logic m_soft_axis_tready = 1'b1;
-  wire [255:0] m_soft_axis_tdata;
+  wire [SOFT_W-1:0] m_soft_axis_tdata;
   wire m_soft_axis_tlast;
   wire [31:0] m_soft_axis_tuser;
   logic psel = 1'b0;
@@ -195,7 +200,8 @@ module tb_regs_header #(
     compare("EKT_FRAME_ST_LENERR", h("EKT_FRAME_ST_LENERR"), 1 << `EKT_ST_LENERR_BIT);
     compare("EKT_FRAME_ST_PROF_LSB", h("EKT_FRAME_ST_PROF_LSB"), `EKT_ST_PROF_LSB);
     compare("EKT_FRAME_ST_PROF_W", h("EKT_FRAME_ST_PROF_W"), `EKT_PROF_W);
-    compare("EKT_SOFT_BEAT_POSITIONS", h("EKT_SOFT_BEAT_POSITIONS"), `EKT_SOFT_POS);
+    compare("EKT_SOFT_BEAT_POSITIONS", h("EKT_SOFT_BEAT_POSITIONS"), `EKT_SOFT_POS_M(8));
+    compare("EKT_SOFT_BEAT_POSITIONS_M16", h("EKT_SOFT_BEAT_POSITIONS_M16"), `EKT_SOFT_POS_M(16));
     compare("EKT_SOFT_BYTE_W", h("EKT_SOFT_BYTE_W"), `EKT_SOFT_BYTE_W);
     compare("EKT_SOFT_MAG_LSB", h("EKT_SOFT_MAG_LSB"), `EKT_SB_MAG_LSB);
     compare("EKT_SOFT_MAG_W", h("EKT_SOFT_MAG_W"), `EKT_SB_MAG_W);
@@ -205,8 +211,12 @@ module tb_regs_header #(
 
     // Soft stream width of the top level
     compare("m_soft_axis_tdata width of ekt_top against the soft beat macros",
-            $bits(dut.m_soft_axis_tdata), h("EKT_SOFT_BEAT_POSITIONS") * h("EKT_SOFT_BYTE_W"));
+            $bits(dut.m_soft_axis_tdata), soft_beat_positions() * h("EKT_SOFT_BYTE_W"));
   endtask
+
+  function automatic int soft_beat_positions();
+    return (MPAR == 16) ? h("EKT_SOFT_BEAT_POSITIONS_M16") : h("EKT_SOFT_BEAT_POSITIONS");
+  endfunction
 
   // Reset words of the interface chapter
   function automatic int chapter_ctrl_reset(int q);
@@ -241,6 +251,7 @@ module tb_regs_header #(
     chapter_field("EKT_CONFIG_NENG", 0, 4);
     chapter_field("EKT_CONFIG_MPAR", 4, 4);
     chapter_field("EKT_CONFIG_LLR_WIDTH", 8, 4);
+    chapter_field("EKT_CONFIG_MPAR_HIGH", 12, 1);
     compare("EKT_ENGINE_EN_LSB", h("EKT_ENGINE_EN_LSB"), 0);
     for (int p = 0; p < 8; p++) compare(args("EKT_COMMIT_PROF", p), h("EKT_COMMIT_PROF", p), 1 << p);
     compare("EKT_IRQ_FRAME", h("EKT_IRQ_FRAME"), 1 << 0);
@@ -279,6 +290,7 @@ module tb_regs_header #(
     chapter_field("EKT_FRAME_ST_PROF", 22, 3);
 
     compare("EKT_SOFT_BEAT_POSITIONS", h("EKT_SOFT_BEAT_POSITIONS"), 32);
+    compare("EKT_SOFT_BEAT_POSITIONS_M16", h("EKT_SOFT_BEAT_POSITIONS_M16"), 64);
     compare("EKT_SOFT_BYTE_W", h("EKT_SOFT_BYTE_W"), 8);
     chapter_field("EKT_SOFT_MAG", 0, 6);
     chapter_field("EKT_SOFT_SIGN", 6, 1);
@@ -352,11 +364,15 @@ module tb_regs_header #(
     expect_reg("ID against EKT_REG_ID_VALUE", h("EKT_REG_ID"), h("EKT_REG_ID_VALUE"));
     read_reg(h("EKT_REG_CONFIG"), value);
     compare("CONFIG", value, (NENG << h("EKT_CONFIG_NENG_LSB")) |
-            (MPAR << h("EKT_CONFIG_MPAR_LSB")) | (LLR_WIDTH << h("EKT_CONFIG_LLR_WIDTH_LSB")));
+            ((MPAR & mask(h("EKT_CONFIG_MPAR_W"))) << h("EKT_CONFIG_MPAR_LSB")) |
+            ((MPAR >> h("EKT_CONFIG_MPAR_W")) << h("EKT_CONFIG_MPAR_HIGH_LSB")) |
+            (LLR_WIDTH << h("EKT_CONFIG_LLR_WIDTH_LSB")));
     compare("CONFIG NENG field", (value >> h("EKT_CONFIG_NENG_LSB")) & mask(h("EKT_CONFIG_NENG_W")),
             NENG);
-    compare("CONFIG MPAR field", (value >> h("EKT_CONFIG_MPAR_LSB")) & mask(h("EKT_CONFIG_MPAR_W")),
-            MPAR);
+    compare("CONFIG MPAR and MPAR_HIGH fields",
+            (((value >> h("EKT_CONFIG_MPAR_HIGH_LSB")) & mask(h("EKT_CONFIG_MPAR_HIGH_W")))
+             << h("EKT_CONFIG_MPAR_W")) |
+            ((value >> h("EKT_CONFIG_MPAR_LSB")) & mask(h("EKT_CONFIG_MPAR_W"))), MPAR);
     compare("CONFIG LLR_WIDTH field",
             (value >> h("EKT_CONFIG_LLR_WIDTH_LSB")) & mask(h("EKT_CONFIG_LLR_WIDTH_W")), LLR_WIDTH);
     expect_reg("ENGINE_EN after reset", h("EKT_REG_ENGINE_EN"),
@@ -546,7 +562,7 @@ module tb_regs_header #(
   endtask
 
   // Output beats and the status of each TLAST beat
-  int out_data[$];
+  logic [OUT_W-1:0] out_data[$];
   int out_user[$];
   int out_frame_beats[$];
   int out_beat_count = 0;
@@ -564,7 +580,7 @@ module tb_regs_header #(
   end
 
   // Soft output beats, and the status of each TLAST beat
-  logic [255:0] soft_data[$];
+  logic [SOFT_W-1:0] soft_data[$];
   int soft_user[$];
   int soft_frame_beats[$];
   int soft_beat_count = 0;
@@ -584,7 +600,7 @@ module tb_regs_header #(
     end
   end
 
-  task automatic send_beats(logic [32*Q-1:0] beats[$], int first, int last, int p);
+  task automatic send_beats(logic [IN_SAMPLES*Q-1:0] beats[$], int first, int last, int p);
     for (int b = first; b <= last; b++) begin
       @(posedge clk);
       s_axis_tvalid <= 1'b1;
@@ -599,19 +615,20 @@ module tb_regs_header #(
     s_axis_tlast <= 1'b0;
   endtask
 
-  // Samples of a frame, packed 32 to a beat, and the same samples in the model
+  // Samples of a frame, packed IN_SAMPLES to a beat, and the same samples in
+  // the model
   task automatic build_frame(int p, int s_rows, int s_cols, int beats_sent, bit random_data,
-                             int flips, output logic [32*Q-1:0] beats[$]);
+                             int flips, output logic [IN_SAMPLES*Q-1:0] beats[$]);
     int samples = (128 - s_rows) * (128 - s_cols);
-    int expected_beats = (samples + 31) / 32;
+    int expected_beats = (samples + IN_SAMPLES - 1) / IN_SAMPLES;
     int rmax = (1 << (Q - 1)) - 1;
     int flipped[$];
     for (int k = 0; k < flips; k++) flipped.push_back(k * (128 - s_cols + 1) + 3);
     ekt_dpi_frame_begin(Q, p);
     for (int b = 0; b < beats_sent; b++) begin
-      logic [32*Q-1:0] beat = '0;
-      for (int n = 0; n < 32; n++) begin
-        int index = 32 * b + n;
+      logic [IN_SAMPLES*Q-1:0] beat = '0;
+      for (int n = 0; n < IN_SAMPLES; n++) begin
+        int index = IN_SAMPLES * b + n;
         int code;
         if (random_data) begin
           code = $urandom_range(mask(Q), 0);
@@ -637,21 +654,34 @@ module tb_regs_header #(
 
   // A decoded frame against the model, and its status word against the
   // header's fields
+  // Beat b of the output stream from the model's words
+  function automatic logic [OUT_W-1:0] model_beat(int b);
+    int words = ekt_dpi_out_beats();
+    logic [OUT_W-1:0] beat = '0;
+    for (int i = 0; i < OUT_W / MODEL_WORD_W; i++) begin
+      int word = b * (OUT_W / MODEL_WORD_W) + i;
+      if (word < words) beat[i*MODEL_WORD_W+:MODEL_WORD_W] = ekt_dpi_out_data(word);
+    end
+    return beat;
+  endfunction
+
   task automatic check_frame(int p, bit lenerr);
     int user = out_user[$];
     int beats = out_frame_beats[$];
+    int ratio = OUT_W / MODEL_WORD_W;
+    int expected_beats = (ekt_dpi_out_beats() + ratio - 1) / ratio;
     int wrong_beats = 0;
-    if (beats != ekt_dpi_out_beats() || user != ekt_dpi_out_user()) begin
+    if (beats != expected_beats || user != ekt_dpi_out_user()) begin
       $display("mismatch: frame of profile %0d has %0d beats and status 0x%08x, model %0d and 0x%08x",
-               p, beats, user, ekt_dpi_out_beats(), ekt_dpi_out_user());
+               p, beats, user, expected_beats, ekt_dpi_out_user());
       errors++;
     end
-    for (int b = 0; b < beats && b < ekt_dpi_out_beats(); b++) begin
-      int got = out_data[out_data.size()-beats+b];
-      if (got != ekt_dpi_out_data(b)) begin
+    for (int b = 0; b < beats && b < expected_beats; b++) begin
+      logic [OUT_W-1:0] got = out_data[out_data.size()-beats+b];
+      if (got != model_beat(b)) begin
         if (wrong_beats == 0)
-          $display("mismatch: frame of profile %0d beat %0d: got 0x%08x, expected 0x%08x", p, b,
-                   got, ekt_dpi_out_data(b));
+          $display("mismatch: frame of profile %0d beat %0d: got 0x%0x, expected 0x%0x", p, b,
+                   got, model_beat(b));
         wrong_beats++;
       end
     end
@@ -707,7 +737,7 @@ module tb_regs_header #(
   int soft_seen[string];
 
   function automatic int model_decision(int position);
-    return (ekt_dpi_out_data(position / `EKT_OUT_W) >> (position % `EKT_OUT_W)) & 1;
+    return (ekt_dpi_out_data(position / MODEL_WORD_W) >> (position % MODEL_WORD_W)) & 1;
   endfunction
 
   function automatic int soft_byte(int position);
@@ -731,14 +761,15 @@ module tb_regs_header #(
     int user = soft_user[$];
     int beats = soft_frame_beats[$];
     int positions = (k - s_rows) * (k - s_cols);
-    int per_beat = h("EKT_SOFT_BEAT_POSITIONS");
+    int per_beat = soft_beat_positions();
     int byte_w = h("EKT_SOFT_BYTE_W");
     int expected_beats = (positions + per_beat - 1) / per_beat;
+    int model_beats = (positions + MODEL_WORD_W - 1) / MODEL_WORD_W;
     int wrong_bytes = 0;
 
     compare($sformatf("EXPORT of the model's copy of profile %0d", p), ekt_dpi_frame_export(), 1);
     compare($sformatf("soft beats of the model's frame of profile %0d", p), ekt_dpi_soft_beats(),
-            expected_beats);
+            model_beats);
     if (beats != expected_beats) begin
       $display("mismatch: exported frame of profile %0d has %0d beats, expected %0d", p, beats,
                expected_beats);
@@ -746,10 +777,10 @@ module tb_regs_header #(
     end
 
     for (int b = 0; b < beats && b < expected_beats; b++) begin
-      logic [255:0] got = soft_data[soft_data.size()-beats+b];
+      logic [SOFT_W-1:0] got = soft_data[soft_data.size()-beats+b];
       for (int n = 0; n < per_beat; n++) begin
         int position = per_beat * b + n;
-        int got_byte = int'((got >> (byte_w * n)) & 256'(mask(byte_w)));
+        int got_byte = int'((got >> (byte_w * n)) & SOFT_W'(mask(byte_w)));
         int expected = (position < positions) ? soft_byte(position) : 0;
         comparisons++;
         if (got_byte == expected) continue;
@@ -809,7 +840,7 @@ module tb_regs_header #(
   // field, then two exported frames whose bytes between them set and clear
   // every soft byte field, with STATUS read while each side holds a frame
   task automatic frames();
-    logic [32*Q-1:0] beats[$];
+    logic [IN_SAMPLES*Q-1:0] beats[$];
     int value;
     int hard_beats;
     int cycles;
@@ -826,7 +857,7 @@ module tb_regs_header #(
     write_reg(h("EKT_REG_IRQ_ENABLE"), all_causes);
 
     // Clean frame with three wrong samples, paused inside its input
-    build_frame(5, 48, 48, 200, 0, 3, beats);
+    build_frame(5, 48, 48, 6400 / IN_SAMPLES, 0, 3, beats);
     send_beats(beats, 0, 3, 5);
     expect_reg("STATUS inside an input frame against EKT_STATUS_INGRESS_BUSY", h("EKT_REG_STATUS"),
                h("EKT_STATUS_INGRESS_BUSY"));
@@ -867,7 +898,7 @@ module tb_regs_header #(
     end
 
     // Random samples, cut short
-    build_frame(2, 40, 44, 100, 1, 0, beats);
+    build_frame(2, 40, 44, 3200 / IN_SAMPLES, 1, 0, beats);
     send_beats(beats, 0, beats.size() - 1, 2);
     wait_frames(2);
     check_frame(2, 1);
@@ -885,7 +916,7 @@ module tb_regs_header #(
     program_profile(6, h("EKT_PROF_CODE_128_106"), 0, 40, 36, 2, 1, 1);
     write_reg(h("EKT_REG_COMMIT"), h("EKT_COMMIT_PROF", 6));
     hard_beats = out_data.size();
-    build_frame(6, 40, 36, ((128 - 40) * (128 - 36) + 31) / 32, 1, 0, beats);
+    build_frame(6, 40, 36, ((128 - 40) * (128 - 36) + IN_SAMPLES - 1) / IN_SAMPLES, 1, 0, beats);
     m_soft_axis_tready <= 1'b0;
     send_beats(beats, 0, beats.size() - 1, 6);
     cycles = 0;
@@ -907,7 +938,7 @@ module tb_regs_header #(
     write_reg(h("EKT_REG_IRQ_STATUS"), all_causes);
     program_profile(7, h("EKT_PROF_CODE_128_113"), 1, 20, 30, 2, 1, 1, 1);
     write_reg(h("EKT_REG_COMMIT"), h("EKT_COMMIT_PROF", 7));
-    build_frame(7, 20, 30, ((128 - 20) * (128 - 30) + 31) / 32, 0, 3, beats);
+    build_frame(7, 20, 30, ((128 - 20) * (128 - 30) + IN_SAMPLES - 1) / IN_SAMPLES, 0, 3, beats);
     send_beats(beats, 0, beats.size() - 1, 7);
     wait_soft_frames(2);
     check_soft_frame(7, 113, 20, 30, 0);
