@@ -14,6 +14,12 @@ LLR_WIDTH parameter. The parameters and their ranges are listed in the
 design chapter, and the CONFIG register reports them. The number rules of
 the decoding itself are in the decoding algorithm chapter.
 
+The tile size MPAR is 2, 4, 8 (the default) or 16. A block built with
+MPAR = 16 decodes about three times as fast, and its decoder streams are
+wider to carry that rate: 128 samples a beat in, 64 bits a beat out and 64
+positions a beat on the soft output stream. The registers, the encoder's
+streams and the rules of every stream are the same at every MPAR.
+
 Ports
 -----
 
@@ -25,17 +31,17 @@ rst_n               in    1              synchronous reset, active low
 test_en             in    1              forces every clock gate open (scan and test)
 s_axis_tvalid       in    1              decoder input stream
 s_axis_tready       out   1
-s_axis_tdata        in    32 x Q         32 samples, sample n in bits [nQ+Q-1 : nQ]
+s_axis_tdata        in    S x Q          S samples, sample n in bits [nQ+Q-1 : nQ]
 s_axis_tlast        in    1              last beat of a frame
 s_axis_tuser        in    3              profile number, read on the first beat only
 m_axis_tvalid       out   1              decoder output stream
 m_axis_tready       in    1
-m_axis_tdata        out   32             32 information bits, bit n is the n-th bit
+m_axis_tdata        out   B              B information bits, bit n is the n-th bit
 m_axis_tlast        out   1              last beat of a frame
 m_axis_tuser        out   32             frame status on the TLAST beat, zero on other beats
 m_soft_axis_tvalid  out   1              soft output stream
 m_soft_axis_tready  in    1
-m_soft_axis_tdata   out   256            32 positions, position n in bits [8n+7 : 8n]
+m_soft_axis_tdata   out   8 x P          P positions, position n in bits [8n+7 : 8n]
 m_soft_axis_tlast   out   1              last beat of a frame
 m_soft_axis_tuser   out   32             frame status on the TLAST beat, zero on other beats
 s_apb_psel          in    1              APB4 slave
@@ -61,18 +67,29 @@ m_enc_axis_tlast    out   1              last beat of a frame
 m_enc_axis_tuser    out   1              length error on the TLAST beat, zero on other beats
 ==================  ====  =============  =====================================================
 
+S, B and P are the beat sizes of the decoder's streams. The encoder's
+streams are 32 bits wide at every MPAR, and at MPAR = 16 the encoder works
+exactly as at MPAR = 8.
+
+=======  ==============  ============  =============  ===============
+MPAR     S (samples)     B (bits)      P (positions)  encoder streams
+=======  ==============  ============  =============  ===============
+2, 4, 8  32              32            32             32 bits
+16       128             64            64             32 bits
+=======  ==============  ============  =============  ===============
+
 Input stream
 ------------
 
 A frame is the transmitted region of its matrix, rows s_r to 127 by columns
-s_c to 127, sent row by row and packed 32 samples to a beat with no gap at
+s_c to 127, sent row by row and packed S samples to a beat with no gap at
 row ends. Sample 0 of the first beat is position (s_r, s_c). A sample is Q
 bits in sign-magnitude form. Bit Q-1 is the sign, 1 for a received bit 1,
 and bits Q-2 to 0 are the magnitude. The frame expects
-N = (128 - s_r)(128 - s_c) samples in E = ceil(N / 32) beats, and the
+N = (128 - s_r)(128 - s_c) samples in E = ceil(N / S) beats, and the
 samples of the last beat past N are ignored. For example, a frame without
 shortening is 512 beats, and one with s_r = s_c = 48 has 6,400 samples in
-200 beats.
+200 beats. At MPAR = 16 the same frames are 128 and 50 beats.
 
 The first beat after reset or after a TLAST beat is the frame's first beat,
 and its TUSER names the profile (0 to 7). The frame uses the profile's
@@ -97,10 +114,11 @@ Output stream
 -------------
 
 Each frame gives (k - s_r)(k - s_c) information bits, the final D over rows
-s_r to k-1 and columns s_c to k-1, row by row, packed 32 to a beat from bit
+s_r to k-1 and columns s_c to k-1, row by row, packed B to a beat from bit
 0 with no gap at row ends. Bits of the last beat past the end are zero. For
 example, the (128,106) code without shortening gives 11,236 bits in 352
-beats, and the last beat carries 4 of them. Frames of a profile with EXPORT
+beats, and the last beat carries 4 of them. At MPAR = 16 the same frame is
+176 beats, and the last carries 36 bits. Frames of a profile with EXPORT
 set leave on the soft output stream instead, as described below.
 
 The status word on TUSER of the TLAST beat has these fields. HALF, CORR and
@@ -124,10 +142,13 @@ Soft output stream
 A frame whose profile copy has EXPORT set leaves on ``m_soft_axis`` and
 sends nothing on ``m_axis``. It gives the same (k - s_r)(k - s_c)
 information positions in the same order as the output stream, one byte a
-position, packed 32 positions to a beat from byte 0 (bits 7:0) with no gap
+position, packed P positions to a beat from byte 0 (bits 7:0) with no gap
 at row ends. Bytes of the last beat past the end are zero. The (128,120)
 code without shortening, the largest output, gives 14,400 positions in 450
 beats, and the unshortened (128,106) code 11,236 positions in 352 beats.
+At MPAR = 16 they are 225 and 176 beats. Either output stream thus carries
+an unshortened square frame in 176 (code 0) to 225 (code 2) beats at
+MPAR = 16, against 128 beats in.
 
 The byte of a position holds the final decision and the final a-posteriori
 value R'_out of the position, which the decoding algorithm chapter defines
@@ -200,7 +221,7 @@ zero without PSLVERR.
 address     name           access  contents
 ==========  =============  ======  ====================================================
 0x000       ID             RO      0x454B5401
-0x004       CONFIG         RO      [3:0] NENG, [7:4] MPAR, [11:8] LLR_WIDTH
+0x004       CONFIG         RO      [3:0] NENG, [12] and [7:4] MPAR, [11:8] LLR_WIDTH
 0x008       ENGINE_EN      RW      [NENG-1:0] engine enable mask, reset all ones
 0x00C       COMMIT         WO      [7:0] bit p set commits profile p
 0x010       IRQ_STATUS     W1C     [0] FRAME, [1] FAIL, [2] LENERR, reset 0
@@ -223,6 +244,12 @@ address     name           access  contents
 0x108+64p   PROF[p].ALPHA  RW      four registers, alpha[4i+1] to alpha[4i+4] at +4i
 0x118+64p   PROF[p].BETA   RW      four registers, beta[4i+1] to beta[4i+4] at +4i
 ==========  =============  ======  ====================================================
+
+CONFIG holds MPAR as a 5-bit value whose high bit is bit 12, so
+MPAR = 16 x CONFIG[12] + CONFIG[7:4]. At MPAR 2, 4 and 8 bit 12 is clear and
+bits 7:4 hold MPAR, and at MPAR = 16 bits 7:4 read zero with bit 12 set. For
+example, a block with NENG = 4 and LLR_WIDTH = 5 reads 0x00000584 at
+MPAR = 8 and 0x00001504 at MPAR = 16.
 
 Every counter and histogram bin is 32 bits, resets to 0 and stops at
 2^32 - 1. HIST[0] stays zero, because a frame runs at least two
@@ -349,19 +376,23 @@ write of CTRL with CODE = 3 is rejected, while a write of SHORT with 12 and
 affect the check, and a COMMIT copies the staging registers as they are.
 
 Input. A 3D frame is sent plane by plane (z = 0 to 15), row by row within a
-plane (y = s_y to 31) and x fastest (x = s_x to 31), packed 32 samples a
+plane (y = s_y to 31) and x fastest (x = s_x to 31), packed S samples a
 beat with no gap at row or plane ends. It expects
-N = (32 - s_x)(32 - s_y) x 16 samples in E = ceil(N / 32) beats, and the
+N = (32 - s_x)(32 - s_y) x 16 samples in E = ceil(N / S) beats, and the
 length-error rules of the input stream apply unchanged. For example, an
 unshortened 3D frame is 512 beats, and one with s_x = s_y = 12 has 6,400
-samples in 200 beats.
+samples in 200 beats (128 and 50 beats at MPAR = 16). At MPAR = 16 a beat
+of a 3D frame can hold samples of up to eight rows, and the decoder may take
+it at 32 samples a cycle, so TREADY can be low for three cycles of every
+beat. The engines decode 3D frames far more slowly than that.
 
 Output. The information bits leave in the same order, planes z = 0 to 10,
-rows y = s_y to 25 and x = s_x to 25 fastest, packed 32 to a beat as for a
+rows y = s_y to 25 and x = s_x to 25 fastest, packed B to a beat as for a
 square frame. A frame gives (26 - s_x)(26 - s_y) x 11 bits, or as many
 bytes on the soft output stream when its profile has EXPORT set. An
 unshortened 3D frame gives 7,436 bits in 233 beats, the last carrying 12 of
-them, and one with s_x = s_y = 12 gives 2,156 bits in 68 beats. The encoder
+them, and one with s_x = s_y = 12 gives 2,156 bits in 68 beats (117 and 34
+beats at MPAR = 16). The encoder
 takes a 3D frame's information bits in this output order and sends the
 coded cube in the input order above, with the length-error rules of a
 square frame.
@@ -393,17 +424,21 @@ The C header ``include/ekt_regs.h`` gives every address, field position and
 width, range and reset value of this chapter as a macro, and the register
 header test compares each with this chapter and with the RTL. Addresses are
 ``EKT_REG_*`` (``EKT_REG_PROF_CTRL(p)`` and the like for the profiles),
-fields ``*_LSB`` and ``*_W``, and reset values ``*_RESET``. The 3D code adds
-these macros.
+fields ``*_LSB`` and ``*_W``, and reset values ``*_RESET``. The 3D code and
+MPAR = 16 add these macros.
 
-=========================  =======  =============================================
-macro                      value    meaning
-=========================  =======  =============================================
-``EKT_REG_SKIP_Z``         0x034    address of SKIP_Z
-``EKT_PROF_CODE_3D``       3        CODE of the 3D code
-``EKT_PROF_3D_SHORT_MAX``  12       largest SROW and SCOL of a 3D profile
-``EKT_PROF_3D_LIMIT_MAX``  5        largest L of a 3D profile (LIMIT field 4)
-=========================  =======  =============================================
+===============================  =======  ========================================
+macro                            value    meaning
+===============================  =======  ========================================
+``EKT_REG_SKIP_Z``               0x034    address of SKIP_Z
+``EKT_PROF_CODE_3D``             3        CODE of the 3D code
+``EKT_PROF_3D_SHORT_MAX``        12       largest SROW and SCOL of a 3D profile
+``EKT_PROF_3D_LIMIT_MAX``        5        largest L of a 3D profile (LIMIT field 4)
+``EKT_CONFIG_MPAR_HIGH_LSB``     12       high bit of MPAR in CONFIG
+``EKT_CONFIG_MPAR_HIGH_W``       1
+``EKT_SOFT_BEAT_POSITIONS_M16``  64       P at MPAR = 16 (``EKT_SOFT_BEAT_POSITIONS``
+                                          is 32, P at MPAR 2 to 8)
+===============================  =======  ========================================
 
 Meeting requests
 ----------------
@@ -492,9 +527,12 @@ E_i = ceil(N_i / 32) beats, and the bits of the last beat past N_i are
 ignored.
 
 The coded frame on ``m_enc_axis`` is the transmitted region of the matrix,
-rows s_r to 127 by columns s_c to 127, in the order and packing of the
-decoder's input samples. It has N_c = (128 - s_r)(128 - s_c) bits in
-E_c = ceil(N_c / 32) beats, and the bits of the last beat past N_c are zero.
+rows s_r to 127 by columns s_c to 127, in the order of the decoder's input
+samples, packed 32 to a beat as the decoder's input is at MPAR 2 to 8. It
+has N_c = (128 - s_r)(128 - s_c) bits in E_c = ceil(N_c / 32) beats, and
+the bits of the last beat past N_c are zero. At MPAR = 16 the encoder's
+beats stay 32 bits, so four coded beats make up one 128-sample beat of the
+decoder's input, in the same order.
 Bit 1 of the output maps to a decoder sample with sign 1. For example, the
 (128,106) code without shortening takes 11,236 bits in 352 beats and sends
 16,384 bits in 512 beats.
