@@ -8,8 +8,9 @@ export TMPDIR=/tmp TERM=${TERM:-xterm}
 latches='t:$dlatch t:$adlatch t:$dlatchsr t:$sr %u %u %u'
 gate_src='a:src=*ekt_clock_gate.v*'
 
-# NENG MPAR LLR_WIDTH: the default size only, because lint reads every shipped build
-builds=("4 8 5")
+# NENG MPAR LLR_WIDTH: the default size and one engine at MPAR = 16, because
+# lint reads every shipped build
+builds=("4 8 5" "1 16 5")
 status=0
 for build in "${builds[@]}"; do
   read -r neng mpar q <<<"$build"
