@@ -1,5 +1,6 @@
 -F ../../../rtl/ekt_top.f
 ../../models/fakeregfile_128x64.v
+../../models/fakeregfile_64x64.v
 ../../sva/ekt_check_pkg.sv
 ../../sva/ekt_coef_pkg.sv
 ../../sva/ekt_coef_checker.sv
