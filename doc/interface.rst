@@ -146,9 +146,9 @@ position, packed P positions to a beat from byte 0 (bits 7:0) with no gap
 at row ends. Bytes of the last beat past the end are zero. The (128,120)
 code without shortening, the largest output, gives 14,400 positions in 450
 beats, and the unshortened (128,106) code 11,236 positions in 352 beats.
-At MPAR = 16 they are 225 and 176 beats. Either output stream thus carries
-an unshortened square frame in 176 (code 0) to 225 (code 2) beats at
-MPAR = 16, against 128 beats in.
+At MPAR = 16 they are 225 and 176 beats, so an unshortened square frame
+there takes 128 beats in and 176 (code 0) to 225 (code 2) beats out on
+either output stream.
 
 The byte of a position holds the final decision and the final a-posteriori
 value R'_out of the position, which the decoding algorithm chapter defines
