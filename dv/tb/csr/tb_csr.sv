@@ -1,4 +1,4 @@
-// Register block testbench: counter saturation, the profile registers and the 3D profile rules
+// Register block testbench: counter saturation, the profile registers, the 3D profile rules and CONFIG
 `include "ekt_defs.vh"
 
 module tb_csr #(
