@@ -6,7 +6,8 @@
 // over 4,096 bits are tiled from register file macros (one read cycle in the
 // macro, one in our output register), and smaller ones stay in flops. A
 // 64-word array, such as a frame store slot at MPAR = 16, fills the
-// fakeregfile_64x64 exactly. Every other depth keeps fakeregfile_128x64.
+// fakeregfile_64x64 exactly. Every other depth keeps fakeregfile_128x64, so
+// the 32-word receive delay of MPAR = 8 stays as it was laid out.
 module ekt_ram_1r1w (
     clk,
     rst_n,
