@@ -97,9 +97,11 @@ module ekt_engine (
   output wire [HALF_W-1:0] eng_done_half;
   output wire eng_done_fail;
   output wire busy;
-  output wire [3:0] skip_row_inc;
-  output wire [3:0] skip_col_inc;
-  output wire [3:0] skip_z_inc;
+  // Skipped words of a release, up to the 16 lanes of m = 16
+  localparam integer SKIP_INC_W = (MPAR == 16) ? 5 : 4;
+  output wire [SKIP_INC_W-1:0] skip_row_inc;
+  output wire [SKIP_INC_W-1:0] skip_col_inc;
+  output wire [SKIP_INC_W-1:0] skip_z_inc;
   output wire [3*MPAR-1:0] lane_gate_en;
 
   // Sequencer
