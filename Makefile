@@ -70,7 +70,7 @@ mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
 
 power:
-	$(PYTHON) scripts/power.py --seed $(SEED) --jobs $(JOBS)
+	$(PYTHON) scripts/power.py --seed $(SEED) --jobs $(JOBS) $(if $(MPAR),-p MPAR=$(MPAR))
 
 timing:
 	bash syn/unit_timing.sh $(UNIT) $(PARAMS)

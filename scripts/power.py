@@ -20,6 +20,10 @@ import ber  # noqa: E402
 POWER_EBN0 = 3.90
 POWER_EBN0_3D = 2.88
 TARGET_PCT = 40.0
+# Tile sizes of the model's duty prediction
+MODEL_MPARS = (2, 4, 8)
+# A build at MPAR 16 is measured beside the default tile size
+BASELINE_MPAR = 8
 
 
 def write_frames(path, code, frames, ebn0, q, seed):
@@ -31,6 +35,8 @@ def write_frames(path, code, frames, ebn0, q, seed):
 # Enabled and reference lane-cycles of the model's prediction for the power
 # profile on the same frames
 def model_lane_cycles(cli, path, mpar, tables):
+    if mpar not in MODEL_MPARS:
+        return None
     command = [cli, "ber", path, "--no-float", "--iter", "4", "--et", "1", "--thr", "0", "--mpar", str(mpar)]
     for option, table in zip(("--alpha", "--beta"), tables):
         if table:
@@ -48,6 +54,8 @@ def model_lane_cycles(cli, path, mpar, tables):
 
 
 def model_text(lane_cycles):
+    if lane_cycles is None:
+        return "nothing, it covers MPAR 2, 4 and 8 only"
     enabled, reference = lane_cycles
     return f"{100.0 * enabled / reference:.1f}% ({enabled} of {reference} lane-cycles)"
 
@@ -79,29 +87,9 @@ def simulate(name, build_root, key, seed, timeout, plusargs):
     return found
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--frames", type=int, default=64)
-    parser.add_argument("--frames-3d", type=int, default=8)
-    parser.add_argument("--ebn0", type=float, default=POWER_EBN0)
-    parser.add_argument("--ebn0-3d", type=float, default=POWER_EBN0_3D)
-    parser.add_argument("-p", "--param", action="append", default=[],
-                        help="override NENG, MPAR or LLR_WIDTH, e.g. -p MPAR=2")
-    parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "power"))
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=3600)
-    args = parser.parse_args()
-
-    params = {"NENG": "1", "MPAR": "8", "LLR_WIDTH": "5"}
-    for override in args.param:
-        key, _, value = override.partition("=")
-        if key not in params or not value:
-            sys.exit(f"bad parameter override '{override}'")
-        params[key] = value
+def measure(args, params, build_root):
     q = int(params["LLR_WIDTH"])
     mpar = int(params["MPAR"])
-    build_root = os.path.abspath(args.build_root)
     os.makedirs(build_root, exist_ok=True)
 
     # Frames
@@ -110,7 +98,7 @@ def main():
     if not (write_frames(square_file, 0, args.frames, args.ebn0, q, args.seed) and
             write_frames(cube_file, awgn.CODE_3D, args.frames_3d, args.ebn0_3d, q, args.seed)):
         print("power: could not write the AWGN frames, FAILED")
-        return 1
+        return None
     cube_tables = (ber.CUBE_ALPHA, ber.scaled_beta(ber.CUBE_BETA, q))
 
     # Build, once for both codes
@@ -120,7 +108,7 @@ def main():
                                           os.path.join(ROOT, "build", "ccache"))
     if not built:
         print(f"power: build failed, see {build_log}")
-        return 1
+        return None
 
     print(f"square code (128,106): {args.frames} frames at {args.ebn0:.2f} dB")
     square = simulate("perf_power", build_root, key, args.seed, args.timeout,
@@ -145,22 +133,70 @@ def main():
                         all(lines is not None for *_, lines in cube["skips"]))
     failed = False
     for name, run in (("", square), (" 3D", cube)):
-        if not run["complete"] or run["model"] is None:
+        if not run["complete"] or (run["model"] is None and mpar in MODEL_MPARS):
             print(f"power{name}: FAILED, the run did not complete its checks")
             failed = True
     if failed:
-        return 1
+        return None
+    return {"square": square, "cube": cube}
 
+
+def summary(args, mpar, result, label):
+    square = result["square"]
+    cube = result["cube"]
     engine, worst = max(square["duty"], key=lambda item: item[1])
     met = square["passed"] and worst <= TARGET_PCT
     adaptive_engine, adaptive_worst = max(square["adaptive"], key=lambda item: item[1])
-    print(f"power: duty {worst:.1f}% (engine {engine}) at {args.ebn0:.2f} dB, "
+    print(f"power{label}: duty {worst:.1f}% (engine {engine}) at {args.ebn0:.2f} dB, "
           f"target {TARGET_PCT:.0f}%, {'met' if met else 'MISSED'}")
-    print(f"power: duty with ADAPT set {adaptive_worst:.1f}% (engine {adaptive_engine}), no target")
-    print(f"power: the C model predicts {model_text(square['model'])}")
+    print(f"power{label}: duty with ADAPT set {adaptive_worst:.1f}% (engine {adaptive_engine}), no target")
+    print(f"power{label}: the C model predicts {model_text(square['model'])}")
     cube_engine, cube_worst = max(cube["duty"], key=lambda item: item[1])
-    print(f"power 3D: duty {cube_worst:.1f}% (engine {cube_engine}) at {args.ebn0_3d:.2f} dB, no target")
-    print(f"power 3D: the C model predicts {model_text(cube['model'])}")
+    print(f"power 3D{label}: duty {cube_worst:.1f}% (engine {cube_engine}) at {args.ebn0_3d:.2f} dB, no target")
+    print(f"power 3D{label}: the C model predicts {model_text(cube['model'])}")
+    return met
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--frames", type=int, default=64)
+    parser.add_argument("--frames-3d", type=int, default=8)
+    parser.add_argument("--ebn0", type=float, default=POWER_EBN0)
+    parser.add_argument("--ebn0-3d", type=float, default=POWER_EBN0_3D)
+    parser.add_argument("-p", "--param", action="append", default=[],
+                        help="override NENG, MPAR or LLR_WIDTH, e.g. -p MPAR=2")
+    parser.add_argument("--build-root", default=os.path.join(ROOT, "build", "power"))
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=3600)
+    args = parser.parse_args()
+
+    params = {"NENG": "1", "MPAR": str(BASELINE_MPAR), "LLR_WIDTH": "5"}
+    for override in args.param:
+        key, _, value = override.partition("=")
+        if key not in params or not value:
+            sys.exit(f"bad parameter override '{override}'")
+        params[key] = value
+    mpar = int(params["MPAR"])
+    build_root = os.path.abspath(args.build_root)
+
+    # MPAR 16 runs after the default tile size, and the two summaries are
+    # printed together at the end
+    sizes = [mpar]
+    if mpar == 16:
+        sizes = [BASELINE_MPAR, 16]
+    results = {}
+    for size in sizes:
+        if len(sizes) > 1:
+            print(f"MPAR {size}")
+        results[size] = measure(args, dict(params, MPAR=str(size)), build_root)
+        if results[size] is None:
+            return 1
+
+    met = True
+    for size in sizes:
+        label = f" MPAR {size}" if len(sizes) > 1 else ""
+        met = summary(args, size, results[size], label) and met
     return 0 if met else 1
 
 

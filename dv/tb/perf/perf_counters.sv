@@ -19,7 +19,7 @@ class perf_counters;
   longint busy_cycles[4];
   int idle_cycles[4];
   // Stretches of cycles in which a lane has any gate open
-  int run_length[4][8];
+  int run_length[4][16];
   longint runs[4];
   int shortest_run[4];
   longint idle_checked;
@@ -48,7 +48,7 @@ class perf_counters;
       busy_cycles[e] = 0;
       runs[e] = 0;
       shortest_run[e] = 0;
-      for (int lane = 0; lane < 8; lane++) run_length[e][lane] = 0;
+      for (int lane = 0; lane < 16; lane++) run_length[e][lane] = 0;
     end
   endfunction
 
@@ -60,7 +60,7 @@ class perf_counters;
     end
     cycles++;
     for (int e = 0; e < neng; e++) begin
-      bit [23:0] gates = 24'(probe.lane_gate_en >> (e * 3 * mpar)) & ((24'd1 << (3 * mpar)) - 1);
+      bit [47:0] gates = 48'(probe.lane_gate_en >> (e * 3 * mpar)) & ((48'd1 << (3 * mpar)) - 1);
       for (int lane = 0; lane < mpar; lane++) begin
         bit [2:0] lane_gates = gates[3*lane+:3];
         lane_on[e] += (lane_gates != 0);

@@ -2,11 +2,13 @@
 
 `include "ekt_defs.vh"
 `include "ekt_dpi.svh"
+`include "ekt_stream_widths.svh"
 
 class perf_frame;
   int number;
   int profile_idx;
-  logic [191:0] beat_data[$];
+  int samples;
+  logic [`EKT_TB_IN_DATA_W-1:0] beat_data[$];
   // Sent information bits, when the frame came from a file
   byte info[];
 
@@ -14,14 +16,16 @@ class perf_frame;
     return beat_data.size();
   endfunction
 
-  // Packs sample codes 32 to a beat, sample n at bits [nQ+Q-1:nQ]
+  // Packs sample codes a beat at a time, sample n at bits [nQ+Q-1:nQ]
   function void pack(int q, byte codes[]);
     int total = codes.size();
+    int width = ekt_stream_widths::in_samples;
+    samples = total;
     beat_data.delete();
-    for (int base = 0; base < total; base += 32) begin
-      logic [191:0] word = '0;
-      for (int n = 0; n < 32 && base + n < total; n++)
-        word |= 192'(codes[base+n] & ((1 << q) - 1)) << (n * q);
+    for (int base = 0; base < total; base += width) begin
+      logic [`EKT_TB_IN_DATA_W-1:0] word = '0;
+      for (int n = 0; n < width && base + n < total; n++)
+        word |= `EKT_TB_IN_DATA_W'(codes[base+n] & ((1 << q) - 1)) << (n * q);
       beat_data.push_back(word);
     end
   endfunction

@@ -25,11 +25,12 @@ bind ekt_engine perf_engine_probe_if #(
     .skip_z_inc  (skip_z_inc)
 );
 
-// The engines' probes gathered for the counters, padded to four engines of eight lanes
+// The engines' probes gathered for the counters, padded to four engines of sixteen lanes
 interface perf_probe_if;
   localparam integer MAX_ENG = 4;
+  localparam integer MAX_LANES = 16;
 
-  logic [MAX_ENG*3*8-1:0] lane_gate_en;
+  logic [MAX_ENG*3*MAX_LANES-1:0] lane_gate_en;
   logic [    MAX_ENG-1:0] engine_busy;
   logic [    MAX_ENG-1:0] engine_rd_en;
   logic [  4*MAX_ENG-1:0] skip_row_inc;

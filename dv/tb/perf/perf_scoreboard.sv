@@ -4,8 +4,8 @@ class perf_expect;
   int number;
   int user;
   bit exported;
-  int data[$];
-  logic [255:0] soft_data[$];
+  bit [`EKT_TB_OUT_W-1:0] data[$];
+  logic [`EKT_TB_SOFT_W-1:0] soft_data[$];
   int skip_rows;
   int skip_cols;
   int skip_z;
@@ -28,6 +28,7 @@ class perf_scoreboard;
   perf_frame in_source_frame;
 
   longint first_in_cycle;
+  int in_sample_count;
 
   // Output side
   int out_beat;
@@ -78,16 +79,23 @@ class perf_scoreboard;
   endfunction
 
   function void input_beat(longint cycle);
-    logic [191:0] data = vif.s_axis_tdata;
+    logic [`EKT_TB_IN_DATA_W-1:0] data = vif.s_axis_tdata;
 
     if (first_in_cycle < 0) first_in_cycle = cycle;
     if (!in_frame) begin
       in_frame = 1;
       in_source_frame = source.current;
       in_code = profile_code[int'(vif.s_axis_tuser)];
+      in_sample_count = 0;
       ekt_dpi_frame_begin(q, int'(vif.s_axis_tuser));
     end
-    for (int n = 0; n < 32; n++) ekt_dpi_frame_sample(int'(data[n*q+:6]) & ((1 << q) - 1));
+
+    // The model counts beats of 32 samples, so the padding of the last beat is left out
+    for (int n = 0; n < ekt_stream_widths::in_samples; n++) begin
+      if (in_source_frame == null || in_sample_count < in_source_frame.samples)
+        ekt_dpi_frame_sample(int'(data[n*q+:6]) & ((1 << q) - 1));
+      in_sample_count++;
+    end
     if (!vif.s_axis_tlast) return;
 
     begin
@@ -96,13 +104,11 @@ class perf_scoreboard;
       exp.number = accepted++;
       exp.user = ekt_dpi_out_user();
       exp.exported = ekt_dpi_frame_export() != 0;
-      for (int b = 0; b < ekt_dpi_out_beats(); b++) exp.data.push_back(ekt_dpi_out_data(b));
+      for (int b = 0; b < ekt_stream_widths::out_beats(32 * ekt_dpi_out_beats()); b++)
+        exp.data.push_back(ekt_stream_widths::model_out_beat(b));
       if (exp.exported)
-        for (int b = 0; b < ekt_dpi_soft_beats(); b++) begin
-          logic [255:0] word;
-          for (int w = 0; w < 8; w++) word[32*w+:32] = ekt_dpi_soft_data(b, w);
-          exp.soft_data.push_back(word);
-        end
+        for (int b = 0; b < ekt_stream_widths::soft_beats(`EKT_SOFT_POS * ekt_dpi_soft_beats()); b++)
+          exp.soft_data.push_back(ekt_stream_widths::model_soft_beat(b));
 
       // Cube X skips count with the rows, Y with the columns and Z on their own
       for (int h = 1; h <= ekt_dpi_frame_half(); h++) begin
@@ -155,6 +161,7 @@ class perf_scoreboard;
     perf_expect exp = head(cycle, 1'b1);
     bit last_expected = (out_beat == exp.soft_data.size() - 1);
     int user_expected = last_expected ? exp.user : 0;
+    int positions = ekt_stream_widths::soft_pos;
 
     if (vif.m_soft_axis_tdata !== exp.soft_data[out_beat] ||
         vif.m_soft_axis_tlast !== last_expected || vif.m_soft_axis_tuser !== user_expected) begin
@@ -162,16 +169,17 @@ class perf_scoreboard;
                exp.number, out_beat, exp.soft_data.size());
       $display("  expected last %0d user 0x%08h, got last %0d user 0x%08h", last_expected,
                user_expected, vif.m_soft_axis_tlast, vif.m_soft_axis_tuser);
-      for (int n = 0; n < 32; n++)
+      for (int n = 0; n < positions; n++)
         if (vif.m_soft_axis_tdata[8*n+:8] !== exp.soft_data[out_beat][8*n+:8])
-          $display("  position %0d: expected 0x%02h, got 0x%02h", 32 * out_beat + n,
+          $display("  position %0d: expected 0x%02h, got 0x%02h", positions * out_beat + n,
                    exp.soft_data[out_beat][8*n+:8], vif.m_soft_axis_tdata[8*n+:8]);
       $fatal(1, "soft output differs from the C model");
     end
 
     if (exp.info.size() != 0) begin
-      for (int n = 0; n < 32 && 32 * out_beat + n < exp.info.size(); n++)
-        if (vif.m_soft_axis_tdata[8*n+`EKT_SB_D_BIT] != exp.info[32*out_beat+n][0]) info_errors++;
+      for (int n = 0; n < positions && positions * out_beat + n < exp.info.size(); n++)
+        if (vif.m_soft_axis_tdata[8*n+`EKT_SB_D_BIT] != exp.info[positions*out_beat+n][0])
+          info_errors++;
     end
 
     out_beat++;
@@ -182,6 +190,7 @@ class perf_scoreboard;
     perf_expect exp;
     bit last_expected;
     int user_expected;
+    int width = ekt_stream_widths::out_w;
 
     exp = head(cycle, 1'b0);
     last_expected = (out_beat == exp.data.size() - 1);
@@ -199,8 +208,8 @@ class perf_scoreboard;
 
     // Decoded bits against the information that was sent
     if (exp.info.size() != 0) begin
-      for (int n = 0; n < 32 && 32 * out_beat + n < exp.info.size(); n++)
-        if (vif.m_axis_tdata[n] != exp.info[32*out_beat+n][0]) info_errors++;
+      for (int n = 0; n < width && width * out_beat + n < exp.info.size(); n++)
+        if (vif.m_axis_tdata[n] != exp.info[width*out_beat+n][0]) info_errors++;
     end
 
     out_beat++;

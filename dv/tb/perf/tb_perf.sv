@@ -133,15 +133,30 @@ module tb_perf #(
   localparam integer VMAX = (1 << LLR_WIDTH) - 1;
   localparam integer TARGET_INTERVAL = 560;
   localparam integer TARGET_INTERVAL_CUBE = 4300;
+  // 25 Gb/s of information at m = 16, for the three square codes
+  localparam integer TARGET_INTERVAL_M16[3] = '{202, 229, 259};
   localparam integer TARGET_DUTY_PCT = 40;
   localparam integer HALF_CYCLES = (128 / MPAR) * (128 / MPAR);
+  localparam integer IN_DATA_W = `EKT_IN_SAMPLES_M(MPAR) * LLR_WIDTH;
+  localparam integer OUT_W = `EKT_OUT_W_M(MPAR);
+  localparam integer SOFT_W = `EKT_SOFT_POS_M(MPAR) * `EKT_SOFT_BYTE_W;
+
+  // A half-iteration at m = 16 reads its 64 words in 64 cycles but takes at
+  // least 128, so the watchdogs count no fewer than 256 cycles a half-iteration.
+  localparam integer HALF_BUDGET = (HALF_CYCLES > 256) ? HALF_CYCLES : 256;
 
   logic clk;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  wire [OUT_W-1:0] m_axis_tdata;
+  wire [SOFT_W-1:0] m_soft_axis_tdata;
+
   tb_top_if bus (.clk(clk));
+
+  assign bus.m_axis_tdata = `EKT_TB_OUT_W'(m_axis_tdata);
+  assign bus.m_soft_axis_tdata = `EKT_TB_SOFT_W'(m_soft_axis_tdata);
 
   ekt_top #(
       .NENG(NENG),
@@ -153,17 +168,17 @@ module tb_perf #(
       .test_en(bus.test_en),
       .s_axis_tvalid(bus.s_axis_tvalid),
       .s_axis_tready(bus.s_axis_tready),
-      .s_axis_tdata(bus.s_axis_tdata[32*LLR_WIDTH-1:0]),
+      .s_axis_tdata(bus.s_axis_tdata[IN_DATA_W-1:0]),
       .s_axis_tlast(bus.s_axis_tlast),
       .s_axis_tuser(bus.s_axis_tuser),
       .m_axis_tvalid(bus.m_axis_tvalid),
       .m_axis_tready(bus.m_axis_tready),
-      .m_axis_tdata(bus.m_axis_tdata),
+      .m_axis_tdata(m_axis_tdata),
       .m_axis_tlast(bus.m_axis_tlast),
       .m_axis_tuser(bus.m_axis_tuser),
       .m_soft_axis_tvalid(bus.m_soft_axis_tvalid),
       .m_soft_axis_tready(bus.m_soft_axis_tready),
-      .m_soft_axis_tdata(bus.m_soft_axis_tdata),
+      .m_soft_axis_tdata(m_soft_axis_tdata),
       .m_soft_axis_tlast(bus.m_soft_axis_tlast),
       .m_soft_axis_tuser(bus.m_soft_axis_tuser),
       .s_apb_psel(bus.s_apb_psel),
@@ -212,7 +227,7 @@ module tb_perf #(
       end
     end
   endgenerate
-  assign probe.lane_gate_en = (4 * 3 * 8)'(gates);
+  assign probe.lane_gate_en = (4 * 3 * 16)'(gates);
 
   perf_env env;
   int seed;
@@ -223,7 +238,7 @@ module tb_perf #(
   function automatic longint frame_cycles_of(bit cube);
     if (cube)
       return 64'(4) * (2 * (512 / MPAR) + 1024 / MPAR) * ((128 / MPAR > 16) ? 128 / MPAR : 16);
-    return 64'(8) * HALF_CYCLES;
+    return 64'(8) * HALF_BUDGET;
   endfunction
 
   // Back-to-back maximum-size frames at four iterations with early
@@ -255,10 +270,12 @@ module tb_perf #(
     if (!$value$plusargs("extra=%d", extra)) extra = 3 * NENG;
     total = warmup + measure + extra;
 
-    target = (code == 3) ? TARGET_INTERVAL_CUBE : TARGET_INTERVAL;
+    // Cube frames at m = 16 have no target, so their interval is only printed
+    if (MPAR == 16) target = (code == 3) ? 0 : TARGET_INTERVAL_M16[code];
+    else target = (code == 3) ? TARGET_INTERVAL_CUBE : TARGET_INTERVAL;
     frame_cycles = frame_cycles_of(code == 3);
     if (code == 3) env.max_cycles = 64'(total + 3 * NENG) * 2 * frame_cycles / NENG + 20000;
-    else env.max_cycles = 64'(total) * 16 * HALF_CYCLES + 20000;
+    else env.max_cycles = 64'(total) * 16 * HALF_BUDGET + 20000;
 
     env.program_profile(0, 4, 0, VMAX, code, export_soft[0], adapt[0]);
     env.watch_window(warmup, warmup + measure);
@@ -301,9 +318,9 @@ module tb_perf #(
                e, reads, last - first, 100.0 * reads / (last - first),
                (halves > 0) ? (real'(last - first) - reads) / halves : 0.0);
     end
-    $display("throughput: mean %.1f cycles/frame, worst %0d cycles, target %0d", mean, worst,
-             target);
-    if (mean > target)
+    if (target == 0) $display("throughput: mean %.1f cycles/frame, worst %0d cycles, no target", mean, worst);
+    else $display("throughput: mean %.1f cycles/frame, worst %0d cycles, target %0d", mean, worst, target);
+    if (target != 0 && mean > target)
       $fatal(1, "seed %0d: mean frame interval %.1f cycles is above the target of %0d", seed, mean,
              target);
   endtask
@@ -318,6 +335,7 @@ module tb_perf #(
       copy.number = n;
       copy.profile_idx = profile_idx;
       copy.beat_data = frames[n].beat_data;
+      copy.samples = frames[n].samples;
       copy.info = frames[n].info;
       env.source.queue.push_back(copy);
     end
@@ -559,6 +577,7 @@ module tb_perf #(
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
 
+    ekt_stream_widths::set(MPAR);
     ekt_dpi_profile_reset(LLR_WIDTH);
     env = new(bus, probe, LLR_WIDTH, NENG, MPAR, seed);
     env.max_cycles = 100000;

@@ -5,12 +5,21 @@ module tb_top #(
     parameter integer MPAR = 2,
     parameter integer LLR_WIDTH = 5
 );
+  localparam integer IN_DATA_W = `EKT_IN_SAMPLES_M(MPAR) * LLR_WIDTH;
+  localparam integer OUT_W = `EKT_OUT_W_M(MPAR);
+  localparam integer SOFT_W = `EKT_SOFT_POS_M(MPAR) * `EKT_SOFT_BYTE_W;
+
   logic clk;
+  wire [OUT_W-1:0] m_axis_tdata;
+  wire [SOFT_W-1:0] m_soft_axis_tdata;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
   tb_top_if bus (.clk(clk));
+
+  assign bus.m_axis_tdata = `EKT_TB_OUT_W'(m_axis_tdata);
+  assign bus.m_soft_axis_tdata = `EKT_TB_SOFT_W'(m_soft_axis_tdata);
 
   ekt_top #(
       .NENG(NENG),
@@ -22,17 +31,17 @@ module tb_top #(
       .test_en(bus.test_en),
       .s_axis_tvalid(bus.s_axis_tvalid),
       .s_axis_tready(bus.s_axis_tready),
-      .s_axis_tdata(bus.s_axis_tdata[32*LLR_WIDTH-1:0]),
+      .s_axis_tdata(bus.s_axis_tdata[IN_DATA_W-1:0]),
       .s_axis_tlast(bus.s_axis_tlast),
       .s_axis_tuser(bus.s_axis_tuser),
       .m_axis_tvalid(bus.m_axis_tvalid),
       .m_axis_tready(bus.m_axis_tready),
-      .m_axis_tdata(bus.m_axis_tdata),
+      .m_axis_tdata(m_axis_tdata),
       .m_axis_tlast(bus.m_axis_tlast),
       .m_axis_tuser(bus.m_axis_tuser),
       .m_soft_axis_tvalid(bus.m_soft_axis_tvalid),
       .m_soft_axis_tready(bus.m_soft_axis_tready),
-      .m_soft_axis_tdata(bus.m_soft_axis_tdata),
+      .m_soft_axis_tdata(m_soft_axis_tdata),
       .m_soft_axis_tlast(bus.m_soft_axis_tlast),
       .m_soft_axis_tuser(bus.m_soft_axis_tuser),
       .s_apb_psel(bus.s_apb_psel),
@@ -110,6 +119,7 @@ module tb_top #(
     void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test=NAME given");
 
+    ekt_stream_widths::set(MPAR);
     ekt_dpi_profile_reset(LLR_WIDTH);
     env = new(bus, LLR_WIDTH, NENG, MPAR, seed);
     env.init();

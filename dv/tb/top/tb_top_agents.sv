@@ -36,9 +36,12 @@ class tb_top_source;
     fired = vif.rst_n && vif.s_axis_tvalid && vif.s_axis_tready;
   endfunction
 
+  // Random data of the widest sample format, drawn from the top word down
   function void drive_idle();
+    logic [`EKT_TB_IN_DATA_W-1:0] noise = '0;
+    for (int w = ekt_stream_widths::in_samples * 6 / 32 - 1; w >= 0; w--) noise[32*w+:32] = $urandom;
     vif.s_axis_tvalid <= 1'b0;
-    vif.s_axis_tdata  <= {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    vif.s_axis_tdata  <= noise;
     vif.s_axis_tlast  <= 1'($urandom_range(1, 0));
     vif.s_axis_tuser  <= 3'($urandom_range(7, 0));
   endfunction

@@ -177,13 +177,13 @@ endclass
 
 // Limits of one and five iterations, early termination on and off. A frame
 // run to L = 5 uses alpha[16] in its last pass, so that case runs only where
-// passes are short (MPAR = 8).
+// passes are short (MPAR 8 and 16).
 class tb_top_test_cube_limits extends tb_top_cube_test;
   function new(tb_top_env env, string name);
     super.new(env, name);
     required = '{"cube_half_3", "cube_stop_limit", "cube_stop_early"};
-    if (mpar == 8) required.push_back("cube_half_15");
-    budget(frames + 4, (mpar == 8) ? 5 : 2);
+    if (mpar >= 8) required.push_back("cube_half_15");
+    budget(frames + 4, (mpar >= 8) ? 5 : 2);
   endfunction
 
   virtual function int default_frames();
@@ -200,7 +200,7 @@ class tb_top_test_cube_limits extends tb_top_cube_test;
     send_next(make_frame(1, NOISE_MEDIUM, 2));
     send_next(make_frame(2, NOISE_LIGHT));
     send_next(make_frame(3, NOISE_CLEAN, 1));
-    if (mpar == 8) begin
+    if (mpar >= 8) begin
       send_next(make_frame(4, NOISE_HEAVY, 3));
       send_next(make_frame(4, NOISE_MEDIUM));
     end else begin
@@ -530,20 +530,21 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
     int plane = (32 - prof.s_rows) * width;
     int zero = (1 << (q - 1)) - 1;
     int weak_one = (1 << (q - 1)) | 1;
-    logic [191:0] word;
+    int beat_samples = ekt_stream_widths::in_samples;
+    logic [`EKT_TB_IN_DATA_W-1:0] word;
     frame.build(prof, NOISE_CLEAN, 0, LEN_EXACT);
     foreach (frame.data[b]) begin
       word = frame.data[b];
-      for (int n = 0; n < 32; n++) begin
-        if (32 * b + n < frame.samples) frame.put_sample(word, n, zero);
+      for (int n = 0; n < beat_samples; n++) begin
+        if (beat_samples * b + n < frame.samples) frame.put_sample(word, n, zero);
       end
       frame.data[b] = word;
     end
     foreach (grid.ys[i]) begin
       foreach (grid.zs[j]) begin
         int index = grid.zs[j] * plane + (grid.ys[i] - prof.s_rows) * width + (grid.x0 - prof.s_cols);
-        int beat = index / 32;
-        int lane = index % 32;
+        int beat = index / beat_samples;
+        int lane = index % beat_samples;
         word = frame.data[beat];
         frame.put_sample(word, lane, weak_one);
         frame.data[beat] = word;
@@ -572,7 +573,7 @@ class tb_top_test_cube_grid extends tb_top_cube_test;
   function int model_status(tb_top_frame frame);
     ekt_dpi_frame_begin(q, frame.profile_idx);
     for (int index = 0; index < frame.samples; index++)
-      ekt_dpi_frame_sample(int'(frame.data[index/32][(index%32)*q+:6]) & ((1 << q) - 1));
+      ekt_dpi_frame_sample(frame.sample_at(index));
     ekt_dpi_frame_end();
     return ekt_dpi_out_user();
   endfunction
@@ -811,7 +812,7 @@ class tb_top_test_cube_engine_mix extends tb_top_cube_test;
   function new(tb_top_env env, string name);
     super.new(env, name);
     required = '{"all_slots_held", "profile_switch", "code_3", "output_stall_2000"};
-    budget(frames + 4, (mpar == 8) ? 4 : 1);
+    budget(frames + 4, (mpar >= 8) ? 4 : 1);
   endfunction
 
   virtual function int default_frames();
@@ -819,7 +820,7 @@ class tb_top_test_cube_engine_mix extends tb_top_cube_test;
   endfunction
 
   virtual task body();
-    int limit = (mpar == 8) ? 4 : 1;
+    int limit = (mpar >= 8) ? 4 : 1;
     program_profile(1, square_profile(0, 0, 0, 4, 0));
     program_profile(2, cube_profile(0, 0, limit, 0));
     program_profile(3, square_profile(2, 12, 7, 4, 1));

@@ -147,7 +147,7 @@ class tb_top_test_exit_bound extends tb_top_test;
     rec.phase = phase;
     rec.profile_idx = p;
     rec.prof = prof.clone();
-    rec.beats_out = ((prof.k() - prof.s_rows) * (prof.k() - prof.s_cols) + 31) / 32;
+    rec.beats_out = ekt_stream_widths::out_beats((prof.k() - prof.s_rows) * (prof.k() - prof.s_cols));
     records.push_back(rec);
     send(frame);
   endtask

@@ -327,7 +327,7 @@ typedef enum int {
 } tb_top_length_e;
 
 class tb_top_frame;
-  localparam integer MAX_DATA_W = 32 * 6;
+  localparam integer MAX_DATA_W = `EKT_TB_IN_DATA_W;
 
   int q;
   rand int profile_idx;
@@ -441,6 +441,12 @@ class tb_top_frame;
     return (int'(negative) << (q - 1)) | magnitude;
   endfunction
 
+  // Sample code at stream position index
+  function int sample_at(int index);
+    int width = ekt_stream_widths::in_samples;
+    return int'(data[index/width][(index%width)*q+:6]) & ((1 << q) - 1);
+  endfunction
+
   function void put_sample(ref logic [MAX_DATA_W-1:0] word, int lane, int value);
     for (int b = 0; b < q; b++) word[lane*q+b] = value[b];
   endfunction
@@ -462,14 +468,14 @@ class tb_top_frame;
     this.hard_errors = hard_errors;
     this.length_kind = length_kind;
     samples = prof.samples();
-    expected_beats = (samples + 31) / 32;
+    expected_beats = ekt_stream_widths::in_beats(samples);
     info_bits = prof.info_bits();
 
-    // Codeword
+    // Codeword, from the model's 32-bit words
     ekt_dpi_enc_begin(code, s_rows, s_cols);
     for (int n = 0; n < info_bits; n++) ekt_dpi_enc_bit($urandom_range(1, 0));
     ekt_dpi_enc_end();
-    for (int b = 0; b < expected_beats; b++) begin
+    for (int b = 0; b < (samples + 31) / 32; b++) begin
       int bits = ekt_dpi_enc_data(b);
       for (int n = 0; n < 32; n++) coded.push_back(bits[n]);
     end
@@ -488,8 +494,8 @@ class tb_top_frame;
     user.delete();
     for (int b = 0; b < total; b++) begin
       word = '0;
-      for (int n = 0; n < 32; n++) begin
-        int index = b * 32 + n;
+      for (int n = 0; n < ekt_stream_widths::in_samples; n++) begin
+        int index = b * ekt_stream_widths::in_samples + n;
         int value;
         if (index < samples) begin
           value = sample_code(coded[index][0]);
@@ -500,7 +506,7 @@ class tb_top_frame;
         end
         put_sample(word, n, value);
       end
-      for (int n = 32 * q; n < MAX_DATA_W; n++) word[n] = 1'b0;
+      for (int n = ekt_stream_widths::in_samples * q; n < MAX_DATA_W; n++) word[n] = 1'b0;
       data.push_back(word);
       user.push_back((b == 0) ? 3'(profile_idx) : 3'($urandom_range(7, 0)));
     end
@@ -512,11 +518,11 @@ class tb_top_expect;
   int number;
   int profile_idx;
   int user;
-  int data[$];
+  bit [`EKT_TB_OUT_W-1:0] data[$];
 
   // Exported frames leave on m_soft_axis with these beats instead of data
   bit exported;
-  logic [`EKT_SOFT_W-1:0] soft_data[$];
+  logic [`EKT_TB_SOFT_W-1:0] soft_data[$];
   int code;
   int s_rows;
   int s_cols;

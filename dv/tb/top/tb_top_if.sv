@@ -1,10 +1,15 @@
 // Signals of ekt_top as seen by the testbench
 
+`include "ekt_stream_widths.svh"
+
 interface tb_top_if (
     input logic clk
 );
-  // Wide enough for LLR_WIDTH up to 6; the top connects the low 32 x Q bits
-  localparam integer MAX_DATA_W = 32 * 6;
+  // Data buses of the widest build. The top connects the low bits of each
+  // and ties the rest of an output to zero.
+  localparam integer MAX_DATA_W = `EKT_TB_IN_DATA_W;
+  localparam integer MAX_OUT_W = `EKT_TB_OUT_W;
+  localparam integer MAX_SOFT_W = `EKT_TB_SOFT_W;
 
   logic                  rst_n;
   logic                  test_en;
@@ -17,13 +22,13 @@ interface tb_top_if (
 
   logic                  m_axis_tvalid;
   logic                  m_axis_tready;
-  logic [          31:0] m_axis_tdata;
+  logic [ MAX_OUT_W-1:0] m_axis_tdata;
   logic                  m_axis_tlast;
   logic [          31:0] m_axis_tuser;
 
   logic                  m_soft_axis_tvalid;
   logic                  m_soft_axis_tready;
-  logic [         255:0] m_soft_axis_tdata;
+  logic [MAX_SOFT_W-1:0] m_soft_axis_tdata;
   logic                  m_soft_axis_tlast;
   logic [          31:0] m_soft_axis_tuser;
 

@@ -136,6 +136,11 @@ class tb_top_regs;
   endfunction
 
   // Read data as held during this cycle; known is 0 where it cannot be predicted
+  // MPAR 16 sets bit 12, the high bit of the field in bits 7:4
+  function bit [31:0] config_word();
+    return ((mpar >> 4) << 12) | (q << 8) | ((mpar & 15) << 4) | neng;
+  endfunction
+
   function bit [31:0] read_value(bit [11:0] raw_addr, bit quiet, output bit known);
     bit [11:0] addr = {raw_addr[11:2], 2'b00};
     int p;
@@ -146,7 +151,7 @@ class tb_top_regs;
     if (addr >= `EKT_REG_HIST_BASE) return saturate(hist[(addr-`EKT_REG_HIST_BASE)/4]);
     case (addr)
       `EKT_REG_ID:          return `EKT_ID_VALUE;
-      `EKT_REG_CONFIG:      return (q << 8) | (mpar << 4) | neng;
+      `EKT_REG_CONFIG:      return config_word();
       `EKT_REG_ENGINE_EN:   return engine_en & ((1 << neng) - 1);
       `EKT_REG_IRQ_STATUS:  return irq_status;
       `EKT_REG_IRQ_ENABLE:  return irq_enable;

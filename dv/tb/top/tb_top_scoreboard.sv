@@ -356,7 +356,8 @@ class tb_top_scoreboard;
   endfunction
 
   function void input_beat(tb_top_frame source_frame, tb_top_apb_req apb_done);
-    logic [191:0] data = vif.s_axis_tdata;
+    logic [`EKT_TB_IN_DATA_W-1:0] data = vif.s_axis_tdata;
+    int beat_samples = ekt_stream_widths::in_samples;
 
     if (!in_frame) begin
       tb_top_profile prof;
@@ -367,7 +368,7 @@ class tb_top_scoreboard;
       in_beat_cycles.delete();
       prof = regs.active[in_profile];
       samples = prof.samples();
-      in_expected_beats = (samples + 31) / 32;
+      in_expected_beats = ekt_stream_widths::in_beats(samples);
       in_s_rows = prof.s_rows;
       in_s_cols = prof.s_cols;
       in_code = prof.code;
@@ -396,9 +397,13 @@ class tb_top_scoreboard;
       hit($sformatf("code_%0d", prof.code));
     end
 
-    for (int n = 0; n < 32; n++) begin
+    // The model counts beats of 32 samples, so the padding of an exact last
+    // beat is left out. It could otherwise read a wide beat as a length error.
+    if (vif.s_axis_tlast && in_beats + 1 == in_expected_beats)
+      beat_samples = in_samples - in_beats * ekt_stream_widths::in_samples;
+    for (int n = 0; n < ekt_stream_widths::in_samples; n++) begin
       int sample = int'(data[n*q+:6]) & ((1 << q) - 1);
-      ekt_dpi_frame_sample(sample);
+      if (n < beat_samples) ekt_dpi_frame_sample(sample);
       if (in_sample_count < in_samples) begin
         in_sr += sample & ((1 << (q - 1)) - 1);
         in_sample_count++;
@@ -424,19 +429,18 @@ class tb_top_scoreboard;
         fail($sformatf("testbench: model copy of profile %0d has EXPORT %0d, register model %0d",
                        in_profile, ekt_dpi_frame_export(), in_soft));
       if (in_soft) begin
-        beats = ekt_dpi_soft_beats();
+        beats = ekt_stream_widths::soft_beats(ekt_dpi_soft_beats() * `EKT_SOFT_POS);
         for (int b = 0; b < beats; b++) begin
-          logic [`EKT_SOFT_W-1:0] beat_data;
-          for (int w = 0; w < `EKT_SOFT_W / 32; w++) beat_data[32*w+:32] = ekt_dpi_soft_data(b, w);
+          logic [`EKT_TB_SOFT_W-1:0] beat_data = ekt_stream_widths::model_soft_beat(b);
           exp.soft_data.push_back(beat_data);
           if (in_code == `EKT_CODE_3D)
-            for (int n = 0; n < `EKT_SOFT_POS; n++)
+            for (int n = 0; n < ekt_stream_widths::soft_pos; n++)
               if (int'(beat_data[8*n+:`EKT_SB_MAG_W]) == (1 << q) - 1) soft_vmax = 1;
         end
         if (soft_vmax) exp.covers.push_back("cube_soft_vmax");
       end else begin
-        beats = ekt_dpi_out_beats();
-        for (int b = 0; b < beats; b++) exp.data.push_back(ekt_dpi_out_data(b));
+        beats = ekt_stream_widths::out_beats(ekt_dpi_out_beats() * 32);
+        for (int b = 0; b < beats; b++) exp.data.push_back(ekt_stream_widths::model_out_beat(b));
       end
       // Cube X skips count with the rows, Y with the columns and Z on their own
       for (int h = 1; h <= 16; h++) begin
@@ -852,14 +856,14 @@ class tb_top_scoreboard;
   endfunction
 
   // First soft byte that differs, as position, row and column of the frame
-  function string soft_mismatch(tb_top_expect exp, logic [`EKT_SOFT_W-1:0] got);
-    logic [`EKT_SOFT_W-1:0] want = exp.soft_data[out_beat];
+  function string soft_mismatch(tb_top_expect exp, logic [`EKT_TB_SOFT_W-1:0] got);
+    logic [`EKT_TB_SOFT_W-1:0] want = exp.soft_data[out_beat];
     int width = ((exp.code == 0) ? 106 : (exp.code == 1) ? 113 : (exp.code == 2) ? 120 : 26) -
         exp.s_cols;
     int plane_size = (26 - exp.s_rows) * width;
     int differ = 0;
     int first = -1;
-    for (int n = 0; n < `EKT_SOFT_POS; n++) begin
+    for (int n = 0; n < ekt_stream_widths::soft_pos; n++) begin
       if (got[8*n+:8] !== want[8*n+:8]) begin
         differ++;
         if (first < 0) first = n;
@@ -867,7 +871,7 @@ class tb_top_scoreboard;
     end
     if (first < 0) return "";
     begin
-      int position = out_beat * `EKT_SOFT_POS + first;
+      int position = out_beat * ekt_stream_widths::soft_pos + first;
       logic [7:0] a = want[8*first+:8];
       logic [7:0] b = got[8*first+:8];
       string place = exp.cube() ?
@@ -876,10 +880,11 @@ class tb_top_scoreboard;
           $sformatf("row %0d, column %0d", exp.s_rows + position / width,
                     exp.s_cols + position % width);
       return $sformatf({"position %0d (%s) expected 0x%02h (D %0d SIGN %0d MAG %0d),",
-                        " got 0x%02h (D %0d SIGN %0d MAG %0d), %0d of 32 bytes differ"}, position,
+                        " got 0x%02h (D %0d SIGN %0d MAG %0d), %0d of %0d bytes differ"}, position,
                        place, a,
                        a[`EKT_SB_D_BIT], a[`EKT_SB_SIGN_BIT], a[`EKT_SB_MAG_W-1:0], b,
-                       b[`EKT_SB_D_BIT], b[`EKT_SB_SIGN_BIT], b[`EKT_SB_MAG_W-1:0], differ);
+                       b[`EKT_SB_D_BIT], b[`EKT_SB_SIGN_BIT], b[`EKT_SB_MAG_W-1:0], differ,
+                       ekt_stream_widths::soft_pos);
     end
   endfunction
 

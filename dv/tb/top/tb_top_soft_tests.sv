@@ -5,7 +5,7 @@ class tb_top_soft_record;
   bit exported;
   int user;
   int beats;
-  logic [`EKT_SOFT_W-1:0] soft_beats[$];
+  logic [`EKT_TB_SOFT_W-1:0] soft_beats[$];
 
   function int half();
     return user[4:0];
@@ -677,7 +677,7 @@ class tb_top_test_soft_reset extends tb_top_soft_test;
     end else begin
       tb_top_profile prof = env.sb.regs.active[1];
       int positions = (prof.k() - prof.s_rows) * (prof.k() - prof.s_cols);
-      int target = $urandom_range((positions + 31) / 32 - 2, 1);
+      int target = $urandom_range(ekt_stream_widths::soft_beats(positions) - 2, 1);
       start = env.cycle;
       while (!(watch.open_frame != null && watch.open_frame.exported &&
                watch.open_frame.beats >= target)) begin
@@ -885,7 +885,7 @@ class tb_top_test_soft_zero_tail extends tb_top_soft_test;
   endtask
 
   function int sample_r(tb_top_frame frame, int index);
-    int code = int'(frame.data[index/32][(index%32)*q+:6]) & ((1 << q) - 1);
+    int code = frame.sample_at(index);
     int magnitude = code & ((1 << (q - 1)) - 1);
     return ((code >> (q - 1)) & 1) ? -magnitude : magnitude;
   endfunction
@@ -896,11 +896,12 @@ class tb_top_test_soft_zero_tail extends tb_top_soft_test;
     tb_top_profile settings = prof[frame.profile_idx];
     int width = settings.k() - settings.s_cols;
     int positions = (settings.k() - settings.s_rows) * width;
+    int beat_bytes = ekt_stream_widths::soft_pos;
     int opposed = 0;
 
-    if (!out.exported || out.soft_beats.size() != (positions + 31) / 32)
+    if (!out.exported || out.soft_beats.size() != ekt_stream_widths::soft_beats(positions))
       fail_case($sformatf("frame %0d: %0d beats on %s, expected %0d on m_soft_axis", number,
-                          out.beats, out.stream(), (positions + 31) / 32));
+                          out.beats, out.stream(), ekt_stream_widths::soft_beats(positions)));
     if (settings.early_term ? (out.half() < 2 || out.half() > 2 * settings.limit) :
         out.half() != 2 * settings.limit)
       fail_case($sformatf("frame %0d of profile %0d stopped after half-iteration %0d", number,
@@ -909,7 +910,7 @@ class tb_top_test_soft_zero_tail extends tb_top_soft_test;
     for (int n = 0; n < positions; n++) begin
       int row = n / width;
       int r = sample_r(frame, row * (128 - settings.s_cols) + n % width);
-      bit [7:0] byte_value = out.soft_beats[n/32][8*(n%32)+:8];
+      bit [7:0] byte_value = out.soft_beats[n/beat_bytes][8*(n%beat_bytes)+:8];
       int magnitude = byte_value[`EKT_SB_MAG_LSB+:`EKT_SB_MAG_W];
       bit sign = byte_value[`EKT_SB_SIGN_BIT];
       if (sign != (r < 0) || magnitude != ((r < 0) ? -r : r))
@@ -918,10 +919,10 @@ class tb_top_test_soft_zero_tail extends tb_top_soft_test;
                             settings.s_rows + row, settings.s_cols + n % width, byte_value, r));
       if (byte_value[`EKT_SB_D_BIT] != sign) opposed++;
     end
-    for (int n = positions; n < 32 * out.soft_beats.size(); n++)
-      if (out.soft_beats[n/32][8*(n%32)+:8] != 0)
+    for (int n = positions; n < beat_bytes * out.soft_beats.size(); n++)
+      if (out.soft_beats[n/beat_bytes][8*(n%beat_bytes)+:8] != 0)
         fail_case($sformatf("frame %0d: byte %0d past the end is 0x%02h", number, n,
-                            out.soft_beats[n/32][8*(n%32)+:8]));
+                            out.soft_beats[n/beat_bytes][8*(n%beat_bytes)+:8]));
 
     env.sb.hit("zero_tail_frame");
     if (settings.early_term && out.half() < 2 * settings.limit) env.sb.hit("zero_tail_early_stop");

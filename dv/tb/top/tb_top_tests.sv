@@ -891,7 +891,7 @@ class tb_top_test_regs extends tb_top_test;
     // Reset values, then nothing changes after errors
     read_all();
     expect_value(`EKT_REG_ID, `EKT_ID_VALUE);
-    expect_value(`EKT_REG_CONFIG, (q << 8) | (mpar << 4) | neng);
+    expect_value(`EKT_REG_CONFIG, ((mpar & 16) << 8) | (q << 8) | ((mpar & 15) << 4) | neng);
     for (int addr = 12'h038; addr < 12'h040; addr += 4) read(12'(addr), value);
     foreach (unmapped_list[i]) begin
       read(unmapped_list[i], value);
@@ -1103,7 +1103,7 @@ class tb_top_test_late_halves extends tb_top_test;
     int width = 128 - frame.s_cols;
     ekt_dpi_matrix_begin(q, frame.profile_idx);
     for (int index = 0; index < frame.samples; index++) begin
-      int code = int'(frame.data[index/32][(index%32)*q+:6]) & ((1 << q) - 1);
+      int code = frame.sample_at(index);
       int magnitude = code & ((1 << (q - 1)) - 1);
       ekt_dpi_matrix_r(frame.s_rows + index / width, frame.s_cols + index % width,
                        ((code >> (q - 1)) & 1) ? -magnitude : magnitude);

@@ -1,0 +1,55 @@
+// Data stream widths of the build under test
+`ifndef EKT_STREAM_WIDTHS_SVH
+`define EKT_STREAM_WIDTHS_SVH
+
+`include "ekt_defs.vh"
+`include "ekt_dpi.svh"
+
+// Widest data buses of any MPAR and LLR_WIDTH, as held by the testbench
+`define EKT_TB_IN_DATA_W (128 * 6)
+`define EKT_TB_OUT_W 64
+`define EKT_TB_SOFT_W 512
+
+// The model packs hard and soft output in 32-bit words and 32-byte beats, so
+// a wide beat gathers out_w / 32 words or soft_pos / 32 model beats.
+class ekt_stream_widths;
+  static int in_samples = 32;
+  static int out_w = 32;
+  static int soft_pos = 32;
+
+  static function void set(int mpar);
+    in_samples = `EKT_IN_SAMPLES_M(mpar);
+    out_w = `EKT_OUT_W_M(mpar);
+    soft_pos = `EKT_SOFT_POS_M(mpar);
+  endfunction
+
+  static function int in_beats(int samples);
+    return (samples + in_samples - 1) / in_samples;
+  endfunction
+
+  static function int out_beats(int bits);
+    return (bits + out_w - 1) / out_w;
+  endfunction
+
+  static function int soft_beats(int positions);
+    return (positions + soft_pos - 1) / soft_pos;
+  endfunction
+
+  // Hard beat b from the model's 32-bit words
+  static function bit [`EKT_TB_OUT_W-1:0] model_out_beat(int beat);
+    bit [`EKT_TB_OUT_W-1:0] data = '0;
+    for (int w = 0; w < out_w / 32; w++) data[32*w+:32] = ekt_dpi_out_data(beat * (out_w / 32) + w);
+    return data;
+  endfunction
+
+  // Soft beat b from the model's beats of 32 bytes, eight words each
+  static function logic [`EKT_TB_SOFT_W-1:0] model_soft_beat(int beat);
+    logic [`EKT_TB_SOFT_W-1:0] data = '0;
+    for (int part = 0; part < soft_pos / `EKT_SOFT_POS; part++)
+      for (int w = 0; w < `EKT_SOFT_W / 32; w++)
+        data[`EKT_SOFT_W*part+32*w+:32] = ekt_dpi_soft_data(beat * (soft_pos / `EKT_SOFT_POS) + part, w);
+    return data;
+  endfunction
+endclass
+
+`endif
