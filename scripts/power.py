@@ -141,7 +141,7 @@ def measure(args, params, build_root):
     return {"square": square, "cube": cube}
 
 
-def summary(args, mpar, result, label):
+def summary(args, result, label):
     square = result["square"]
     cube = result["cube"]
     engine, worst = max(square["duty"], key=lambda item: item[1])
@@ -196,7 +196,11 @@ def main():
     met = True
     for size in sizes:
         label = f" MPAR {size}" if len(sizes) > 1 else ""
-        met = summary(args, size, results[size], label) and met
+        met = summary(args, results[size], label) and met
+    if len(sizes) > 1:
+        duties = ", ".join(f"MPAR {size} {max(d for _, d in results[size]['square']['duty']):.1f}%"
+                           for size in sizes)
+        print(f"power: duty side by side, {duties}, target {TARGET_PCT:.0f}% each")
     return 0 if met else 1
 
 
