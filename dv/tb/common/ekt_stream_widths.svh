@@ -13,6 +13,10 @@
 // The model packs hard and soft output in 32-bit words and 32-byte beats, so
 // a wide beat gathers out_w / 32 words or soft_pos / 32 model beats.
 class ekt_stream_widths;
+  localparam integer MODEL_WORD_W = 32;
+  localparam integer MODEL_SOFT_POS = 32;
+  localparam integer MODEL_SOFT_WORDS = MODEL_SOFT_POS * `EKT_SOFT_BYTE_W / MODEL_WORD_W;
+
   static int in_samples = 32;
   static int out_w = 32;
   static int soft_pos = 32;
@@ -35,19 +39,32 @@ class ekt_stream_widths;
     return (positions + soft_pos - 1) / soft_pos;
   endfunction
 
-  // Hard beat b from the model's 32-bit words
+  // Beats of the model's last frame on this build's streams
+  static function int model_out_beats();
+    return out_beats(MODEL_WORD_W * ekt_dpi_out_beats());
+  endfunction
+
+  static function int model_soft_beats();
+    return soft_beats(MODEL_SOFT_POS * ekt_dpi_soft_beats());
+  endfunction
+
+  // Hard beat b from the model's words
   static function bit [`EKT_TB_OUT_W-1:0] model_out_beat(int beat);
     bit [`EKT_TB_OUT_W-1:0] data = '0;
-    for (int w = 0; w < out_w / 32; w++) data[32*w+:32] = ekt_dpi_out_data(beat * (out_w / 32) + w);
+    int words = out_w / MODEL_WORD_W;
+    for (int w = 0; w < words; w++)
+      data[MODEL_WORD_W*w+:MODEL_WORD_W] = ekt_dpi_out_data(beat * words + w);
     return data;
   endfunction
 
-  // Soft beat b from the model's beats of 32 bytes, eight words each
+  // Soft beat b from the model's beats, each MODEL_SOFT_WORDS words
   static function logic [`EKT_TB_SOFT_W-1:0] model_soft_beat(int beat);
     logic [`EKT_TB_SOFT_W-1:0] data = '0;
-    for (int part = 0; part < soft_pos / `EKT_SOFT_POS; part++)
-      for (int w = 0; w < `EKT_SOFT_W / 32; w++)
-        data[`EKT_SOFT_W*part+32*w+:32] = ekt_dpi_soft_data(beat * (soft_pos / `EKT_SOFT_POS) + part, w);
+    int parts = soft_pos / MODEL_SOFT_POS;
+    for (int part = 0; part < parts; part++)
+      for (int w = 0; w < MODEL_SOFT_WORDS; w++)
+        data[MODEL_WORD_W*(MODEL_SOFT_WORDS*part+w)+:MODEL_WORD_W] =
+            ekt_dpi_soft_data(beat * parts + part, w);
     return data;
   endfunction
 endclass

@@ -104,10 +104,10 @@ class perf_scoreboard;
       exp.number = accepted++;
       exp.user = ekt_dpi_out_user();
       exp.exported = ekt_dpi_frame_export() != 0;
-      for (int b = 0; b < ekt_stream_widths::out_beats(32 * ekt_dpi_out_beats()); b++)
+      for (int b = 0; b < ekt_stream_widths::model_out_beats(); b++)
         exp.data.push_back(ekt_stream_widths::model_out_beat(b));
       if (exp.exported)
-        for (int b = 0; b < ekt_stream_widths::soft_beats(`EKT_SOFT_POS * ekt_dpi_soft_beats()); b++)
+        for (int b = 0; b < ekt_stream_widths::model_soft_beats(); b++)
           exp.soft_data.push_back(ekt_stream_widths::model_soft_beat(b));
 
       // Cube X skips count with the rows, Y with the columns and Z on their own

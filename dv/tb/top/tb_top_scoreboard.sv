@@ -429,7 +429,7 @@ class tb_top_scoreboard;
         fail($sformatf("testbench: model copy of profile %0d has EXPORT %0d, register model %0d",
                        in_profile, ekt_dpi_frame_export(), in_soft));
       if (in_soft) begin
-        beats = ekt_stream_widths::soft_beats(ekt_dpi_soft_beats() * `EKT_SOFT_POS);
+        beats = ekt_stream_widths::model_soft_beats();
         for (int b = 0; b < beats; b++) begin
           logic [`EKT_TB_SOFT_W-1:0] beat_data = ekt_stream_widths::model_soft_beat(b);
           exp.soft_data.push_back(beat_data);
@@ -439,7 +439,7 @@ class tb_top_scoreboard;
         end
         if (soft_vmax) exp.covers.push_back("cube_soft_vmax");
       end else begin
-        beats = ekt_stream_widths::out_beats(ekt_dpi_out_beats() * 32);
+        beats = ekt_stream_widths::model_out_beats();
         for (int b = 0; b < beats; b++) exp.data.push_back(ekt_stream_widths::model_out_beat(b));
       end
       // Cube X skips count with the rows, Y with the columns and Z on their own
