@@ -318,8 +318,11 @@ module tb_perf #(
                e, reads, last - first, 100.0 * reads / (last - first),
                (halves > 0) ? (real'(last - first) - reads) / halves : 0.0);
     end
-    if (target == 0) $display("throughput: mean %.1f cycles/frame, worst %0d cycles, no target", mean, worst);
-    else $display("throughput: mean %.1f cycles/frame, worst %0d cycles, target %0d", mean, worst, target);
+    if (target == 0)
+      $display("throughput: mean %.1f cycles/frame, worst %0d cycles, no target", mean, worst);
+    else
+      $display("throughput: mean %.1f cycles/frame, worst %0d cycles, target %0d", mean, worst,
+               target);
     if (target != 0 && mean > target)
       $fatal(1, "seed %0d: mean frame interval %.1f cycles is above the target of %0d", seed, mean,
              target);
