@@ -55,9 +55,9 @@ def model_lane_cycles(cli, path, mpar, tables):
 
 def model_text(lane_cycles):
     if lane_cycles is None:
-        return "nothing, it covers MPAR 2, 4 and 8 only"
+        return "no C model prediction, its lane schedule covers MPAR 2, 4 and 8"
     enabled, reference = lane_cycles
-    return f"{100.0 * enabled / reference:.1f}% ({enabled} of {reference} lane-cycles)"
+    return f"the C model predicts {100.0 * enabled / reference:.1f}% ({enabled} of {reference} lane-cycles)"
 
 
 def simulate(name, build_root, key, seed, timeout, plusargs):
@@ -150,10 +150,10 @@ def summary(args, result, label):
     print(f"power{label}: duty {worst:.1f}% (engine {engine}) at {args.ebn0:.2f} dB, "
           f"target {TARGET_PCT:.0f}%, {'met' if met else 'MISSED'}")
     print(f"power{label}: duty with ADAPT set {adaptive_worst:.1f}% (engine {adaptive_engine}), no target")
-    print(f"power{label}: the C model predicts {model_text(square['model'])}")
+    print(f"power{label}: {model_text(square['model'])}")
     cube_engine, cube_worst = max(cube["duty"], key=lambda item: item[1])
     print(f"power 3D{label}: duty {cube_worst:.1f}% (engine {cube_engine}) at {args.ebn0_3d:.2f} dB, no target")
-    print(f"power 3D{label}: the C model predicts {model_text(cube['model'])}")
+    print(f"power 3D{label}: {model_text(cube['model'])}")
     return met
 
 
