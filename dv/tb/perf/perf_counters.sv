@@ -77,9 +77,9 @@ class perf_counters;
           run_length[e][lane] = 0;
         end
       end
-      skip_rows[e] += probe.skip_row_inc[4*e+:4];
-      skip_cols[e] += probe.skip_col_inc[4*e+:4];
-      skip_z[e] += probe.skip_z_inc[4*e+:4];
+      skip_rows[e] += probe.skip_row_inc[5*e+:5];
+      skip_cols[e] += probe.skip_col_inc[5*e+:5];
+      skip_z[e] += probe.skip_z_inc[5*e+:5];
       rd_cycles[e] += probe.engine_rd_en[e];
       busy_cycles[e] += probe.engine_busy[e];
 

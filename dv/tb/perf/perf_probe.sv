@@ -7,9 +7,9 @@ interface perf_engine_probe_if #(
     input logic rd_en,
     input logic busy,
     input logic [3*MPAR-1:0] lane_gate_en,
-    input logic [3:0] skip_row_inc,
-    input logic [3:0] skip_col_inc,
-    input logic [3:0] skip_z_inc
+    input logic [4:0] skip_row_inc,
+    input logic [4:0] skip_col_inc,
+    input logic [4:0] skip_z_inc
 );
 endinterface
 
@@ -33,7 +33,7 @@ interface perf_probe_if;
   logic [MAX_ENG*3*MAX_LANES-1:0] lane_gate_en;
   logic [    MAX_ENG-1:0] engine_busy;
   logic [    MAX_ENG-1:0] engine_rd_en;
-  logic [  4*MAX_ENG-1:0] skip_row_inc;
-  logic [  4*MAX_ENG-1:0] skip_col_inc;
-  logic [  4*MAX_ENG-1:0] skip_z_inc;
+  logic [  5*MAX_ENG-1:0] skip_row_inc;
+  logic [  5*MAX_ENG-1:0] skip_col_inc;
+  logic [  5*MAX_ENG-1:0] skip_z_inc;
 endinterface

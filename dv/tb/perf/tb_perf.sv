@@ -215,15 +215,15 @@ module tb_perf #(
         assign gates[ge*3*MPAR+:3*MPAR] = dut.g_engine[ge].u_engine.u_perf_probe.lane_gate_en;
         assign probe.engine_busy[ge] = dut.g_engine[ge].u_engine.u_perf_probe.busy;
         assign probe.engine_rd_en[ge] = dut.g_engine[ge].u_engine.u_perf_probe.rd_en;
-        assign probe.skip_row_inc[4*ge+:4] = dut.g_engine[ge].u_engine.u_perf_probe.skip_row_inc;
-        assign probe.skip_col_inc[4*ge+:4] = dut.g_engine[ge].u_engine.u_perf_probe.skip_col_inc;
-        assign probe.skip_z_inc[4*ge+:4] = dut.g_engine[ge].u_engine.u_perf_probe.skip_z_inc;
+        assign probe.skip_row_inc[5*ge+:5] = dut.g_engine[ge].u_engine.u_perf_probe.skip_row_inc;
+        assign probe.skip_col_inc[5*ge+:5] = dut.g_engine[ge].u_engine.u_perf_probe.skip_col_inc;
+        assign probe.skip_z_inc[5*ge+:5] = dut.g_engine[ge].u_engine.u_perf_probe.skip_z_inc;
       end else begin : g_unused
         assign probe.engine_busy[ge] = 1'b0;
         assign probe.engine_rd_en[ge] = 1'b0;
-        assign probe.skip_row_inc[4*ge+:4] = 4'd0;
-        assign probe.skip_col_inc[4*ge+:4] = 4'd0;
-        assign probe.skip_z_inc[4*ge+:4] = 4'd0;
+        assign probe.skip_row_inc[5*ge+:5] = 5'd0;
+        assign probe.skip_col_inc[5*ge+:5] = 5'd0;
+        assign probe.skip_z_inc[5*ge+:5] = 5'd0;
       end
     end
   endgenerate
