@@ -7,6 +7,9 @@ interface engine_if #(
 );
   `include "ekt_params.vh"
 
+  // Skipped words of one band, up to MPAR
+  localparam int SKIP_INC_W = ($clog2(MPAR + 1) > 4) ? $clog2(MPAR + 1) : 4;
+
   logic rst_n;
   logic test_en;
   logic ready_hidden;
@@ -56,9 +59,9 @@ interface engine_if #(
   logic [3*`EKT_SLOT_W-1:0] slot_state;
   logic [3*DESC_W-1:0] slot_desc;
   logic busy;
-  logic [3:0] skip_row_inc;
-  logic [3:0] skip_col_inc;
-  logic [3:0] skip_z_inc;
+  logic [SKIP_INC_W-1:0] skip_row_inc;
+  logic [SKIP_INC_W-1:0] skip_col_inc;
+  logic [SKIP_INC_W-1:0] skip_z_inc;
   logic [3*MPAR-1:0] lane_gate_en;
 
   // Lane outputs inside the engine, for the W check
