@@ -380,12 +380,7 @@ module ekt_iteration_control (
     end
   end
 
-  // Skipped words counted per pass. A count port holds 15, so at m = 16 a
-  // band reports its low and high eight lanes in two cycles, which the next
-  // band, at least BAND_CYCLES later, never meets.
-  localparam integer SPLIT_COUNT = (MPAR > 15) ? 1 : 0;
-  localparam integer COUNT_LANES = (SPLIT_COUNT != 0) ? MPAR / 2 : MPAR;
-
+  // Skipped words counted per pass
   reg     [COUNT_W-1:0] skip_count;
   reg     [COUNT_W-1:0] skip_row_reg;
   reg     [COUNT_W-1:0] skip_col_reg;
@@ -394,57 +389,22 @@ module ekt_iteration_control (
 
   always @(*) begin
     skip_count = {COUNT_W{1'b0}};
-    for (i = 0; i < COUNT_LANES; i = i + 1) begin
+    for (i = 0; i < MPAR; i = i + 1) begin
       skip_count = skip_count + {{(COUNT_W - 1) {1'b0}}, skip_lane[i]};
     end
   end
 
-  generate
-    if (SPLIT_COUNT != 0) begin : g_count_split
-      reg     [COUNT_W-1:0] high_count;
-      reg     [COUNT_W-1:0] high_row_reg;
-      reg     [COUNT_W-1:0] high_col_reg;
-      reg     [COUNT_W-1:0] high_z_reg;
-      integer               j;
-
-      always @(*) begin
-        high_count = {COUNT_W{1'b0}};
-        for (j = COUNT_LANES; j < MPAR; j = j + 1) begin
-          high_count = high_count + {{(COUNT_W - 1) {1'b0}}, skip_lane[j]};
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          skip_row_reg <= {COUNT_W{1'b0}};
-          skip_col_reg <= {COUNT_W{1'b0}};
-          skip_z_reg   <= {COUNT_W{1'b0}};
-          high_row_reg <= {COUNT_W{1'b0}};
-          high_col_reg <= {COUNT_W{1'b0}};
-          high_z_reg   <= {COUNT_W{1'b0}};
-        end else begin
-          skip_row_reg <= (release_now && (check_pass == `EKT_PASS_ROW)) ? skip_count : high_row_reg;
-          skip_col_reg <= (release_now && (check_pass == `EKT_PASS_COL)) ? skip_count : high_col_reg;
-          skip_z_reg <= (release_now && (check_pass == `EKT_PASS_Z)) ? skip_count : high_z_reg;
-          high_row_reg <= (release_now && (check_pass == `EKT_PASS_ROW)) ? high_count : {COUNT_W{1'b0}};
-          high_col_reg <= (release_now && (check_pass == `EKT_PASS_COL)) ? high_count : {COUNT_W{1'b0}};
-          high_z_reg <= (release_now && (check_pass == `EKT_PASS_Z)) ? high_count : {COUNT_W{1'b0}};
-        end
-      end
-    end else begin : g_count_whole
-      always @(posedge clk) begin
-        if (!rst_n) begin
-          skip_row_reg <= {COUNT_W{1'b0}};
-          skip_col_reg <= {COUNT_W{1'b0}};
-          skip_z_reg   <= {COUNT_W{1'b0}};
-        end else begin
-          skip_row_reg <= (release_now && (check_pass == `EKT_PASS_ROW)) ? skip_count : {COUNT_W{1'b0}};
-          skip_col_reg <= (release_now && (check_pass == `EKT_PASS_COL)) ? skip_count : {COUNT_W{1'b0}};
-          skip_z_reg <= (release_now && (check_pass == `EKT_PASS_Z)) ? skip_count : {COUNT_W{1'b0}};
-        end
-      end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skip_row_reg <= {COUNT_W{1'b0}};
+      skip_col_reg <= {COUNT_W{1'b0}};
+      skip_z_reg   <= {COUNT_W{1'b0}};
+    end else begin
+      skip_row_reg <= (release_now && (check_pass == `EKT_PASS_ROW)) ? skip_count : {COUNT_W{1'b0}};
+      skip_col_reg <= (release_now && (check_pass == `EKT_PASS_COL)) ? skip_count : {COUNT_W{1'b0}};
+      skip_z_reg <= (release_now && (check_pass == `EKT_PASS_Z)) ? skip_count : {COUNT_W{1'b0}};
     end
-  endgenerate
+  end
 
   // Codeword and changed flags per context, of this pass and the two before
   wire              band_codeword;
