@@ -60,7 +60,6 @@ module ekt_csr #(
   input wire frame_lenerr;
 
   // Skipped words of one engine in a cycle, up to the 16 lanes of m = 16
-  localparam integer SKIP_INC_W = (MPAR == 16) ? 5 : 4;
 
   input wire [SKIP_INC_W*NENG-1:0] skip_row_inc;
   input wire [SKIP_INC_W*NENG-1:0] skip_col_inc;

@@ -100,7 +100,6 @@ module ekt_engine (
   output wire eng_done_fail;
   output wire busy;
   // Skipped words of a release, up to the 16 lanes of m = 16
-  localparam integer SKIP_INC_W = (MPAR == 16) ? 5 : 4;
   output wire [SKIP_INC_W-1:0] skip_row_inc;
   output wire [SKIP_INC_W-1:0] skip_col_inc;
   output wire [SKIP_INC_W-1:0] skip_z_inc;

@@ -73,7 +73,7 @@ module ekt_iteration_control (
   localparam integer PASS_W = `EKT_PASS_W;
   localparam integer PRODUCT_W = COEF_W + BETA_W;
   localparam integer SHIFT = `EKT_COEF_SHIFT;
-  localparam integer COUNT_W = (MPAR == 16) ? 5 : 4;
+  localparam integer COUNT_W = SKIP_INC_W;
   localparam integer WORDS_W = $clog2(MPAR + 1);
   localparam integer LENGTH_W = LINE_W + 1;
   localparam [PRODUCT_W-1:0] ROUND_HALF = 1 << (SHIFT - 1);

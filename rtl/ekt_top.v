@@ -65,7 +65,6 @@ module ekt_top #(
   localparam integer SLOT_W = `EKT_SLOT_W;
   localparam integer ORDER_W = ENG_W + SIDX_W;
   localparam integer ORDER_DEPTH = 3 * NENG;
-  localparam integer SKIP_INC_W = (MPAR == 16) ? 5 : 4;
 
   // Register block
   wire [`EKT_NPROF*PROFILE_W-1:0] profiles;

@@ -49,10 +49,10 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib \
 export GDS_ALLOW_EMPTY = fake.*
 
 # The emit feed's held-word ring (LANE_EMIT_LAT words of 832 bits at MPAR=8,
-# of up to 3,840 bits at MPAR=16) is inferred as a memory and built from
-# flops, as intended
+# of up to 3,840 bits at MPAR=16, which Yosys counts as 8 words) is inferred
+# as a memory and built from flops, as intended
 ifneq ($(findstring MPAR 16,$(UNIT_PARAMS)),)
-export SYNTH_MEMORY_MAX_BITS = 20480
+export SYNTH_MEMORY_MAX_BITS = 32768
 else
 export SYNTH_MEMORY_MAX_BITS = 8192
 endif

@@ -30,6 +30,9 @@ localparam integer BAND_CYCLES = (TILES > `EKT_NPAT / PPC) ? TILES : `EKT_NPAT /
 localparam integer BAND_READS = (TILES > 16) ? TILES : 16;
 localparam integer READ_W = $clog2(BAND_READS);
 
+// Skipped words of one band, up to m, as the engine reports them
+localparam integer SKIP_INC_W = (MPAR == 16) ? 5 : 4;
+
 // Stream widths
 localparam integer IN_SAMPLES = `EKT_IN_SAMPLES_M(MPAR);
 localparam integer IN_DATA_W = IN_SAMPLES * Q;
