@@ -10,7 +10,6 @@ module tb_csr #(
 
   localparam integer NHIST = `EKT_NHALF;
   localparam integer NCOUNT = 6 + NHIST;
-  localparam integer SKIP_INC_W = (MPAR == 16) ? 5 : 4;
   localparam integer SKIP_MAX = (1 << SKIP_INC_W) - 1;
   localparam longint unsigned FULL = 64'hFFFF_FFFF;
 

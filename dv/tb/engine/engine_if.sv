@@ -7,9 +7,6 @@ interface engine_if #(
 );
   `include "ekt_params.vh"
 
-  // Skipped words of one band, up to MPAR
-  localparam int SKIP_INC_W = ($clog2(MPAR + 1) > 4) ? $clog2(MPAR + 1) : 4;
-
   logic rst_n;
   logic test_en;
   logic ready_hidden;
