@@ -17,8 +17,8 @@ Everything runs on one clock, ``clk``, with one synchronous active-low reset,
 parameter    range     default  meaning
 ===========  ========  =======  =================================================
 NENG         1 to 4    4        decoding engines, each with its own frame store
-MPAR         2, 4, 8   8        tile size m, lanes per engine, samples per lane
-                                and cycle
+MPAR         2, 4, 8,  8        tile size m, lanes per engine, samples per lane
+             16                 and cycle
 LLR_WIDTH    4 to 6    5        Q, the width of one input sample
 ===========  ========  =======  =================================================
 
@@ -118,9 +118,9 @@ column of a plane, transposed, exactly as a row or column band of the square
 code reads 128/m words. A Z band reads tile (I, J) of every plane, and each
 word gives each lane a single sample, so a lane takes one sample a cycle for
 16 cycles. Every band keeps the square code's period, ``BAND_CYCLES`` =
-max(128/m, 16), and its reads take the first cycles of it, so the lanes and
-the receive, emit and write-back stages keep their fixed offsets and only
-walk fewer words. At m = 8 an iteration is 64 + 64 + 128 bands of 16 cycles,
+max(128/m, 16) at m = 2 to 8, and its reads take the first cycles of it, so
+the lanes and the receive, emit and write-back stages keep their fixed
+offsets and only walk fewer words. At m = 8 an iteration is 64 + 64 + 128 bands of 16 cycles,
 4,096 cycles, and four iterations take an engine 16,384 cycles. At m = 2 the
 same iteration is 256 + 256 + 512 bands of 64 cycles, 65,536 cycles.
 
@@ -130,6 +130,245 @@ The Z pass orders its bands by r, then J, then I, so word (I, J, z) is read
 again (32/m)^2 bands later, 256 cycles at m = 8, against a read-to-write
 latency of about 76 cycles. An X or Y pass reads each word once, and a
 context's next pass starts only after its last write.
+
+The sixteen-by-sixteen tile
+---------------------------
+
+A build with MPAR = 16 packs a 16 x 16 tile into each word and gives every
+engine 16 lanes of 16 samples. At NENG = 4 it decodes 25 Gb/s of
+information at four full iterations, one unshortened (128,106) frame every
+202 cycles, (128,113) every 229 and (128,120) every 259. The decoding rules
+do not depend on m, so a frame decodes to the same bits at every MPAR, and
+every code and profile field works at m = 16. The streams widen with m (128
+samples in, 64 bits and 64 soft bytes out, see the interface chapter), while
+the encoder keeps its 32-bit streams. Everything below is built only at
+m = 16, and the m = 2, 4 and 8 builds keep their logic and schedules.
+
+A tile word is 256 samples, 3,072 bits at Q = 5, and a slot is 64 words,
+which holds the same bits as at m = 8. A square band is 8 words and a
+half-iteration 8 bands.
+
+Two patterns a cycle
+~~~~~~~~~~~~~~~~~~~~
+
+At one test pattern a cycle a band would take 16 cycles to process and an
+engine 1,024 cycles a frame, which gives one frame every 256 cycles at
+NENG = 4. At m = 16 each lane therefore tries two patterns a cycle
+(``PPC`` = 2). Algebraic has a second copy of its pipeline, and patterns
+2k and 2k+1 enter together in cycle k. It captures the five positions and
+the syndromes at the band start and issues the pairs from those registers
+in the next 8 cycles, so the position tables stay out of the per-pattern
+path, and ``ALG_LAT`` is 5 instead of 4. Each candidate bus carries both
+entries, entry e being pattern 2k + e, and receive has six magnitude read
+ports for select instead of three.
+
+Select scores each candidate in its own ``ekt_select_score`` unit and
+inserts both into the kept list in one cycle (``ekt_select_pair``), with
+exactly the result of taking 2k and then 2k+1. The rule is this:
+
+* Each candidate is placed behind every kept entry whose metric is not
+  larger, as a single candidate is.
+* On equal metrics 2k goes ahead of 2k+1, because its pattern is lower.
+* 2k+1 is dropped when it matches a kept codeword or when it is the same
+  codeword as a 2k that was taken. The two masks are compared a cycle
+  early, outside the list's loop.
+* A candidate whose place falls past the fourth entry is not placed, and
+  the kept entries move down by the number of candidates placed ahead of
+  them.
+
+Checking 2k+1 against the old list rather than the list after 2k is safe.
+The only old entry that 2k can push out is the last, and if 2k+1 matches it,
+every entry then kept has a metric no larger than 2k+1's, so 2k+1 falls past
+the fourth place anyway. ``SEL_LAT`` stays 3, because the loop of the list
+with both 128-bit compares still fits the cycle.
+
+Band schedule
+~~~~~~~~~~~~~
+
+Bands start every ``BAND_CYCLES`` = max(128/m, 16/PPC) cycles, 8 at m = 16,
+and a band holds the read port for max(8, its reads) cycles. A square band
+reads 8 words in 8 cycles and an X or Y band 2 words, but a Z band still
+reads 16 words. The stage offsets are fixed from the band start and sized
+for the longest band, ``BAND_READS`` = max(128/m, 16) reads, so every band
+kind follows one schedule. At m = 2 to 8 both constants equal the old
+``BAND_CYCLES``. Read counts such as ``band_span`` are ``READ_W`` bits wide,
+because a Z band's last read count, 15, does not fit the 3 bits of a tile
+index at m = 16.
+
+=============================  =========  ========
+point, cycles after the start  m = 16     m = 8
+=============================  =========  ========
+first word-check word          4          4
+skip decision                  22         22
+receive offset                 29         29
+lane emit offset (from the     34         41
+receive offset)
+merge offset                   68         75
+write of read k                69 + k     76 + k
+=============================  =========  ========
+
+Inside the lane a band's first receive word is its cycle 0. The five least
+are final at 19, the pairs reach select from 24 to 31, the handoff to emit
+is at 34, and the last emit write of a square band is at 45. A lone square
+band keeps its lane enabled for 46 cycles (61 at m = 8).
+
+Because bands start every 8 cycles while the offsets are sized for 16
+reads, two bands can sit between their last read and their release at once.
+Each value held for a band from its end until a later stage takes it has
+two entries selected by band parity at m = 16:
+
+* receive's running five-least list, its band fields, bank index and span
+  counter,
+* iteration control's word-check results waiting for the skip decision.
+
+Two entries are exactly enough. In receive the next band of the same parity
+first writes an entry in the cycle in which the older band starts, and that
+start still reads the old contents. In iteration control band k+1's result
+arrives in band k's release cycle. The band ring has 16 records, of which
+up to 9 are live, and the magnitude array has four banks (a band holds its
+bank from cycle 1 to 31 and band k+4 first writes it at 33). The lane checker
+(``a_hold_write_free``, ``a_hold_band_entry``), the iteration control checker
+(``a_result_once``) and the engine checker (``a_ring_room``) assert that no
+entry or record is rewritten before its last reader.
+
+Z bands at m = 16
+~~~~~~~~~~~~~~~~~
+
+A plane holds 2 x 2 tiles, so a Z pass reads word (I, J, z) again four bands
+later. The read-to-write latency of a word is L_z = 69 cycles, so at 16
+cycles a band a word would be read again before it was written. The Z band
+period is therefore max(16, ceil((L_z + 1) / 4)) = 18 cycles at m = 16, a
+constant of the sequencer. A word is read again three cycles after its
+write, and the engine checker's pending-write assertion stays on in every
+pass. At m = 2 to 8 the Z period is ``BAND_CYCLES`` as before.
+
+A 3D iteration at m = 16 is 32 + 32 X and Y bands of 8 cycles and 64 Z bands
+of 18, 1,664 cycles. 3D frames are outside the 25 Gb/s target.
+
+Pass period and exit bound
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The last word of a square band is written D = 76 cycles after the band
+starts. With both contexts busy a context passes every
+max(2 x 64, 64 + D + 3) = 143 cycles, an engine takes 4 x 143 cycles a frame
+at four iterations, and four engines give a frame every 143 cycles, which is
+well under the output's own pace (about 190 cycles for (128,106), see
+Egress). The pass of one context is shorter than the time from its last band
+to its decision (78 cycles), so the other context's last band can start
+before a decision is made. Iteration control and the sequencer keep every
+decision per context, and the engine checker's ``a_decision_time`` keeps a
+queue of the decisions due.
+
+The exit bound's period is P = W + (T - 1)B + D + 3 with T = 8, B = 8,
+D = 76 and W = 71, which gives P = 206 and 2LP + 1 = 1,649 cycles at L = 4.
+Beside a 3D context the wait is 65 x 18 - 1 = 1,169 cycles.
+
+================================  ============================  ==================
+pass                              other context square          other context 3D
+================================  ============================  ==================
+square (8 bands, D = 76)          206                           1,304
+X or Y (32 bands of 8, D' = 70)   392                           1,490
+Z (64 bands of 18, D' = 84)       1,292                         2,390
+================================  ============================  ==================
+
+The checkers apply these figures at m = 16. The exit_bound proof stays at
+MPAR = 8, because its abstract lanes allow one decision in flight.
+
+Skip counts
+~~~~~~~~~~~
+
+All 16 words of a band can be skipped in one release, so the skip
+increments from each engine to the register block are 5 bits wide at
+m = 16 and 4 bits below.
+
+Ingress and egress
+~~~~~~~~~~~~~~~~~~
+
+At m = 16 ingress takes 128 samples a beat. A square row is 80 to 128
+samples, so a beat touches at most three rows, and ``ekt_wide_gearbox``
+replaces the gearbox. A beat waits in a one-beat hold and leaves it as one
+chunk, the whole beat for a square frame or a quarter of it a cycle for a 3D
+frame. Each chunk is written into the band buffer of 16 rows by 128 samples
+as up to three rotated and masked row segments in one cycle, through a
+second write port of ``ekt_band_buffer`` that is built only at m = 16. The
+tile writer is shared and writes a band as 8 words. The next frame's first
+beat is taken in the cycle in which the previous frame's last chunk goes, so
+unshortened square frames come in at one beat a cycle with no gap. The
+frame length is one multiply, registered a cycle after the first beat, and
+S_R gets a fourth adder stage.
+
+A 3D beat is given to the gearbox as four quarters, one a cycle, so TREADY
+is low for three cycles after every accepted 3D beat before beat E. The
+engines take 3D frames far more slowly than one beat every four cycles.
+
+The ingress bound at m = 16 is I = T + 9 = 17 cycles for square frames and
+T + 12 = 20 for 3D frames. Beat E of a square frame lies wholly in the last
+band, which needs at least 10 beats, so its chunk goes in the cycle after
+the TLAST beat. The half is full 3 cycles later, the 8 words and the
+writer's drain take 10 more, and the slot is READY 3 cycles after that. The
+writer then owes nothing of the band before, which it wrote in 8 cycles
+while the last band needed at least 9 more chunks. A 3D frame's last quarter
+with samples goes up to three cycles later. ``a_ingress_time`` in the top
+checker and in the ingress checker applies both limits.
+
+At m = 16 egress reads the head slot one band of 16 rows at a time, and the
+hard and soft extractors take the next 64 positions of the frame every cycle
+across row ends. A cursor walks the information rows of both halves of the
+band buffer. In each take it sends what is left of row A, and when that
+does not fill the beat it adds the start of row B, the next row, which may
+be in the other half. A take releases at most one half. The four stages are
+the take, a 32-to-1 row select of A and B, the shift and mask of each
+segment, and the merge into the beat, which leaves in the next cycle from
+the output queue of five entries. Rows of 64 positions or more give a full
+beat every take. Shorter rows, in (128,106) frames with s_c of 43 or more
+and in 3D frames, can need two takes a beat. The soft path keeps a
+double-buffered soft band buffer of 2 x 16 rows x 128 bytes (32,768 flops)
+and follows the hard path's records byte for byte.
+
+A 3D band at m = 16 is only two reads, fewer than the read latency and
+capture, so at m = 16 a half is claimed from its last read until its
+release, and the reader waits on the claim rather than on the full flag.
+
+Counting from the take, band b's half is full at 14 + 8b, and with one beat
+a take the TLAST beat leaves T + 9 + beats cycles after the take: 193, 217
+and 242 cycles for the unshortened codes (176, 200 and 225 beats). The
+drain bound at m = 16 is
+
+  G = max(T^2 + 10, T + 9 + 225) = 242 cycles,
+
+and a 3D frame drains within T + 9 + 2 x 117 = 251 cycles, two takes for
+each of its 117 beats. ``a_drain_time`` and ``a_cube_drain_time`` apply both.
+Back-to-back unshortened frames leave egress every 190, 214 and 239 cycles.
+
+Bits and flops at m = 16
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Figures are for Q = 5 and one engine unless a row says otherwise.
+
+================================================  =============================  ==================
+item                                              m = 16                         m = 8
+================================================  =============================  ==================
+slot (RAM)                                        64 x 3,072 bits, 48            256 x 768 bits, 24
+                                                  fakeregfile_64x64              fakeregfile_128x64
+band-delay FIFO (RAM)                             64 x 3,072 bits, 48            128 x 768 bits
+                                                  fakeregfile_64x64
+receive delay (RAM)                               32 x 1,536 bits, 24            32 x 384 bits
+                                                  fakeregfile_128x64
+held-word ring and input register (emit feed)     19,968 flops                   4,992
+lane registers of the receive and emit feeds      4,130 flops                    1,210
+band ring                                         16 records, 3,920 flops        8 records, 1,136
+word-check result entries                         2 x 432 flops                  216
+magnitude array of one lane                       4 banks, 2,560 flops           3 banks, 1,920
+second pattern pipeline and hold entries          116 + 123 flops a lane         none
+second score unit of select                       297 flops a lane               none
+egress D-bit band buffer                          4,096 flops                    2,048
+soft band buffer (egress, whole block)            32,768 flops                   16,384
+soft path of egress (whole block)                 41,131 flops                   20,101
+================================================  =============================  ==================
+
+The RAM wrapper tiles an array of exactly 64 words from fakeregfile_64x64
+macros and every other depth from fakeregfile_128x64, so an engine at
+m = 16 has 144 + 48 macros of 64 words and 24 of 128 words.
 
 Slots and ownership
 -------------------
@@ -259,7 +498,8 @@ from the slot states registered at the start of the cycle, so a slot that
 becomes READY in that cycle waits for the next choice.
 
 The sequencer issues one half-iteration at a time, reading one tile word a
-cycle, and issues a band every ``BAND_CYCLES`` = max(128/m, 16) cycles. After
+cycle, and issues a band every ``BAND_CYCLES`` cycles, max(128/m, 16) at
+m = 2 to 8 and 8 at m = 16 (see The sixteen-by-sixteen tile). After
 a half-iteration of one context it issues the other context's next
 half-iteration if that context is ready, so the drain of one frame is hidden
 behind the other's reads. A context's next half-iteration is issued only

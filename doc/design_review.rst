@@ -10,9 +10,10 @@ in ``dv/sva``. Rows 10 to 12 come from the second review, rows 13 and
 14 from the review of the lane steering, which moves every band's decoded
 words onto the lowest lanes, rows S1 to S5 from the review of the soft
 output stream, rows A1 to A3 from the review of the adaptive
-coefficient, and rows D1 to D4 from the review of the three-dimensional
-code. The last three reviews were made on the plan before any of the
-feature's RTL was written.
+coefficient, rows D1 to D4 from the review of the three-dimensional
+code, and rows E1 to E3 from the review of the sixteen-by-sixteen tile. The
+last four reviews were made on the plan before any of the feature's RTL was
+written.
 
 .. list-table::
    :header-rows: 1
@@ -312,3 +313,43 @@ feature's RTL was written.
      - top_3d_engine_mix and top_3d_engine_mix_m8, eng_mixed_m2, eng_mixed_m8
        and eng_mixed_m4_q4; the exit_bound proof with a 3D context; the wait
        and frame bounds of the engine and frame store checkers
+   * - E1
+     - NENG = 4, MPAR = 16, back-to-back unshortened (128,106) frames.
+       Egress takes one chunk of one row a cycle, so a 106-bit row costs two
+       cycles (64 + 42 bits), 212 cycles a frame, and frames leave about
+       every 229 cycles against 202. (128,113) gives about 243 against 229.
+     - target missed
+     - At m = 16 the hard and soft extractors take the next 64 positions
+       every cycle across row ends, from two row segments. The drain bound
+       is restated for m = 16 (242 cycles, 251 for 3D frames).
+     - perf_throughput_m16, _m16_code1, _m16_code2 and their soft twins;
+       egress_square_sweep_m16 and egress_cube_sweep_m16; a_drain_time and
+       a_cube_drain_time in every MPAR = 16 test
+   * - E2
+     - Encoder at MPAR = 16, back-to-back unshortened (128,106) frames. The
+       22 parity rows leave as 22 beats while the next frame brings 13.3
+       rows, and a row queue of 4 rows stalls the input about 12 cycles a
+       frame.
+     - target missed
+     - The row queue holds 16 rows at MPAR = 16, and the encoder's rate
+       argument states the parity burst.
+     - not yet covered, because the encoder keeps its 32-bit streams at
+       MPAR = 16 in this version (see the known issues)
+   * - E3
+     - MPAR = 16, a square pass or a 3D X or Y pass, with the offsets sized
+       for the 16-read Z band. The word-check result of band k is held until
+       its release about 22 cycles after its start, but band k+1's result
+       overwrites it at 16, so a band is skipped and steered with its
+       successor's mask, and the lane's five-least list is overwritten the
+       same way. The band ring's 8 records are rewritten before the
+       write-back follower reads them.
+     - data corruption
+     - Receive's list, band fields, bank and span and iteration control's
+       word-check results have two entries by band parity at m = 16, and the
+       band ring has 16 records. Assertions check that no entry or record is
+       overwritten before its last reader.
+     - eng_steer_m16, eng_cube_steer_m16 (consecutive X and Y bands with
+       different skip masks), eng_two_contexts_m16, eng_cube_m16,
+       lane_backtoback_m16 and the top tests at MPAR = 16 against the model;
+       a_hold_write_free and a_hold_band_entry (lane checker), a_result_once
+       (iteration control checker), a_ring_room (engine checker)

@@ -1034,6 +1034,96 @@ at those seeds now. These are not checked:
   information beat is not measured. ``top_enc_mixed_rate`` leaves such frames
   out of its rate check, as the interface chapter does.
 
+Sixteen-by-sixteen tile
+-----------------------
+
+MPAR = 16 is checked by the same model and scoreboards as the smaller
+sizes, because a frame decodes to the same bits at every m. Three units got
+testbenches of their own, because their m = 16 logic is new and hard to
+reach fully from the top level.
+
+=====================  ==========================================================
+testbench              what it checks
+=====================  ==========================================================
+``dv/tb/select``       ``ekt_select`` at PPC = 2 (and at m = 8 and 2) against a
+                       reference that takes the candidates one at a time in
+                       pattern order. Every result field is compared in the
+                       cycle after the handoff. A run fails unless it produced
+                       a beta band, an empty band, a pair of one codeword, a
+                       tie inside a pair, a tie with an earlier codeword, an
+                       invalid candidate, the parity position among the five
+                       least, more than four distinct codewords and every
+                       component.
+``dv/tb/ingress``      ``ekt_ingress`` behind a slot model, with random frames
+                       of every code and shortening, 3D frames, early and late
+                       TLAST, input gaps and a reset in mid-frame followed by a
+                       first beat in the first cycle after it. The ingress
+                       checker compares every tile word with the accepted
+                       beats, and the test checks the 3D pacing and, at full
+                       rate, one beat a cycle.
+``dv/tb/egress``       ``ekt_egress`` behind a frame store model holding random
+                       R, V and D, with random or always-ready outputs, every
+                       code and shortening, EXPORT on and off, 3D frames, Q =
+                       4 and 6 and resets in mid-traffic. Expected beats come
+                       from the interface chapter's packing rule computed in
+                       the testbench. The two sweeps run every square profile
+                       (7,203) and every 3D profile (169) back to back with the
+                       outputs ready and print the worst drain.
+=====================  ==========================================================
+
+The algebraic testbench checks the pairs at m = 16 against the model and
+galois (``alg_pairs_m16``, ``alg_pairs_singular_m16``,
+``alg_pairs_lines_m16``). The lane tests at m = 16 check every decoder's W
+against the model. ``lane_corners_m16`` classifies the model's own
+candidates pair by pair as a two-pattern lane sees them and fails unless it
+met a pair of one codeword, a tie inside a pair, a tie with a kept
+candidate, all 16 patterns giving one codeword, four errors with the parity
+bit corrected and a tie at the fifth least position.
+
+The engine testbench checks, at every m, that no word is read before all
+its earlier reads were written back and that no word is written more often
+than it was read. It prints the read-to-write latency, the band spacing and
+the shortest Z revisit. ``eng_z_period_m16`` requires square, X and Y bands
+8 cycles apart and Z bands max(16, ceil((L_z + 1)/4)) apart, with L_z
+measured at the ports (69 cycles, so 18). ``eng_cube_steer_m16`` requires
+consecutive X and Y bands whose decoded lanes differ. Nineteen engine tests
+run at m = 16, among them every code, maximum shortening, the adaptive
+coefficient, 3D frames, mixed frames, the grid of the three-pass rule and
+resets in a Z pass.
+
+The top-level testbench takes its stream widths from the build's MPAR. At
+m = 16 a hard beat is two of the model's 32-bit words and a soft beat two of
+its 32-byte beats. The model judges a length error by beats of 32 samples,
+so for a frame whose TLAST comes on beat E the scoreboard gives the model
+only the frame's N samples, which makes its judgement the same as the rule
+E = ceil(N / 128). Early and late TLAST give the right flag unchanged. There
+are 24 top-level tests at m = 16 on three builds (NENG = 1 at Q = 5 and 6,
+NENG = 4 at Q = 4), covering random profiles under backpressure, every
+code, maximum shortening, early termination on and off, EXPORT, ADAPT, 3D
+frames, length errors, resets in mid-frame with an access in the first
+cycle after them, and a younger frame held behind an older one. The
+throughput tests at m = 16 are in the performance chapter.
+
+The new assertions of the tile are ``a_hold_write_free``,
+``a_hold_band_entry``, ``a_hold_read_written`` and ``a_hold_span_free``
+(lane checker), ``a_result_once`` with two entries and
+``a_longest_on_time`` (iteration control checker), ``a_syndromes_taken``,
+``a_syndromes_ready`` and a queue of due decisions in ``a_decision_time``
+(engine checker), the wide gearbox checker, and ``a_drain_time`` and
+``a_cube_drain_time`` with the m = 16 bounds.
+
+These are not checked:
+
+* The exit_bound proof stays at MPAR = 8. Its abstract lanes allow one
+  decision in flight, while at m = 16 the other context's last band can
+  start before a decision, so the exit bound at m = 16 rests on the
+  simulation checkers.
+* The egress drain at m = 16 is in no proof. It rests on the sweeps and on
+  a_drain_time, which judges only frames whose output stayed ready.
+* The encoder keeps its 32-bit streams at MPAR = 16, and no encoder test
+  runs at m = 16.
+* The power run at m = 16 is not in CI (see the performance chapter).
+
 Tests
 -----
 
@@ -2805,11 +2895,12 @@ listed in ``scripts/coverage.py`` with its reason.
 Lint, elaboration and planted faults
 ------------------------------------
 
-``make lint`` runs Verilator -Wall and slang on seven builds, given as NENG,
-MPAR and LLR_WIDTH: 4 8 5, 1 2 5, 2 4 4, 3 8 6, 1 8 4 and 4 2 6, and 4 8 5
-again with ``EKT_ASAP7_MACROS`` defined and the macro model added. Any warning
-fails it, so every waiver is a ``lint_off`` comment in the RTL. ``make
-elab`` reads the default size into Yosys and fails on a latch outside
+``make lint`` runs Verilator -Wall and slang on ten builds, given as NENG,
+MPAR and LLR_WIDTH: 4 8 5, 1 2 5, 2 4 4, 3 8 6, 1 8 4, 4 2 6, 1 16 5 and
+2 16 6, and 4 8 5 and 4 16 5 again with ``EKT_ASAP7_MACROS`` defined and both
+macro models added. Any warning fails it, so every waiver is a ``lint_off``
+comment in the RTL. ``make elab`` reads the default size and one engine at
+MPAR = 16 into Yosys and fails on a latch outside
 ``ekt_clock_gate``, on a clock gate without its latch, and on anything that
 Yosys's ``check`` reports (combinational loops, undriven and multiply driven
 nets).
