@@ -142,9 +142,13 @@ carries it today.
        editing, passed in 88.3 minutes at 249 tests and 60 mutant rows, where
        the aim is well inside an hour. The test stage took 52 minutes and the
        mutant stage 28, and both scale with the cores, because most of their
-       time is gcc on the models. At the release, with 118 tests, a two-core
-       run beside other test runs had taken 65 minutes. Fewer distinct builds
-       in the test list would shorten both stages, and this was not tried.
+       time is gcc on the models. The sixteen-by-sixteen tile then added 93
+       tests, 15 distinct builds (4 of them large MPAR = 16 models) and 8
+       mutant rows. The two-core time has not been measured at the current
+       code. On eight cores the test stage alone now takes about 25 minutes
+       against 15 before (see the verification chapter), so the two-core run
+       is expected to be well over 100 minutes and may come near the
+       120-minute limit of a landing.
    * - small testbench and model weaknesses
      - The power run checks skip counts as totals over each run, so a skip
        booked to the wrong pass or frame that keeps the totals is not
@@ -179,10 +183,12 @@ carries it today.
      - ``top_rand_profiles_macros`` builds the ``EKT_ASAP7_MACROS`` branch of
        the RAM wrapper at NENG = 1 and MPAR = 8 only, with our own model of
        ``fakeregfile_128x64`` in place of the macro, and ``make lint`` lints
-       it at the default size. Other tilings (at MPAR = 2 a slot is 32 macros
-       of one column, with padded words) are simulated only by the netlist
-       run of ``make gates``. The mutant draw of ``scripts/mutants.py`` still
-       leaves the branch's lines out.
+       it at the default size and at NENG = 4, MPAR = 16. Other tilings (at
+       MPAR = 2 a slot is 32 macros of one column, with padded words) are
+       simulated only by the netlist run of ``make gates``. The 64-word
+       tiling from ``fakeregfile_64x64`` of MPAR = 16 was simulated once,
+       outside the test lists, and no CI test runs it. The mutant draw of
+       ``scripts/mutants.py`` still leaves the branch's lines out.
    * - top_rand_resets delivers few frames at some seeds
      - Profile 7 keeps eight iterations with early termination off, so at
        MPAR = 2 a frame of it holds back every younger frame for 65,000
@@ -291,3 +297,41 @@ carries it today.
        now forces that stall). The 50 tests of the 3D code ran at seeds 6
        to 10 as well, with two failures that led to fixes (see the
        verification chapter). No other seed was run.
+   * - clock-enable duty at MPAR = 16 over its target
+     - ``make power SEED=3 MPAR=16`` measured a lane clock-enable duty of
+       POWER16 against the 40% target (37.7% at MPAR = 8 on the same frames).
+       A decoded band at m = 16 still costs a lane its fixed receive, process
+       and emit latencies, about 41 enabled cycles, while bands come every 8
+       cycles, so lanes with few decoded bands are enabled for a larger share
+       than at m = 8. No attempt to reduce it has been made yet. Every gate of
+       an idle engine closed within 16 cycles. The C model has no lane
+       schedule for m = 16, so the run prints no prediction there, and the
+       MPAR = 16 power run is not part of CI.
+   * - full-size synthesis at MPAR = 16 does not fit the machine
+     - ``make synth NENG=4 MPAR=16`` was run once. The lane part finished,
+       but Yosys synthesizing the engine part at MPAR = 16 was killed by the
+       machine's 24 GB limit (22.2 GB resident, in the technology mapping),
+       so no worst slack, cell count or area at MPAR = 16 exists. The
+       pre-placement unit estimates of ``make timing`` pass at MPAR = 16 for
+       receive (+769 ps), algebraic (+619 ps), emit (+1,000 ps), select
+       (+896 ps) and the whole lane (+405 ps). The engine's 16-to-1 lane
+       muxes, the statistics tree over 16 lanes and the wide gearbox and
+       extractors have no timing figure.
+   * - encoder at MPAR = 16 not built
+     - At MPAR = 16 the encoder keeps its 32-bit streams and its m = 8
+       structure, so it runs at about a quarter of the decoder's rate. The
+       64-bit input and 128-bit output, the 16-row queue of the design review
+       (E2) and its tests are not built.
+   * - MPAR = 16 outside the proofs and the layouts
+     - The proofs keep their sizes. The exit_bound proof allows one decision
+       in flight, which holds only at m = 8 and below, so the exit bound at
+       m = 16 rests on the engine and frame store checkers in simulation. The
+       egress drain at m = 16 (242 cycles, 251 for 3D frames) rests on the
+       egress sweeps and a_drain_time. No unit has been laid out at MPAR = 16,
+       and the frame store's layout configuration fits only the m = 8 slots.
+   * - length error of the model counted in 32-sample beats
+     - The C model decides LENERR from the number of 32-sample beats. At
+       MPAR = 16 the top-level scoreboard gives the model only the N samples
+       of a frame whose TLAST comes on beat E, so that the model's rule
+       matches E = ceil(N / 128). The model itself does not know the beat
+       size.
