@@ -299,7 +299,7 @@ carries it today.
        verification chapter). No other seed was run.
    * - clock-enable duty at MPAR = 16 over its target
      - ``make power SEED=3 MPAR=16`` measured a lane clock-enable duty of
-       POWER16 against the 40% target (37.7% at MPAR = 8 on the same frames).
+       44.3% at seed 3 against the 40% target (37.7% at MPAR = 8 on the same frames).
        A decoded band at m = 16 still costs a lane its fixed receive, process
        and emit latencies, about 41 enabled cycles, while bands come every 8
        cycles, so lanes with few decoded bands are enabled for a larger share

@@ -71,6 +71,32 @@ intervals are shorter, but we have not measured that. The tests judge the
 target on the mean, so read as a bound on every single interval the target
 is not met for the (128,106) and (128,113) codes (see the known issues).
 
+Throughput at MPAR = 16
+-----------------------
+
+The seven ``perf_throughput_m16`` tests run the same method at NENG = 4 and
+MPAR = 16, with 128-sample input beats and the targets of the 25 Gb/s
+tile: a mean interval of at most 202 cycles for (128,106), 229 for
+(128,113) and 259 for (128,120), hard and exported. The figures are from
+``make test SEED=11``.
+
+==================================  =========  ======  =======  =====  ======
+test                                code       stream  mean     worst  target
+==================================  =========  ======  =======  =====  ======
+``perf_throughput_m16``             (128,106)  hard    190.0    190    202
+``perf_throughput_m16_code1``       (128,113)  hard    214.0    214    229
+``perf_throughput_m16_code2``       (128,120)  hard    239.0    239    259
+``perf_throughput_m16_soft``        (128,106)  soft    190.0    190    202
+``perf_throughput_m16_soft_code1``  (128,113)  soft    214.0    214    229
+``perf_throughput_m16_soft_code2``  (128,120)  soft    239.0    239    259
+``perf_throughput_m16_3d``          3D         hard    1,664.0  7,296  none
+==================================  =========  ======  =======  =====  ======
+
+Egress sets the pace at m = 16. It takes the next frame one cycle after the
+last take of the one before, which gives exactly 190, 214 and 239 cycles,
+while the engines could give a frame every 143 cycles. The 3D interval
+equals an engine's 3D iteration of 1,664 cycles.
+
 Clock-enable duty
 -----------------
 

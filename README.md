@@ -32,7 +32,12 @@ Verilog-2005 for one 450 MHz clock on ASAP7.
 ## Features
 
 - Three parameters: NENG (1 to 4 engines), MPAR (tile size and lanes per
-  engine, 2, 4 or 8) and LLR_WIDTH (4 to 6 bits a sample).
+  engine, 2, 4, 8 or 16) and LLR_WIDTH (4 to 6 bits a sample).
+- A sixteen-by-sixteen tile for 25 Gb/s (MPAR = 16): 16 lanes an engine of
+  16 samples each, two test patterns a cycle, 128 samples a beat in, 64 bits
+  and 64 soft bytes a beat out. Frames decode to the same bits as at the
+  smaller sizes. The encoder keeps its 32-bit streams at MPAR = 16 (see the
+  known issues).
 - Eight APB-programmed profiles: component code, shortening, iteration
   limit, per-half-iteration alpha and beta tables, skip threshold and early
   termination, taken per frame from TUSER through shadow copies.
@@ -88,6 +93,7 @@ the ports and registers. The register header for software is
 | `make ber SWEEP=1 FRAMES=3000 ADAPT=1 SCHEDULE=published CODE=0` | the same in adaptive mode with the published alpha schedule, with the ideal floating-point point beside it (`CODE` picks the component code, `IDEAL=0` leaves the ideal mode out) |
 | `make ber SWEEP=1 FRAMES=3000 CODE=3` | the same for the three-dimensional code with its own alpha and beta table |
 | `make power SEED=3` | 64 square and 8 3D frames on one engine: clock-enable duty, skipped decodes and the model's prediction |
+| `make power SEED=3 MPAR=16` | the same at MPAR = 8 and then at MPAR = 16, side by side (outside CI) |
 | `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound, the egress drain time, the GF(2^7) inverse and the divider of the adaptive coefficient |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
 | `make synth` | OpenROAD flow synthesis of the lane, the engine and the top, linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given, about 17 minutes) |
@@ -116,6 +122,8 @@ cycles, because wall-clock timings on the development machines are noisy.
 | the same, (128,113) and (128,120) hard | mean 513.0 and 513.0, worst 657 and 549 | 560 or fewer (mean) | `make test TEST=perf_throughput_code1 SEED=1` (and `_code2`) |
 | the same, every frame exported on `m_soft_axis`, (128,106), (128,113) and (128,120) | mean 513.0, 513.0 and 513.0, worst 741, 657 and 549 | 560 or fewer (mean) | `make test TEST=perf_throughput_soft SEED=1` (and `_soft_code1`, `_soft_code2`) |
 | the same, every frame adaptive, (128,106) | mean 513.0 cycles, worst 741 | 560 or fewer (mean) | `make test TEST=perf_throughput_adapt SEED=1` |
+| frame interval at MPAR = 16, NENG = 4, four iterations, early termination off, (128,106), (128,113) and (128,120), hard and exported | mean 190.0, 214.0 and 239.0 cycles, worst 190, 214 and 239, the same for exported frames | 202, 229 and 259 or fewer (mean) | `make test TEST=perf_throughput_m16 SEED=11` (and `_code1`, `_code2`, `_soft`, `_soft_code1`, `_soft_code2`) |
+| frame interval of unshortened 3D frames at MPAR = 16, NENG = 4, L = 4 | mean 1,664.0 cycles, worst 7,296 | none | `make test TEST=perf_throughput_m16_3d SEED=11` |
 | frame interval of unshortened 3D frames, NENG=4, MPAR=8, L = 4 (12 passes), early termination off | mean 4,096.0 cycles, worst 27,133 (the eight contexts run in step, so frames leave in bursts) | 4,300 or fewer (mean) | `make test TEST=perf_throughput_3d SEED=1` |
 | Eb/N0 for BER 1e-5 after four iterations | float 3.41 dB, fixed 3.49 dB, distance 0.09 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000` |
 | the same in adaptive mode with the published alpha schedule, (128,106) | float 3.27 dB, fixed 3.31 dB, distance 0.03 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000 ADAPT=1 SCHEDULE=published BER_ARGS="--start 3.1 --stop 3.8 --step 0.05"` |
@@ -129,7 +137,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty of 8 unshortened 3D frames at 2.88 dB, one engine, L = 4 (12 passes) | 45.8%, 45.7% and 44.8% at seeds 1, 2 and 3 | none | `make power SEED=1` (and 2, 3) |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois, square codes, the GF(2^5) and GF(2^4) lines and the cube encoder | 59,939 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 249 passed, 0 failed | all pass | `make test SEED=11` |
+| unit and top-level tests | 353 passed, 0 failed (before the MPAR = 16 tests were moved onto fewer builds; the 25 moved tests then passed again) | all pass | `make test SEED=11` |
 | line and branch coverage of `rtl/` | lines 97.9% (3,558 of 3,635), branches 98.5% (2,072 of 2,103) | 90% each | `make coverage` |
 | test plan cover points and checker cover properties | 163 of 163 and 75 of 75 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
@@ -179,8 +187,10 @@ corruption and no hang.
 Main has since gained the soft-value export, the adaptive feedback
 coefficient and the three-dimensional product code, in the decoder and the
 encoder. All three are in the RTL, the models, the proofs and the
-top-level tests, and the frame interval is measured with them. Main has no
-release number yet.
+top-level tests, and the frame interval is measured with them. The decoder
+also builds at MPAR = 16 and meets the 25 Gb/s interval there, while the
+encoder, the layouts and the full-size synthesis at that size are not done.
+Main has no release number yet.
 
 What did not pass or was not run:
 
@@ -197,5 +207,9 @@ What did not pass or was not run:
 - `.ci/run` pinned to two cores took 88.3 minutes on an idle machine with
   249 tests and 60 mutant rows, far over the hour it should stay well
   inside.
+- At MPAR = 16 the lane clock-enable duty is over its 40% target, the
+  full-size synthesis ran out of the machine's memory in the engine part,
+  the encoder keeps its 32-bit streams, and no unit is laid out. The
+  two-core CI time has not been measured with the MPAR = 16 tests.
 - The proofs run at small sizes, and the netlist test at one size and one
   seed. Other limits of the checks are in the known issues.
