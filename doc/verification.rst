@@ -2955,7 +2955,7 @@ makes the read X, and the four-state tests ``rprime_4state`` and
 Row 47 moves the word counter of the stage follower to all ones in reset.
 The counter holds while the stage is idle and is loaded with zero by the
 next band, and ``first`` and ``last`` are gated by the active flag, so no
-test can see the fault. Its own eqy script (``dv/mutants/eqy/47.eqy``)
+test can see the fault. Its own eqy script (``dv/mutants/eqy/87.eqy`` now)
 places the three units that hold a follower (``ekt_emit_feed``,
 ``ekt_receive_feed`` and ``ekt_write_back``) side by side at MPAR = 2, with
 the two counters and the logic that only they drive left unmatched, so eqy
@@ -2964,6 +2964,11 @@ agrees. The three partitions that hold a counter are proved by PDR from the
 initial state, because only a whole band walk relates the two counters, and
 the others by induction. The same script fails on a real fault, such as an
 active flag that resets to one or a band that ends a word early.
+
+When the band schedule at MPAR = 16 sized the follower's word counter
+in READ_W bits, the text of row 47's line changed and the row no longer
+applied, so it left the table. Its fault is back unchanged as row 87 on
+the new line, with the same eqy script, and eqy proves it equivalent.
 
 Rows 48 to 53 were drawn with ``scripts/mutants.py draw --count 6 --since
 fbc768c``, which draws only on the RTL lines that the soft output stream

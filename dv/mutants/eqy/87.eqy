@@ -1,4 +1,4 @@
-# Row 47 on the three users of the stage follower, side by side at MPAR = 2
+# Row 87 on the three users of the stage follower, side by side at MPAR = 2
 [gold]
 read_slang -I @GOLD@/include -F @GOLD@/ekt_engine.f @GOLD@/../dv/mutants/eqy/ekt_follower_users.v --top ekt_follower_users
 prep -flatten -top ekt_follower_users
