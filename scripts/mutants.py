@@ -12,6 +12,7 @@ import subprocess
 import sys
 import tempfile
 import threading
+import time
 
 import sby_miter
 
@@ -347,6 +348,7 @@ def run_unmodified(tests, jobs, seed):
     if not tests:
         return set()
     work = tempfile.mkdtemp(prefix="ekt-mutant-base-")
+    start = time.time()
     try:
         copy_tree(work)
         result = subprocess.run(test_command(work, tests, jobs, seed), stdout=subprocess.PIPE,
@@ -359,10 +361,20 @@ def run_unmodified(tests, jobs, seed):
         if result.returncode != 0:
             print(result.stdout.decode(errors="replace"), end="")
         passing = {test for test in tests if outcomes.get(test) == "PASS"}
-        print(f"unmodified copy: {len(passing)} of {len(tests)} tests pass", flush=True)
+        print(f"unmodified copy: {len(passing)} of {len(tests)} tests pass ({time.time() - start:.0f} s)",
+              flush=True)
         return passing
     finally:
         shutil.rmtree(work, ignore_errors=True)
+
+
+# A row's time starts once the unmodified copy has finished
+def run_timed(row, jobs, seed, unmodified):
+    if row["test"] not in PROOFS:
+        unmodified.result()
+    start = time.time()
+    row, outcome = run_row(row, jobs, seed, unmodified)
+    return row, outcome, time.time() - start
 
 
 def run_row(row, jobs, seed, unmodified):
@@ -425,10 +437,11 @@ def run(jobs, seed, only_ci, units, ids=None):
     workers = max(1, min(len(rows) + 1, jobs))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         unmodified = pool.submit(run_unmodified, tests, 1, seed)
-        futures = [pool.submit(run_row, row, 1, seed, unmodified) for row in rows]
+        futures = [pool.submit(run_timed, row, 1, seed, unmodified) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, outcome = future.result()
-            print(f"mutant {row['id']:>3} {row['unit']:<18} {row['test']:<22} {outcome}", flush=True)
+            row, outcome, seconds = future.result()
+            print(f"mutant {row['id']:>3} {row['unit']:<18} {row['test']:<22} {outcome} ({seconds:.0f} s)",
+                  flush=True)
             if outcome == "killed":
                 killed += 1
             elif outcome in ("equivalent (eqy)", "equivalent (sby)"):
