@@ -108,6 +108,7 @@ module ekt_egress #(
   localparam integer PLANE_W = ADDR_W - 2 * TILE3_W;
   localparam [PLANE_W-1:0] LAST_INFO_PLANE = 10;
   localparam [TILE3_W-1:0] LAST_TILE3 = {TILE3_W{1'b1}};
+  localparam [LOG2M-1:0] LAST_ROW = {LOG2M{1'b1}};
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_PREP = 2'd1;
@@ -504,7 +505,6 @@ module ekt_egress #(
   wire [6:0] acc_fill;
   wire acc_export;
   wire soft_row_load;
-  wire soft_write;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Band buffer halves, filled by the reader and released by the extractor
@@ -521,16 +521,38 @@ module ekt_egress #(
     end
   end
 
+  // First and last information rows of each half, and whether it ends the
+  // frame
+  reg [2*LOG2M-1:0] half_first_row;
+  reg [2*LOG2M-1:0] half_last_row;
+  reg [1:0] half_final_band;
+
+  always @(*) begin : half_rows
+    integer h;
+    for (h = 0; h < 2; h = h + 1) begin
+      half_first_row[h*LOG2M+:LOG2M] = (half_band_reg[h] == band_lo_reg) ? row_lo_reg : {LOG2M{1'b0}};
+      half_last_row[h*LOG2M+:LOG2M] = (half_band_reg[h] == band_hi_reg) ? row_hi_reg : LAST_ROW;
+      half_final_band[h] = (half_band_reg[h] == band_hi_reg) && (!cube || half_final_reg[h]);
+    end
+  end
+
+  // Both band buffers as the extractors read them. The byte adders see
+  // zeros during hard frames so that they do not toggle.
+  wire [2*MPAR*`EKT_N-1:0] dbuf_rows;
+  wire [WORD_W-1:0] soft_read_word = read_word & {WORD_W{export_reg}};
+  wire soft_capture = data_valid && export_reg;
+  wire soft_write = capture_info && export_reg;
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < 2 * MPAR; gr = gr + 1) begin : g_dbuf_row
+      assign dbuf_rows[gr*`EKT_N+:`EKT_N] = dbuf_reg[gr];
+    end
+  endgenerate
+
   // Extraction. Below m = 16 one chunk of one row is packed a cycle.
   generate
     if (MPAR != 16) begin : g_narrow
-      wire [2*MPAR*`EKT_N-1:0] dbuf_rows;
-
-      genvar gr;
-      for (gr = 0; gr < 2 * MPAR; gr = gr + 1) begin : g_dbuf_row
-        assign dbuf_rows[gr*`EKT_N+:`EKT_N] = dbuf_reg[gr];
-      end
-
       ekt_egress_chunk #(
           .MPAR(MPAR),
           .LLR_WIDTH(LLR_WIDTH)
@@ -539,24 +561,20 @@ module ekt_egress #(
           .rst_n(rst_n),
           .prep(state_reg == ST_PREP),
           .run(state_reg == ST_RUN),
-          .cube(cube),
           .row_length(row_length),
           .shift(scol_reg),
           .export_frame(export_reg),
-          .band_lo(band_lo_reg),
-          .band_hi(band_hi_reg),
-          .row_lo(row_lo_reg),
-          .row_hi(row_hi_reg),
+          .first_row(half_first_row),
+          .last_row(half_last_row),
+          .final_band(half_final_band),
           .full(full_reg),
-          .half_band({half_band_reg[1], half_band_reg[0]}),
-          .half_final(half_final_reg),
           .corr_done(corr_done_reg),
           .status(status),
           .out_full(out_full),
           .rows(dbuf_rows),
-          .read_word(read_word),
-          .data_valid(data_valid),
-          .capture_info(capture_info),
+          .soft_read_word(soft_read_word),
+          .soft_capture(soft_capture),
+          .soft_write(soft_write),
           .capture_half(capture_half),
           .capture_word(capture_word),
           .push(push),
@@ -570,20 +588,12 @@ module ekt_egress #(
           .hard_acc(hard_acc),
           .soft_acc(soft_acc),
           .acc_fill(acc_fill),
-          .soft_write(soft_write),
           .soft_row_load(soft_row_load)
       );
 
       assign extract_busy = 1'b0;
       assign acc_export   = export_reg;
     end else begin : g_wide
-      wire [2*MPAR*`EKT_N-1:0] dbuf_rows;
-
-      genvar gr;
-      for (gr = 0; gr < 2 * MPAR; gr = gr + 1) begin : g_dbuf_row
-        assign dbuf_rows[gr*`EKT_N+:`EKT_N] = dbuf_reg[gr];
-      end
-
       ekt_egress_wide #(
           .MPAR(MPAR),
           .LLR_WIDTH(LLR_WIDTH),
@@ -593,25 +603,21 @@ module ekt_egress #(
           .rst_n(rst_n),
           .run(state_reg == ST_RUN),
           .prep(state_reg == ST_PREP),
-          .cube(cube),
           .k_value(k_value),
           .row_length(row_length),
           .shift(scol_reg),
           .export_frame(export_reg),
-          .band_lo(band_lo_reg),
-          .band_hi(band_hi_reg),
-          .row_lo(row_lo_reg),
-          .row_hi(row_hi_reg),
+          .first_row(half_first_row),
+          .last_row(half_last_row),
+          .final_band(half_final_band),
           .full(full_reg),
-          .half_band({half_band_reg[1], half_band_reg[0]}),
-          .half_final(half_final_reg),
           .corr_done(corr_done_reg),
           .status(status),
           .queue_count(out_count),
           .rows(dbuf_rows),
-          .read_word(read_word),
-          .data_valid(data_valid),
-          .capture_info(capture_info),
+          .soft_read_word(soft_read_word),
+          .soft_capture(soft_capture),
+          .soft_write(soft_write),
           .capture_half(capture_half),
           .capture_word(capture_word),
           .issue(extract_issue),
@@ -626,7 +632,6 @@ module ekt_egress #(
           .acc_fill(acc_fill),
           .acc_export(acc_export),
           .soft_acc(soft_acc),
-          .soft_write(soft_write),
           .soft_row_load(soft_row_load),
           .busy(extract_busy)
       );

@@ -12,24 +12,20 @@ module ekt_egress_chunk #(
     rst_n,
     prep,
     run,
-    cube,
     row_length,
     shift,
     export_frame,
-    band_lo,
-    band_hi,
-    row_lo,
-    row_hi,
+    first_row,
+    last_row,
+    final_band,
     full,
-    half_band,
-    half_final,
     corr_done,
     status,
     out_full,
     rows,
-    read_word,
-    data_valid,
-    capture_info,
+    soft_read_word,
+    soft_capture,
+    soft_write,
     capture_half,
     capture_word,
     push,
@@ -43,7 +39,6 @@ module ekt_egress_chunk #(
     hard_acc,
     soft_acc,
     acc_fill,
-    soft_write,
     soft_row_load
 );
 
@@ -51,33 +46,28 @@ module ekt_egress_chunk #(
 
   localparam integer LOG2M = $clog2(MPAR);
   localparam integer FIFO_W = SOFT_W + 2 + `EKT_ST_W;
-  localparam [LOG2M-1:0] LAST_ROW = {LOG2M{1'b1}};
 
   input wire clk;
   input wire rst_n;
   input wire prep;
   input wire run;
 
-  input wire cube;
   input wire [6:0] row_length;
   input wire [`EKT_SHORT_W-1:0] shift;
   input wire export_frame;
-  input wire [TILE_W-1:0] band_lo;
-  input wire [TILE_W-1:0] band_hi;
-  input wire [LOG2M-1:0] row_lo;
-  input wire [LOG2M-1:0] row_hi;
+  input wire [2*LOG2M-1:0] first_row;
+  input wire [2*LOG2M-1:0] last_row;
+  input wire [1:0] final_band;
 
   input wire [1:0] full;
-  input wire [2*TILE_W-1:0] half_band;
-  input wire [1:0] half_final;
   input wire corr_done;
   input wire [`EKT_ST_W-1:0] status;
   input wire out_full;
   input wire [2*MPAR*`EKT_N-1:0] rows;
 
-  input wire [WORD_W-1:0] read_word;
-  input wire data_valid;
-  input wire capture_info;
+  input wire [WORD_W-1:0] soft_read_word;
+  input wire soft_capture;
+  input wire soft_write;
   input wire capture_half;
   input wire [TILE_W-1:0] capture_word;
 
@@ -92,7 +82,6 @@ module ekt_egress_chunk #(
   output wire [OUT_W-1:0] hard_acc;
   output wire [SOFT_W-1:0] soft_acc;
   output wire [6:0] acc_fill;
-  output wire soft_write;
   output wire soft_row_load;
 
   // Chunk counts of a row
@@ -118,12 +107,11 @@ module ekt_egress_chunk #(
   reg [`EKT_N-1:0] shifted_reg;
   reg [1:0] chunk_reg;
 
-  wire [TILE_W-1:0] x_band = half_band[x_half_reg*TILE_W+:TILE_W];
-  wire [LOG2M-1:0] x_row_first = (x_band == band_lo) ? row_lo : {LOG2M{1'b0}};
-  wire [LOG2M-1:0] x_row_end = (x_band == band_hi) ? row_hi : LAST_ROW;
+  wire [LOG2M-1:0] x_row_first = first_row[x_half_reg*LOG2M+:LOG2M];
+  wire [LOG2M-1:0] x_row_end = last_row[x_half_reg*LOG2M+:LOG2M];
   wire [LOG2M-1:0] x_row = x_fresh_reg ? x_row_first : x_row_reg;
   wire x_half_end = (x_row == x_row_end);
-  wire x_frame_end = x_half_end && (x_band == band_hi) && (!cube || half_final[x_half_reg]);
+  wire x_frame_end = x_half_end && final_band[x_half_reg];
 
   reg flush_reg;
   wire chunk_frame_last = (chunk_reg == chunk_last_reg) && chunk_frame_end_reg;
@@ -241,13 +229,8 @@ module ekt_egress_chunk #(
   end
 
   // Soft bytes of exported frames, moved by the same control
-  wire soft_capture = data_valid && export_frame;
-  assign soft_write = capture_info && export_frame;
   assign soft_row_load = row_load && export_frame;
   wire soft_row_move = row_move && export_frame;
-
-  // The byte adders see zeros during hard frames so that they do not toggle
-  wire [WORD_W-1:0] soft_read_word = read_word & {WORD_W{export_frame}};
 
   ekt_egress_soft #(
       .MPAR(MPAR),

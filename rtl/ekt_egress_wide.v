@@ -16,25 +16,21 @@ module ekt_egress_wide #(
     rst_n,
     run,
     prep,
-    cube,
     k_value,
     row_length,
     shift,
     export_frame,
-    band_lo,
-    band_hi,
-    row_lo,
-    row_hi,
+    first_row,
+    last_row,
+    final_band,
     full,
-    half_band,
-    half_final,
     corr_done,
     status,
     queue_count,
     rows,
-    read_word,
-    data_valid,
-    capture_info,
+    soft_read_word,
+    soft_capture,
+    soft_write,
     capture_half,
     capture_word,
     issue,
@@ -49,7 +45,6 @@ module ekt_egress_wide #(
     acc_fill,
     acc_export,
     soft_acc,
-    soft_write,
     soft_row_load,
     busy
 );
@@ -65,7 +60,6 @@ module ekt_egress_wide #(
   localparam [POS_W-1:0] BEAT = BEAT_VALUE[POS_W-1:0];
   localparam integer DEPTH_VALUE = QUEUE_DEPTH;
   localparam [COUNT_W:0] QUEUE_LIMIT = DEPTH_VALUE[COUNT_W:0];
-  localparam [LOG2M-1:0] LAST_ROW = {LOG2M{1'b1}};
   localparam integer FIFO_W = SOFT_W + 2 + `EKT_ST_W;
 
   input wire clk;
@@ -73,27 +67,23 @@ module ekt_egress_wide #(
   input wire run;
   input wire prep;
 
-  input wire cube;
   input wire [POS_W-1:0] k_value;
   input wire [POS_W-1:0] row_length;
   input wire [`EKT_SHORT_W-1:0] shift;
   input wire export_frame;
-  input wire [TILE_W-1:0] band_lo;
-  input wire [TILE_W-1:0] band_hi;
-  input wire [LOG2M-1:0] row_lo;
-  input wire [LOG2M-1:0] row_hi;
+  input wire [2*LOG2M-1:0] first_row;
+  input wire [2*LOG2M-1:0] last_row;
+  input wire [1:0] final_band;
 
   input wire [1:0] full;
-  input wire [2*TILE_W-1:0] half_band;
-  input wire [1:0] half_final;
   input wire corr_done;
   input wire [`EKT_ST_W-1:0] status;
   input wire [COUNT_W-1:0] queue_count;
   input wire [2*MPAR*ROW_BITS-1:0] rows;
 
-  input wire [WORD_W-1:0] read_word;
-  input wire data_valid;
-  input wire capture_info;
+  input wire [WORD_W-1:0] soft_read_word;
+  input wire soft_capture;
+  input wire soft_write;
   input wire capture_half;
   input wire [TILE_W-1:0] capture_word;
 
@@ -110,25 +100,11 @@ module ekt_egress_wide #(
   output wire [POS_W-1:0] acc_fill;
   output wire acc_export;
   output wire [SOFT_W-1:0] soft_acc;
-  output wire soft_write;
   output wire soft_row_load;
   output wire busy;
 
-  // First and last rows of each half, and whether it ends the frame
-  reg [LOG2M-1:0] first_row[0:1];
-  reg [LOG2M-1:0] last_row[0:1];
-  reg final_band[0:1];
-
-  always @(*) begin : half_rows
-    integer h;
-    for (h = 0; h < 2; h = h + 1) begin
-      first_row[h]  = (half_band[h*TILE_W+:TILE_W] == band_lo) ? row_lo : {LOG2M{1'b0}};
-      last_row[h]   = (half_band[h*TILE_W+:TILE_W] == band_hi) ? row_hi : LAST_ROW;
-      final_band[h] = (half_band[h*TILE_W+:TILE_W] == band_hi) && (!cube || half_final[h]);
-    end
-  end
-
   // Cursor. Row A holds the next position and row B is the row after it.
+  // Half O is the half that the cursor is not in.
   reg cursor_half_reg;
   reg cursor_fresh_reg;
   reg [LOG2M-1:0] cursor_row_reg;
@@ -138,17 +114,21 @@ module ekt_egress_wide #(
 
   wire half_a = cursor_half_reg;
   wire half_o = !cursor_half_reg;
-  wire [LOG2M-1:0] row_a = cursor_fresh_reg ? first_row[half_a] : cursor_row_reg;
+  wire [LOG2M-1:0] first_a = first_row[half_a*LOG2M+:LOG2M];
+  wire [LOG2M-1:0] first_o = first_row[half_o*LOG2M+:LOG2M];
+  wire [LOG2M-1:0] last_a = last_row[half_a*LOG2M+:LOG2M];
+  wire [LOG2M-1:0] last_o = last_row[half_o*LOG2M+:LOG2M];
+  wire [LOG2M-1:0] row_a = cursor_fresh_reg ? first_a : cursor_row_reg;
   wire [LOG2M-1:0] row_a_next = row_a + 1'b1;
   wire [POS_W-1:0] rem_a = cursor_fresh_reg ? length_reg : rem_reg;
-  wire a_half_end = (row_a == last_row[half_a]);
+  wire a_half_end = (row_a == last_a);
   wire a_frame_end = a_half_end && final_band[half_a];
 
   wire b_other = a_half_end;
   wire half_b = b_other ? half_o : half_a;
-  wire [LOG2M-1:0] row_b = b_other ? first_row[half_o] : row_a_next;
+  wire [LOG2M-1:0] row_b = b_other ? first_o : row_a_next;
   wire [LOG2M-1:0] row_b_next = row_b + 1'b1;
-  wire b_half_end = b_other ? (first_row[half_o] == last_row[half_o]) : (row_a_next == last_row[half_a]);
+  wire b_half_end = b_other ? (first_o == last_o) : (row_a_next == last_a);
   wire b_frame_end = b_half_end && final_band[half_b];
   wire b_ready = !b_other || full[half_o];
 
@@ -382,12 +362,9 @@ module ekt_egress_wide #(
     end
   end
 
-  // Soft bytes of exported frames, moved by the same records. The byte
-  // adders see zeros during hard frames so that they do not toggle.
+  // Soft bytes of exported frames, moved by the same records
   wire [SOFT_W-1:0] soft_beat;
-  wire [WORD_W-1:0] soft_read_word = read_word & {WORD_W{export_frame}};
 
-  assign soft_write = capture_info && export_frame;
   assign soft_row_load = issue && export_frame;
 
   ekt_egress_wide_soft #(
@@ -397,7 +374,7 @@ module ekt_egress_wide #(
       .clk(clk),
       .rst_n(rst_n),
       .read_word(soft_read_word),
-      .capture_enable(data_valid && export_frame),
+      .capture_enable(soft_capture),
       .write_enable(soft_write),
       .write_half(capture_half),
       .write_word(capture_word),

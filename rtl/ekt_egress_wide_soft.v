@@ -1,10 +1,8 @@
 `include "ekt_defs.vh"
 
-// Soft data path of egress at m = 16. Every sample of a word read becomes
-// the byte {D, SIGN, MAG} of sat(R + V), a band of bytes is kept in a
-// double-buffered register array, and the extractor's records move the
-// bytes of the two row segments of each take into a 64-byte beat in step
-// with the hard bits.
+// Soft data path of egress at m = 16. The extractor's records take two rows
+// of the soft band buffer at a time and move the bytes of both row segments
+// of each take into a 64-byte beat, in step with the hard bits.
 module ekt_egress_wide_soft #(
     parameter integer MPAR = 16,
     parameter integer LLR_WIDTH = 5
@@ -39,10 +37,7 @@ module ekt_egress_wide_soft #(
   localparam integer POS_W = 7;
   localparam integer BYTE_W = `EKT_SOFT_BYTE_W;
   localparam integer BEAT_BYTES = SOFT_POS;
-  localparam integer TILE_BITS = MPAR * MPAR * BYTE_W;
-  localparam integer SLICE_BITS = MPAR * BYTE_W;
   localparam integer ROW_BITS = `EKT_N * BYTE_W;
-  localparam integer RAW_W = Q + 2;
 
   input wire clk;
   input wire rst_n;
@@ -69,74 +64,31 @@ module ekt_egress_wide_soft #(
   output wire [SOFT_W-1:0] beat;
   output wire [SOFT_W-1:0] acc;
 
-  localparam integer VMAX_VALUE = VMAX;
-  localparam [Q-1:0] MAG_LIMIT = VMAX_VALUE[Q-1:0];
+  // Soft band buffer and both rows of a take
+  wire [ROW_BITS-1:0] row_a_bytes;
+  wire [ROW_BITS-1:0] row_b_bytes;
 
-  // Byte forming: MAG = min(|R + V|, VMAX), the same as |sat(R + V)|
-  reg [TILE_BITS-1:0] tile_bytes;
-  reg [RAW_W-1:0] sum;
-  reg [RAW_W-2:0] magnitude;
-  reg [BYTE_W-1:0] soft_byte;
-
-  always @(*) begin : byte_form
-    integer n;
-    for (n = 0; n < MPAR * MPAR; n = n + 1) begin
-      sum = {{2{read_word[n*SAMPLE_W+SMP_R_LSB+R_W-1]}}, read_word[n*SAMPLE_W+SMP_R_LSB+:R_W]} +
-          {read_word[n*SAMPLE_W+SMP_V_LSB+V_W-1], read_word[n*SAMPLE_W+SMP_V_LSB+:V_W]};
-      magnitude = sum[RAW_W-1] ? ~sum[RAW_W-2:0] + 1'b1 : sum[RAW_W-2:0];
-      soft_byte = {BYTE_W{1'b0}};
-      soft_byte[`EKT_SB_MAG_LSB+:Q] = magnitude[Q] ? MAG_LIMIT : magnitude[Q-1:0];
-      soft_byte[`EKT_SB_SIGN_BIT] = sum[RAW_W-1];
-      soft_byte[`EKT_SB_D_BIT] = read_word[n*SAMPLE_W+SMP_D_BIT];
-      tile_bytes[n*BYTE_W+:BYTE_W] = soft_byte;
-    end
-  end
-
-  reg [TILE_BITS-1:0] capture_reg;
-
-  always @(posedge clk) begin
-    if (capture_enable) begin
-      capture_reg <= tile_bytes;
-    end
-  end
-
-  // Soft band buffer, two halves of 16 rows by 128 bytes, one register a row
-  wire [2*MPAR*ROW_BITS-1:0] rows;
-
-  genvar row;
-  generate
-    for (row = 0; row < 2 * MPAR; row = row + 1) begin : g_row
-      localparam integer HALF = row / MPAR;
-      localparam integer LANE = row % MPAR;
-      reg [ROW_BITS-1:0] data_reg;
-      wire row_hit = write_enable && (write_half == HALF[0]);
-
-      always @(posedge clk) begin
-        if (row_hit) begin
-          data_reg[write_word*SLICE_BITS+:SLICE_BITS] <= capture_reg[LANE*SLICE_BITS+:SLICE_BITS];
-        end
-      end
-
-      assign rows[row*ROW_BITS+:ROW_BITS] = data_reg;
-    end
-  endgenerate
-
-  // Both rows of a take
-  reg [ROW_BITS-1:0] row_a_reg;
-  reg [ROW_BITS-1:0] row_b_reg;
-
-  always @(posedge clk) begin
-    if (select_valid) begin
-      row_a_reg <= rows[select_a*ROW_BITS+:ROW_BITS];
-      row_b_reg <= rows[select_b*ROW_BITS+:ROW_BITS];
-    end
-  end
+  ekt_egress_soft_buffer #(
+      .MPAR(MPAR),
+      .LLR_WIDTH(LLR_WIDTH),
+      .READS(2)
+  ) u_buffer (
+      .clk(clk),
+      .read_word(read_word),
+      .capture_enable(capture_enable),
+      .write_enable(write_enable),
+      .write_half(write_half),
+      .write_word(write_word),
+      .read_enable(select_valid),
+      .read_select({select_b, select_a}),
+      .read_rows({row_b_bytes, row_a_bytes})
+  );
 
   // Each segment shifted down by whole bytes and cut to its count. Only the
   // low beat of each shifted row is kept.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ROW_BITS-1:0] row_a_shifted = row_a_reg >> {shift_a, 3'b000};
-  wire [ROW_BITS-1:0] row_b_shifted = row_b_reg >> {shift_b, 3'b000};
+  wire [ROW_BITS-1:0] row_a_shifted = row_a_bytes >> {shift_a, 3'b000};
+  wire [ROW_BITS-1:0] row_b_shifted = row_b_bytes >> {shift_b, 3'b000};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [BEAT_BYTES-1:0] keep_a = ~({BEAT_BYTES{1'b1}} << count_a);
   wire [BEAT_BYTES-1:0] keep_b = ~({BEAT_BYTES{1'b1}} << count_b);

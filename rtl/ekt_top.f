@@ -3,6 +3,7 @@ ekt_fifo.v
 ekt_gearbox.v
 ekt_wide_gearbox.v
 ekt_band_buffer.v
+ekt_egress_soft_buffer.v
 ekt_egress_soft.v
 ekt_egress_chunk.v
 ekt_egress_wide.v

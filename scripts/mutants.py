@@ -87,6 +87,7 @@ UNITS = {
     "ekt_wide_gearbox": ("ingress", "ingress_rand_m16"),
     "ekt_egress": ("egress", "top_rand_profiles"),
     "ekt_egress_soft": ("egress", "top_soft_mixed"),
+    "ekt_egress_soft_buffer": ("egress", "top_soft_mixed"),
     "ekt_egress_chunk": ("egress", "top_rand_profiles"),
     "ekt_egress_wide": ("egress", "egress_rand_m16"),
     "ekt_egress_wide_soft": ("egress", "egress_rand_m16"),

@@ -13,8 +13,8 @@ m4: depth 32
 smtbmc yices
 
 [script]
-m2: read_slang -I include egress_drain_prop.sv ekt_fifo.v ekt_egress.v ekt_egress_chunk.v ekt_egress_soft.v --top egress_drain_prop
-m4: read_slang -I include egress_drain_prop.sv ekt_fifo.v ekt_egress.v ekt_egress_chunk.v ekt_egress_soft.v -G MPAR=4 --top egress_drain_prop
+m2: read_slang -I include egress_drain_prop.sv ekt_fifo.v ekt_egress.v ekt_egress_chunk.v ekt_egress_soft.v ekt_egress_soft_buffer.v --top egress_drain_prop
+m4: read_slang -I include egress_drain_prop.sv ekt_fifo.v ekt_egress.v ekt_egress_chunk.v ekt_egress_soft.v ekt_egress_soft_buffer.v -G MPAR=4 --top egress_drain_prop
 # The soft unit only carries data, so its beat output is cut and its byte
 # flops drop out of the model.
 cutpoint w:u_egress.g_narrow.u_chunk.u_soft.beat
@@ -27,5 +27,6 @@ egress_drain_prop.sv
 ../../rtl/ekt_egress.v
 ../../rtl/ekt_egress_chunk.v
 ../../rtl/ekt_egress_soft.v
+../../rtl/ekt_egress_soft_buffer.v
 include/ekt_defs.vh ../../rtl/include/ekt_defs.vh
 include/ekt_params.vh ../../rtl/include/ekt_params.vh

@@ -6,7 +6,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -I include frame_order_prop.sv ekt_frame_store.v ekt_fifo.v ekt_egress.v ekt_egress_chunk.v ekt_egress_soft.v ram_blackbox.sv --top frame_order_prop
+read_slang -I include frame_order_prop.sv ekt_frame_store.v ekt_fifo.v ekt_egress.v ekt_egress_chunk.v ekt_egress_soft.v ekt_egress_soft_buffer.v ram_blackbox.sv --top frame_order_prop
 hierarchy -top frame_order_prop
 cutpoint -blackbox
 # The soft unit only carries data, so its beat output is cut and its byte
@@ -23,5 +23,6 @@ ram_blackbox.sv
 ../../rtl/ekt_egress.v
 ../../rtl/ekt_egress_chunk.v
 ../../rtl/ekt_egress_soft.v
+../../rtl/ekt_egress_soft_buffer.v
 include/ekt_defs.vh ../../rtl/include/ekt_defs.vh
 include/ekt_params.vh ../../rtl/include/ekt_params.vh

@@ -1,4 +1,5 @@
 ../../../rtl/ekt_fifo.v
+../../../rtl/ekt_egress_soft_buffer.v
 ../../../rtl/ekt_egress_soft.v
 ../../../rtl/ekt_egress_chunk.v
 ../../../rtl/ekt_egress_wide.v
