@@ -59,8 +59,8 @@ module                 contents
 ``ekt_engine``         one engine, with the modules listed under Engine
 ``ekt_egress``         head slot take, corrected-bit count, extraction, packing,
                        status and the output queue of both streams
-``ekt_egress_soft``    soft bytes of exported frames, soft band buffer and byte
-                       packer
+``ekt_egress_soft``    soft bytes of exported frames, soft band buffer
+                       (``ekt_egress_soft_buffer``) and byte packer
 ``ekt_csr``            APB registers, profiles, counters, histogram, interrupt
 ``ekt_encoder``        encoder input control, row checks and row queue
 ``ekt_enc_columns``    encoder column registers and snapshot
@@ -321,9 +321,10 @@ the take, a 32-to-1 row select of A and B, the shift and mask of each
 segment, and the merge into the beat, which leaves in the next cycle from
 the output queue of five entries. Rows of 64 positions or more give a full
 beat every take. Shorter rows, in (128,106) frames with s_c of 43 or more
-and in 3D frames, can need two takes a beat. The soft path keeps a
-double-buffered soft band buffer of 2 x 16 rows x 128 bytes (32,768 flops)
-and follows the hard path's records byte for byte.
+and in 3D frames, can need two takes a beat. The soft path uses the same
+soft band buffer module as the smaller sizes, here 2 x 16 rows x 128 bytes
+(32,768 flops) with rows A and B read in one cycle, and follows the hard
+path's records byte for byte.
 
 A 3D band at m = 16 is only two reads, fewer than the read latency and
 capture, so at m = 16 a half is claimed from its last read until its
@@ -976,10 +977,11 @@ An exported frame goes through ``ekt_egress_soft`` instead. There every
 sample of the word read becomes one byte in the capture stage. Bit 7 is D,
 bit 6 is the sign of R + V, and bits 5:0 are min(``|R + V|``, VMAX), which
 equals ``|sat_VMAX(R + V)|`` because the saturation is symmetric. A tile of
-bytes is written into a soft band buffer of 2 halves by m rows by 128 bytes,
-and a row of it is selected, shifted right by s_c bytes, cut into chunks of
-up to 32 bytes and packed into 256-bit beats, with the bytes past the end of
-the last beat zero. The soft unit has no control of its own. A soft position
+bytes is written into a soft band buffer of 2 halves by m rows by 128 bytes
+(``ekt_egress_soft_buffer``, which also serves m = 16), and a row of it is
+selected, shifted right by s_c bytes, cut into chunks of up to 32 bytes and
+packed into 256-bit beats, with the bytes past the end of the last beat
+zero. The soft unit has no control of its own. A soft position
 and a hard bit are the same position, so egress drives the soft capture,
 buffer writes, row and shift loads and accumulator from the hard path's own
 enables, and a byte moves in the cycle in which the bit of the same position
