@@ -3033,6 +3033,20 @@ equivalent with SymbiYosys as described below. Row 47's eqy script now also
 leaves the write-back's new line view and address unit unmatched, and it
 passes again.
 
+Both soft extractors now share one soft band buffer
+(``ekt_egress_soft_buffer``), and egress forms the first and last
+information rows of each half once for both extractors. The line of row 52,
+the soft byte's default, moved into the shared buffer unchanged, so the row
+now names that file and is killed by ``top_soft_mixed`` as before. The line
+of row 79 in ``ekt_egress_wide`` is gone, so row 79 left the table and its
+fault (``!=`` for ``==`` in the compare with the last information band) is
+back as row 88 on the line of ``half_last_row`` in ``ekt_egress``, which
+now serves every m. ``egress_rand_m16`` kills it. The other egress rows
+whose lines only moved carry their new line numbers. ``mutants.py run --all
+--jobs 2 --ids 3,14,48,49,50,51,52,53,54,82,88`` gave 10 rows killed and
+row 51 proved equivalent by its eqy script, which now reads the shared
+buffer too.
+
 Rows 61 and 67 need a proof from reset, which eqy does not give, because
 its partitions start from any state. Each has its own SymbiYosys script
 (``dv/mutants/sby/ROW.sby``), and ``scripts/mutants.py`` runs a row whose
