@@ -22,6 +22,7 @@ module tb_egress #(
   localparam int DRAIN_LIMIT = (T * T + 10 > EXTRACT_LIMIT) ? T * T + 10 : EXTRACT_LIMIT;
   localparam int CUBE_TURN_LIMIT = (MPAR == 16) ? T + 9 + 234 : 438;
   localparam int CUBE_LIMIT = (T * T + 10 > CUBE_TURN_LIMIT) ? T * T + 10 : CUBE_TURN_LIMIT;
+  localparam int FRAME_LIMIT = (DRAIN_LIMIT > CUBE_LIMIT) ? DRAIN_LIMIT : CUBE_LIMIT;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -563,7 +564,10 @@ module tb_egress #(
     if (mode == "directed") frames = directed_list.size();
     if (mode == "cube_sweep") frames = (SMAX3 + 1) * (SMAX3 + 1);
     if (mode == "square_sweep") frames = 3 * (SMAX + 1) * (SMAX + 1);
-    watchdog_cycles = 200_000 + longint'(frames) * (ready_mode == "always" ? 1_000 : 8_000);
+    // Each frame gets its drain bound on top of the margin, because at m = 4
+    // and 2 the reads of every word alone outlast the margin.
+    watchdog_cycles = 200_000 +
+        longint'(frames) * (FRAME_LIMIT + (ready_mode == "always" ? 1_000 : 8_000));
     for (int s = 0; s < NSLOT; s++) begin
       state[s] = `EKT_SLOT_FREE;
       desc[s] = '0;
