@@ -1068,7 +1068,14 @@ testbench              what it checks
                        from the interface chapter's packing rule computed in
                        the testbench. The two sweeps run every square profile
                        (7,203) and every 3D profile (169) back to back with the
-                       outputs ready and print the worst drain.
+                       outputs ready and print the worst drain. The square
+                       sweep runs at m = 16, 8 and 4. The watchdog gives each
+                       frame its drain bound G on top of its margin (1,000
+                       cycles with the outputs always ready), because at
+                       m = 4 and 2 the reads alone take T^2 + 10 cycles a
+                       frame (1,034 at m = 4). Both sweeps also pass at m = 2
+                       (``-p MPAR=2``, seed 1, 34 s for the square sweep),
+                       which CI does not run.
 =====================  ==========================================================
 
 The algebraic testbench checks the pairs at m = 16 against the model and
