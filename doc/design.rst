@@ -207,10 +207,39 @@ merge offset                   68         75
 write of read k                69 + k     76 + k
 =============================  =========  ========
 
-Inside the lane a band's first receive word is its cycle 0. The five least
-are final at 19, the pairs reach select from 24 to 31, the handoff to emit
-is at 34, and the last emit write of a square band is at 45. A lone square
-band keeps its lane enabled for 46 cycles (61 at m = 8).
+Inside the lane cycle 0 is the receive offset, where a Z band's first
+receive word arrives. The five least are final at 19, the pairs reach select from 24 to
+31, the handoff to emit is at 34, and the last emit write of a square band
+is at 45.
+
+Late replay
+~~~~~~~~~~~
+
+A square, X or Y band has at most 8 words, but the lane schedule waits for
+16. If such a band were replayed from cycle 0, its receive gate would close
+at 10 and the process gate would open at 19, and a lane that decodes bands
+k and k+2 but not k+1 would be enabled for two short stretches with a gap
+between them. We therefore replay every band but a Z band ``RCV_LATE`` =
+``BAND_READS`` - ``TILES`` cycles late, 8 at m = 16 and 0 below, so that its
+last receive word falls in cycle 15 like a Z band's. A lone square band then
+keeps its lane enabled from cycle 8 to 45 in one stretch, and the next band's
+receive on the same lane runs while this band is processed.
+
+The receive follower fires ``RCV_LATE`` cycles later for such a band, and the
+receive delay keeps its words for up to 30 cycles in its 32 entries. The
+lane ends a band when ``TILES`` - 1 cycles have passed since its first word
+and its last word is in, which is cycle 15 for every band kind, so the band
+start and everything after it keep their cycle. Iteration control holds
+only one band's syndromes for the receive feed, and the next band's skip
+decision replaces them before a late band's first word. The feed therefore
+takes a late band's syndromes and fields one cycle after an on-time band
+would take them, while the follower still points at the band's ring record,
+and holds them in its per-lane registers until the replay. A Z band after
+another kind would overtake that band's late words, so the sequencer starts
+a Z band at least 16 cycles after a band of another kind. This adds at most
+8 cycles where a 3D pass or a frame of the other context turns to Z bands.
+The lane checker's ``a_emit_offset_late`` and the engine checker's
+``a_syndromes_taken`` check the new timing.
 
 Because bands start every 8 cycles while the offsets are sized for 16
 reads, two bands can sit between their last read and their release at once.
@@ -260,15 +289,17 @@ decision per context, and the engine checker's ``a_decision_time`` keeps a
 queue of the decisions due.
 
 The exit bound's period is P = W + (T - 1)B + D + 3 with T = 8, B = 8,
-D = 76 and W = 71, which gives P = 206 and 2LP + 1 = 1,649 cycles at L = 4.
-Beside a 3D context the wait is 65 x 18 - 1 = 1,169 cycles.
+D = 76 and W = 79, which gives P = 214 and 2LP + 1 = 1,713 cycles at L = 4.
+The wait W is the other context's pass and one band, 71 cycles, and 8 more
+because a Z band may wait for a late band (see Late replay). Beside a 3D
+context the wait is 65 x 18 - 1 + 8 = 1,177 cycles.
 
 ================================  ============================  ==================
 pass                              other context square          other context 3D
 ================================  ============================  ==================
-square (8 bands, D = 76)          206                           1,304
-X or Y (32 bands of 8, D' = 70)   392                           1,490
-Z (64 bands of 18, D' = 84)       1,292                         2,390
+square (8 bands, D = 76)          214                           1,312
+X or Y (32 bands of 8, D' = 70)   400                           1,498
+Z (64 bands of 18, D' = 84)       1,300                         2,398
 ================================  ============================  ==================
 
 The checkers apply these figures at m = 16. The exit_bound proof stays at
@@ -761,7 +792,8 @@ the matching output word. Both depend only on MPAR.
 
 A lone band, one that its lane does not share with the bands before and
 after it, keeps the lane enabled from its first receive word to its last
-emit write, which is 2 x (128/m) + ALG_LAT + 25 cycles, 61 at m = 8. To
+emit write, which is 2 x (128/m) + ALG_LAT + 25 cycles, 61 at m = 8 and 38
+for a square band at m = 16 (see Late replay). To
 keep it short, receive forms its sort keys in the stage that takes the input
 word, and select adds a candidate's six metric terms in one stage.
 
@@ -1599,7 +1631,9 @@ Lane
   coefficient A, the ADAPT bit and beta[h], in the ``BI_*`` layout of
   ``ekt_params.vh``). The words come on
   128/m consecutive cycles. Exactly ``LANE_EMIT_OFS`` cycles after
-  ``rcv_first`` the engine presents the same band's R' and old D on
+  ``rcv_first`` (``LANE_EMIT_OFS`` - ``RCV_LATE`` for a band whose words
+  carry every sample, which comes ``RCV_LATE`` cycles late at m = 16)
+  the engine presents the same band's R' and old D on
   ``emit_rp`` and ``emit_dold`` for 128/m cycles with ``emit_valid``, and
   ``LANE_EMIT_LAT`` cycles after each of those the lane gives ``out_v``,
   ``out_d`` and ``out_w`` with ``out_valid`` (``out_first`` and ``out_last``

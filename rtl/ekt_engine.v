@@ -72,7 +72,7 @@ module ekt_engine (
   localparam integer TIME_W = $clog2(SPAN) + 1;
   localparam integer RING_W = $clog2(SPAN / BAND_CYCLES + 2);
   localparam integer RING = 1 << RING_W;
-  localparam integer RCV_DEPTH = 1 << $clog2(RCV_POP - CHECK_OFS + 2);
+  localparam integer RCV_DEPTH = 1 << $clog2(RCV_POP + RCV_LATE - CHECK_OFS + 2);
   localparam integer BAND_DEPTH = 1 << $clog2(EMIT_POP - CHECK_OFS + 2);
   localparam integer RCV_HIT = RCV_POP - 1;
   localparam integer EMIT_HIT = EMIT_POP - 1;

@@ -3,7 +3,8 @@
 // and the flags that drive the gates and the stage timing run on the free
 // clock. The schedule is fixed, so emit meets its band's select result
 // exactly LANE_EMIT_OFS cycles after the band's first receive word, for a
-// band of any length up to BAND_READS words.
+// band of any length up to BAND_READS words. A band of at most TILES words
+// may come RCV_LATE cycles late, and its emit words stay where they were.
 `include "ekt_defs.vh"
 
 module ekt_lane (
@@ -58,11 +59,7 @@ module ekt_lane (
   input wire test_en;
   input wire rcv_valid;
   input wire rcv_first;
-  // The band start is timed from rcv_first, so rcv_last is read by the
-  // lane checker only.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire rcv_last;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [MPAR-1:0] rcv_mask;
   input wire [MPAR*RP_W-1:0] rcv_rp;
   input wire [BAND_INFO_W-1:0] rcv_info;
@@ -152,6 +149,7 @@ module ekt_lane (
       .clk_gated      (clk_rcv),
       .rcv_valid      (rcv_valid),
       .rcv_first      (rcv_first),
+      .rcv_last       (rcv_last),
       .rcv_mask       (rcv_mask),
       .rcv_rp         (rcv_rp),
       .rcv_info       (rcv_info),

@@ -5,9 +5,11 @@
 // magnitudes also go into one of NBANK rotating banks, and the band's list and
 // fields into that bank's context, where select looks them up while the
 // following bands arrive. The band is handed to algebraic a fixed time after
-// its first word, the time the longest band takes, whatever its length. At
-// m = 16 the next band starts before that, so the running list and the band
-// fields sit in one of two entries by band parity until the hand-over.
+// its first word, the time the longest band takes, whatever its length. A
+// band of at most TILES words comes RCV_LATE cycles late, so we end it when
+// TILES - 1 cycles have passed since its first word and its last word is in.
+// At m = 16 the next band starts before the hand-over, so the running list
+// and the band fields sit in one of two entries by band parity until then.
 `include "ekt_defs.vh"
 
 module ekt_receive (
@@ -16,6 +18,7 @@ module ekt_receive (
     clk_gated,
     rcv_valid,
     rcv_first,
+    rcv_last,
     rcv_mask,
     rcv_rp,
     rcv_info,
@@ -62,6 +65,8 @@ module ekt_receive (
   localparam [KEY_W-1:0] KEY_NONE = {KEY_W{1'b1}};
   localparam [BANK_W-1:0] LAST_BANK = NBANK[BANK_W-1:0] - 1'b1;
   localparam integer HOLD = LANE_HOLD;
+  localparam integer SPAN_LAST_VALUE = TILES - 1;
+  localparam [READ_W-1:0] SPAN_LAST = SPAN_LAST_VALUE[READ_W-1:0];
   localparam integer NREAD = PPC * `EKT_NCOMP;
 
   input wire clk;
@@ -69,6 +74,7 @@ module ekt_receive (
   input wire clk_gated;
   input wire rcv_valid;
   input wire rcv_first;
+  input wire rcv_last;
   input wire [MPAR-1:0] rcv_mask;
   input wire [MPAR*RP_W-1:0] rcv_rp;
   input wire [BAND_INFO_W-1:0] rcv_info;
@@ -99,10 +105,9 @@ module ekt_receive (
   genvar gi;
   genvar gj;
 
-  // Band flags, ungated. The band ends BAND_READS cycles after its first
-  // word, which keeps the start of every band on the schedule of the longest.
-  // Each hold entry has its own span, because at m = 16 a band can start
-  // while the one before is still counting.
+  // Band flags, ungated. The band ends on the schedule of the longest band,
+  // whatever its length. Each hold entry has its own span, because at m = 16
+  // a band can start while the one before is still counting.
   reg [STAGES-1:0] stage_valid_reg;
   reg [STAGES-1:0] stage_first_reg;
   reg [STAGES-1:0] stage_end_reg;
@@ -113,6 +118,7 @@ module ekt_receive (
   reg [TILE_W-1:0] word_reg;
   reg [READ_W-1:0] span_reg[0:HOLD-1];
   reg [HOLD-1:0] span_active_reg;
+  reg [HOLD-1:0] span_last_reg;
   reg write_entry_reg;
   reg start_entry_reg;
   reg start_reg;
@@ -129,7 +135,8 @@ module ekt_receive (
   always @(*) begin : span_ends
     integer e;
     for (e = 0; e < HOLD; e = e + 1) begin
-      span_end[e] = span_active_reg[e] && (span_reg[e] == {READ_W{1'b1}});
+      span_end[e] = span_active_reg[e] && (span_reg[e] == SPAN_LAST) &&
+          (span_last_reg[e] || (rcv_valid && rcv_last && (word_entry == e[0])));
     end
   end
 
@@ -146,6 +153,7 @@ module ekt_receive (
       next_bank_reg <= {BANK_W{1'b0}};
       word_reg <= {TILE_W{1'b0}};
       span_active_reg <= {HOLD{1'b0}};
+      span_last_reg <= {HOLD{1'b0}};
       write_entry_reg <= 1'b0;
       start_entry_reg <= 1'b0;
       start_reg <= 1'b0;
@@ -175,8 +183,14 @@ module ekt_receive (
         if (rcv_valid && rcv_first && (e[0] == write_entry_reg)) begin
           span_reg[e] <= {{(READ_W - 1) {1'b0}}, 1'b1};
           span_active_reg[e] <= 1'b1;
+          span_last_reg[e] <= rcv_last;
         end else if (span_active_reg[e]) begin
-          span_reg[e] <= span_reg[e] + 1'b1;
+          if (span_reg[e] != SPAN_LAST) begin
+            span_reg[e] <= span_reg[e] + 1'b1;
+          end
+          if (rcv_valid && rcv_last && (word_entry == e[0])) begin
+            span_last_reg[e] <= 1'b1;
+          end
           span_active_reg[e] <= !span_end[e];
         end
       end

@@ -7,7 +7,9 @@
 // component, shortening, coefficient A, ADAPT bit and beta. Every word goes
 // out with its valid mask, all ones except in a Z band, where read z holds
 // one sample at slot z mod m. A is read by the band's context here, so it
-// must be final by the hit.
+// must be final by the hit. A band other than a Z band is replayed RCV_LATE
+// cycles later, and its band information is taken from the ring before its
+// replay, because the word checks' syndromes move on to the next band first.
 module ekt_receive_feed (
     clk,
     rst_n,
@@ -86,6 +88,12 @@ module ekt_receive_feed (
   output wire [MPAR*BAND_INFO_W-1:0] lane_rcv_info;
 
   // Band walk
+  localparam [TIME_W-1:0] LATE_TIME = RCV_LATE[TIME_W-1:0];
+  localparam integer EARLY_VALUE = RCV_HIT + RD_LAT + 2;
+  localparam [TIME_W-1:0] EARLY_TIME = EARLY_VALUE[TIME_W-1:0];
+
+  wire                   entry_late;
+  wire [     TIME_W-1:0] hit_time;
   wire                   rcv_hit;
   wire                   rcv_active;
   wire                   in_valid;
@@ -102,6 +110,9 @@ module ekt_receive_feed (
   wire                   rcv_last;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign entry_late = (RCV_LATE > 0) && !entry_z;
+  assign hit_time   = entry_late ? entry_time + LATE_TIME : entry_time;
+
   ekt_stage_follower #(
       .RING_W   (RING_W),
       .TIME_W   (TIME_W),
@@ -114,7 +125,7 @@ module ekt_receive_feed (
       .rst_n        (rst_n),
       .now          (now),
       .ring_wr_ptr  (ring_wr_ptr),
-      .entry_time   (entry_time),
+      .entry_time   (hit_time),
       .entry_span   (entry_span),
       .entry_payload({entry_z, entry_used, entry_src}),
       .hit          (rcv_hit),
@@ -203,22 +214,43 @@ module ekt_receive_feed (
     end
   end
 
+  // Band information. A late band takes it from its ring entry one cycle
+  // after an on-time band would, while the follower still points at the
+  // entry, and keeps it through its replay.
+  wire                   early_take;
+  wire                   info_take;
+  wire [MPAR*LANE_W-1:0] info_src;
+  wire [     COMP_W-1:0] info_comp;
+  wire [    SHORT_W-1:0] info_short;
+  wire [     COEF_W-1:0] info_coef;
+  wire                   info_adapt;
+  wire [     BETA_W-1:0] info_beta;
+
+  assign early_take = entry_late && (rcv_ptr != ring_wr_ptr) && ((now - entry_time) == EARLY_TIME);
+  assign info_take  = early_take || (in_valid && in_first && ((RCV_LATE == 0) || in_z));
+  assign info_src   = early_take ? entry_src : in_src;
+  assign info_comp  = early_take ? entry_comp : comp_reg;
+  assign info_short = early_take ? entry_short : short_reg;
+  assign info_coef  = early_take ? entry_coef : coef_reg;
+  assign info_adapt = early_take ? entry_adapt : adapt_reg;
+  assign info_beta  = early_take ? entry_beta : beta_reg;
+
   always @(posedge clk) begin : band_info
     integer i;
     reg [LANE_W-1:0] word;
-    if (in_valid && in_first) begin
+    if (info_take) begin
       for (i = 0; i < MPAR; i = i + 1) begin
-        word = in_src[i*LANE_W+:LANE_W];
+        word = info_src[i*LANE_W+:LANE_W];
         info_reg[i]                        <= {BAND_INFO_W{1'b0}};
         info_reg[i][BI_S1_LSB+:GF_W]       <= word_s1[word*GF_W+:GF_W];
         info_reg[i][BI_S3_LSB+:GF_W]       <= word_s3[word*GF_W+:GF_W];
         info_reg[i][BI_S5_LSB+:GF_W]       <= word_s5[word*GF_W+:GF_W];
         info_reg[i][BI_PAR_BIT]            <= word_parity[word];
-        info_reg[i][BI_COMP_LSB+:COMP_W]   <= comp_reg;
-        info_reg[i][BI_SHORT_LSB+:SHORT_W] <= short_reg;
-        info_reg[i][BI_COEF_LSB+:COEF_W]   <= coef_reg;
-        info_reg[i][BI_ADAPT_BIT]          <= adapt_reg;
-        info_reg[i][BI_BETA_LSB+:BETA_W]   <= beta_reg;
+        info_reg[i][BI_COMP_LSB+:COMP_W]   <= info_comp;
+        info_reg[i][BI_SHORT_LSB+:SHORT_W] <= info_short;
+        info_reg[i][BI_COEF_LSB+:COEF_W]   <= info_coef;
+        info_reg[i][BI_ADAPT_BIT]          <= info_adapt;
+        info_reg[i][BI_BETA_LSB+:BETA_W]   <= info_beta;
       end
     end
   end

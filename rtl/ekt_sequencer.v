@@ -85,6 +85,11 @@ module ekt_sequencer (
   localparam [WAIT_W-1:0] BAND_WAIT = BAND_WAIT_VALUE[WAIT_W-1:0];
   localparam [WAIT_W-1:0] Z_WAIT = Z_WAIT_VALUE[WAIT_W-1:0];
 
+  // A band other than a Z band reaches the lanes RCV_LATE cycles late, so a Z
+  // band after it waits until its own first replay word cannot overtake.
+  localparam integer LATE_WAIT_VALUE = (RCV_LATE > 0) ? BAND_READS - 1 : 0;
+  localparam [WAIT_W-1:0] LATE_WAIT = LATE_WAIT_VALUE[WAIT_W-1:0];
+
   // Last band index and last read count of each pass kind
   localparam integer LAST_SQUARE_VALUE = TILES - 1;
   localparam integer LAST_XY_VALUE = BANDS_XY - 1;
@@ -215,6 +220,9 @@ module ekt_sequencer (
   reg               last_ctx_reg;
   reg  [BAND_W-1:0] next_band_reg;
   reg  [WAIT_W-1:0] band_wait_reg;
+  reg  [WAIT_W-1:0] late_wait_reg;
+  wire              start_z;
+  wire              late_open;
   wire              slot_open;
   wire              other_ready;
   wire              pick_ctx;
@@ -223,7 +231,8 @@ module ekt_sequencer (
   wire              start_ctx;
   wire [BAND_W-1:0] start_index;
 
-  assign slot_open   = (band_wait_reg == {WAIT_W{1'b0}});
+  assign late_open   = !start_z || (late_wait_reg == {WAIT_W{1'b0}});
+  assign slot_open   = (band_wait_reg == {WAIT_W{1'b0}}) && late_open;
   assign other_ready = ctx_ready_reg[!last_ctx_reg];
   assign pick_ctx    = other_ready ? !last_ctx_reg : last_ctx_reg;
   assign new_half    = slot_open && !issuing_reg && (|ctx_ready_reg);
@@ -240,7 +249,6 @@ module ekt_sequencer (
   wire                  start_cube;
   wire [    BAND_W-1:0] start_last_index;
   wire [    READ_W-1:0] start_span;
-  wire                  start_z;
   wire [    COMP_W-1:0] start_comp;
   wire [   SHORT_W-1:0] short_rows;
   wire [   SHORT_W-1:0] short_cols;
@@ -329,6 +337,7 @@ module ekt_sequencer (
       last_ctx_reg   <= 1'b1;
       next_band_reg  <= {BAND_W{1'b0}};
       band_wait_reg  <= {WAIT_W{1'b0}};
+      late_wait_reg  <= {WAIT_W{1'b0}};
       band_start_reg <= 1'b0;
       read_valid_reg <= 1'b0;
       read_word_reg  <= {READ_W{1'b0}};
@@ -339,14 +348,18 @@ module ekt_sequencer (
         issue_ctx_reg  <= start_ctx;
         next_band_reg  <= start_index + 1'b1;
         band_wait_reg  <= start_z ? Z_WAIT : BAND_WAIT;
+        late_wait_reg  <= start_z ? {WAIT_W{1'b0}} : LATE_WAIT;
         read_valid_reg <= 1'b1;
         read_word_reg  <= {READ_W{1'b0}};
         if (new_half) begin
           last_ctx_reg <= start_ctx;
         end
       end else begin
-        if (!slot_open) begin
+        if (band_wait_reg != {WAIT_W{1'b0}}) begin
           band_wait_reg <= band_wait_reg - 1'b1;
+        end
+        if (late_wait_reg != {WAIT_W{1'b0}}) begin
+          late_wait_reg <= late_wait_reg - 1'b1;
         end
         if (read_valid_reg && (read_word_reg != band_span_reg)) begin
           read_word_reg <= read_word_reg + 1'b1;

@@ -12,9 +12,9 @@ module ekt_delay_schedule_checker #(
     input wire emit_pop
 );
 
-  // Both delays take every checked word. Each word leaves RCV_LAG or
+  // Both delays take every checked word. Each word leaves at most RCV_LAG or
   // EMIT_LAG cycles after it came, so at most that many are in flight, and
-  // exactly that many while bands follow each other.
+  // exactly that many while bands of the longest lag follow each other.
   int rcv_held;
   int emit_held;
   int rcv_next;
@@ -56,7 +56,7 @@ module ekt_delay_schedule_checker #(
 endmodule
 
 bind ekt_engine ekt_delay_schedule_checker #(
-    .RCV_LAG   (RCV_POP - CHECK_OFS),
+    .RCV_LAG   (RCV_POP + RCV_LATE - CHECK_OFS),
     .EMIT_LAG  (EMIT_POP - CHECK_OFS),
     .RCV_DEPTH (RCV_DEPTH),
     .BAND_DEPTH(BAND_DEPTH)

@@ -193,8 +193,9 @@ module ekt_engine_checker #(
   assign ring_room = !band_start || (RING_W'(ring_wr_ptr + 1'b1) != merge_ptr);
 
   // Iteration control holds one band's syndromes and parities for the
-  // receive feed, which takes them with the band's first receive word. The
-  // next skip decision must not replace them before that.
+  // receive feed, which takes them with the band's first receive word, or a
+  // late band's before its replay. The next skip decision must not replace
+  // them before that.
   int syndromes_waiting;
 
   always_ff @(posedge clk) begin
@@ -322,9 +323,11 @@ module ekt_engine_checker #(
 
   // A ready context waits through at most the other context's pass and one
   // band more, and a pass then takes its own bands and the write-back. The
-  // longest pass of a 3D frame is its Z pass.
+  // longest pass of a 3D frame is its Z pass. A Z band starts at least
+  // BAND_READS cycles after a band of another kind, whose words are replayed
+  // RCV_LATE late, so a wait may take RCV_LATE cycles more.
   function automatic int wait_limit(logic other_cube);
-    return (longest_bands(other_cube) + 1) * band_period(other_cube, `EKT_PASS_Z) - 1;
+    return (longest_bands(other_cube) + 1) * band_period(other_cube, `EKT_PASS_Z) - 1 + RCV_LATE;
   endfunction
 
   function automatic int pass_period(logic other_cube, logic cube, logic [`EKT_PASS_W-1:0] pass,
@@ -564,8 +567,8 @@ bind ekt_engine ekt_engine_checker #(
     .ctx_slot_b    (u_sequencer.ctx_slot_reg[1]),
     .dec_valid     (dec_valid),
     .dec_ctx       (dec_ctx),
-    .rcv_hit       (u_receive_feed.rcv_hit),
-    .rcv_band_first(u_receive_feed.in_valid && u_receive_feed.in_first),
+    .rcv_hit       (u_receive_feed.rcv_hit || u_receive_feed.early_take),
+    .rcv_band_first(u_receive_feed.info_take),
     .rcv_ptr       (rcv_ptr),
     .check_ptr     (check_ptr_reg),
     .ring_wr_ptr   (ring_wr_ptr_reg),

@@ -248,8 +248,10 @@ module ekt_frame_store_checker #(
   localparam int Z_GAP = (WRITEBACK_BASE + Z_REVISIT) / Z_REVISIT;
   localparam int Z_CYCLES = (Z_GAP > BAND_CYCLES && Z_GAP > `EKT_NZ) ? Z_GAP
       : (BAND_CYCLES > `EKT_NZ) ? BAND_CYCLES : `EKT_NZ;
-  localparam int WAIT_SQUARE = (TILES + 1) * BAND_CYCLES - 1;
-  localparam int WAIT_CUBE = (BANDS_Z + 1) * Z_CYCLES - 1;
+  // A Z band starts at least BAND_READS cycles after a band of another kind,
+  // so every wait may take RCV_LATE cycles more.
+  localparam int WAIT_SQUARE = (TILES + 1) * BAND_CYCLES - 1 + RCV_LATE;
+  localparam int WAIT_CUBE = (BANDS_Z + 1) * Z_CYCLES - 1 + RCV_LATE;
   localparam int ISSUE_SQUARE = (TILES - 1) * BAND_CYCLES + WRITEBACK_BASE + TILES - 1 + 3;
   localparam int ISSUE_XY = (BANDS_XY - 1) * BAND_CYCLES + WRITEBACK_BASE + TILES3 - 1 + 3;
   localparam int ISSUE_Z = (BANDS_Z - 1) * Z_CYCLES + WRITEBACK_BASE + `EKT_NZ - 1 + 3;

@@ -106,26 +106,41 @@ module ekt_lane_checker #(
   c_rcv_one_sample :
   cover property (@(posedge clk) disable iff (!rst_n) rcv_valid && rcv_first && $onehot(rcv_mask));
 
-  // Emit stream and outputs on the fixed schedule
+  // Emit stream and outputs on the fixed schedule. A band of whole words
+  // (every band but a Z band) may be late by RCV_LATE, and its emit words
+  // keep their place.
+  localparam integer LATE_OFS = LANE_EMIT_OFS - RCV_LATE;
+
   reg [LANE_EMIT_OFS-1:0] rcv_line;
+  reg [LATE_OFS-1:0] late_line;
   reg [LANE_EMIT_LAT-1:0] emit_line;
+  wire rcv_late;
+
+  assign rcv_late = (RCV_LATE > 0) && (rcv_mask == {MPAR{1'b1}});
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rcv_line  <= {LANE_EMIT_OFS{1'b0}};
+      late_line <= {LATE_OFS{1'b0}};
       emit_line <= {LANE_EMIT_LAT{1'b0}};
     end else begin
-      rcv_line  <= {rcv_line[LANE_EMIT_OFS-2:0], rcv_valid};
+      rcv_line  <= {rcv_line[LANE_EMIT_OFS-2:0], rcv_valid && !rcv_late};
+      late_line <= {late_line[LATE_OFS-2:0], rcv_valid && rcv_late};
       emit_line <= {emit_line[LANE_EMIT_LAT-2:0], emit_valid};
     end
   end
 
   a_emit_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rcv_valid && rcv_first |-> ##LANE_EMIT_OFS emit_valid);
+      rcv_valid && rcv_first && !rcv_late |-> ##LANE_EMIT_OFS emit_valid);
+
+  a_emit_offset_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rcv_valid && rcv_first && rcv_late |-> ##LATE_OFS emit_valid);
 
   a_emit_window :
-  assert property (@(posedge clk) disable iff (!rst_n) emit_valid == rcv_line[LANE_EMIT_OFS-1]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit_valid == (rcv_line[LANE_EMIT_OFS-1] || late_line[LATE_OFS-1]));
 
   a_out_latency :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid == emit_line[LANE_EMIT_LAT-1]);

@@ -29,6 +29,11 @@ localparam integer PPC = (MPAR == 16) ? 2 : 1;
 localparam integer BAND_CYCLES = (TILES > `EKT_NPAT / PPC) ? TILES : `EKT_NPAT / PPC;
 localparam integer BAND_READS = (TILES > 16) ? TILES : 16;
 localparam integer READ_W = $clog2(BAND_READS);
+// A band of at most TILES reads is replayed to the lanes RCV_LATE cycles
+// late, so that its last receive word falls where the longest band's does
+// and the lane's receive runs straight into process. Only m = 16 has a
+// longest band (a Z band) above TILES reads.
+localparam integer RCV_LATE = BAND_READS - TILES;
 
 // Skipped words of one band, up to m, as the engine reports them
 localparam integer SKIP_INC_W = (MPAR == 16) ? 5 : 4;

@@ -755,9 +755,9 @@ package lane_tb_pkg;
     virtual lane_if #(.MPAR(MPAR), .LLR_WIDTH(LLR_WIDTH)) vif;
     lane_band bands[$];
     lane_band active[$];
-    lane_band receiving;
-    int receive_word;
-    int wait_cycles;
+    // Started bands whose receive words are still to come, with the cycle of each one's first word
+    lane_band feeding[$];
+    longint feed_first[$];
     int gate_slack = 16;
     longint busy_until = -1;
     longint quiet_until = -1;
@@ -946,6 +946,8 @@ package lane_tb_pkg;
       idle_receive();
       idle_emit();
       active.delete();
+      feeding.delete();
+      feed_first.delete();
       for (int i = 0; i < cycles; i++) begin
         @(negedge vif.clk);
         if (i > 0 && (vif.gate_rcv_en !== 1'b1 || vif.gate_proc_en !== 1'b1 || vif.gate_emit_en !== 1'b1))
@@ -958,37 +960,54 @@ package lane_tb_pkg;
       quiet_until = vif.cycle + gate_slack;
     endtask
 
+    // Cycles from a band's start to its first receive word: a band of whole words comes RCV_LATE late
+    function int lead_of(lane_band band);
+      return band.zband ? 0 : RCV_LATE;
+    endfunction
+
     // Starts on the falling edge of the first cycle after reset
     task run();
-      wait_cycles = bands.size() > 0 ? bands[0].gap : 0;
-      receiving = null;
-      while (bands.size() > 0 || receiving != null || active.size() > 0) begin
+      longint next_start = vif.cycle + (bands.size() > 0 ? bands[0].gap : 0);
+      feeding.delete();
+      feed_first.delete();
+      while (bands.size() > 0 || feeding.size() > 0 || active.size() > 0) begin
         check_cycle(vif.cycle);
 
-        if (receiving == null && bands.size() > 0 && wait_cycles == 0) begin
-          receiving = bands.pop_front();
-          if (receiving.reset_cycles > 0) begin
-            hold_reset(receiving.reset_cycles);
+        if (bands.size() > 0 && vif.cycle >= next_start) begin
+          lane_band band = bands.pop_front();
+          longint first;
+          int span;
+          if (band.reset_cycles > 0) begin
+            hold_reset(band.reset_cycles);
             check_cycle(vif.cycle);
             resets++;
           end
-          if (vif.test_en && !receiving.test_mode) quiet_until = vif.cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + BAND_READS + gate_slack;
-          vif.test_en = receiving.test_mode;
-          receiving.start_cycle = vif.cycle;
-          receive_word = 0;
-          busy_until = receiving.start_cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + BAND_READS - 1 + gate_slack;
-          active.push_back(receiving);
-          note_coverage(receiving);
-        end else if (wait_cycles > 0) wait_cycles--;
+          if (vif.test_en && !band.test_mode) quiet_until = vif.cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + BAND_READS + gate_slack;
+          vif.test_en = band.test_mode;
+          band.start_cycle = vif.cycle;
+          first = vif.cycle + lead_of(band);
+          feeding.push_back(band);
+          feed_first.push_back(first);
+          busy_until = band.start_cycle + LANE_EMIT_OFS + LANE_EMIT_LAT + BAND_READS - 1 + gate_slack;
+          active.push_back(band);
+          note_coverage(band);
 
-        if (receiving != null) begin
-          drive_receive(receiving, receive_word);
-          receive_word++;
-          if (receive_word == receiving.words(MPAR)) begin
-            // A Z band at m = 16 reads for longer than the band period
-            wait_cycles = (BAND_CYCLES > receiving.words(MPAR)) ? BAND_CYCLES - receiving.words(MPAR) : 0;
-            wait_cycles += (bands.size() > 0) ? bands[0].gap : 0;
-            receiving = null;
+          // A Z band at m = 16 reads for longer than the band period, and first words keep the same
+          // spacing as band starts, as the sequencer keeps them
+          span = (BAND_CYCLES > band.words(MPAR)) ? BAND_CYCLES : band.words(MPAR);
+          next_start = vif.cycle + span;
+          if (bands.size() > 0) begin
+            next_start += bands[0].gap;
+            if (next_start + lead_of(bands[0]) < first + span) next_start = first + span - lead_of(bands[0]);
+          end
+        end
+
+        if (feeding.size() > 0 && vif.cycle >= feed_first[0]) begin
+          int word = int'(vif.cycle - feed_first[0]);
+          drive_receive(feeding[0], word);
+          if (word == feeding[0].words(MPAR) - 1) begin
+            void'(feeding.pop_front());
+            void'(feed_first.pop_front());
           end
         end else idle_receive();
 

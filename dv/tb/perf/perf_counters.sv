@@ -18,6 +18,8 @@ class perf_counters;
   longint rd_cycles[4];
   longint busy_cycles[4];
   int idle_cycles[4];
+  // Most cycles an engine has been idle with a gate still open
+  int close_max[4];
   // Stretches of cycles in which a lane has any gate open
   int run_length[4][16];
   longint runs[4];
@@ -48,6 +50,7 @@ class perf_counters;
       busy_cycles[e] = 0;
       runs[e] = 0;
       shortest_run[e] = 0;
+      close_max[e] = 0;
       for (int lane = 0; lane < 16; lane++) run_length[e][lane] = 0;
     end
   endfunction
@@ -86,6 +89,7 @@ class perf_counters;
       // Gates of an engine with no frame must close within 16 cycles
       if (probe.engine_busy[e]) idle_cycles[e] = 0;
       else idle_cycles[e]++;
+      if (idle_cycles[e] > close_max[e] && gates != 0) close_max[e] = idle_cycles[e];
       if (idle_cycles[e] > 16) begin
         idle_checked++;
         if (gates != 0)

@@ -433,6 +433,7 @@ module tb_perf #(
     longint skip_z[4];
     longint runs[4];
     int shortest_run[4];
+    int close_max[4];
     int half_power;
     longint words_power;
     longint skipped_power;
@@ -493,6 +494,7 @@ module tb_perf #(
       skip_z[e] = env.counters.skip_z[e];
       runs[e] = env.counters.runs[e];
       shortest_run[e] = env.counters.shortest_run[e];
+      close_max[e] = env.counters.close_max[e];
     end
     half_power = env.scoreboard.half_total;
     words_power = env.scoreboard.model_words;
@@ -504,6 +506,8 @@ module tb_perf #(
     // Fixed four iterations
     power_pass(frames, 1, length_fixed);
     check_skips("fixed run");
+    for (int e = 0; e < NENG; e++)
+      if (env.counters.close_max[e] > close_max[e]) close_max[e] = env.counters.close_max[e];
     errors_fixed = env.scoreboard.info_errors;
 
     // Power profile with ADAPT set, reported beside it without a target
@@ -548,6 +552,8 @@ module tb_perf #(
                  pct(lane_on_adapt[e], whole), lane_on_adapt[e], whole);
       $display("engine %0d: %0d stretches of open lane gates, %.1f cycles on average, shortest %0d", e,
                runs[e], (runs[e] > 0) ? real'(lane_on[e]) / runs[e] : 0.0, shortest_run[e]);
+      $display("engine %0d: a gate open at most %0d cycles after the engine went idle, limit 16", e,
+               close_max[e]);
       if (!cube && pct(lane_on[e], whole) > TARGET_DUTY_PCT) missed = 1;
     end
 
