@@ -203,14 +203,15 @@ skip decision                  22         22
 receive offset                 29         29
 lane emit offset (from the     34         41
 receive offset)
-merge offset                   68         75
-write of read k                69 + k     76 + k
+merge offset                   67         75
+write of read k                68 + k     76 + k
 =============================  =========  ========
 
 Inside the lane cycle 0 is the receive offset, where a Z band's first
 receive word arrives. The five least are final at 19, the pairs reach select from 24 to
 31, the handoff to emit is at 34, and the last emit write of a square band
-is at 45.
+is at 44. Emit scales and saturates in one stage at m = 16, so
+``LANE_EMIT_LAT`` is 4 there and 5 below.
 
 Late replay
 ~~~~~~~~~~~
@@ -222,7 +223,7 @@ k and k+2 but not k+1 would be enabled for two short stretches with a gap
 between them. We therefore replay every band but a Z band ``RCV_LATE`` =
 ``BAND_READS`` - ``TILES`` cycles late, 8 at m = 16 and 0 below, so that its
 last receive word falls in cycle 15 like a Z band's. A lone square band then
-keeps its lane enabled from cycle 8 to 45 in one stretch, and the next band's
+keeps its lane enabled from cycle 8 to 44 in one stretch, and the next band's
 receive on the same lane runs while this band is processed.
 
 The receive follower fires ``RCV_LATE`` cycles later for such a band, and the
@@ -264,32 +265,33 @@ Z bands at m = 16
 ~~~~~~~~~~~~~~~~~
 
 A plane holds 2 x 2 tiles, so a Z pass reads word (I, J, z) again four bands
-later. The read-to-write latency of a word is L_z = 69 cycles, so at 16
+later. The read-to-write latency of a word is L_z = 68 cycles, so at 16
 cycles a band a word would be read again before it was written. The Z band
 period is therefore max(16, ceil((L_z + 1) / 4)) = 18 cycles at m = 16, a
-constant of the sequencer. A word is read again three cycles after its
+constant of the sequencer. A word is read again four cycles after its
 write, and the engine checker's pending-write assertion stays on in every
 pass. At m = 2 to 8 the Z period is ``BAND_CYCLES`` as before.
 
 A 3D iteration at m = 16 is 32 + 32 X and Y bands of 8 cycles and 64 Z bands
-of 18, 1,664 cycles. 3D frames are outside the 25 Gb/s target.
+of 18, 1,664 cycles, and up to 8 more where a Z pass follows a late band.
+3D frames are outside the 25 Gb/s target.
 
 Pass period and exit bound
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The last word of a square band is written D = 76 cycles after the band
+The last word of a square band is written D = 75 cycles after the band
 starts. With both contexts busy a context passes every
-max(2 x 64, 64 + D + 3) = 143 cycles, an engine takes 4 x 143 cycles a frame
-at four iterations, and four engines give a frame every 143 cycles, which is
+max(2 x 64, 64 + D + 3) = 142 cycles, an engine takes 4 x 142 cycles a frame
+at four iterations, and four engines give a frame every 142 cycles, which is
 well under the output's own pace (about 190 cycles for (128,106), see
 Egress). The pass of one context is shorter than the time from its last band
-to its decision (78 cycles), so the other context's last band can start
+to its decision (77 cycles), so the other context's last band can start
 before a decision is made. Iteration control and the sequencer keep every
 decision per context, and the engine checker's ``a_decision_time`` keeps a
 queue of the decisions due.
 
 The exit bound's period is P = W + (T - 1)B + D + 3 with T = 8, B = 8,
-D = 76 and W = 79, which gives P = 214 and 2LP + 1 = 1,713 cycles at L = 4.
+D = 75 and W = 79, which gives P = 213 and 2LP + 1 = 1,705 cycles at L = 4.
 The wait W is the other context's pass and one band, 71 cycles, and 8 more
 because a Z band may wait for a late band (see Late replay). Beside a 3D
 context the wait is 65 x 18 - 1 + 8 = 1,177 cycles.
@@ -297,9 +299,9 @@ context the wait is 65 x 18 - 1 + 8 = 1,177 cycles.
 ================================  ============================  ==================
 pass                              other context square          other context 3D
 ================================  ============================  ==================
-square (8 bands, D = 76)          214                           1,312
-X or Y (32 bands of 8, D' = 70)   400                           1,498
-Z (64 bands of 18, D' = 84)       1,300                         2,398
+square (8 bands, D = 75)          213                           1,311
+X or Y (32 bands of 8, D' = 69)   399                           1,497
+Z (64 bands of 18, D' = 83)       1,299                         2,397
 ================================  ============================  ==================
 
 The checkers apply these figures at m = 16. The exit_bound proof stays at
@@ -792,7 +794,7 @@ the matching output word. Both depend only on MPAR.
 
 A lone band, one that its lane does not share with the bands before and
 after it, keeps the lane enabled from its first receive word to its last
-emit write, which is 2 x (128/m) + ALG_LAT + 25 cycles, 61 at m = 8 and 38
+emit write, which is 2 x (128/m) + ALG_LAT + 25 cycles, 61 at m = 8 and 37
 for a square band at m = 16 (see Late replay). To
 keep it short, receive forms its sort keys in the stage that takes the input
 word, and select adds a candidate's six metric terms in one stage.
@@ -827,7 +829,10 @@ effect. Reset must therefore be held for at least four cycles.
 
 A lane counts as clock-enabled in a cycle when any of its three gates is
 open. When an engine holds no frame its lanes hold no band, so every gate
-closes within 16 cycles.
+closes within 16 cycles. ``make power`` found every gate closed in the first
+cycle in which the engine was idle. At m = 16 a band of at most eight words
+reaches the lane late, so that its receive gate runs straight into its
+process gate (see Late replay).
 
 Iteration control
 -----------------

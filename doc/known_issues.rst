@@ -299,14 +299,26 @@ carries it today.
        verification chapter). No other seed was run.
    * - clock-enable duty at MPAR = 16 over its target
      - ``make power SEED=3 MPAR=16`` measured a lane clock-enable duty of
-       44.3% at seed 3 against the 40% target (37.7% at MPAR = 8 on the same frames).
-       A decoded band at m = 16 still costs a lane its fixed receive, process
-       and emit latencies, about 41 enabled cycles, while bands come every 8
-       cycles, so lanes with few decoded bands are enabled for a larger share
-       than at m = 8. No attempt to reduce it has been made yet. Every gate of
-       an idle engine closed within 16 cycles. The C model has no lane
-       schedule for m = 16, so the run prints no prediction there, and the
-       MPAR = 16 power run is not part of CI.
+       41.7% against the 40% target (37.7% at MPAR = 8 on the same frames,
+       unchanged). Two changes brought it down from 44.3%. Replaying bands
+       of at most eight words eight cycles late (see Late replay in the
+       design chapter) lets a lane's receive gate run straight into its
+       process gate and gave 41.8%. Scaling and saturating in one emit stage
+       at m = 16 ends every decoded band a cycle earlier and gave 41.7%,
+       because the reference run, which has the same shorter write-back
+       latency, also got shorter (233,825 of 561,072 lane-cycles against
+       236,323 of 565,184). A lone square band still keeps its lane enabled
+       for 37 cycles while bands start every 8. A replay of the seed-3 gate
+       trace with shorter band spans, done outside the repository, puts each
+       cycle taken out of the receive, process and emit pipelines at about
+       0.4 points, so the target needs about four cycles more. Steering
+       cannot help, because every lane a band uses is open for the band's
+       whole span, and lowest-lane steering already opens no more lanes in
+       a cycle than the band with the most decoded words around it needs.
+       The process-or-emit duty of the same run is 37.4%. Every gate of an
+       idle engine was closed in the first idle cycle. The C model has no
+       lane schedule for m = 16, so the run prints no prediction there, and
+       the MPAR = 16 power run is not part of CI.
    * - full-size synthesis at MPAR = 16 does not fit the machine
      - ``make synth NENG=4 MPAR=16`` was run once. The lane part finished,
        but Yosys synthesizing the engine part at MPAR = 16 was killed by the

@@ -89,13 +89,15 @@ test                                code       stream  mean     worst  target
 ``perf_throughput_m16_soft``        (128,106)  soft    190.0    190    202
 ``perf_throughput_m16_soft_code1``  (128,113)  soft    214.0    214    229
 ``perf_throughput_m16_soft_code2``  (128,120)  soft    239.0    239    259
-``perf_throughput_m16_3d``          3D         hard    1,664.0  7,296  none
+``perf_throughput_m16_3d``          3D         hard    1,668.0  7,320  none
 ==================================  =========  ======  =======  =====  ======
 
 Egress sets the pace at m = 16. It takes the next frame one cycle after the
 last take of the one before, which gives exactly 190, 214 and 239 cycles,
-while the engines could give a frame every 143 cycles. The 3D interval
-equals an engine's 3D iteration of 1,664 cycles.
+while the engines could give a frame every 142 cycles. The 3D interval is
+an engine's 3D iteration of 1,664 cycles and 4 cycles more, because a Z
+band waits for the late replay of the band before it (see Late replay in
+the design chapter).
 
 Clock-enable duty
 -----------------

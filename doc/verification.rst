@@ -1085,7 +1085,7 @@ its earlier reads were written back and that no word is written more often
 than it was read. It prints the read-to-write latency, the band spacing and
 the shortest Z revisit. ``eng_z_period_m16`` requires square, X and Y bands
 8 cycles apart and Z bands max(16, ceil((L_z + 1)/4)) apart, with L_z
-measured at the ports (69 cycles, so 18). ``eng_cube_steer_m16`` requires
+measured at the ports (68 cycles, so 18). ``eng_cube_steer_m16`` requires
 consecutive X and Y bands whose decoded lanes differ. Nineteen engine tests
 run at m = 16, among them every code, maximum shortening, the adaptive
 coefficient, 3D frames, mixed frames, the grid of the three-pass rule and
@@ -2217,12 +2217,13 @@ with a pop in the same cycle as a push counted first.
        never exceed DEPTH.
    * - a_rcv_lag, a_emit_lag, a_lag_margin (``ekt_delay_schedule_checker``,
        bound in ``ekt_engine``)
-     - Every word leaves the receive delay RCV_POP - CHECK_OFS cycles and the
-       band-delay FIFO EMIT_POP - CHECK_OFS cycles after it came, so they
-       hold at most that many words: 70 and 159 at m = 2, 38 and 95 at
-       m = 4, 22 and 63 at m = 8, against depths of 128 and 256, 64 and 128,
-       32 and 128. a_lag_margin checks at the start of simulation that each
-       lag is below its depth.
+     - Every word leaves the receive delay at most RCV_POP + RCV_LATE -
+       CHECK_OFS cycles and the band-delay FIFO EMIT_POP - CHECK_OFS cycles
+       after it came, so they hold at most that many words: 70 and 159 at
+       m = 2, 38 and 95 at m = 4, 22 and 63 at m = 8, against depths of 128
+       and 256, 64 and 128, 32 and 128. At m = 16 a late band makes the
+       receive lag 30 against a depth of 32. a_lag_margin checks at the
+       start of simulation that each lag is below its depth.
    * - a_claim_free, a_claim_spacing, a_claim_shown (``ekt_ingress_checker``)
      - A first beat claims a FREE slot of an existing engine. The frame store
        shows a claim two cycles after its first beat, and the engine and slot

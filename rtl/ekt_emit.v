@@ -53,7 +53,7 @@ module ekt_emit (
   localparam integer SHIFT = `EKT_COEF_SHIFT;
   localparam integer PROD_W = COEF_W + ABS_W;
   localparam integer SCALED_W = PROD_W - SHIFT;
-  localparam integer STAGES = 4;
+  localparam integer STAGES = LANE_EMIT_LAT - 1;
   localparam integer COMP_W = `EKT_COMP_W;
   localparam integer LAST_WORD = TILES - 1;
   localparam integer LAST_WORD_X = `EKT_N3 / MPAR - 1;
@@ -309,29 +309,65 @@ module ekt_emit (
     end
   end
 
-  reg [MPAR*PROD_W-1:0] product_reg;
-  reg [MPAR*W_W-1:0] w3_reg;
-  reg [MPAR-1:0] decision3_reg;
-  reg [MPAR-1:0] shortened3_reg;
-  reg [MPAR-1:0] dold3_reg;
-  reg [MPAR-1:0] valid3_reg;
-  reg has3_reg;
-  reg [LANE_SUM_W-1:0] wsum3_reg;
-  reg [LANE_CNT_W-1:0] bcount3_reg;
+  // At m = 16 the scaling and the saturation share one stage, which ends the
+  // lane's enabled stretch a cycle earlier.
+  wire [MPAR*PROD_W-1:0] product3;
+  wire [MPAR*W_W-1:0] w3;
+  wire [MPAR-1:0] decision3;
+  wire [MPAR-1:0] shortened3;
+  wire [MPAR-1:0] dold3;
+  wire [MPAR-1:0] valid3;
+  wire has3;
+  wire [LANE_SUM_W-1:0] wsum3;
+  wire [LANE_CNT_W-1:0] bcount3;
 
-  always @(posedge clk_gated) begin
-    if (stage_valid_reg[2]) begin
-      product_reg <= product_next;
-      w3_reg <= w2_reg;
-      decision3_reg <= decision2_reg;
-      shortened3_reg <= shortened2_reg;
-      dold3_reg <= dold2_reg;
-      valid3_reg <= valid2_reg;
-      has3_reg <= has2_reg;
-      wsum3_reg <= wsum_next;
-      bcount3_reg <= bcount_next;
+  generate
+    if (STAGES == 4) begin : g_scale_stage
+      reg [MPAR*PROD_W-1:0] product_reg;
+      reg [MPAR*W_W-1:0] w3_reg;
+      reg [MPAR-1:0] decision3_reg;
+      reg [MPAR-1:0] shortened3_reg;
+      reg [MPAR-1:0] dold3_reg;
+      reg [MPAR-1:0] valid3_reg;
+      reg has3_reg;
+      reg [LANE_SUM_W-1:0] wsum3_reg;
+      reg [LANE_CNT_W-1:0] bcount3_reg;
+
+      always @(posedge clk_gated) begin
+        if (stage_valid_reg[2]) begin
+          product_reg <= product_next;
+          w3_reg <= w2_reg;
+          decision3_reg <= decision2_reg;
+          shortened3_reg <= shortened2_reg;
+          dold3_reg <= dold2_reg;
+          valid3_reg <= valid2_reg;
+          has3_reg <= has2_reg;
+          wsum3_reg <= wsum_next;
+          bcount3_reg <= bcount_next;
+        end
+      end
+
+      assign product3 = product_reg;
+      assign w3 = w3_reg;
+      assign decision3 = decision3_reg;
+      assign shortened3 = shortened3_reg;
+      assign dold3 = dold3_reg;
+      assign valid3 = valid3_reg;
+      assign has3 = has3_reg;
+      assign wsum3 = wsum3_reg;
+      assign bcount3 = bcount3_reg;
+    end else begin : g_scale_merged
+      assign product3 = product_next;
+      assign w3 = w2_reg;
+      assign decision3 = decision2_reg;
+      assign shortened3 = shortened2_reg;
+      assign dold3 = dold2_reg;
+      assign valid3 = valid2_reg;
+      assign has3 = has2_reg;
+      assign wsum3 = wsum_next;
+      assign bcount3 = bcount_next;
     end
-  end
+  endgenerate
 
   // Saturate, sign and write-back values
   reg [MPAR*V_W-1:0] v_next;
@@ -342,14 +378,14 @@ module ekt_emit (
   always @(*) begin : write_back
     integer i;
     for (i = 0; i < MPAR; i = i + 1) begin
-      scaled = product_reg[i*PROD_W+SHIFT+:SCALED_W];
+      scaled = product3[i*PROD_W+SHIFT+:SCALED_W];
       magnitude = (scaled > VMAX_WIDE) ? VMAX_V : scaled[V_W-1:0];
-      if (shortened3_reg[i]) begin
+      if (shortened3[i]) begin
         v_next[i*V_W+:V_W] = {V_W{1'b0}};
         d_next[i] = 1'b0;
       end else begin
-        v_next[i*V_W+:V_W] = w3_reg[i*W_W+W_W-1] ? (~magnitude + 1'b1) : magnitude;
-        d_next[i] = decision3_reg[i];
+        v_next[i*V_W+:V_W] = w3[i*W_W+W_W-1] ? (~magnitude + 1'b1) : magnitude;
+        d_next[i] = decision3[i];
       end
     end
   end
@@ -363,14 +399,14 @@ module ekt_emit (
   reg changed_reg;
 
   always @(posedge clk_gated) begin
-    if (stage_valid_reg[3]) begin
+    if (stage_valid_reg[STAGES-1]) begin
       v_reg <= v_next;
       d_reg <= d_next;
-      w4_reg <= w3_reg;
-      wsum4_reg <= wsum3_reg;
-      bcount4_reg <= bcount3_reg;
-      codeword_reg <= has3_reg;
-      changed_reg <= (changed_reg & ~stage_first_reg[3]) | (((d_next ^ dold3_reg) & valid3_reg) != {MPAR{1'b0}});
+      w4_reg <= w3;
+      wsum4_reg <= wsum3;
+      bcount4_reg <= bcount3;
+      codeword_reg <= has3;
+      changed_reg <= (changed_reg & ~stage_first_reg[STAGES-1]) | (((d_next ^ dold3) & valid3) != {MPAR{1'b0}});
     end
   end
 

@@ -36,10 +36,12 @@ module ekt_emit_checker #(
   localparam integer NCOMP = `EKT_NCOMP;
   localparam integer COEF_W = `EKT_COEF_W;
   localparam integer ABS_W = W_W - 1;
+  // Stage of the output registers, 3 where scaling and saturation share a stage
+  localparam integer OUT = LANE_EMIT_LAT - 1;
 
   input wire clk;
   input wire rst_n;
-  input wire [4:0] stage_valid;
+  input wire [OUT:0] stage_valid;
   input wire [TILE_W-1:0] word;
   input wire [MPAR-1:0] valid;
   input wire has;
@@ -148,13 +150,28 @@ module ekt_emit_checker #(
       bcount_exact3 <= bcount;
     end
 
-    if (stage_valid[3]) begin
+    if (OUT == 4 && stage_valid[3]) begin
       v_exact4 <= v_exact3;
       decoded_saturated4 <= decoded_saturated3;
       beta_saturated4 <= beta_saturated3;
       wsum_exact4 <= wsum_exact3;
       bcount_exact4 <= bcount_exact3;
     end
+  end
+
+  // Exact values at the output stage
+  int v_out[MPAR];
+  int wsum_out;
+  int bcount_out;
+  logic decoded_saturated_out;
+  logic beta_saturated_out;
+
+  always_comb begin
+    for (int i = 0; i < MPAR; i++) v_out[i] = (OUT == 4) ? v_exact4[i] : v_exact3[i];
+    wsum_out = (OUT == 4) ? wsum_exact4 : wsum_exact3;
+    bcount_out = (OUT == 4) ? bcount_exact4 : bcount_exact3;
+    decoded_saturated_out = (OUT == 4) ? decoded_saturated4 : decoded_saturated3;
+    beta_saturated_out = (OUT == 4) ? beta_saturated4 : beta_saturated3;
   end
 
   logic f_match;
@@ -171,7 +188,7 @@ module ekt_emit_checker #(
       if (signed_field(32'(w2_reg[i*W_W+:W_W]), W_W) != w_exact[i]) w_match = 1'b0;
       if (int'(abs2_reg[i*ABS_W+:ABS_W]) != ((w_exact[i] < 0) ? -w_exact[i] : w_exact[i]))
         w_match = 1'b0;
-      if (signed_field(32'(v_reg[i*V_W+:V_W]), V_W) != v_exact4[i]) v_match = 1'b0;
+      if (signed_field(32'(v_reg[i*V_W+:V_W]), V_W) != v_out[i]) v_match = 1'b0;
     end
   end
 
@@ -186,20 +203,20 @@ module ekt_emit_checker #(
 
   // V = sign(W) min(VMAX, (A |W| + 64) >> 7), zero where shortened
   a_emit_v_saturated :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[4] |-> v_match)
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid[OUT] |-> v_match)
   else $error("emit: V %h off the saturated exact value", v_reg);
 
   // |W| sum over competitor positions and beta count, valid and unshortened only
   a_emit_stat_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid[4] |-> int'(out_wsum) == wsum_exact4 && int'(out_bcount) == bcount_exact4)
+      stage_valid[OUT] |-> int'(out_wsum) == wsum_out && int'(out_bcount) == bcount_out)
   else
     $error(
         "emit: word statistics %0d %0d, exact %0d %0d",
         out_wsum,
         out_bcount,
-        wsum_exact4,
-        bcount_exact4
+        wsum_out,
+        bcount_out
     );
 
   // The statistics adders see zeros for a band with ADAPT clear
@@ -208,14 +225,14 @@ module ekt_emit_checker #(
       stage_valid[2] && !adapt2 |-> competitor2_reg == '0 && beta_count2_reg == '0);
 
   c_emit_v_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) stage_valid[4] && decoded_saturated4);
+  cover property (@(posedge clk) disable iff (!rst_n) stage_valid[OUT] && decoded_saturated_out);
 
   c_beta_v_saturated :
-  cover property (@(posedge clk) disable iff (!rst_n) stage_valid[4] && beta_saturated4);
+  cover property (@(posedge clk) disable iff (!rst_n) stage_valid[OUT] && beta_saturated_out);
 
   c_emit_stat_full :
   cover property (@(posedge clk) disable iff (!rst_n)
-      stage_valid[4] && wsum_exact4 > 0 && bcount_exact4 > 0);
+      stage_valid[OUT] && wsum_out > 0 && bcount_out > 0);
 
 endmodule
 

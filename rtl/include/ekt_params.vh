@@ -114,7 +114,7 @@ localparam integer SEL_LAT = 3;
 // after the longest band's last receive word, and the patterns take 16/PPC
 // cycles.
 localparam integer LANE_EMIT_OFS = BAND_READS + 3 + ALG_LAT + `EKT_NPAT / PPC - 1 + SEL_LAT;
-localparam integer LANE_EMIT_LAT = 5;
+localparam integer LANE_EMIT_LAT = (MPAR == 16) ? 4 : 5;
 // Entries of a lane's per-band holds. Two bands sit between their last read
 // and their start in algebraic once a band is shorter than the longest.
 localparam integer LANE_HOLD = (BAND_READS > BAND_CYCLES) ? 2 : 1;
