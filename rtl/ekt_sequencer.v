@@ -231,7 +231,7 @@ module ekt_sequencer (
   wire              start_ctx;
   wire [BAND_W-1:0] start_index;
 
-  assign late_open   = !start_z || (late_wait_reg == {WAIT_W{1'b0}});
+  assign late_open   = (RCV_LATE == 0) || !start_z || (late_wait_reg == {WAIT_W{1'b0}});
   assign slot_open   = (band_wait_reg == {WAIT_W{1'b0}}) && late_open;
   assign other_ready = ctx_ready_reg[!last_ctx_reg];
   assign pick_ctx    = other_ready ? !last_ctx_reg : last_ctx_reg;
