@@ -29,6 +29,11 @@ localparam integer PPC = (MPAR == 16) ? 2 : 1;
 localparam integer BAND_CYCLES = (TILES > `EKT_NPAT / PPC) ? TILES : `EKT_NPAT / PPC;
 localparam integer BAND_READS = (TILES > 16) ? TILES : 16;
 localparam integer READ_W = $clog2(BAND_READS);
+// A band of at most TILES reads is replayed to the lanes RCV_LATE cycles
+// late, so that its last receive word falls where the longest band's does
+// and the lane's receive runs straight into process. Only m = 16 has a
+// longest band (a Z band) above TILES reads.
+localparam integer RCV_LATE = BAND_READS - TILES;
 
 // Skipped words of one band, up to m, as the engine reports them
 localparam integer SKIP_INC_W = (MPAR == 16) ? 5 : 4;
@@ -109,7 +114,7 @@ localparam integer SEL_LAT = 3;
 // after the longest band's last receive word, and the patterns take 16/PPC
 // cycles.
 localparam integer LANE_EMIT_OFS = BAND_READS + 3 + ALG_LAT + `EKT_NPAT / PPC - 1 + SEL_LAT;
-localparam integer LANE_EMIT_LAT = 5;
+localparam integer LANE_EMIT_LAT = (MPAR == 16) ? 4 : 5;
 // Entries of a lane's per-band holds. Two bands sit between their last read
 // and their start in algebraic once a band is shorter than the longest.
 localparam integer LANE_HOLD = (BAND_READS > BAND_CYCLES) ? 2 : 1;
