@@ -42,30 +42,32 @@ Block diagram
 The units of the block are these modules. The engine and the lane have their
 own tables below.
 
-=====================  =========================================================
-module                 contents
-=====================  =========================================================
-``ekt_top``            the units below, the order FIFO, and NENG engines with
-                       their frame stores
-``ekt_ingress``        input handshake, length rules, engine and slot choice,
-                       claim and order FIFO push
-``ekt_gearbox``        beats to 32-column row segments, erasure fill
-``ekt_band_buffer``    double-buffered band of m rows and its tile-word writer,
-                       shortened positions
-``ekt_fifo``           flop FIFO of the order FIFO, the egress output and the
-                       encoder row queue
-``ekt_frame_store``    three slots of one engine, owner states, descriptors
-``ekt_ram_1r1w``       RAM wrapper, flops or ASAP7 macros
-``ekt_engine``         one engine, with the modules listed under Engine
-``ekt_egress``         head slot take, corrected-bit count, extraction, packing,
-                       status and the output queue of both streams
-``ekt_egress_soft``    soft bytes of exported frames, soft band buffer and byte
-                       packer
-``ekt_csr``            APB registers, profiles, counters, histogram, interrupt
-``ekt_encoder``        encoder input control, row checks and row queue
-``ekt_enc_columns``    encoder column registers and snapshot
-``ekt_enc_output``     encoder output gearbox
-=====================  =========================================================
+=========================  =========================================================
+module                     contents
+=========================  =========================================================
+``ekt_top``                the units below, the order FIFO, and NENG engines with
+                           their frame stores
+``ekt_ingress``            input handshake, length rules, engine and slot choice,
+                           claim and order FIFO push
+``ekt_gearbox``            beats to 32-column row segments, erasure fill
+``ekt_band_buffer``        double-buffered band of m rows and its tile-word writer,
+                           shortened positions
+``ekt_fifo``               flop FIFO of the order FIFO, the egress output and the
+                           encoder row queue
+``ekt_frame_store``        three slots of one engine, owner states, descriptors
+``ekt_ram_1r1w``           RAM wrapper, flops or ASAP7 macros
+``ekt_engine``             one engine, with the modules listed under Engine
+``ekt_egress``             head slot take, corrected-bit count, extraction, packing,
+                           status and the output queue of both streams
+``ekt_egress_soft``        soft bytes of exported frames, soft band buffer and byte
+                           packer
+``ekt_csr``                APB registers, profiles, counters, histogram, interrupt
+``ekt_encoder``            encoder input control, row checks and row queue
+``ekt_enc_columns``        encoder column registers and snapshot
+``ekt_enc_output``         encoder output gearbox
+``ekt_enc_output_wide``    encoder output bit buffer of 128-bit beats (m = 16)
+``ekt_enc_widen``          four 32-bit cube beats into one 128-bit beat (m = 16)
+=========================  =========================================================
 
 Matrix, tiles and addresses
 ---------------------------
@@ -140,9 +142,10 @@ information at four full iterations, one unshortened (128,106) frame every
 202 cycles, (128,113) every 229 and (128,120) every 259. The decoding rules
 do not depend on m, so a frame decodes to the same bits at every MPAR, and
 every code and profile field works at m = 16. The streams widen with m (128
-samples in, 64 bits and 64 soft bytes out, see the interface chapter), while
-the encoder keeps its 32-bit streams. Everything below is built only at
-m = 16, and the m = 2, 4 and 8 builds keep their logic and schedules.
+samples in, 64 bits and 64 soft bytes out, see the interface chapter), and
+the encoder takes 64 information bits and sends 128 coded bits a beat (see
+the encoder section). Everything below is built only at m = 16, and the
+m = 2, 4 and 8 builds keep their logic and schedules.
 
 A tile word is 256 samples, 3,072 bits at Q = 5, and a slot is 64 words,
 which holds the same bits as at m = 8. A square band is 8 words and a
@@ -1559,6 +1562,104 @@ Three-dimensional code
   The Z lines take 5,120 flops, the rest of the path about 1,300. Like the
   square path, the cube path loads a data register only when its stage
   moves.
+
+Encoder at m = 16
+~~~~~~~~~~~~~~~~~
+
+At m = 16 the encoder takes 64 information bits a beat and sends 128 coded
+bits a beat. The square path keeps the stages of the table above and still
+takes one row a cycle through the row checks and the column registers. That
+is enough for the largest frames, because an unshortened information row is
+106 to 120 bits and so spans 1.7 to 1.9 input beats. Three parts change: the
+input control can end two rows in one beat, the row queue holds 16 rows, and
+the output gearbox is replaced by a bit buffer (``ekt_enc_output_wide``). The
+widths come from ``ENC_IN_W`` and ``ENC_OUT_W`` of ``ekt_params.vh``, and at
+m = 2 to 8 the encoder is built exactly as before.
+
+Two rows in one beat
+  A 64-bit beat ends two rows when a row has fewer than 64 information bits
+  (s_c above k - 64) and the current row has at most 64 - (k - s_c) bits
+  left. The input control compares the row offset with 2(k - s_c) - 64, a
+  frame constant registered at the first beat. On such a beat it sends the
+  beat stage the end of the current row as usual and keeps the rest of the
+  beat in a continuation register. In the next cycle it sends that rest as a
+  beat of its own, which starts a row at column s_c, holds the whole second
+  row and spills into the third. TREADY is low in that cycle. A row of 64
+  bits or fewer also ends in a frame's first beat, which cannot happen at
+  m = 8, so the first beat's placement is taken from the named profile in
+  full.
+
+Row queue
+  ``QUEUE_DEPTH`` defaults to 16 rows at m = 16 (4 below). An entry is the
+  coded row, its width and its last flag, 137 bits, so the queue takes 2,192
+  flops.
+
+Output bit buffer
+  ``ekt_enc_output_wide`` holds up to 255 bits in a 256-bit buffer with a
+  fill level. It takes the next row (80 to 128 bits, from the queue or, after
+  a frame's last information row, from the snapshot) in every cycle in which
+  it will hold fewer than 128 bits after the cycle's beat, and sends the low
+  128 bits whenever it holds 128 bits or the frame's last bits. A beat can
+  therefore hold bits of three rows (32 + 80 + 16 at s_c = 48, for example).
+  As in the cube packer, both placements of a row are formed from registers
+  and the output handshake only picks one, and bits above the fill level are
+  always zero, so the TLAST beat is padded without a mask. The next frame's
+  first row is taken in the cycle of the TLAST beat.
+
+The rate argument for back-to-back unshortened frames is the parity burst.
+The output takes a row a cycle, while the input brings a row every 106/64 =
+1.66 cycles or more, so the queue is nearly empty when a frame's last
+information row enters it. The gearbox then sends that frame's parity rows
+from the snapshot, one 128-bit beat each, and the information rows of the
+next frame that arrive meanwhile must wait in the queue.
+
+==========  ========================  ===========  ======================
+code        input beats a frame, E_i  parity rows  rows in during burst
+==========  ========================  ===========  ======================
+(128,106)   176                       22           22 x 64 / 106 = 13.3
+(128,113)   200                       15           15 x 64 / 113 = 8.5
+(128,120)   225                       8            8 x 64 / 120 = 4.3
+==========  ========================  ===========  ======================
+
+With 16 entries the queue takes the 14 rows of the worst burst with room to
+spare, so the input never stops and frames leave every E_i cycles, against
+the specification's limit of E_i + 4. After the burst the queue drains by
+1 - 64/106 = 0.4 rows a cycle, so it is empty about 35 cycles later, well
+before the next burst. A 4-row queue would stop the input in every
+(128,106) burst, for about 12 cycles a frame.
+
+Shortened frames are correct at every shortening but have no rate target,
+and we do not build a second row path for them. The row path takes one row
+a cycle, so each beat that ends two rows costs a cycle, and the output takes
+one row a cycle, so a frame needs about max(E_i + split beats, 128 - s_r)
+cycles. For the (128,106) code with s_r = s_c = 48, for example, that is 53
+beats plus 5 split beats on the input side and 80 rows on the output side,
+so frames leave about every 80 cycles where their 50 output beats alone
+would allow 53. Taking two rows a cycle would need two steps a cycle in each
+of the 128 column registers and a queue that pops two entries.
+
+The order bound still holds. Ahead of the row being assembled the square
+path holds the information and coded rows, 16 queued rows, and in the bit
+buffer and its output register at most 383 bits, less than 5 rows of 80 bits,
+23 rows in all against the 57 rows of the smallest frame before its last. So
+the order queue still holds two frames at most, and a frame's last row never
+waits for the snapshot. The checkers take these counts from MPAR.
+
+3D frames at m = 16
+  The cube path takes a 64-bit beat whenever its bit buffer, now 128 bits,
+  holds 64 bits or fewer, so TREADY is low on some beats of a 3D frame even
+  with the output ready. The index of the last input beat is the information
+  bits less one divided by 64. The path still makes 32 coded bits a cycle,
+  and ``ekt_enc_widen`` gathers four of them into one 128-bit beat, with
+  zeros after the frame's last 32 bits. It takes a word in every cycle while
+  the finished beat waits in its output register, so back-to-back 3D frames
+  leave every ceil(N_c / 32) cycles, 512 without shortening, one 128-bit beat
+  about every fourth cycle.
+
+At m = 16 the square path adds the 64-bit continuation register, a 256-bit
+buffer and a 128-bit output register, 12 more queue entries (1,644 flops) and
+wider beat registers. The cube path adds 32 buffer bits and the widener's
+224 bits.
 
 Reset
 -----

@@ -15,10 +15,11 @@ design chapter, and the CONFIG register reports them. The number rules of
 the decoding itself are in the decoding algorithm chapter.
 
 The tile size MPAR is 2, 4, 8 (the default) or 16. A block built with
-MPAR = 16 decodes about three times as fast, and its decoder streams are
-wider to carry that rate: 128 samples a beat in, 64 bits a beat out and 64
-positions a beat on the soft output stream. The registers, the encoder's
-streams and the rules of every stream are the same at every MPAR.
+MPAR = 16 decodes about three times as fast, and its streams are wider to
+carry that rate: 128 samples a beat in, 64 bits a beat out and 64 positions
+a beat on the soft output stream, and 64 information bits in and 128 coded
+bits out on the encoder's streams. The registers and the rules of every
+stream are the same at every MPAR.
 
 Ports
 -----
@@ -57,26 +58,25 @@ s_apb_pslverr       out   1
 irq                 out   1              level interrupt
 s_enc_axis_tvalid   in    1              encoder input stream
 s_enc_axis_tready   out   1
-s_enc_axis_tdata    in    32             32 information bits, bit n is the n-th bit
+s_enc_axis_tdata    in    I              I information bits, bit n is the n-th bit
 s_enc_axis_tlast    in    1              last beat of a frame
 s_enc_axis_tuser    in    3              profile number, read on the first beat only
 m_enc_axis_tvalid   out   1              encoder output stream
 m_enc_axis_tready   in    1
-m_enc_axis_tdata    out   32             32 coded bits, bit n is the n-th coded bit
+m_enc_axis_tdata    out   C              C coded bits, bit n is the n-th coded bit
 m_enc_axis_tlast    out   1              last beat of a frame
 m_enc_axis_tuser    out   1              length error on the TLAST beat, zero on other beats
 ==================  ====  =============  =====================================================
 
-S, B and P are the beat sizes of the decoder's streams. The encoder's
-streams are 32 bits wide at every MPAR, and at MPAR = 16 the encoder works
-exactly as at MPAR = 8.
+S, B and P are the beat sizes of the decoder's streams, and I and C those of
+the encoder's.
 
-=======  ==============  ============  =============  ===============
-MPAR     S (samples)     B (bits)      P (positions)  encoder streams
-=======  ==============  ============  =============  ===============
-2, 4, 8  32              32            32             32 bits
-16       128             64            64             32 bits
-=======  ==============  ============  =============  ===============
+=======  ==============  ============  =============  ========  ========
+MPAR     S (samples)     B (bits)      P (positions)  I (bits)  C (bits)
+=======  ==============  ============  =============  ========  ========
+2, 4, 8  32              32            32             32        32
+16       128             64            64             64        128
+=======  ==============  ============  =============  ========  ========
 
 Input stream
 ------------
@@ -518,24 +518,42 @@ other.
 
 A frame on ``s_enc_axis`` carries the information bits in the order of the
 decoder's output, rows s_r to k-1 by columns s_c to k-1, row by row, packed
-32 to a beat from bit 0 with no gap at row ends. The first beat after reset
-or after a TLAST beat is the frame's first beat, and its TUSER names the
+I to a beat from bit 0 with no gap at row ends, so bit n of beat b (counted
+from 1) is information bit I(b - 1) + n. The first beat after reset or
+after a TLAST beat is the frame's first beat, and its TUSER names the
 profile. The encoder takes the code and the shortening (CODE, SROW and SCOL)
 of the profile's active copy as a decoder frame does, and uses no other
 profile field. The frame expects N_i = (k - s_r)(k - s_c) bits in
-E_i = ceil(N_i / 32) beats, and the bits of the last beat past N_i are
+E_i = ceil(N_i / I) beats, and the bits of the last beat past N_i are
 ignored.
 
 The coded frame on ``m_enc_axis`` is the transmitted region of the matrix,
 rows s_r to 127 by columns s_c to 127, in the order of the decoder's input
-samples, packed 32 to a beat as the decoder's input is at MPAR 2 to 8. It
-has N_c = (128 - s_r)(128 - s_c) bits in E_c = ceil(N_c / 32) beats, and
-the bits of the last beat past N_c are zero. At MPAR = 16 the encoder's
-beats stay 32 bits, so four coded beats make up one 128-sample beat of the
-decoder's input, in the same order.
-Bit 1 of the output maps to a decoder sample with sign 1. For example, the
-(128,106) code without shortening takes 11,236 bits in 352 beats and sends
-16,384 bits in 512 beats.
+samples, packed C to a beat from bit 0 with no gap at row ends. It has
+N_c = (128 - s_r)(128 - s_c) bits in E_c = ceil(N_c / C) beats, and the
+bits of the last beat past N_c are zero. C equals S at every MPAR, so coded
+bit n of a beat becomes sample n of the decoder's input beat, and bit 1 maps
+to a sample with sign 1.
+
+================================  ==========  ==========  ===============  ===============
+frame                             N_i         N_c         E_i, E_c         E_i, E_c
+                                                          (MPAR 2, 4, 8)   (MPAR = 16)
+================================  ==========  ==========  ===============  ===============
+(128,106), no shortening          11,236      16,384      352, 512         176, 128
+(128,113), no shortening          12,769      16,384      400, 512         200, 128
+(128,120), no shortening          14,400      16,384      450, 512         225, 128
+(128,106), s_r = s_c = 48         3,364       6,400       106, 200         53, 50
+3D, no shortening                 7,436       16,384      233, 512         117, 128
+3D, s_x = s_y = 12                2,156       6,400       68, 200          34, 50
+================================  ==========  ==========  ===============  ===============
+
+At MPAR = 16 the last input beat of an unshortened (128,106) frame carries
+36 bits, and each coded beat of an unshortened square frame is exactly one
+coded row. Rows of fewer than 64 information bits can end twice in one
+input beat. With the (128,106) code and s_c = 48, for example, a row holds
+58 information bits. Counting the frame's rows from 0, beat 1 holds all of
+row 0 and 6 bits of row 1, and beat 10 holds the last 4 bits of row 9, all
+58 of row 10 and 2 bits of row 11.
 
 Information bit n is placed at row s_r + n div (k - s_c), column
 s_c + n mod (k - s_c). Every row s_r to k-1 is then completed as a codeword
@@ -558,10 +576,10 @@ by the same rule, and planes 11 to 15 are the Z checks of every line (x, y)
 over GF(2^4) on x^4 + x + 1, with plane 15 the parity. Every X-, Y- and
 Z-line of the coded cube is then a codeword, because the codes are linear.
 The coded frame is the cube in the decoder's input order, (32 - s_x)
-(32 - s_y) x 16 bits, packed as for a square frame. For example, an
-unshortened 3D frame takes 7,436 bits in 233 beats and sends 16,384 bits in
-512 beats, and one with s_x = s_y = 12 takes 2,156 bits in 68 beats and
-sends 6,400 bits in 200 beats.
+(32 - s_y) x 16 bits, packed C to a beat as for a square frame. At
+MPAR = 16 a 3D frame's information is packed 64 bits a beat like a square
+frame's, so one beat can hold bits of up to six rows, and the table above
+gives its beats.
 
 Length errors follow the rules of the decoder input:
 
@@ -575,15 +593,33 @@ TLAST beat is 1. A frame of exactly E_i beats with TLAST on beat E_i has
 TUSER 0 on every beat.
 
 Coded frames leave in the order their first beats were accepted, whatever
-their codes, and the input can be throttled by TREADY low on any beat. When
-the input offers every beat as soon as it is accepted and the output is
-always ready, the
-output sends a beat in every cycle from a frame's first beat to its TLAST
-beat, and leaves at most 4 idle cycles between the TLAST beat of one frame
-and the first beat of the next. Back-to-back frames of the largest size
-(512 output beats) therefore leave one every 516 cycles or fewer. This
-holds for square and 3D frames at every shortening, alone or mixed. It
-covers frames whose TLAST comes on or before beat E_i. A frame that runs
-past E_i holds its input for the beats that are dropped, and the output can
-go idle while they arrive. The latency from the first input beat to the
-first output beat is not specified.
+their codes, and the input can be throttled by TREADY low on any beat. The
+rate rules below hold when the input offers every beat as soon as it is
+accepted, the output is always ready, and every frame's TLAST comes on or
+before beat E_i. A frame that runs past E_i holds its input for the beats
+that are dropped, and the output can go idle while they arrive. The latency
+from the first input beat to the first output beat is not specified.
+
+At MPAR 2, 4 and 8 the output sends a beat in every cycle from a frame's
+first beat to its TLAST beat, and leaves at most 4 idle cycles between the
+TLAST beat of one frame and the first beat of the next. Back-to-back frames
+of the largest size (512 output beats) therefore leave one every 516 cycles
+or fewer. This holds for square and 3D frames at every shortening, alone or
+mixed.
+
+At MPAR = 16 a square frame has more input beats than output beats, so the
+input sets the pace and the output has idle cycles inside a frame.
+Back-to-back unshortened square frames of one code leave one every E_i + 4
+cycles or fewer, which is 180, 204 and 229 cycles for the (128,106),
+(128,113) and (128,120) codes, counted from one TLAST beat to the next.
+Shortened frames, and unshortened frames of different codes in a row, have
+no stated interval, and every shortening is encoded correctly. TREADY can be
+low with the output ready when a beat ends two rows or when a frame's
+coded rows outnumber its input beats (s_r or s_c large), because the encoder
+takes one row a cycle. 3D frames pass at 32 coded bits a cycle, so a coded beat
+of a 3D frame leaves about every fourth cycle, and back-to-back 3D frames of
+one profile leave one every ceil(N_c / 32) + 4 cycles or fewer (516 cycles
+without shortening, 204 with s_x = s_y = 12). A 3D frame's input is taken
+at up to 64 bits a cycle, and TREADY is low on some of its beats even with
+the output ready. Frames that follow a frame of the other kind have no
+stated interval either.
