@@ -1626,24 +1626,27 @@ spare, so the input never stops and frames leave every E_i cycles, against
 the specification's limit of E_i + 4. After the burst the queue drains by
 1 - 64/106 = 0.4 rows a cycle, so it is empty about 35 cycles later, well
 before the next burst. A 4-row queue would stop the input in every
-(128,106) burst, for about 12 cycles a frame.
+(128,106) burst and miss the limit.
 
 Shortened frames are correct at every shortening but have no rate target,
-and we do not build a second row path for them. The row path takes one row
-a cycle, so each beat that ends two rows costs a cycle, and the output takes
+and we do not build a second row path for them. The row path takes one row a
+cycle, so each beat that ends two rows costs a cycle, and the output takes
 one row a cycle, so a frame needs about max(E_i + split beats, 128 - s_r)
 cycles. For the (128,106) code with s_r = s_c = 48, for example, that is 53
 beats plus 5 split beats on the input side and 80 rows on the output side,
-so frames leave about every 80 cycles where their 50 output beats alone
-would allow 53. Taking two rows a cycle would need two steps a cycle in each
-of the 128 column registers and a queue that pops two entries.
+so frames leave about every 80 cycles instead of every 53. Rows shorter than
+about 94 bits also fill the queue during a (128,106) burst, because more of
+them arrive, and the input then stops for a few cycles. Taking two rows a
+cycle would need two steps a cycle in each of the 128 column registers and a
+queue that pops two entries.
 
 The order bound still holds. Ahead of the row being assembled the square
 path holds the information and coded rows, 16 queued rows, and in the bit
-buffer and its output register at most 383 bits, less than 5 rows of 80 bits,
-23 rows in all against the 57 rows of the smallest frame before its last. So
-the order queue still holds two frames at most, and a frame's last row never
-waits for the snapshot. The checkers take these counts from MPAR.
+buffer and its output register at most 383 bits, which touch at most 6 rows
+of 80 bits, 24 rows in all against the 57 rows of the smallest frame before
+its last. The widener adds 224 bits to the cube path's count. So the order
+queue still holds two frames at most, and a frame's last row never waits for
+the snapshot. The checkers take these counts from MPAR.
 
 3D frames at m = 16
   The cube path takes a 64-bit beat whenever its bit buffer, now 128 bits,
