@@ -7,6 +7,7 @@
 // are sent from those registers. The plane stage behind adds the Z parity
 // planes and the packer sends the rows 32 bits a beat.
 module ekt_enc_cube #(
+    parameter integer IN_W = 32,
     parameter integer QUEUE_DEPTH = 8
 ) (
     clk,
@@ -28,17 +29,21 @@ module ekt_enc_cube #(
   `include "ekt_enc_code.vh"
 
   localparam integer BEAT_W = `EKT_OUT_W;
-  localparam integer BUFFER_W = 96;
-  localparam integer FILL_W = 7;
+  localparam integer ROOM = 64;
+  localparam integer BUFFER_W = ROOM + IN_W;
+  localparam integer FILL_W = $clog2(BUFFER_W + 1);
   localparam integer BEATS_W = 8;
+  localparam integer BEAT_SHIFT = $clog2(IN_W);
   localparam integer SHIFT_W = 4;
+  localparam [FILL_W-1:0] ROOM_BITS = ROOM[FILL_W-1:0];
+  localparam [FILL_W-1:0] IN_BITS = IN_W[FILL_W-1:0];
 
   input wire clk;
   input wire rst_n;
 
   input wire s_tvalid;
   output wire s_tready;
-  input wire [BEAT_W-1:0] s_tdata;
+  input wire [IN_W-1:0] s_tdata;
   input wire s_tlast;
   input wire [SHIFT_W-1:0] first_scol;
   input wire [SHIFT_W-1:0] first_srow;
@@ -82,7 +87,7 @@ module ekt_enc_cube #(
   // Input handshake
   // A beat is taken while the buffer holds 64 bits or fewer, whatever leaves
   // it in the same cycle, so that TREADY comes from registers only.
-  wire room = (fill_reg <= 7'd64);
+  wire room = (fill_reg <= ROOM_BITS);
   wire in_ready = rst_n && ((in_state_reg == ST_DROP) || ((in_state_reg == ST_IDLE) && !busy_reg) ||
                             ((in_state_reg == ST_DATA) && room));
   wire accept = s_tvalid && in_ready;
@@ -97,8 +102,10 @@ module ekt_enc_cube #(
   reg a_valid_reg;
   wire b_take;
   wire a_free = !a_valid_reg || b_take;
-  wire has_one = busy_reg && (fill_reg >= {2'b00, width_reg});
-  wire has_two = (fill_reg >= {1'b0, width2_reg}) && (y_reg != LAST_INFO_ROW);
+  wire [FILL_W-1:0] one_bits = {{(FILL_W - 5) {1'b0}}, width_reg};
+  wire [FILL_W-1:0] two_bits = {{(FILL_W - 6) {1'b0}}, width2_reg};
+  wire has_one = busy_reg && (fill_reg >= one_bits);
+  wire has_two = (fill_reg >= two_bits) && (y_reg != LAST_INFO_ROW);
   // A frame's first extraction waits for two rows, so that the packer never
   // starts a frame from a single row of 31 bits and idles a cycle.
   wire frame_first = (plane_reg == 4'd0) && (y_reg == {1'b0, srow_reg});
@@ -112,17 +119,19 @@ module ekt_enc_cube #(
   wire [LINE_K-1:0] first_bits = buffer_reg[LINE_K-1:0] & width_mask;
   wire [LINE_K-1:0] second_bits = after_one[LINE_K-1:0] & width_mask;
 
-  wire [FILL_W-1:0] fill_less_one = fill_reg - {2'b00, width_reg};
-  wire [FILL_W-1:0] fill_less_two = fill_reg - {1'b0, width2_reg};
+  wire [FILL_W-1:0] fill_less_one = fill_reg - one_bits;
+  wire [FILL_W-1:0] fill_less_two = fill_reg - two_bits;
   wire [FILL_W-1:0] fill_after = !extract ? fill_reg : has_two ? fill_less_two : fill_less_one;
   wire [BUFFER_W-1:0] kept = accept_first ? {BUFFER_W{1'b0}} : !extract ? buffer_reg : has_two ? after_two : after_one;
   wire [BUFFER_W-1:0] beat_bits = {
-    {(BUFFER_W - BEAT_W) {1'b0}}, (accept_first || accept_data) ? s_tdata : {BEAT_W{1'b0}}
+    {(BUFFER_W - IN_W) {1'b0}}, (accept_first || accept_data) ? s_tdata : {IN_W{1'b0}}
   };
 
-  // Information bits less one; bits 12 to 5 give the last beat's index.
+  // Information bits less one; the bits from BEAT_SHIFT up give the last
+  // beat's index.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [12:0] volume = {area_reg, 3'b000} + {2'b00, area_reg, 1'b0} + {3'b000, area_reg} - 13'd1;
+  wire [12:0] last_index = volume >> BEAT_SHIFT;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -139,7 +148,7 @@ module ekt_enc_cube #(
     end else begin
       setup_reg <= {setup_reg[0], accept_first};
       if (setup_reg[1]) begin
-        last_beat_reg <= volume[12:5];
+        last_beat_reg <= last_index[BEATS_W-1:0];
       end
 
       if (accept_first) begin
@@ -186,7 +195,7 @@ module ekt_enc_cube #(
         busy_reg <= 1'b0;
         fill_reg <= {FILL_W{1'b0}};
       end else begin
-        fill_reg <= fill_after + (beat_in ? 7'd32 : 7'd0);
+        fill_reg <= fill_after + (beat_in ? IN_BITS : {FILL_W{1'b0}});
       end
     end
   end
