@@ -8,11 +8,13 @@
 // output gearbox, which sends the frame's parity rows from the column
 // snapshot after its last information row. Frames of the three-dimensional
 // code take a path of their own, and a queue of frame kinds puts the two
-// paths' frames back in acceptance order at the output.
+// paths' frames back in acceptance order at the output. At MPAR = 16 the
+// beats are 64 bits in and 128 out, and a beat that ends two short rows is
+// passed on in two cycles.
 module ekt_encoder #(
     parameter integer MPAR = 8,
     parameter integer LLR_WIDTH = 5,
-    parameter integer QUEUE_DEPTH = 4,
+    parameter integer QUEUE_DEPTH = (MPAR == 16) ? 16 : 4,
     parameter integer CUBE_QUEUE_DEPTH = 8,
     parameter integer ORDER_DEPTH = 8
 ) (
@@ -34,7 +36,16 @@ module ekt_encoder #(
   `include "ekt_params.vh"
   `include "ekt_enc_code.vh"
 
-  localparam integer BEAT_W = `EKT_OUT_W;
+  localparam integer BEAT_W = ENC_IN_W;
+  localparam integer CODED_W = ENC_OUT_W;
+  localparam integer BITS_W = $clog2(BEAT_W + 1);
+  localparam [COUNT_W-1:0] BEAT_BITS = BEAT_W[COUNT_W-1:0];
+
+  // Shortest information row. A beat can end a frame's first row only when it
+  // holds a whole row, and can end two rows only when it is longer still.
+  localparam integer MIN_WIDTH = K_T3 - `EKT_SMAX;
+  localparam FIRST_ENDS = (BEAT_W >= MIN_WIDTH);
+  localparam TWO_ROWS = (BEAT_W > MIN_WIDTH);
 
   input wire clk;
   input wire rst_n;
@@ -47,7 +58,7 @@ module ekt_encoder #(
 
   output wire m_enc_axis_tvalid;
   input wire m_enc_axis_tready;
-  output wire [BEAT_W-1:0] m_enc_axis_tdata;
+  output wire [CODED_W-1:0] m_enc_axis_tdata;
   output wire m_enc_axis_tlast;
   output wire m_enc_axis_tuser;
 
@@ -74,6 +85,7 @@ module ekt_encoder #(
   reg [`EKT_CODE_W-1:0] frame_code_reg;
   reg [`EKT_SHORT_W-1:0] frame_scol_reg;
   reg [COUNT_W-1:0] frame_width_reg;
+  reg [COUNT_W:0] split_from_reg;
   reg [COUNT_W-1:0] offset_reg;
   reg [COUNT_W-1:0] rows_left_reg;
   reg row_zero_reg;
@@ -81,9 +93,20 @@ module ekt_encoder #(
   wire advance;
 
   wire [COUNT_W-1:0] row_left = frame_width_reg - offset_reg;
-  wire row_ends = (row_left <= 7'd32);
-  wire [5:0] row_bits = row_ends ? row_left[5:0] : 6'd32;
+  wire row_ends = (row_left <= BEAT_BITS);
+  wire [BITS_W-1:0] row_bits = row_ends ? row_left[BITS_W-1:0] : BEAT_W[BITS_W-1:0];
   wire frame_ends = row_ends && (rows_left_reg == 7'd1);
+
+  // The next row also ends inside the beat once the offset reaches
+  // 2 (k - s_c) - BEAT_W
+  wire two_rows = TWO_ROWS && row_ends && !frame_ends && ({1'b0, offset_reg} >= split_from_reg);
+  wire beat_ends_frame = frame_ends || (two_rows && (rows_left_reg == 7'd2));
+  wire [COUNT_W-1:0] spill_bits = BEAT_BITS - {{(COUNT_W - BITS_W) {1'b0}}, row_bits};
+
+  // First beat
+  wire first_ends = FIRST_ENDS && (named_width <= BEAT_BITS);
+  wire [BITS_W-1:0] first_bits = first_ends ? named_width[BITS_W-1:0] : BEAT_W[BITS_W-1:0];
+  wire [COUNT_W:0] named_split_from = {named_width, 1'b0} - BEAT_W[COUNT_W:0];
 
   // Input steering
   // A first beat goes to the path of its code, and later beats to the path
@@ -102,15 +125,24 @@ module ekt_encoder #(
   wire cube_valid = s_enc_axis_tvalid && to_cube;
   wire cube_first = cube_valid && cube_ready && !cube_busy;
 
-  wire takes_beat = (in_state_reg == ST_IDLE) || (in_state_reg == ST_DATA);
+  // Rest of a beat that ended two rows, sent on as a beat of its own
+  reg split_reg;
+  reg [BEAT_W-1:0] rest_data_reg;
+  reg rest_last_reg;
+  reg rest_lenerr_reg;
+
+  wire takes_beat = ((in_state_reg == ST_IDLE) || (in_state_reg == ST_DATA)) && !split_reg;
   assign in_ready = rst_n && ((in_state_reg == ST_DROP) || (takes_beat && advance));
   wire accept = square_valid && in_ready;
   wire accept_first = accept && (in_state_reg == ST_IDLE);
   wire accept_data = accept && (in_state_reg == ST_DATA);
   wire accept_drop = accept && (in_state_reg == ST_DROP);
-  wire fill_beat = (in_state_reg == ST_FILL) && advance;
+  wire fill_beat = (in_state_reg == ST_FILL) && !split_reg && advance;
   wire next_beat = accept_data || fill_beat;
-  wire emit_beat = accept_first || next_beat;
+  wire rest_beat = split_reg && advance;
+  wire emit_beat = accept_first || next_beat || rest_beat;
+  wire [BEAT_W-1:0] beat_in = fill_beat ? {BEAT_W{1'b0}} : s_enc_axis_tdata;
+  wire beat_lenerr = fill_beat || !s_enc_axis_tlast;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -121,37 +153,48 @@ module ekt_encoder #(
       offset_reg <= {COUNT_W{1'b0}};
       rows_left_reg <= {COUNT_W{1'b0}};
       row_zero_reg <= 1'b0;
+      split_reg <= 1'b0;
     end else begin
       if (accept_first) begin
         frame_code_reg <= named_code;
         frame_scol_reg <= named_scol;
         frame_width_reg <= named_width;
-        offset_reg <= 7'd32;
-        rows_left_reg <= named_rows;
-        row_zero_reg <= 1'b1;
+        offset_reg <= first_ends ? BEAT_BITS - named_width : BEAT_BITS;
+        rows_left_reg <= first_ends ? named_rows - 1'b1 : named_rows;
+        row_zero_reg <= !first_ends;
         in_state_reg <= s_enc_axis_tlast ? ST_FILL : ST_DATA;
       end
 
       if (next_beat) begin
-        if (row_ends) begin
-          offset_reg <= 7'd32 - {1'b0, row_bits};
+        if (two_rows) begin
+          offset_reg <= spill_bits - frame_width_reg;
+          rows_left_reg <= rows_left_reg - 7'd2;
+          row_zero_reg <= 1'b0;
+        end else if (row_ends) begin
+          offset_reg <= spill_bits;
           rows_left_reg <= rows_left_reg - 1'b1;
           row_zero_reg <= 1'b0;
         end else begin
-          offset_reg <= offset_reg + 7'd32;
+          offset_reg <= offset_reg + BEAT_BITS;
         end
+      end
+
+      if (next_beat && two_rows) begin
+        split_reg <= 1'b1;
+      end else if (rest_beat) begin
+        split_reg <= 1'b0;
       end
 
       // Zero beats follow an early TLAST, and beats after beat E_i are dropped
       // up to the TLAST
       if (accept_data) begin
-        if (frame_ends) begin
+        if (beat_ends_frame) begin
           in_state_reg <= s_enc_axis_tlast ? ST_IDLE : ST_DROP;
         end else if (s_enc_axis_tlast) begin
           in_state_reg <= ST_FILL;
         end
       end
-      if (fill_beat && frame_ends) begin
+      if (fill_beat && beat_ends_frame) begin
         in_state_reg <= ST_IDLE;
       end
       if (accept_drop && s_enc_axis_tlast) begin
@@ -160,12 +203,26 @@ module ekt_encoder #(
     end
   end
 
+  always @(posedge clk) begin
+    if (accept_first) begin
+      split_from_reg <= named_split_from;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (next_beat && two_rows) begin
+      rest_data_reg   <= beat_in >> row_bits;
+      rest_last_reg   <= (rows_left_reg == 7'd2);
+      rest_lenerr_reg <= beat_lenerr;
+    end
+  end
+
   // Beat stage
   reg beat_valid_reg;
   reg [BEAT_W-1:0] beat_data_reg;
   reg beat_start_reg;
   reg beat_end_reg;
-  reg [5:0] beat_bits_reg;
+  reg [BITS_W-1:0] beat_bits_reg;
   reg [COUNT_W-1:0] beat_place_reg;
   reg beat_row_zero_reg;
   reg beat_last_reg;
@@ -181,28 +238,41 @@ module ekt_encoder #(
     end
   end
 
-  // A row never ends in the first beat, because it holds at least 58 bits.
+  // The rest of a split beat starts its row at column s_c and ends it, so it
+  // never uses the row register, which holds junk from the first part.
   always @(posedge clk) begin
     if (emit_beat) begin
-      beat_data_reg <= fill_beat ? {BEAT_W{1'b0}} : s_enc_axis_tdata;
       if (accept_first) begin
+        beat_data_reg <= s_enc_axis_tdata;
         beat_start_reg <= 1'b1;
-        beat_end_reg <= 1'b0;
-        beat_bits_reg <= 6'd32;
+        beat_end_reg <= first_ends;
+        beat_bits_reg <= first_bits;
         beat_place_reg <= {1'b0, named_scol};
         beat_row_zero_reg <= 1'b1;
         beat_last_reg <= 1'b0;
         beat_lenerr_reg <= 1'b0;
         beat_code_reg <= named_code;
         beat_scol_reg <= named_scol;
+      end else if (split_reg) begin
+        beat_data_reg <= rest_data_reg;
+        beat_start_reg <= 1'b1;
+        beat_end_reg <= 1'b1;
+        beat_bits_reg <= frame_width_reg[BITS_W-1:0];
+        beat_place_reg <= {1'b0, frame_scol_reg};
+        beat_row_zero_reg <= 1'b0;
+        beat_last_reg <= rest_last_reg;
+        beat_lenerr_reg <= rest_lenerr_reg;
+        beat_code_reg <= frame_code_reg;
+        beat_scol_reg <= frame_scol_reg;
       end else begin
+        beat_data_reg <= beat_in;
         beat_start_reg <= (offset_reg == {COUNT_W{1'b0}});
         beat_end_reg <= row_ends;
         beat_bits_reg <= row_bits;
         beat_place_reg <= {1'b0, frame_scol_reg} + offset_reg;
         beat_row_zero_reg <= row_zero_reg;
         beat_last_reg <= frame_ends;
-        beat_lenerr_reg <= fill_beat || !s_enc_axis_tlast;
+        beat_lenerr_reg <= beat_lenerr;
         beat_code_reg <= frame_code_reg;
         beat_scol_reg <= frame_scol_reg;
       end
@@ -353,10 +423,10 @@ module ekt_encoder #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A frame's last row waits here while the snapshot still holds the previous
-  // frame's parity rows. The default 4-row queue never makes it wait, so the
-  // wait costs no throughput. A frame has at least 57 rows before its last,
-  // so some have left through the gearbox, which takes them only after those
-  // parity rows.
+  // frame's parity rows. The default queue of 4 or 16 rows never makes it
+  // wait, so the wait costs no throughput. A frame has at least 57 rows before
+  // its last, so some have left through the gearbox, which takes them only
+  // after those parity rows.
   wire snap_wait = coded_last_reg && snap_busy;
   wire row_accept = coded_valid_reg && !queue_full && !snap_wait;
   assign advance = !coded_valid_reg || row_accept;
@@ -403,38 +473,71 @@ module ekt_encoder #(
   // Output gearbox
   wire square_out_valid;
   wire square_out_ready;
-  wire [BEAT_W-1:0] square_out_data;
+  wire [CODED_W-1:0] square_out_data;
   wire square_out_last;
   wire square_out_user;
 
-  ekt_enc_output u_output (
-      .clk(clk),
-      .rst_n(rst_n),
-      .queue_empty(queue_empty),
-      .queue_row(queue_head[ROW_W-1:0]),
-      .queue_width(queue_head[ROW_W+:WIDTH_W]),
-      .queue_last(queue_head[ROW_W+WIDTH_W]),
-      .queue_pop(queue_pop),
-      .parity_row(parity_row),
-      .parity_width(parity_width),
-      .parity_final(parity_final),
-      .parity_lenerr(parity_lenerr),
-      .parity_pop(parity_pop),
-      .m_enc_axis_tvalid(square_out_valid),
-      .m_enc_axis_tready(square_out_ready),
-      .m_enc_axis_tdata(square_out_data),
-      .m_enc_axis_tlast(square_out_last),
-      .m_enc_axis_tuser(square_out_user)
-  );
+  generate
+    if (CODED_W > `EKT_OUT_W) begin : g_output
+      ekt_enc_output_wide #(
+          .BEAT_W(CODED_W)
+      ) u_output (
+          .clk(clk),
+          .rst_n(rst_n),
+          .queue_empty(queue_empty),
+          .queue_row(queue_head[ROW_W-1:0]),
+          .queue_width(queue_head[ROW_W+:WIDTH_W]),
+          .queue_last(queue_head[ROW_W+WIDTH_W]),
+          .queue_pop(queue_pop),
+          .parity_row(parity_row),
+          .parity_width(parity_width),
+          .parity_final(parity_final),
+          .parity_lenerr(parity_lenerr),
+          .parity_pop(parity_pop),
+          .m_enc_axis_tvalid(square_out_valid),
+          .m_enc_axis_tready(square_out_ready),
+          .m_enc_axis_tdata(square_out_data),
+          .m_enc_axis_tlast(square_out_last),
+          .m_enc_axis_tuser(square_out_user)
+      );
+    end else begin : g_output
+      ekt_enc_output u_output (
+          .clk(clk),
+          .rst_n(rst_n),
+          .queue_empty(queue_empty),
+          .queue_row(queue_head[ROW_W-1:0]),
+          .queue_width(queue_head[ROW_W+:WIDTH_W]),
+          .queue_last(queue_head[ROW_W+WIDTH_W]),
+          .queue_pop(queue_pop),
+          .parity_row(parity_row),
+          .parity_width(parity_width),
+          .parity_final(parity_final),
+          .parity_lenerr(parity_lenerr),
+          .parity_pop(parity_pop),
+          .m_enc_axis_tvalid(square_out_valid),
+          .m_enc_axis_tready(square_out_ready),
+          .m_enc_axis_tdata(square_out_data),
+          .m_enc_axis_tlast(square_out_last),
+          .m_enc_axis_tuser(square_out_user)
+      );
+    end
+  endgenerate
 
   // Three-dimensional code
   wire cube_out_valid;
   wire cube_out_ready;
-  wire [BEAT_W-1:0] cube_out_data;
+  wire [CODED_W-1:0] cube_out_data;
   wire cube_out_last;
   wire cube_out_user;
 
+  wire cube_pack_valid;
+  wire cube_pack_ready;
+  wire [`EKT_OUT_W-1:0] cube_pack_data;
+  wire cube_pack_last;
+  wire cube_pack_user;
+
   ekt_enc_cube #(
+      .IN_W(BEAT_W),
       .QUEUE_DEPTH(CUBE_QUEUE_DEPTH)
   ) u_cube (
       .clk(clk),
@@ -446,12 +549,40 @@ module ekt_encoder #(
       .first_scol(named_scol[3:0]),
       .first_srow(named_srow[3:0]),
       .in_busy(cube_busy),
-      .m_tvalid(cube_out_valid),
-      .m_tready(cube_out_ready),
-      .m_tdata(cube_out_data),
-      .m_tlast(cube_out_last),
-      .m_tuser(cube_out_user)
+      .m_tvalid(cube_pack_valid),
+      .m_tready(cube_pack_ready),
+      .m_tdata(cube_pack_data),
+      .m_tlast(cube_pack_last),
+      .m_tuser(cube_pack_user)
   );
+
+  generate
+    if (CODED_W > `EKT_OUT_W) begin : g_cube_widen
+      ekt_enc_widen #(
+          .IN_W (`EKT_OUT_W),
+          .OUT_W(CODED_W)
+      ) u_widen (
+          .clk(clk),
+          .rst_n(rst_n),
+          .s_tvalid(cube_pack_valid),
+          .s_tready(cube_pack_ready),
+          .s_tdata(cube_pack_data),
+          .s_tlast(cube_pack_last),
+          .s_tuser(cube_pack_user),
+          .m_tvalid(cube_out_valid),
+          .m_tready(cube_out_ready),
+          .m_tdata(cube_out_data),
+          .m_tlast(cube_out_last),
+          .m_tuser(cube_out_user)
+      );
+    end else begin : g_cube_direct
+      assign cube_out_valid  = cube_pack_valid;
+      assign cube_pack_ready = cube_out_ready;
+      assign cube_out_data   = cube_pack_data;
+      assign cube_out_last   = cube_pack_last;
+      assign cube_out_user   = cube_pack_user;
+    end
+  endgenerate
 
   // Frame order
   wire order_empty;

@@ -12,6 +12,8 @@ ekt_egress.v
 ekt_csr.v
 ekt_enc_columns.v
 ekt_enc_output.v
+ekt_enc_output_wide.v
+ekt_enc_widen.v
 ekt_enc_planes.v
 ekt_enc_packer.v
 ekt_enc_cube.v

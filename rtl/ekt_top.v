@@ -45,17 +45,17 @@ module ekt_top #(
 
     output wire irq,
 
-    input  wire        s_enc_axis_tvalid,
-    output wire        s_enc_axis_tready,
-    input  wire [31:0] s_enc_axis_tdata,
-    input  wire        s_enc_axis_tlast,
-    input  wire [ 2:0] s_enc_axis_tuser,
+    input  wire                             s_enc_axis_tvalid,
+    output wire                             s_enc_axis_tready,
+    input  wire [`EKT_ENC_IN_W_M(MPAR)-1:0] s_enc_axis_tdata,
+    input  wire                             s_enc_axis_tlast,
+    input  wire [                      2:0] s_enc_axis_tuser,
 
-    output wire        m_enc_axis_tvalid,
-    input  wire        m_enc_axis_tready,
-    output wire [31:0] m_enc_axis_tdata,
-    output wire        m_enc_axis_tlast,
-    output wire        m_enc_axis_tuser
+    output wire                              m_enc_axis_tvalid,
+    input  wire                              m_enc_axis_tready,
+    output wire [`EKT_ENC_OUT_W_M(MPAR)-1:0] m_enc_axis_tdata,
+    output wire                              m_enc_axis_tlast,
+    output wire                              m_enc_axis_tuser
 );
 
   `include "ekt_params.vh"

@@ -81,7 +81,9 @@ EXCLUSIONS = []
 ENCODER_CHECKER = ".u_encoder_checker"
 ENCODER_RESET_COVER = "c_enc_reset_cycle"
 ENABLE_BOUNDS = [
-    ("", "rtl/ekt_encoder.v", ["frame_code_reg", "frame_scol_reg", "frame_width_reg"], ["c_enc_first_beat"]),
+    ("", "rtl/ekt_encoder.v", ["frame_code_reg", "frame_scol_reg", "frame_width_reg", "split_from_reg"],
+     ["c_enc_first_beat"]),
+    ("", "rtl/ekt_encoder.v", ["rest_data_reg", "rest_last_reg", "rest_lenerr_reg"], ["c_enc_split"]),
     ("", "rtl/ekt_encoder.v",
      ["beat_data_reg", "beat_start_reg", "beat_end_reg", "beat_bits_reg", "beat_place_reg", "beat_row_zero_reg",
       "beat_last_reg", "beat_lenerr_reg", "beat_code_reg", "beat_scol_reg"], ["c_enc_beat_take"]),
@@ -97,8 +99,9 @@ ENABLE_BOUNDS = [
     (".u_columns", "rtl/ekt_enc_columns.v", ["snap_width_reg", "snap_lenerr_reg", "snap_parity_reg"],
      ["c_enc_snap_load"]),
     (".u_columns", "rtl/ekt_enc_columns.v", ["snap_check_reg"], ["c_enc_snap_load", "c_enc_snap_shift"]),
-    (".u_output", "rtl/ekt_enc_output.v", ["cur_row_reg", "cur_lenerr_reg"], ["c_enc_gearbox_take"]),
-    (".u_output", "rtl/ekt_enc_output.v", ["out_data_reg", "out_last_reg", "out_user_reg"], ["c_enc_output_take"]),
+    (".g_output.u_output", "rtl/ekt_enc_output.v", ["cur_row_reg", "cur_lenerr_reg"], ["c_enc_gearbox_take"]),
+    (".g_output.u_output", "rtl/ekt_enc_output.v", ["out_data_reg", "out_last_reg", "out_user_reg"],
+     ["c_enc_output_take"]),
 ]
 
 
@@ -268,6 +271,10 @@ def enable_bounds(data_path):
             candidates = [arm for (name, hierarchy), found in arms.items()
                           if hierarchy == encoder + instance and name.endswith("/" + file_name)
                           for arm in found]
+            # The 32-bit and 128-bit gearboxes share an instance name, and a
+            # build holds only one of them
+            if not candidates and instance:
+                continue
             for register in registers:
                 lines = assignment_lines(source, register)
                 if not lines:

@@ -4,18 +4,21 @@
 
 module ekt_encoder_checker #(
     parameter int QUEUE_DEPTH = 4,
+    parameter int MPAR = 8,
     // Register groups, in the order the bind concatenates them
+    localparam int BEAT_W = `EKT_ENC_IN_W_M(MPAR),
+    localparam int CODED_W = `EKT_ENC_OUT_W_M(MPAR),
+    localparam int BITS_W = $clog2(BEAT_W + 1),
     localparam int ROW_W = `EKT_N,
     localparam int CHECK_MAX = 21,
     localparam int QUEUE_W = ROW_W + 8 + 1,
     localparam int INPUT_STATE_W = `EKT_CODE_W + `EKT_SHORT_W + 3 * 7 + 1,
-    localparam int BEAT_STATE_W = `EKT_OUT_W + 2 + 6 + 7 + 3 + `EKT_CODE_W + `EKT_SHORT_W,
+    localparam int SPLIT_STATE_W = BEAT_W + 2,
+    localparam int BEAT_STATE_W = BEAT_W + 2 + BITS_W + 7 + 3 + `EKT_CODE_W + `EKT_SHORT_W,
     localparam int INFO_STATE_W = ROW_W + 3 + `EKT_CODE_W + `EKT_SHORT_W,
     localparam int CODED_STATE_W = ROW_W + 3 + `EKT_CODE_W + 8,
     localparam int COLUMN_STATE_W = ROW_W * (CHECK_MAX + 1),
-    localparam int SNAPSHOT_STATE_W = COLUMN_STATE_W + 8 + 1,
-    localparam int GEARBOX_STATE_W = ROW_W + 1 + 7 + 8 + 1,
-    localparam int OUTPUT_STATE_W = `EKT_OUT_W + 2
+    localparam int SNAPSHOT_STATE_W = COLUMN_STATE_W + 8 + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,7 +26,7 @@ module ekt_encoder_checker #(
     input logic s_tready,
     input logic m_tvalid,
     input logic m_tready,
-    input logic [31:0] m_tdata,
+    input logic [CODED_W-1:0] m_tdata,
     input logic m_tlast,
     input logic m_tuser,
     input logic [1:0] in_state,
@@ -45,18 +48,17 @@ module ekt_encoder_checker #(
     input logic beat_valid,
     input logic beat_end,
     input logic info_valid,
-    input logic cur_valid,
     input logic out_valid,
+    input logic split,
     input logic [INPUT_STATE_W-1:0] input_state,
+    input logic [SPLIT_STATE_W-1:0] split_state,
     input logic [BEAT_STATE_W-1:0] beat_state,
     input logic [ROW_W-1:0] row_state,
     input logic [INFO_STATE_W-1:0] info_state,
     input logic [CODED_STATE_W-1:0] coded_state,
     input logic [QUEUE_W-1:0] queue_storage[QUEUE_DEPTH],
     input logic [COLUMN_STATE_W-1:0] column_state,
-    input logic [SNAPSHOT_STATE_W-1:0] snapshot_state,
-    input logic [GEARBOX_STATE_W-1:0] gearbox_state,
-    input logic [OUTPUT_STATE_W-1:0] output_state
+    input logic [SNAPSHOT_STATE_W-1:0] snapshot_state
 );
 
   localparam logic [1:0] ST_IDLE = 2'd0;
@@ -65,8 +67,10 @@ module ekt_encoder_checker #(
   // Rows of the smallest frame before its last one
   localparam int MIN_ROWS_BEFORE_LAST = 57;
   // Rows ahead of the one being assembled that the path holds before any
-  // beat of their frame leaves: information and coded row, queue, gearbox
-  localparam int ROWS_HELD = QUEUE_DEPTH + 3;
+  // beat of their frame leaves: information and coded row, queue, gearbox.
+  // The 128-bit gearbox holds 383 bits, which touch at most 6 rows of 80.
+  localparam int GEARBOX_ROWS = (CODED_W > 32) ? 6 : 1;
+  localparam int ROWS_HELD = QUEUE_DEPTH + 2 + GEARBOX_ROWS;
   // While ROWS_HELD is short of a frame, a frame's input ends only after its
   // first beat has left, so the path holds the frame leaving and the one
   // coming in. A queue of up to about two frames holds one more, whose last
@@ -136,16 +140,16 @@ module ekt_encoder_checker #(
   // an encoder with no frame inside and no input beat toggles none of them.
   logic input_transfer;
   logic fill_beat;
+  logic rest_beat;
   logic beat_moves;
   logic snap_moves;
-  logic gearbox_moves;
   logic [QUEUE_DEPTH*QUEUE_W-1:0] queue_flat;
 
   assign input_transfer = s_tvalid && s_tready;
-  assign fill_beat = (in_state == ST_FILL) && advance;
+  assign fill_beat = (in_state == ST_FILL) && !split && advance;
+  assign rest_beat = split && advance;
   assign beat_moves = beat_valid && advance;
   assign snap_moves = (row_accept && coded_last) || parity_pop;
-  assign gearbox_moves = queue_pop || parity_pop || (cur_valid && (!m_tvalid || m_tready));
 
   for (genvar entry = 0; entry < QUEUE_DEPTH; entry++) begin : g_queue_flat
     assign queue_flat[entry*QUEUE_W+:QUEUE_W] = queue_storage[entry];
@@ -154,8 +158,14 @@ module ekt_encoder_checker #(
   a_input_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !input_transfer && !fill_beat |=> $stable(
       input_state
-  ) && $stable(
+  ));
+  a_beat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !input_transfer && !fill_beat && !rest_beat |=> $stable(
       beat_state
+  ));
+  a_split_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !(input_transfer || fill_beat) || split |=> $stable(
+      split_state
   ));
   a_row_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !beat_moves |=> $stable(row_state));
@@ -173,13 +183,23 @@ module ekt_encoder_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !row_accept |=> $stable(column_state));
   a_snapshot_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !snap_moves |=> $stable(snapshot_state));
-  a_gearbox_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !gearbox_moves |=> $stable(gearbox_state));
-  a_output_hold :
+
+  // A beat that ends two rows is passed on in two cycles. Only a beat with
+  // room for a whole row after the current row's end can do so, and the input
+  // waits while its rest goes.
+  int row_room;
+
+  assign row_room = BEAT_W - int'(frame_width) + int'(offset);
+
+  a_split_from_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(cur_valid && (!m_tvalid || m_tready)) |=> $stable(
-      output_state
-  ));
+      $rose(split) |-> $past(input_transfer || fill_beat) && $past(row_room) >= int'($past(frame_width)));
+  a_split_one_rest :
+  assert property (@(posedge clk) disable iff (!rst_n) split && advance |=> !split);
+  a_split_holds_input :
+  assert property (@(posedge clk) disable iff (!rst_n) split && in_state != ST_DROP |-> !s_tready);
+  a_split_short_rows :
+  assert property (@(posedge clk) disable iff (!rst_n) split |-> int'(frame_width) < BEAT_W);
 
   // Stage contents from the handshakes alone
   // The valid bits and the parity rows left are rebuilt here from the input
@@ -193,7 +213,7 @@ module ekt_encoder_checker #(
   logic [4:0] parity_left;
   logic output_free_before;
 
-  assign beat_take = (input_transfer && in_state != ST_DROP) || fill_beat;
+  assign beat_take = (input_transfer && in_state != ST_DROP) || fill_beat || rest_beat;
   assign snap_take = coded_full && advance && coded_last;
 
   always @(posedge clk) begin
@@ -248,6 +268,8 @@ module ekt_encoder_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) snap_take);
   c_enc_snap_shift :
   cover property (@(posedge clk) disable iff (!rst_n) parity_pop && parity_left != 5'd1);
+  c_enc_split :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(split));
   c_enc_gearbox_take :
   cover property (@(posedge clk) disable iff (!rst_n) queue_pop || parity_pop);
   // Counted a cycle late, when the output register shows the beat it took
@@ -279,7 +301,8 @@ module ekt_encoder_checker #(
 endmodule
 
 bind ekt_encoder ekt_encoder_checker #(
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .MPAR(MPAR)
 ) u_encoder_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -305,15 +328,16 @@ bind ekt_encoder ekt_encoder_checker #(
     .queue_pop(queue_pop),
     .snap_busy(snap_busy),
     .parity_pop(parity_pop),
-    .source_parity(u_output.source_parity_reg),
+    .source_parity(g_output.u_output.source_parity_reg),
     .beat_valid(beat_valid_reg),
     .beat_end(beat_end_reg),
     .info_valid(info_valid_reg),
-    .cur_valid(u_output.cur_valid_reg),
-    .out_valid(u_output.out_valid_reg),
+    .out_valid(g_output.u_output.out_valid_reg),
+    .split(split_reg),
     .input_state({
       frame_code_reg, frame_scol_reg, frame_width_reg, offset_reg, rows_left_reg, row_zero_reg
     }),
+    .split_state({rest_data_reg, rest_last_reg, rest_lenerr_reg}),
     .beat_state({
       beat_data_reg,
       beat_start_reg,
@@ -345,22 +369,204 @@ bind ekt_encoder ekt_encoder_checker #(
       u_columns.snap_parity_reg,
       u_columns.snap_width_reg,
       u_columns.snap_lenerr_reg
-    }),
-    .gearbox_state({
-      u_output.cur_row_reg,
-      u_output.cur_lenerr_reg,
-      u_output.cur_offset_reg,
-      u_output.cur_left_reg,
-      u_output.cur_last_reg
-    }),
-    .output_state({u_output.out_data_reg, u_output.out_last_reg, u_output.out_user_reg})
+    })
+);
+
+// Held rows and output register of the 32-bit gearbox
+module ekt_enc_output_checker #(
+    localparam int ROW_W = `EKT_N,
+    localparam int GEARBOX_STATE_W = ROW_W + 1 + 7 + 8 + 1,
+    localparam int OUTPUT_STATE_W = `EKT_OUT_W + 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic m_tvalid,
+    input logic m_tready,
+    input logic queue_pop,
+    input logic parity_pop,
+    input logic cur_valid,
+    input logic [GEARBOX_STATE_W-1:0] gearbox_state,
+    input logic [OUTPUT_STATE_W-1:0] output_state
+);
+
+  logic gearbox_moves;
+
+  assign gearbox_moves = queue_pop || parity_pop || (cur_valid && (!m_tvalid || m_tready));
+
+  a_gearbox_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !gearbox_moves |=> $stable(gearbox_state));
+  a_output_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(cur_valid && (!m_tvalid || m_tready)) |=> $stable(
+      output_state
+  ));
+
+endmodule
+
+bind ekt_enc_output ekt_enc_output_checker u_output_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_tvalid(m_enc_axis_tvalid),
+    .m_tready(m_enc_axis_tready),
+    .queue_pop(queue_pop),
+    .parity_pop(parity_pop),
+    .cur_valid(cur_valid_reg),
+    .gearbox_state({cur_row_reg, cur_lenerr_reg, cur_offset_reg, cur_left_reg, cur_last_reg}),
+    .output_state({out_data_reg, out_last_reg, out_user_reg})
+);
+
+// Bit buffer and output register of the 128-bit gearbox
+module ekt_enc_output_wide_checker #(
+    parameter int BEAT_W = 128,
+    localparam int ROW_W = `EKT_N,
+    localparam int BUFFER_W = 2 * BEAT_W,
+    localparam int FILL_W = $clog2(BUFFER_W)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic m_tvalid,
+    input logic m_tready,
+    input logic m_tlast,
+    input logic queue_pop,
+    input logic parity_pop,
+    input logic [ROW_W-1:0] head_row,
+    input logic [7:0] head_width,
+    input logic [BUFFER_W-1:0] buffer,
+    input logic [FILL_W-1:0] fill,
+    input logic frame_end,
+    input logic [BEAT_W+1:0] output_state
+);
+
+  logic take;
+  logic send;
+
+  assign take = queue_pop || parity_pop;
+  assign send = (fill >= FILL_W'(BEAT_W) || (frame_end && fill != '0)) && (!m_tvalid || m_tready);
+
+  // Bits above a row's width and above the fill level are zero, so rows and
+  // beats are joined with an OR and the last beat needs no mask
+  a_row_zero_above_width :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> (head_row >> head_width) == '0);
+  a_row_width :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> head_width >= 8'd80 && head_width <= 8'd128);
+  a_zero_above_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) fill != '0 |-> (buffer >> fill) == '0);
+  a_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> int'(fill) - (send ? BEAT_W : 0) + int'(head_width) < BUFFER_W);
+  a_no_take_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n) take && frame_end |-> send && fill <= FILL_W'(BEAT_W));
+
+  // Register loads
+  a_buffer_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !take && !send |=> $stable(buffer) && $stable(fill));
+  a_output_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !send |=> $stable(output_state));
+  a_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send |=> m_tlast == ($past(frame_end) && $past(fill) <= FILL_W'(BEAT_W)));
+
+  c_enc_wide_three_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) take && fill != '0 && fill < FILL_W'(BEAT_W - 80));
+  c_enc_wide_stalled_full :
+  cover property (@(posedge clk) disable iff (!rst_n) m_tvalid && !m_tready && fill > FILL_W'(BEAT_W));
+
+endmodule
+
+bind ekt_enc_output_wide ekt_enc_output_wide_checker #(
+    .BEAT_W(BEAT_W)
+) u_output_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_tvalid(m_enc_axis_tvalid),
+    .m_tready(m_enc_axis_tready),
+    .m_tlast(m_enc_axis_tlast),
+    .queue_pop(queue_pop),
+    .parity_pop(parity_pop),
+    .head_row(head_row),
+    .head_width(head_width),
+    .buffer(buffer_reg),
+    .fill(fill_reg),
+    .frame_end(end_reg),
+    .output_state({out_data_reg, out_last_reg, out_user_reg})
+);
+
+// Word count and payload of the cube path's widener
+module ekt_enc_widen_checker #(
+    parameter int IN_W  = 32,
+    parameter int OUT_W = 128
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s_tvalid,
+    input logic s_tready,
+    input logic s_tlast,
+    input logic m_tvalid,
+    input logic m_tready,
+    input logic [OUT_W-1:0] m_tdata,
+    input logic m_tlast,
+    input logic m_tuser
+);
+
+  localparam int WORDS = OUT_W / IN_W;
+
+  int unsigned words;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) words <= 0;
+    else if (s_tvalid && s_tready) words <= (s_tlast || words == WORDS - 1) ? 0 : words + 1;
+  end
+
+  a_no_input_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_tready);
+  a_no_output_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_tvalid);
+  a_output_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_tvalid && !m_tready |=> m_tvalid && $stable(
+      m_tdata
+  ) && $stable(
+      m_tlast
+  ) && $stable(
+      m_tuser
+  ));
+  a_user_on_last_only :
+  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && !m_tlast |-> !m_tuser);
+  // Only a closing word waits for the output register, and it forms a beat
+  a_ready_unless_closing :
+  assert property (@(posedge clk) disable iff (!rst_n) !s_tlast && words != WORDS - 1 |-> s_tready);
+  a_closing_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_tvalid && s_tready && (s_tlast || words == WORDS - 1) |=> m_tvalid && m_tlast == $past(s_tlast));
+
+  c_enc_widen_short_last :
+  cover property (@(posedge clk) disable iff (!rst_n) s_tvalid && s_tready && s_tlast && words != WORDS - 1);
+
+endmodule
+
+bind ekt_enc_widen ekt_enc_widen_checker #(
+    .IN_W (IN_W),
+    .OUT_W(OUT_W)
+) u_widen_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_tvalid(s_tvalid),
+    .s_tready(s_tready),
+    .s_tlast(s_tlast),
+    .m_tvalid(m_tvalid),
+    .m_tready(m_tready),
+    .m_tdata(m_tdata),
+    .m_tlast(m_tlast),
+    .m_tuser(m_tuser)
 );
 
 // Frame order between the two paths, at the encoder's ports
 module ekt_enc_order_checker #(
     parameter int QUEUE_DEPTH = 4,
     parameter int CUBE_QUEUE_DEPTH = 8,
-    parameter int ORDER_DEPTH = 8
+    parameter int ORDER_DEPTH = 8,
+    parameter int MPAR = 8,
+    localparam int CODED_W = `EKT_ENC_OUT_W_M(MPAR)
 ) (
     input logic clk,
     input logic rst_n,
@@ -368,7 +574,7 @@ module ekt_enc_order_checker #(
     input logic s_tready,
     input logic m_tvalid,
     input logic m_tready,
-    input logic [31:0] m_tdata,
+    input logic [CODED_W-1:0] m_tdata,
     input logic m_tlast,
     input logic m_tuser,
     input logic square_idle,
@@ -390,11 +596,12 @@ module ekt_enc_order_checker #(
   // whole, and neither path can take in a whole frame before a beat of it
   // has left, so by then the frame ahead has left too. The square path
   // holds the rows counted in its own checker, and the cube path the
-  // queue's pairs, three pair stages and 160 bits in the packer, against
-  // the 57 and 154 rows of the smallest frames.
-  localparam int SQUARE_ROWS_HELD = QUEUE_DEPTH + 3;
+  // queue's pairs, three pair stages and 160 bits in the packer (and 224
+  // in the widener at MPAR = 16), against the 57 and 154 rows of the
+  // smallest frames.
+  localparam int SQUARE_ROWS_HELD = QUEUE_DEPTH + 2 + ((CODED_W > 32) ? 6 : 1);
   localparam int SQUARE_ROWS_BEFORE_LAST = 57;
-  localparam int CUBE_ROWS_HELD = 2 * CUBE_QUEUE_DEPTH + 14;
+  localparam int CUBE_ROWS_HELD = 2 * CUBE_QUEUE_DEPTH + ((CODED_W > 32) ? 26 : 14);
   localparam int CUBE_INFO_ROWS = 154;
   localparam int ORDER_BOUND = (SQUARE_ROWS_HELD < SQUARE_ROWS_BEFORE_LAST) ? 2 : 3;
 
@@ -487,7 +694,8 @@ endmodule
 bind ekt_encoder ekt_enc_order_checker #(
     .QUEUE_DEPTH(QUEUE_DEPTH),
     .CUBE_QUEUE_DEPTH(CUBE_QUEUE_DEPTH),
-    .ORDER_DEPTH(ORDER_DEPTH)
+    .ORDER_DEPTH(ORDER_DEPTH),
+    .MPAR(MPAR)
 ) u_order_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -514,12 +722,15 @@ bind ekt_encoder ekt_enc_order_checker #(
 
 // Bit buffers, stage order and queue of the cube path
 module ekt_enc_cube_checker #(
-    parameter int QUEUE_DEPTH = 8
+    parameter int QUEUE_DEPTH = 8,
+    parameter int IN_W = 32,
+    localparam int BUFFER_W = 64 + IN_W,
+    localparam int FILL_W = $clog2(BUFFER_W + 1)
 ) (
     input logic clk,
     input logic rst_n,
     input logic busy,
-    input logic [6:0] fill,
+    input logic [FILL_W-1:0] fill,
     input logic [1:0] setup,
     input logic beat_step,
     input logic frame_ends,
@@ -540,9 +751,9 @@ module ekt_enc_cube_checker #(
 );
 
   a_input_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) fill <= 7'd96);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fill) <= BUFFER_W);
   a_input_empty_between_frames :
-  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> fill == 7'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) !busy |-> fill == '0);
   // The last beat's index is ready three cycles after the first beat, before
   // the third beat can arrive
   a_last_beat_known :
@@ -596,7 +807,8 @@ module ekt_enc_cube_checker #(
 endmodule
 
 bind ekt_enc_cube ekt_enc_cube_checker #(
-    .QUEUE_DEPTH(QUEUE_DEPTH)
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .IN_W(IN_W)
 ) u_cube_checker (
     .clk(clk),
     .rst_n(rst_n),

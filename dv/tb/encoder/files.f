@@ -1,6 +1,8 @@
 ../../../rtl/ekt_fifo.v
 ../../../rtl/ekt_enc_columns.v
 ../../../rtl/ekt_enc_output.v
+../../../rtl/ekt_enc_output_wide.v
+../../../rtl/ekt_enc_widen.v
 ../../../rtl/ekt_enc_planes.v
 ../../../rtl/ekt_enc_packer.v
 ../../../rtl/ekt_enc_cube.v
