@@ -96,6 +96,8 @@ UNITS = {
     "ekt_encoder": ("encoder", "top_enc_random"),
     "ekt_enc_columns": ("encoder", "top_enc_random"),
     "ekt_enc_output": ("encoder", "top_enc_random"),
+    "ekt_enc_output_wide": ("encoder", "enc_rand_m16"),
+    "ekt_enc_widen": ("encoder", "enc_mixed_m16"),
     "ekt_enc_cube": ("encoder", "enc_cube"),
     "ekt_enc_planes": ("encoder", "enc_cube"),
     "ekt_enc_packer": ("encoder", "enc_cube"),
