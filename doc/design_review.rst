@@ -333,8 +333,9 @@ written.
      - target missed
      - The row queue holds 16 rows at MPAR = 16, and the encoder's rate
        argument states the parity burst.
-     - not yet covered, because the encoder keeps its 32-bit streams at
-       MPAR = 16 in this version (see the known issues)
+     - enc_rate_m16 (back-to-back largest frames of each code at
+       MPAR = 16, output always ready, interval at most E_i + 4), and the
+       encoder checker's queue assertions in every MPAR = 16 encoder test
    * - E3
      - MPAR = 16, a square pass or a 3D X or Y pass, with the offsets sized
        for the 16-read Z band. The word-check result of band k is held until

@@ -317,11 +317,13 @@ carries it today.
        (+896 ps) and the whole lane (+405 ps). The engine's 16-to-1 lane
        muxes, the statistics tree over 16 lanes and the wide gearbox and
        extractors have no timing figure.
-   * - encoder at MPAR = 16 not built
-     - At MPAR = 16 the encoder keeps its 32-bit streams and its m = 8
-       structure, so it runs at about a quarter of the decoder's rate. The
-       64-bit input and 128-bit output, the 16-row queue of the design review
-       (E2) and its tests are not built.
+   * - shortened encoder frames at MPAR = 16 slower than their input
+     - The encoder's row path and output gearbox take one row a cycle, so a
+       shortened square frame needs about max(E_i + split beats, 128 - s_r)
+       cycles (about 80 for the (128,106) code at s_r = s_c = 48, against 53
+       input beats). No target covers shortened frames, and the unshortened
+       intervals are not affected (see the encoder section of the design
+       chapter).
    * - MPAR = 16 outside the proofs and the layouts
      - The proofs keep their sizes. The exit_bound proof allows one decision
        in flight, which holds only at m = 8 and below, so the exit bound at

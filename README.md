@@ -36,8 +36,8 @@ Verilog-2005 for one 450 MHz clock on ASAP7.
 - A sixteen-by-sixteen tile for 25 Gb/s (MPAR = 16): 16 lanes an engine of
   16 samples each, two test patterns a cycle, 128 samples a beat in, 64 bits
   and 64 soft bytes a beat out. Frames decode to the same bits as at the
-  smaller sizes. The encoder keeps its 32-bit streams at MPAR = 16 (see the
-  known issues).
+  smaller sizes. The encoder takes 64 information bits and sends 128 coded
+  bits a beat at MPAR = 16.
 - Eight APB-programmed profiles: component code, shortening, iteration
   limit, per-half-iteration alpha and beta tables, skip threshold and early
   termination, taken per frame from TUSER through shadow copies.
@@ -66,10 +66,11 @@ Verilog-2005 for one 450 MHz clock on ASAP7.
   runs on the same lanes and frame store, a 3D and a square frame can share
   an engine, and it works with the soft output and the adaptive
   coefficient. The encoder takes 3D frames too.
-- An encoder on its own pair of 32-bit streams, with the same profiles: rows
-  encoded at one beat a cycle, column checks accumulated as the rows pass,
-  and parity rows sent while the next frame is encoded, so back-to-back
-  frames leave with no idle cycle between them.
+- An encoder on its own pair of streams with the same profiles (32 bits
+  each way, or 64 bits in and 128 out at MPAR = 16). Rows are encoded as
+  they arrive, column checks accumulate as the rows pass, and parity rows
+  leave while the next frame is encoded, so back-to-back frames leave with
+  no idle cycle between them, or at the input's pace at MPAR = 16.
 
 The documents are in `doc/`. The design chapter describes the design, the
 decoding algorithm chapter gives the number rules and the interface chapter
@@ -209,7 +210,7 @@ What did not pass or was not run:
   inside.
 - At MPAR = 16 the lane clock-enable duty is over its 40% target, the
   full-size synthesis ran out of the machine's memory in the engine part,
-  the encoder keeps its 32-bit streams, and no unit is laid out. The
+  and no unit is laid out. The
   two-core CI time has not been measured with the MPAR = 16 tests.
 - The proofs run at small sizes, and the netlist test at one size and one
   seed. Other limits of the checks are in the known issues.
