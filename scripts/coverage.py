@@ -102,6 +102,9 @@ ENABLE_BOUNDS = [
     (".g_output.u_output", "rtl/ekt_enc_output.v", ["cur_row_reg", "cur_lenerr_reg"], ["c_enc_gearbox_take"]),
     (".g_output.u_output", "rtl/ekt_enc_output.v", ["out_data_reg", "out_last_reg", "out_user_reg"],
      ["c_enc_output_take"]),
+    (".g_output.u_output", "rtl/ekt_enc_output_wide.v", ["lenerr_reg"], ["c_enc_snap_load"]),
+    (".g_output.u_output", "rtl/ekt_enc_output_wide.v", ["out_data_reg", "out_last_reg", "out_user_reg"],
+     ["c_enc_output_take"]),
 ]
 
 
