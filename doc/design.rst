@@ -1601,9 +1601,11 @@ Output bit buffer
   it will hold fewer than 128 bits after the cycle's beat, and sends the low
   128 bits whenever it holds 128 bits or the frame's last bits. A beat can
   therefore hold bits of three rows (32 + 80 + 16 at s_c = 48, for example).
-  As in the cube packer, both placements of a row are formed from registers
-  and the output handshake only picks one, and bits above the fill level are
-  always zero, so the TLAST beat is padded without a mask. The next frame's
+  A row goes in at the fill level less the beat leaving in the same cycle,
+  which is the low 7 bits of the fill level whether or not a beat leaves, so
+  the shift comes from registers and the output handshake only picks the
+  result. Bits above the fill level are always zero, so the TLAST beat is
+  padded without a mask. The next frame's
   first row is taken in the cycle of the TLAST beat.
 
 The rate argument for back-to-back unshortened frames is the parity burst.

@@ -83,12 +83,12 @@ module ekt_enc_output_wide #(
   wire beat_last = end_reg && (fill_reg <= BEAT_BITS);
   wire send = out_free && has_beat;
 
-  // Both placements of the row come from registers, and the output
-  // handshake only picks one.
+  // A row goes in at the fill level less any beat leaving in the same cycle,
+  // which is the low 7 bits of the fill level either way. The shift therefore
+  // comes from registers, and the output handshake only picks the result.
   wire [SHIFT_W-1:0] fill_low = fill_reg[SHIFT_W-1:0];
   wire [BUFFER_W-1:0] entry = {{(BUFFER_W - ROW_W) {1'b0}}, head_row};
-  wire [BUFFER_W-1:0] entry_stay = entry << fill_low;
-  wire [BUFFER_W-1:0] entry_sent = beat_last ? entry : (entry << fill_low);
+  wire [BUFFER_W-1:0] entry_shifted = entry << fill_low;
   wire [BUFFER_W-1:0] kept_stay = (fill_reg == {FILL_W{1'b0}}) ? {BUFFER_W{1'b0}} : buffer_reg;
   wire [BUFFER_W-1:0] kept_sent = beat_last ? {BUFFER_W{1'b0}} : (buffer_reg >> BEAT_W);
   wire [FILL_W-1:0] fill_sent = beat_last ? {FILL_W{1'b0}} : {1'b0, fill_low};
@@ -98,7 +98,7 @@ module ekt_enc_output_wide #(
   wire take = head_valid && (send ? room_sent : room_stay);
   wire [FILL_W-1:0] fill_after = send ? fill_sent : fill_reg;
   wire [BUFFER_W-1:0] kept = send ? kept_sent : kept_stay;
-  wire [BUFFER_W-1:0] placed = send ? entry_sent : entry_stay;
+  wire [BUFFER_W-1:0] placed = (send && beat_last) ? entry : entry_shifted;
 
   always @(posedge clk) begin
     if (!rst_n) begin
