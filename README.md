@@ -133,6 +133,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | BER, FER and iterations at 3.0 dB, 20,000 frames | fixed 4.66e-2, 0.957 and 4.00, float 4.32e-2, 0.913 and 4.00 | none | `make ber EBN0=3.0 FRAMES=20000` |
 | encoder frame interval, back-to-back largest frames, output always ready | 512 cycles, no idle cycle between frames | none (the interface chapter allows 516) | `make test TEST=enc_rate SEED=1` |
 | encoder frame interval, back-to-back 3D frames at s_x = 0, 1, 12 and s_y = 0, 12, output always ready | each interval equals the frame's beats (512, 496, 320, 320, 310 and 200 cycles), no idle output cycle | at most 516, no idle cycle inside a frame | `make test TEST=enc_cube_rate SEED=1` |
+| encoder frame interval at MPAR = 16, back-to-back unshortened frames of (128,106), (128,113), (128,120) and the 3D code, output always ready | 176, 200, 225 and 512 cycles (worst equals mean) | at most the input beats plus 4 (180, 204 and 229), 516 for 3D frames | `make test TEST=enc_rate_m16 SEED=1` |
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | lane clock-enable duty of the same frames with ADAPT set on the power profile | 47.3% at seed 3 | none | `make power SEED=3` |
 | lane clock-enable duty of 8 unshortened 3D frames at 2.88 dB, one engine, L = 4 (12 passes) | 45.8%, 45.7% and 44.8% at seeds 1, 2 and 3 | none | `make power SEED=1` (and 2, 3) |
