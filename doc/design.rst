@@ -1587,7 +1587,9 @@ Two rows in one beat
   row and spills into the third. TREADY is low in that cycle. A row of 64
   bits or fewer also ends in a frame's first beat, which cannot happen at
   m = 8, so the first beat's placement is taken from the named profile in
-  full.
+  full. The bound checker asserts that a split follows only a beat with room
+  for a whole row after the current row's end, that its rest goes in the
+  next cycle the input control moves, and that TREADY is low meanwhile.
 
 Row queue
   ``QUEUE_DEPTH`` defaults to 16 rows at m = 16 (4 below). An entry is the
@@ -1605,8 +1607,10 @@ Output bit buffer
   which is the low 7 bits of the fill level whether or not a beat leaves, so
   the shift comes from registers and the output handshake only picks the
   result. Bits above the fill level are always zero, so the TLAST beat is
-  padded without a mask. The next frame's
-  first row is taken in the cycle of the TLAST beat.
+  padded without a mask. The next frame's first row is taken in the cycle of
+  the TLAST beat. Its checker asserts the zeros above each row's width and
+  above the fill level, and that a row of the next frame goes in only with
+  the previous frame's TLAST beat.
 
 The rate argument for back-to-back unshortened frames is the parity burst.
 The output takes a row a cycle, while the input brings a row every 106/64 =
