@@ -147,7 +147,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +282 ps with the three-dimensional code, 2,661,423 cells, 432,914 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
 | layout at WC and BC, unit by unit | 19 layouts in the list, the encoder as its column, cube and output units; 18 pass at the current RTL, `ekt_lane_steer` and `ekt_alpha_adapt` unchanged since their layouts (worst WC setup +0.0 ps in the lane, worst BC hold +5.0 ps in the emit feed). `ekt_frame_store` misses WC setup by 0.9 ps at one input path in its one layout at the current RTL, and passed at the RTL before the adaptive coefficient | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` and `top_3d_pslverr` (a 3D frame and a square frame) passed, 12 control outputs known after reset from X (3,696 checks), with the three-dimensional code | pass | `make gates JOBS=2` |
-| planted faults (68 rows of `dv/mutants/mutants.tsv`, 8 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's, 17 on the three-dimensional code's and 8 on the sixteen-by-sixteen tile's) | all 68 rows in CI. Before the tile: 50 killed by their test, 8 proved equivalent (6 by eqy, rows 61 and 67 by SymbiYosys miters from reset), 2 waived with reasons. The tile's 8 rows, run on their own: 8 killed. The whole table has not been run at the current code | every row killed or proved, at most two waived | `make mutants` |
+| planted faults (72 rows of `dv/mutants/mutants.tsv`, 12 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's, 17 on the three-dimensional code's and 12 on the sixteen-by-sixteen tile's, 4 of these on the encoder's) | 68 rows in CI, and rows 88 to 91 join once the encoder's MPAR = 16 tests are in CI. Before the tile: 50 killed by their test, 8 proved equivalent (6 by eqy, rows 61 and 67 by SymbiYosys miters from reset), 2 waived with reasons. The tile's first 8 rows, run on their own: 8 killed. Rows 88 to 91, run on their own with the MPAR = 16 encoder tests (`python3 scripts/mutants.py run --all --ids 88,89,90,91`): 4 killed. The whole table has not been run at the current code | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
