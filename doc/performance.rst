@@ -313,6 +313,29 @@ s_x    s_y    beats a frame     interval (cycles)
 12     12     200               200
 =====  =====  ================  =================
 
+At MPAR = 16 the encoder's rate is measured by ``enc_rate_m16`` (``make
+test TEST=enc_rate_m16 SEED=1``), which sends back-to-back unshortened frames
+of each code with no input gap and the output always ready, and prints the
+interval of every shortening beside them. The limits are the input beats
+plus 4 for square frames and 516 cycles for 3D frames. We ran it at seed 1
+with the encoder testbench of the MPAR = 16 tests.
+
+==========  ============  =============  =================  =====
+code        input beats   output beats   interval (cycles)  limit
+==========  ============  =============  =================  =====
+(128,106)   176           128            176                180
+(128,113)   200           128            200                204
+(128,120)   225           128            225                229
+3D          117           128            512                516
+==========  ============  =============  =================  =====
+
+Shortened square frames leave at their row pace, which the design chapter
+explains. For the (128,106) code with s_r = 0 the interval equals the input
+beats up to s_c = 15. From there the queue fills during the parity burst and
+the interval grows over the input beats (143 cycles for 141 beats at
+s_c = 21, 130 for 125 at s_c = 31), and from s_c = 32 on the 128 coded rows
+set it at 128 cycles.
+
 Square and cube frames mixed are measured at the top level by
 ``top_enc_mixed_rate`` (``make test TEST=top_enc_mixed_rate SEED=1``). It
 sends 169 frames of eight profiles (the three square codes unshortened and
