@@ -317,8 +317,8 @@ At MPAR = 16 the encoder's rate is measured by ``enc_rate_m16`` (``make
 test TEST=enc_rate_m16 SEED=1``), which sends back-to-back unshortened frames
 of each code with no input gap and the output always ready, and prints the
 interval of every shortening beside them. The limits are the input beats
-plus 4 for square frames and 516 cycles for 3D frames. We ran it at seed 1
-with the encoder testbench of the MPAR = 16 tests.
+plus 4 for square frames and 516 cycles for 3D frames. It passed at seed 1
+with these figures.
 
 ==========  ============  =============  =================  =====
 code        input beats   output beats   interval (cycles)  limit
