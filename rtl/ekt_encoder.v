@@ -101,7 +101,9 @@ module ekt_encoder #(
   // 2 (k - s_c) - BEAT_W
   wire two_rows = TWO_ROWS && row_ends && !frame_ends && ({1'b0, offset_reg} >= split_from_reg);
   wire beat_ends_frame = frame_ends || (two_rows && (rows_left_reg == 7'd2));
-  wire [COUNT_W-1:0] spill_bits = BEAT_BITS - {{(COUNT_W - BITS_W) {1'b0}}, row_bits};
+
+  // Bits of the beat past the end of the current row, when it ends here
+  wire [COUNT_W-1:0] spill_bits = BEAT_BITS - row_left;
 
   // First beat
   wire first_ends = FIRST_ENDS && (named_width <= BEAT_BITS);
