@@ -314,7 +314,7 @@ carries it today.
        so no worst slack, cell count or area at MPAR = 16 exists. The
        pre-placement unit estimates of ``make timing`` pass at MPAR = 16 for
        receive (+769 ps), algebraic (+619 ps), emit (+1,000 ps), select
-       (+896 ps), the whole lane (+405 ps) and the whole encoder (+930 ps,
+       (+896 ps), the whole lane (+405 ps) and the whole encoder (+967 ps,
        ``make timing UNIT=ekt_encoder PARAMS=MPAR=16``). The engine's 16-to-1 lane
        muxes, the statistics tree over 16 lanes and the wide gearbox and
        extractors have no timing figure.
