@@ -36,8 +36,8 @@ Verilog-2005 for one 450 MHz clock on ASAP7.
 - A sixteen-by-sixteen tile for 25 Gb/s (MPAR = 16): 16 lanes an engine of
   16 samples each, two test patterns a cycle, 128 samples a beat in, 64 bits
   and 64 soft bytes a beat out. Frames decode to the same bits as at the
-  smaller sizes. The encoder keeps its 32-bit streams at MPAR = 16 (see the
-  known issues).
+  smaller sizes. The encoder takes 64 information bits and sends 128 coded
+  bits a beat at MPAR = 16.
 - Eight APB-programmed profiles: component code, shortening, iteration
   limit, per-half-iteration alpha and beta tables, skip threshold and early
   termination, taken per frame from TUSER through shadow copies.
@@ -66,10 +66,11 @@ Verilog-2005 for one 450 MHz clock on ASAP7.
   runs on the same lanes and frame store, a 3D and a square frame can share
   an engine, and it works with the soft output and the adaptive
   coefficient. The encoder takes 3D frames too.
-- An encoder on its own pair of 32-bit streams, with the same profiles: rows
-  encoded at one beat a cycle, column checks accumulated as the rows pass,
-  and parity rows sent while the next frame is encoded, so back-to-back
-  frames leave with no idle cycle between them.
+- An encoder on its own pair of streams with the same profiles (32 bits
+  each way, or 64 bits in and 128 out at MPAR = 16). Rows are encoded as
+  they arrive, column checks accumulate as the rows pass, and parity rows
+  leave while the next frame is encoded, so back-to-back frames leave with
+  no idle cycle between them, or at the input's pace at MPAR = 16.
 
 The documents are in `doc/`. The design chapter describes the design, the
 decoding algorithm chapter gives the number rules and the interface chapter
@@ -132,6 +133,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | BER, FER and iterations at 3.0 dB, 20,000 frames | fixed 4.66e-2, 0.957 and 4.00, float 4.32e-2, 0.913 and 4.00 | none | `make ber EBN0=3.0 FRAMES=20000` |
 | encoder frame interval, back-to-back largest frames, output always ready | 512 cycles, no idle cycle between frames | none (the interface chapter allows 516) | `make test TEST=enc_rate SEED=1` |
 | encoder frame interval, back-to-back 3D frames at s_x = 0, 1, 12 and s_y = 0, 12, output always ready | each interval equals the frame's beats (512, 496, 320, 320, 310 and 200 cycles), no idle output cycle | at most 516, no idle cycle inside a frame | `make test TEST=enc_cube_rate SEED=1` |
+| encoder frame interval at MPAR = 16, back-to-back unshortened frames of (128,106), (128,113), (128,120) and the 3D code, output always ready | 176, 200, 225 and 512 cycles (worst equals mean) | at most the input beats plus 4 (180, 204 and 229), 516 for 3D frames | `make test TEST=enc_rate_m16 SEED=1` |
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | lane clock-enable duty of the same frames with ADAPT set on the power profile | 47.3% at seed 3 | none | `make power SEED=3` |
 | lane clock-enable duty of 8 unshortened 3D frames at 2.88 dB, one engine, L = 4 (12 passes) | 45.8%, 45.7% and 44.8% at seeds 1, 2 and 3 | none | `make power SEED=1` (and 2, 3) |
@@ -145,7 +147,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +282 ps with the three-dimensional code, 2,661,423 cells, 432,914 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
 | layout at WC and BC, unit by unit | 19 layouts in the list, the encoder as its column, cube and output units; 18 pass at the current RTL, `ekt_lane_steer` and `ekt_alpha_adapt` unchanged since their layouts (worst WC setup +0.0 ps in the lane, worst BC hold +5.0 ps in the emit feed). `ekt_frame_store` misses WC setup by 0.9 ps at one input path in its one layout at the current RTL, and passed at the RTL before the adaptive coefficient | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` and `top_3d_pslverr` (a 3D frame and a square frame) passed, 12 control outputs known after reset from X (3,696 checks), with the three-dimensional code | pass | `make gates JOBS=2` |
-| planted faults (68 rows of `dv/mutants/mutants.tsv`, 8 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's, 17 on the three-dimensional code's and 8 on the sixteen-by-sixteen tile's) | all 68 rows in CI. Before the tile: 50 killed by their test, 8 proved equivalent (6 by eqy, rows 61 and 67 by SymbiYosys miters from reset), 2 waived with reasons. The tile's 8 rows, run on their own: 8 killed. The whole table has not been run at the current code | every row killed or proved, at most two waived | `make mutants` |
+| planted faults (72 rows of `dv/mutants/mutants.tsv`, 12 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's, 17 on the three-dimensional code's and 12 on the sixteen-by-sixteen tile's, 4 of these on the encoder's) | 68 rows in CI, and rows 88 to 91 join once the encoder's MPAR = 16 tests are in CI. Before the tile: 50 killed by their test, 8 proved equivalent (6 by eqy, rows 61 and 67 by SymbiYosys miters from reset), 2 waived with reasons. The tile's first 8 rows, run on their own: 8 killed. Rows 88 to 91, run on their own with the MPAR = 16 encoder tests (`python3 scripts/mutants.py run --all --ids 88,89,90,91`): 4 killed. The whole table has not been run at the current code | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
@@ -209,7 +211,7 @@ What did not pass or was not run:
   inside.
 - At MPAR = 16 the lane clock-enable duty is over its 40% target, the
   full-size synthesis ran out of the machine's memory in the engine part,
-  the encoder keeps its 32-bit streams, and no unit is laid out. The
+  and no unit is laid out. The
   two-core CI time has not been measured with the MPAR = 16 tests.
 - The proofs run at small sizes, and the netlist test at one size and one
   seed. Other limits of the checks are in the known issues.
