@@ -2,22 +2,59 @@
 //
 // Agents drive with nonblocking assignments just after the rising edge and
 // learn at the falling edge whether a transfer will happen at the next one.
+`include "ekt_defs.vh"
+
 package enc_tb_pkg;
   `include "ekt_dpi.svh"
+
+  // The model packs both streams in 32-bit words, and a beat of the build
+  // under test carries in_w / 32 or out_w / 32 of them
+  localparam int MODEL_WORD_W = 32;
+
+  int in_w = 32;
+  int out_w = 32;
+
+  function automatic void set_widths(int in_bits, int out_bits);
+    in_w  = in_bits;
+    out_w = out_bits;
+  endfunction
+
+  function automatic int in_words();
+    return in_w / MODEL_WORD_W;
+  endfunction
+
+  function automatic int out_words();
+    return out_w / MODEL_WORD_W;
+  endfunction
 
   function automatic int code_k(int code);
     return (code == 0) ? 106 : (code == 1) ? 113 : 120;
   endfunction
 
   // Code 3 is the cube: 26 x 26 x 11 information bits, 32 x 32 x 16 coded
+  function automatic int info_bits(int code, int srow, int scol);
+    if (code == 3) return (26 - srow) * (26 - scol) * 11;
+    return (code_k(code) - srow) * (code_k(code) - scol);
+  endfunction
+
+  function automatic int coded_bits(int code, int srow, int scol);
+    if (code == 3) return (32 - srow) * (32 - scol) * 16;
+    return (128 - srow) * (128 - scol);
+  endfunction
+
   function automatic int info_beats(int code, int srow, int scol);
-    if (code == 3) return ((26 - srow) * (26 - scol) * 11 + 31) / 32;
-    return ((code_k(code) - srow) * (code_k(code) - scol) + 31) / 32;
+    return (info_bits(code, srow, scol) + in_w - 1) / in_w;
   endfunction
 
   function automatic int coded_beats(int code, int srow, int scol);
-    if (code == 3) return ((32 - srow) * (32 - scol) * 16 + 31) / 32;
-    return ((128 - srow) * (128 - scol) + 31) / 32;
+    return (coded_bits(code, srow, scol) + out_w - 1) / out_w;
+  endfunction
+
+  // Random data for every bit of the widest input bus
+  function automatic logic [`EKT_ENC_IN_W_M(16)-1:0] random_beat();
+    logic [`EKT_ENC_IN_W_M(16)-1:0] data;
+    for (int w = 0; w < $bits(data); w += MODEL_WORD_W) data[w+:MODEL_WORD_W] = $urandom;
+    return data;
   endfunction
 
   function automatic int max_shortening(int code);
@@ -47,6 +84,51 @@ package enc_tb_pkg;
       end
     end
     return remainder == 0 && parity == 0;
+  endfunction
+
+  // Generators of BCH(127,k) for codes 0 to 2 over GF(2^7) on x^7 + x + 1,
+  // as galois gives them for that field, with their degrees
+  function automatic longint square_generator(int code);
+    return (code == 0) ? 64'h29301b : (code == 1) ? 64'h547d : 64'h83;
+  endfunction
+
+  function automatic int square_degree(int code);
+    return (code == 0) ? 21 : (code == 1) ? 14 : 7;
+  endfunction
+
+  // Every row and column of a coded square frame is a codeword of the
+  // extended code, with shortened positions as zeros
+  function automatic int square_lines_bad(int data[$], int code, int srow, int scol);
+    bit matrix[128][128];
+    longint generator = square_generator(code);
+    int degree = square_degree(code);
+    int n = 0;
+    int bad = 0;
+    for (int r = 0; r < 128; r++) begin
+      for (int c = 0; c < 128; c++) begin
+        matrix[r][c] = 0;
+        if (r >= srow && c >= scol) begin
+          matrix[r][c] = (data[n/32] >> (n % 32)) & 1;
+          n++;
+        end
+      end
+    end
+    for (int a = 0; a < 128; a++) begin
+      for (int direction = 0; direction < 2; direction++) begin
+        longint remainder = 0;
+        bit parity = 0;
+        for (int j = 0; j < 128; j++) begin
+          bit value = direction ? matrix[j][a] : matrix[a][j];
+          parity ^= value;
+          if (j < 127) begin
+            remainder = (remainder << 1) | longint'(value);
+            if (remainder[degree]) remainder ^= generator;
+          end
+        end
+        if (remainder != 0 || parity) bad++;
+      end
+    end
+    return bad;
   endfunction
 
   function automatic int cube_lines_bad(int data[$], int srow, int scol);
@@ -103,6 +185,8 @@ package enc_tb_pkg;
     bit need_cube = 0;
     // Output held only at the sink's chosen beats
     bit scripted_sink = 0;
+    // Cube profiles drawn from the wide rate test's six shortenings
+    bit cube_shapes = 0;
   endclass
 
   class enc_source;
@@ -138,7 +222,7 @@ package enc_tb_pkg;
 
     function void drive_idle();
       vif.s_tvalid <= 1'b0;
-      vif.s_tdata  <= $urandom;
+      vif.s_tdata  <= random_beat();
       vif.s_tlast  <= 1'($urandom_range(1, 0));
       vif.s_tuser  <= 3'($urandom_range(7, 0));
     endfunction
@@ -236,7 +320,7 @@ package enc_tb_pkg;
       end
 
       vif.s_tvalid <= 1'b1;
-      vif.s_tdata  <= $urandom;
+      vif.s_tdata  <= random_beat();
       vif.s_tlast  <= (beat == nbeats - 1);
       vif.s_tuser  <= (beat == 0) ? 3'(profile) : 3'($urandom_range(7, 0));
       presented = 1;
@@ -293,6 +377,7 @@ package enc_tb_pkg;
     endfunction
   endclass
 
+  // Frame data in the model's 32-bit words, out_words() to a beat
   class enc_expected;
     int code;
     int srow;
@@ -300,6 +385,16 @@ package enc_tb_pkg;
     int beats_in;
     bit lenerr;
     int data[$];
+  endclass
+
+  // Last beat of a frame on a wide build, for the interval figures
+  class enc_exit;
+    int code;
+    int srow;
+    int scol;
+    int beats_in;
+    longint cycle;
+    bit exempt;
   endclass
 
   class enc_observed;
@@ -316,11 +411,12 @@ package enc_tb_pkg;
     int in_code;
     int in_srow;
     int in_scol;
-    int in_words[$];
+    int in_beats;
+    int in_data[$];
     enc_expected expected[$];
 
     // Output side
-    int out_words[$];
+    int out_data[$];
     enc_observed observed[$];
     bit out_in_frame;
     bit held_valid;
@@ -343,6 +439,7 @@ package enc_tb_pkg;
     longint interval_by[string];
     int idle_by[string];
     int frames_by[string];
+    enc_exit exits[$];
 
     // Counts and cover points
     int errors;
@@ -351,6 +448,8 @@ package enc_tb_pkg;
     int resets;
     int per_code[4];
     int cube_lines_checked;
+    int square_lines_checked;
+    bit cube_shapes[string];
     int max_row_short;
     int max_col_short;
     int no_short;
@@ -359,6 +458,7 @@ package enc_tb_pkg;
     int late;
     int first_beat_changes;
     int first_after_reset;
+    int mid_frame_resets;
     int delayed_starts;
 
     function new(virtual enc_if vif, enc_settings cfg);
@@ -373,19 +473,30 @@ package enc_tb_pkg;
     endfunction
 
     function bit idle();
-      return !in_frame && expected.size() == 0 && observed.size() == 0 && out_words.size() == 0;
+      return !in_frame && expected.size() == 0 && observed.size() == 0 && out_data.size() == 0;
+    endfunction
+
+    // Frame data in or out, as at a reset that lands now
+    function bit busy();
+      return in_frame || expected.size() != 0 || out_data.size() != 0;
+    endfunction
+
+    // Beats sent of the frame now leaving
+    function int out_beats();
+      return out_data.size() / out_words();
     endfunction
 
     // Beats of the frame now leaving, or 0 while its input is still open
     function int head_beats();
-      return (expected.size() != 0) ? expected[0].data.size() : 0;
+      return (expected.size() != 0) ? expected[0].data.size() / out_words() : 0;
     endfunction
 
     function void flush();
       in_frame = 0;
-      in_words.delete();
+      in_beats = 0;
+      in_data.delete();
       expected.delete();
-      out_words.delete();
+      out_data.delete();
       observed.delete();
       out_in_frame = 0;
       held_valid = 0;
@@ -401,30 +512,33 @@ package enc_tb_pkg;
       frame.code = in_code;
       frame.srow = in_srow;
       frame.scol = in_scol;
-      frame.beats_in = in_words.size();
+      frame.beats_in = in_beats;
       beats = info_beats(in_code, in_srow, in_scol);
-      frame.lenerr = (in_words.size() != beats);
-      used = (in_words.size() < beats) ? in_words.size() : beats;
+      frame.lenerr = (in_beats != beats);
+      used = ((in_beats < beats) ? in_beats : beats) * in_words();
 
       ekt_dpi_enc_begin(in_code, in_srow, in_scol);
       for (int w = 0; w < used; w++) begin
-        for (int b = 0; b < 32; b++) ekt_dpi_enc_bit((in_words[w] >> b) & 1);
+        for (int b = 0; b < MODEL_WORD_W; b++) ekt_dpi_enc_bit((in_data[w] >> b) & 1);
       end
       ekt_dpi_enc_end();
-      for (int n = 0; n < ekt_dpi_enc_beats(); n++) frame.data.push_back(ekt_dpi_enc_data(n));
-      if (frame.data.size() != coded_beats(in_code, in_srow, in_scol))
-        fail($sformatf("model gives %0d beats, the interface chapter %0d", frame.data.size(),
-                       coded_beats(in_code, in_srow, in_scol)));
+      if (ekt_dpi_enc_beats() != (coded_bits(in_code, in_srow, in_scol) + MODEL_WORD_W - 1) / MODEL_WORD_W)
+        fail($sformatf("model gives %0d words for %0d coded bits", ekt_dpi_enc_beats(),
+                       coded_bits(in_code, in_srow, in_scol)));
+      // Words past the model's last one are the zero padding of the last beat
+      for (int n = 0; n < coded_beats(in_code, in_srow, in_scol) * out_words(); n++)
+        frame.data.push_back((n < ekt_dpi_enc_beats()) ? ekt_dpi_enc_data(n) : 0);
 
       per_code[in_code]++;
       if (in_srow == max_shortening(in_code)) max_row_short++;
       if (in_scol == max_shortening(in_code)) max_col_short++;
       if (in_srow == 0 && in_scol == 0) no_short++;
-      if (in_words.size() < beats) early++;
-      if (in_words.size() == 1) early_single++;
-      if (in_words.size() > beats) late++;
+      if (in_beats < beats) early++;
+      if (in_beats == 1) early_single++;
+      if (in_beats > beats) late++;
       expected.push_back(frame);
-      in_words.delete();
+      in_data.delete();
+      in_beats = 0;
     endfunction
 
     function void compare();
@@ -434,11 +548,13 @@ package enc_tb_pkg;
         string label = $sformatf("frame %0d (code %0d, s_r %0d, s_c %0d, %0d input beats)", frames_checked,
                                  want.code, want.srow, want.scol, want.beats_in);
         if (got.data.size() != want.data.size()) begin
-          fail($sformatf("%s: %0d output beats, expected %0d", label, got.data.size(), want.data.size()));
+          fail($sformatf("%s: %0d output beats, expected %0d", label, got.data.size() / out_words(),
+                         want.data.size() / out_words()));
         end else begin
           for (int n = 0; n < want.data.size(); n++) begin
             if (got.data[n] != want.data[n]) begin
-              fail($sformatf("%s: beat %0d is %08x, expected %08x", label, n, got.data[n], want.data[n]));
+              fail($sformatf("%s: beat %0d word %0d is %08x, expected %08x", label, n / out_words(),
+                             n % out_words(), got.data[n], want.data[n]));
               break;
             end
           end
@@ -447,10 +563,16 @@ package enc_tb_pkg;
           int bad = cube_lines_bad(got.data, want.srow, want.scol);
           if (bad != 0) fail($sformatf("%s: %0d lines of the cube are not codewords", label, bad));
           cube_lines_checked++;
+          cube_shapes[$sformatf("s_y %0d, s_x %0d", want.srow, want.scol)] = 1;
+        end
+        if (want.code != 3 && got.data.size() == want.data.size()) begin
+          int bad = square_lines_bad(got.data, want.code, want.srow, want.scol);
+          if (bad != 0) fail($sformatf("%s: %0d rows and columns are not codewords", label, bad));
+          square_lines_checked++;
         end
         if (got.lenerr != want.lenerr) fail($sformatf("%s: length error %0d, expected %0d", label, got.lenerr, want.lenerr));
         frames_checked++;
-        beats_checked += got.data.size();
+        beats_checked += got.data.size() / out_words();
       end
     endfunction
 
@@ -493,25 +615,27 @@ package enc_tb_pkg;
             first_in_cycles.push_back(vif.cycle);
           end
         end
-        in_words.push_back(vif.s_tdata);
+        for (int w = 0; w < in_words(); w++) in_data.push_back(vif.s_tdata[MODEL_WORD_W*w+:MODEL_WORD_W]);
+        in_beats++;
         if (vif.s_tlast) begin
           finish_input();
           in_frame = 0;
         end
       end
 
-      if (cfg.rate) check_rate(out_fire);
+      if (cfg.rate && out_w == MODEL_WORD_W) check_rate(out_fire);
+      else if (cfg.rate) check_wide_rate(out_fire);
 
       if (out_fire) begin
         if (!vif.m_tlast && vif.m_tuser) fail("TUSER set on a beat that is not the last");
-        out_words.push_back(vif.m_tdata);
+        for (int w = 0; w < out_words(); w++) out_data.push_back(vif.m_tdata[MODEL_WORD_W*w+:MODEL_WORD_W]);
         out_in_frame = !vif.m_tlast;
         if (vif.m_tlast) begin
           enc_observed frame = new();
-          frame.data = out_words;
+          frame.data = out_data;
           frame.lenerr = vif.m_tuser;
           observed.push_back(frame);
-          out_words.delete();
+          out_data.delete();
         end
       end
 
@@ -522,7 +646,7 @@ package enc_tb_pkg;
     function void check_rate(bit out_fire);
       if (out_in_frame && !out_fire) fail("output bubble inside a frame");
       if (!out_in_frame && !out_fire) idle_cycles++;
-      if (out_fire && !out_in_frame && out_words.size() == 0) begin
+      if (out_fire && !out_in_frame && out_data.size() == 0) begin
         bit exempt = (lead_flags.size() != 0) && lead_flags.pop_front();
         if (rate_armed && !exempt && idle_cycles > 4) fail($sformatf("%0d idle cycles between frames", idle_cycles));
         if (rate_armed && !exempt && idle_cycles > worst_idle) worst_idle = idle_cycles;
@@ -534,11 +658,11 @@ package enc_tb_pkg;
         end
       end
       if (out_fire && vif.m_tlast) begin
-        bit is_max = (out_words.size() + 1 == 512);
+        bit is_max = (out_data.size() + 1 == 512);
         longint interval = vif.cycle - last_tlast_cycle;
         if (rate_armed && !out_exempt && expected.size() != 0) begin
           string key = $sformatf("code %0d, s_r %2d, s_c %2d, %3d beats", expected[0].code, expected[0].srow,
-                                 expected[0].scol, out_words.size() + 1);
+                                 expected[0].scol, out_data.size() + 1);
           if (interval > 516) fail($sformatf("%s: %0d cycles since the previous frame", key, interval));
           if (!interval_by.exists(key) || interval > interval_by[key]) interval_by[key] = interval;
           if (!idle_by.exists(key) || idle_cycles > idle_by[key]) idle_by[key] = idle_cycles;
@@ -553,12 +677,45 @@ package enc_tb_pkg;
       end
     endfunction
 
+    // A wide build's output is paced by its input and has idle cycles inside
+    // a frame. Every frame's exit is kept and judged by the test per run.
+    function void check_wide_rate(bit out_fire);
+      if (out_fire && !out_in_frame && out_data.size() == 0) begin
+        bit exempt = (lead_flags.size() != 0) && lead_flags.pop_front();
+        if (exempt) delayed_starts++;
+        out_exempt = exempt;
+        if (first_in_cycles.size() != 0) begin
+          longint latency = vif.cycle - first_in_cycles.pop_front();
+          if (least_latency < 0 || latency < least_latency) least_latency = latency;
+        end
+      end
+      if (out_fire && vif.m_tlast && expected.size() != 0) begin
+        enc_expected head = expected[0];
+        bit is_max = (head.code != 3 && head.srow == 0 && head.scol == 0);
+        longint interval = vif.cycle - last_tlast_cycle;
+        enc_exit leaving = new();
+        leaving.code = head.code;
+        leaving.srow = head.srow;
+        leaving.scol = head.scol;
+        leaving.beats_in = head.beats_in;
+        leaving.cycle = vif.cycle;
+        leaving.exempt = out_exempt || !rate_armed;
+        exits.push_back(leaving);
+        if (rate_armed && !out_exempt && is_max && last_was_max && interval > worst_max_interval)
+          worst_max_interval = interval;
+        last_was_max = is_max;
+        last_tlast_cycle = vif.cycle;
+        rate_armed = 1;
+      end
+    endfunction
+
     function string summary();
       return $sformatf({"%0d frames, %0d beats checked; codes %0d/%0d/%0d/%0d, cubes with every line a codeword %0d, ",
+                        "square frames with every row and column a codeword %0d, ",
                         "largest s_r %0d, largest s_c %0d, ",
                         "unshortened %0d, early %0d (single beat %0d), late %0d, commits at a first beat %0d, ",
                         "resets %0d, first beats after reset %0d"}, frames_checked, beats_checked, per_code[0],
-                       per_code[1], per_code[2], per_code[3], cube_lines_checked, max_row_short, max_col_short, no_short, early, early_single, late,
+                       per_code[1], per_code[2], per_code[3], cube_lines_checked, square_lines_checked, max_row_short, max_col_short, no_short, early, early_single, late,
                        first_beat_changes, resets, first_after_reset);
     endfunction
   endclass

@@ -12,7 +12,7 @@
 module tb_encoder #(
     parameter integer MPAR = 8,
     parameter integer LLR_WIDTH = 5,
-    parameter integer QUEUE_DEPTH = 4,
+    parameter integer QUEUE_DEPTH = (MPAR == 16) ? 16 : 4,
     parameter integer CUBE_QUEUE_DEPTH = `ENC_TB_CUBE_QUEUE_DEPTH,
     parameter integer ORDER_DEPTH = `ENC_TB_ORDER_DEPTH
 );
@@ -25,6 +25,12 @@ module tb_encoder #(
   always #1 clk = ~clk;
 
   enc_if bus (.clk(clk));
+
+  localparam integer MAX_OUT_W = `EKT_ENC_OUT_W_M(16);
+
+  wire [ENC_OUT_W-1:0] m_tdata;
+
+  assign bus.m_tdata = MAX_OUT_W'(m_tdata);
 
   // Profiles, with the fields the encoder must ignore set at random
   logic [`EKT_NPROF*PROFILE_W-1:0] filler;
@@ -50,12 +56,12 @@ module tb_encoder #(
       .rst_n(bus.rst_n),
       .s_enc_axis_tvalid(bus.s_tvalid),
       .s_enc_axis_tready(bus.s_tready),
-      .s_enc_axis_tdata(bus.s_tdata),
+      .s_enc_axis_tdata(bus.s_tdata[ENC_IN_W-1:0]),
       .s_enc_axis_tlast(bus.s_tlast),
       .s_enc_axis_tuser(bus.s_tuser),
       .m_enc_axis_tvalid(bus.m_tvalid),
       .m_enc_axis_tready(bus.m_tready),
-      .m_enc_axis_tdata(bus.m_tdata),
+      .m_enc_axis_tdata(m_tdata),
       .m_enc_axis_tlast(bus.m_tlast),
       .m_enc_axis_tuser(bus.m_tuser),
       .profiles(profiles)
@@ -68,6 +74,15 @@ module tb_encoder #(
 
   localparam int CUBE_RATE_SCOL[3] = '{0, 1, 12};
   localparam int CUBE_RATE_SROW[2] = '{0, 12};
+
+  // Wide rate test: runs of back-to-back frames of one profile. The square
+  // sweep takes the edges of the shortening grid, where s_c sets the beats
+  // that end two rows and s_r the coded rows a frame.
+  localparam int WIDE_LARGEST_RUN = 8;
+  localparam int WIDE_CUBE_RUN = 4;
+  localparam int WIDE_SWEEP_RUN = 2;
+  localparam int WIDE_SLACK = 4;
+  localparam int WIDE_SWEEP_EDGES[2] = '{0, 48};
 
   // Frames of enc_order_bound: code, s_r, s_c, and the cycles the output is
   // held before the frame's first beat and before its last beat
@@ -122,11 +137,75 @@ module tb_encoder #(
       order_bound_stalls++;
   endfunction
 
+  // Interval figures of a wide build, from runs of frames of one code and
+  // shortening. A run's first frame follows another profile, which has no
+  // stated interval, so every interval is taken inside a run.
+  int wide_largest_runs = 0;
+  int wide_cube_runs = 0;
+  int wide_sweep_runs = 0;
+
+  function automatic int wide_limit(int code, int srow, int scol);
+    if (code == 3) return (coded_bits(3, srow, scol) + 31) / 32 + WIDE_SLACK;
+    if (srow == 0 && scol == 0) return info_beats(code, 0, 0) + WIDE_SLACK;
+    return 0;
+  endfunction
+
+  function automatic int wide_rate_report();
+    int failed = 0;
+    int start = 0;
+    while (start < scoreboard.exits.size()) begin
+      enc_exit head = scoreboard.exits[start];
+      int stop = start;
+      int limit = wide_limit(head.code, head.srow, head.scol);
+      longint worst = 0;
+      longint sum = 0;
+      int counted = 0;
+      while (stop + 1 < scoreboard.exits.size() && scoreboard.exits[stop+1].code == head.code &&
+             scoreboard.exits[stop+1].srow == head.srow && scoreboard.exits[stop+1].scol == head.scol)
+        stop++;
+      for (int n = start + 1; n <= stop; n++) begin
+        longint interval = scoreboard.exits[n].cycle - scoreboard.exits[n-1].cycle;
+        if (scoreboard.exits[n].exempt) continue;
+        if (limit != 0 && interval > limit) begin
+          $display("code %0d, s_r %0d, s_c %0d: frame %0d of its run leaves %0d cycles after the one before, limit %0d",
+                   head.code, head.srow, head.scol, n - start, interval, limit);
+          failed++;
+        end
+        if (interval > worst) worst = interval;
+        sum += interval;
+        counted++;
+      end
+
+      if (counted != 0) begin
+        string shape = (head.code == 3) ? $sformatf("code 3, s_y %2d, s_x %2d", head.srow, head.scol) :
+                                          $sformatf("code %0d, s_r %2d, s_c %2d", head.code, head.srow, head.scol);
+        $display("%s: %0d input and %0d output beats, %0d intervals, mean %0.1f, worst %0d cycles%s", shape,
+                 info_beats(head.code, head.srow, head.scol), coded_beats(head.code, head.srow, head.scol), counted,
+                 real'(sum) / real'(counted), worst, (limit != 0) ? $sformatf(" (limit %0d)", limit) : "");
+        if (head.code == 3) wide_cube_runs++;
+        else if (head.srow == 0 && head.scol == 0 && counted + 1 >= WIDE_LARGEST_RUN) wide_largest_runs |= 1 << head.code;
+        else wide_sweep_runs++;
+      end
+      start = stop + 1;
+    end
+    return failed;
+  endfunction
+
+  // Square shortenings of the wide sweep, each once: s_r or s_c at 0 or 48
+  function automatic bit wide_sweep_shape(int srow, int scol);
+    return (srow == 0 || srow == 48 || scol == 0 || scol == 48) && !(srow == 0 && scol == 0);
+  endfunction
+
   function automatic void randomize_profile(int p, bit unshortened, int code = -1);
     if (code < 0) code = ($urandom_range(99, 0) < cfg.cube_pct) ? 3 : $urandom_range(2, 0);
     bus.code[p] <= 2'(code);
-    bus.srow[p] <= unshortened ? 6'd0 : 6'(random_shortening(code));
-    bus.scol[p] <= unshortened ? 6'd0 : 6'(random_shortening(code));
+    if (cfg.cube_shapes && code == 3) begin
+      bus.srow[p] <= 6'(CUBE_RATE_SROW[$urandom_range(1, 0)]);
+      bus.scol[p] <= 6'(CUBE_RATE_SCOL[$urandom_range(2, 0)]);
+    end else begin
+      bus.srow[p] <= unshortened ? 6'd0 : 6'(random_shortening(code));
+      bus.scol[p] <= unshortened ? 6'd0 : 6'(random_shortening(code));
+    end
   endfunction
 
   function automatic void configure();
@@ -294,6 +373,54 @@ module tb_encoder #(
           cfg.frames++;
         end
       end
+      "enc_rate_m16": begin
+        cfg.rate = 1;
+        cfg.frames = 0;
+        cfg.need_cube = 1;
+        for (int code = 0; code < 3; code++) begin
+          for (int n = 0; n < WIDE_LARGEST_RUN; n++) begin
+            source.add_plan(cfg.frames % 2, code, 0, 0, 0);
+            cfg.frames++;
+          end
+        end
+        foreach (CUBE_RATE_SCOL[c]) begin
+          foreach (CUBE_RATE_SROW[r]) begin
+            for (int n = 0; n < WIDE_CUBE_RUN; n++) begin
+              source.add_plan(cfg.frames % 2, 3, CUBE_RATE_SROW[r], CUBE_RATE_SCOL[c], 0);
+              cfg.frames++;
+            end
+          end
+        end
+        for (int code = 0; code < 3; code++) begin
+          for (int srow = 0; srow <= 48; srow++) begin
+            for (int scol = 0; scol <= 48; scol++) begin
+              if (!wide_sweep_shape(srow, scol)) continue;
+              for (int n = 0; n < WIDE_SWEEP_RUN; n++) begin
+                source.add_plan(cfg.frames % 2, code, srow, scol, 0);
+                cfg.frames++;
+              end
+            end
+          end
+        end
+      end
+      // Cube frames at s_x 0, 1 and 12 and s_y 0 and 12 under backpressure,
+      // with early and late TLAST
+      "enc_cube_shapes": begin
+        cfg.frames = 48;
+        cfg.gap_pct = 20;
+        cfg.max_gap = 3;
+        cfg.ready_pct = 60;
+        cfg.stall_pct = 2;
+        cfg.max_stall = 40;
+        cfg.early_pct = 12;
+        cfg.late_pct = 12;
+        cfg.change_pct = 2;
+        cfg.first_change_pct = 25;
+        cfg.cube_pct = 100;
+        cfg.cube_shapes = 1;
+        cfg.need_square = 0;
+        cfg.need_cube = 1;
+      end
       "enc_cube_reset": begin
         cfg.frames = 120;
         cfg.gap_pct = 10;
@@ -340,6 +467,24 @@ module tb_encoder #(
       $display("figures for %0d shortenings", scoreboard.frames_by.size());
       missed++;
     end
+    if (test_name == "enc_rate_m16" && (wide_largest_runs != 7 || wide_cube_runs != $size(CUBE_RATE_SCOL) * $size(CUBE_RATE_SROW) ||
+                                       wide_sweep_runs != 3 * (4 * 49 - 5))) begin
+      $display("interval figures for codes %b unshortened, %0d cube and %0d square shortenings", wide_largest_runs,
+               wide_cube_runs, wide_sweep_runs);
+      missed++;
+    end
+    if (cfg.cube_shapes && cfg.reset_interval == 0 &&
+        scoreboard.cube_shapes.size() != $size(CUBE_RATE_SCOL) * $size(CUBE_RATE_SROW)) begin
+      $display("cube frames checked at %0d of the %0d shortenings", scoreboard.cube_shapes.size(),
+               $size(CUBE_RATE_SCOL) * $size(CUBE_RATE_SROW));
+      missed++;
+    end
+    if (cfg.need_square && cfg.reset_interval == 0 &&
+        scoreboard.square_lines_checked != scoreboard.per_code[0] + scoreboard.per_code[1] + scoreboard.per_code[2]) begin
+      $display("the lines of %0d square frames were checked, of %0d", scoreboard.square_lines_checked,
+               scoreboard.per_code[0] + scoreboard.per_code[1] + scoreboard.per_code[2]);
+      missed++;
+    end
     if (cfg.rate && test_name != "enc_rate_sweep" && scoreboard.worst_max_interval == 0) begin
       $display("no two largest frames back to back");
       missed++;
@@ -372,6 +517,10 @@ module tb_encoder #(
       $display("no reset, or no beat in the first cycle after one");
       missed++;
     end
+    if (cfg.reset_interval != 0 && scoreboard.mid_frame_resets == 0) begin
+      $display("no reset with a frame in flight");
+      missed++;
+    end
     return missed;
   endfunction
 
@@ -381,10 +530,12 @@ module tb_encoder #(
     bit rst_next;
     bit was_reset;
     bit change_named;
+    int wide_failures = 0;
 
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("test=%s", test_name));
     void'($urandom(seed));
+    set_widths(ENC_IN_W, ENC_OUT_W);
     cfg = new();
     source = new(bus, cfg);
     sink = new(bus, cfg);
@@ -416,6 +567,7 @@ module tb_encoder #(
       if (reset_left > 0) reset_left--;
       if (next_reset >= 0 && bus.cycle >= next_reset) begin
         reset_left = $urandom_range(8, 4);
+        if (scoreboard.busy()) scoreboard.mid_frame_resets++;
         next_reset = bus.cycle + $urandom_range(2 * cfg.reset_interval, cfg.reset_interval / 4);
         scoreboard.resets++;
       end
@@ -423,7 +575,7 @@ module tb_encoder #(
       bus.rst_n <= rst_next;
       source.drive(rst_next);
       if (cfg.scripted_sink)
-        sink.drive_scripted(scoreboard.frames_checked, scoreboard.out_words.size(), scoreboard.head_beats());
+        sink.drive_scripted(scoreboard.frames_checked, scoreboard.out_beats(), scoreboard.head_beats());
       else sink.drive();
 
       // Profile commits, one of them at the cycle a first beat is taken
@@ -453,8 +605,11 @@ module tb_encoder #(
     $display("queue depth %0d, %0d cycles of a last row waiting for the snapshot", QUEUE_DEPTH, snapshot_waits);
     $display("order queue depth %0d, at most %0d frames held, %0d cycles at %0d with input and output stalled",
              ORDER_DEPTH, order_most, order_bound_stalls, dut.u_order_checker.ORDER_BOUND);
-    if (cfg.rate)
-    begin
+    if (cfg.rate && ENC_OUT_W != MODEL_WORD_W) begin
+      $display("%0d-bit input and %0d-bit output beats, worst interval between unshortened square frames %0d cycles",
+               ENC_IN_W, ENC_OUT_W, scoreboard.worst_max_interval);
+      wide_failures = wide_rate_report();
+    end else if (cfg.rate) begin
       $display("worst idle cycles between frames %0d, worst interval between largest frames %0d cycles",
                scoreboard.worst_idle, scoreboard.worst_max_interval);
       $display("%0d frames started after a pause, shortest latency from first input beat to first output beat %0d cycles",
@@ -464,7 +619,7 @@ module tb_encoder #(
                  scoreboard.frames_by[key], scoreboard.interval_by[key], scoreboard.idle_by[key]);
       end
     end
-    if (scoreboard.errors == 0 && missed_covers() == 0) $display("TEST PASSED");
+    if (scoreboard.errors == 0 && wide_failures == 0 && missed_covers() == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
