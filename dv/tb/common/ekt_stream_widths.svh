@@ -9,6 +9,8 @@
 `define EKT_TB_IN_DATA_W (128 * 6)
 `define EKT_TB_OUT_W 64
 `define EKT_TB_SOFT_W 512
+`define EKT_TB_ENC_IN_W 64
+`define EKT_TB_ENC_OUT_W 128
 
 // The model packs hard and soft output in 32-bit words and 32-byte beats, so
 // a wide beat gathers out_w / 32 words or soft_pos / 32 model beats.
@@ -20,11 +22,19 @@ class ekt_stream_widths;
   static int in_samples = 32;
   static int out_w = 32;
   static int soft_pos = 32;
+  static int enc_in_w = 32;
+  static int enc_out_w = 32;
 
   static function void set(int mpar);
     in_samples = `EKT_IN_SAMPLES_M(mpar);
     out_w = `EKT_OUT_W_M(mpar);
     soft_pos = `EKT_SOFT_POS_M(mpar);
+    enc_in_w = `EKT_ENC_IN_W_M(mpar);
+    enc_out_w = `EKT_ENC_OUT_W_M(mpar);
+  endfunction
+
+  static function int enc_in_beats(int bits);
+    return (bits + enc_in_w - 1) / enc_in_w;
   endfunction
 
   static function int in_beats(int samples);

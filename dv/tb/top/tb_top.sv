@@ -8,10 +8,13 @@ module tb_top #(
   localparam integer IN_DATA_W = `EKT_IN_SAMPLES_M(MPAR) * LLR_WIDTH;
   localparam integer OUT_W = `EKT_OUT_W_M(MPAR);
   localparam integer SOFT_W = `EKT_SOFT_POS_M(MPAR) * `EKT_SOFT_BYTE_W;
+  localparam integer ENC_IN_W = `EKT_ENC_IN_W_M(MPAR);
+  localparam integer ENC_OUT_W = `EKT_ENC_OUT_W_M(MPAR);
 
   logic clk;
   wire [OUT_W-1:0] m_axis_tdata;
   wire [SOFT_W-1:0] m_soft_axis_tdata;
+  wire [ENC_OUT_W-1:0] m_enc_axis_tdata;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -20,6 +23,7 @@ module tb_top #(
 
   assign bus.m_axis_tdata = `EKT_TB_OUT_W'(m_axis_tdata);
   assign bus.m_soft_axis_tdata = `EKT_TB_SOFT_W'(m_soft_axis_tdata);
+  assign bus.m_enc_axis_tdata = `EKT_TB_ENC_OUT_W'(m_enc_axis_tdata);
 
   ekt_top #(
       .NENG(NENG),
@@ -57,12 +61,12 @@ module tb_top #(
       .irq(bus.irq),
       .s_enc_axis_tvalid(bus.s_enc_axis_tvalid),
       .s_enc_axis_tready(bus.s_enc_axis_tready),
-      .s_enc_axis_tdata(bus.s_enc_axis_tdata),
+      .s_enc_axis_tdata(bus.s_enc_axis_tdata[ENC_IN_W-1:0]),
       .s_enc_axis_tlast(bus.s_enc_axis_tlast),
       .s_enc_axis_tuser(bus.s_enc_axis_tuser),
       .m_enc_axis_tvalid(bus.m_enc_axis_tvalid),
       .m_enc_axis_tready(bus.m_enc_axis_tready),
-      .m_enc_axis_tdata(bus.m_enc_axis_tdata),
+      .m_enc_axis_tdata(m_enc_axis_tdata),
       .m_enc_axis_tlast(bus.m_enc_axis_tlast),
       .m_enc_axis_tuser(bus.m_enc_axis_tuser)
   );

@@ -11,7 +11,7 @@ class tb_top_enc_frame;
   int lead_gap;
   int pause_beat;
   int pause_cycles;
-  bit [31:0] data[$];
+  bit [`EKT_TB_ENC_IN_W-1:0] data[$];
   bit [2:0] user[$];
 
   function new(int profile_idx);
@@ -38,7 +38,8 @@ class tb_top_enc_frame;
   endfunction
 
   // Random information for the given copy of the profile. Bits past the end
-  // of the last beat, TUSER after the first beat and extra beats are random.
+  // of the last beat, TUSER after the first beat and extra beats are random,
+  // and bits above the build's beat width are zero.
   function void build(tb_top_profile prof, tb_top_length_e length_kind, int extra_beats = 0);
     int total;
     code = prof.code;
@@ -46,7 +47,7 @@ class tb_top_enc_frame;
     s_cols = prof.s_cols;
     this.length_kind = length_kind;
     info_bits = prof.info_bits();
-    expected_beats = (info_bits + 31) / 32;
+    expected_beats = ekt_stream_widths::enc_in_beats(info_bits);
 
     case (length_kind)
       LEN_EXACT: total = expected_beats;
@@ -58,14 +59,16 @@ class tb_top_enc_frame;
     data.delete();
     user.delete();
     for (int b = 0; b < total; b++) begin
-      data.push_back($urandom);
+      bit [`EKT_TB_ENC_IN_W-1:0] beat_data = '0;
+      for (int w = 0; w < ekt_stream_widths::enc_in_w; w += 32) beat_data[w+:32] = $urandom;
+      data.push_back(beat_data);
       user.push_back((b == 0) ? 3'(profile_idx) : 3'($urandom_range(7, 0)));
     end
   endfunction
 
   // Information bit n as the decoder will deliver it
   function bit info_bit(int n);
-    return data[n/32][n%32];
+    return data[n/ekt_stream_widths::enc_in_w][n%ekt_stream_widths::enc_in_w];
   endfunction
 endclass
 
@@ -101,7 +104,7 @@ class tb_top_enc_source;
 
   function void drive_idle();
     vif.s_enc_axis_tvalid <= 1'b0;
-    vif.s_enc_axis_tdata  <= $urandom;
+    vif.s_enc_axis_tdata  <= {$urandom, $urandom};
     vif.s_enc_axis_tlast  <= 1'($urandom_range(1, 0));
     vif.s_enc_axis_tuser  <= 3'($urandom_range(7, 0));
   endfunction
@@ -182,15 +185,15 @@ class tb_top_enc_record;
   int s_cols;
   int in_beats;
   int in_expected_beats;
-  bit [31:0] info[$];
+  bit [`EKT_TB_ENC_IN_W-1:0] info[$];
   bit ended;
 
   // Prediction, made when the input frame ends
-  bit [31:0] expect_data[$];
+  bit [`EKT_TB_ENC_OUT_W-1:0] expect_data[$];
   bit expect_user;
 
   // Output beats, kept until they can be compared
-  bit [31:0] got_data[$];
+  bit [`EKT_TB_ENC_OUT_W-1:0] got_data[$];
   bit got_last[$];
   bit got_user[$];
   int checked;
@@ -214,7 +217,7 @@ endclass
 
 // A frame delivered by the decoder, kept for the loopback test
 class tb_top_dec_capture;
-  bit [31:0] data [$];
+  bit [`EKT_TB_OUT_W-1:0] data[$];
   bit [31:0] user;
 endclass
 
@@ -350,7 +353,7 @@ class tb_top_enc_scoreboard;
       in_record.code = prof.code;
       in_record.s_rows = prof.s_rows;
       in_record.s_cols = prof.s_cols;
-      in_record.in_expected_beats = (prof.info_bits() + 31) / 32;
+      in_record.in_expected_beats = ekt_stream_widths::enc_in_beats(prof.info_bits());
       records.push_back(in_record);
       in_gap = 0;
 
@@ -379,15 +382,24 @@ class tb_top_enc_scoreboard;
     in_record = null;
   endfunction
 
-  // The model's encoder state is used only inside this call
+  // The model's encoder state is used only inside this call. The model packs
+  // 32 coded bits a word, and a wide beat takes enc_out_w / 32 of them, the
+  // words past the model's last being zero. The length error is judged here
+  // from the build's own beats.
   function void predict(tb_top_enc_record rec);
-    int beats;
+    int words;
+    int per_beat = ekt_stream_widths::enc_out_w / 32;
     ekt_dpi_enc_begin(rec.code, rec.s_rows, rec.s_cols);
-    foreach (rec.info[b]) for (int n = 0; n < 32; n++) ekt_dpi_enc_bit(int'(rec.info[b][n]));
+    foreach (rec.info[b]) for (int n = 0; n < ekt_stream_widths::enc_in_w; n++) ekt_dpi_enc_bit(int'(rec.info[b][n]));
     ekt_dpi_enc_end();
-    beats = ekt_dpi_enc_beats();
-    for (int b = 0; b < beats; b++) rec.expect_data.push_back(ekt_dpi_enc_data(b));
-    rec.expect_user = ekt_dpi_enc_user();
+    words = ekt_dpi_enc_beats();
+    for (int b = 0; b < (words + per_beat - 1) / per_beat; b++) begin
+      bit [`EKT_TB_ENC_OUT_W-1:0] beat_data = '0;
+      for (int w = 0; w < per_beat; w++)
+        if (b * per_beat + w < words) beat_data[32*w+:32] = ekt_dpi_enc_data(b * per_beat + w);
+      rec.expect_data.push_back(beat_data);
+    end
+    rec.expect_user = (rec.in_beats != rec.in_expected_beats);
     rec.ended = 1;
     compare(rec);
   endfunction
@@ -403,7 +415,7 @@ class tb_top_enc_scoreboard;
     end
     if (rec == null) begin
       fail($sformatf(
-           "output beat 0x%08h with no frame outstanding (%0d delivered)",
+           "output beat 0x%0h with no frame outstanding (%0d delivered)",
            vif.m_enc_axis_tdata,
            delivered
            ));
@@ -426,7 +438,7 @@ class tb_top_enc_scoreboard;
       int b = rec.checked;
       bit last_expected = (b == rec.expect_data.size() - 1);
       bit user_expected = last_expected ? rec.expect_user : 1'b0;
-      bit [31:0] data_expected = (b < rec.expect_data.size()) ? rec.expect_data[b] : 32'h0;
+      bit [`EKT_TB_ENC_OUT_W-1:0] data_expected = (b < rec.expect_data.size()) ? rec.expect_data[b] : '0;
       if (b >= rec.expect_data.size())
         fail($sformatf(
              "%s: beat %0d sent past the expected TLAST beat %0d",
@@ -438,8 +450,8 @@ class tb_top_enc_scoreboard;
           rec.got_user[b] !== user_expected)
         fail($sformatf(
              {
-               "%s, beat %0d of %0d: expected data 0x%08h last %0d user %0d,",
-               " got data 0x%08h last %0d user %0d"
+               "%s, beat %0d of %0d: expected data 0x%0h last %0d user %0d,",
+               " got data 0x%0h last %0d user %0d"
              },
              rec.image(),
              b,

@@ -1,16 +1,17 @@
 // Stream handshake rules at the encoder ports of ekt_top
+`include "ekt_stream_widths.svh"
 
 module tb_top_enc_handshakes (
     input logic        clk,
     input logic        rst_n,
     input logic        s_enc_axis_tvalid,
     input logic        s_enc_axis_tready,
-    input logic [31:0] s_enc_axis_tdata,
+    input logic [`EKT_TB_ENC_IN_W-1:0] s_enc_axis_tdata,
     input logic        s_enc_axis_tlast,
     input logic [ 2:0] s_enc_axis_tuser,
     input logic        m_enc_axis_tvalid,
     input logic        m_enc_axis_tready,
-    input logic [31:0] m_enc_axis_tdata,
+    input logic [`EKT_TB_ENC_OUT_W-1:0] m_enc_axis_tdata,
     input logic        m_enc_axis_tlast,
     input logic        m_enc_axis_tuser
 );

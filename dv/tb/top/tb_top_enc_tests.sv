@@ -420,7 +420,7 @@ class tb_top_test_enc_loopback extends tb_top_enc_test;
     frame.hard_errors = flips;
     frame.length_kind = LEN_EXACT;
     frame.samples = (128 - rec.s_rows) * width;
-    frame.expected_beats = (frame.samples + 31) / 32;
+    frame.expected_beats = ekt_stream_widths::in_beats(frame.samples);
 
     while (flip_at.size() < flips) begin
       int row = $urandom_range(127 - rec.s_rows, 0);
@@ -432,10 +432,12 @@ class tb_top_test_enc_loopback extends tb_top_enc_test;
       end
     end
 
+    // A coded beat is as wide as a decoder input beat, so coded bit n of
+    // beat b is sample n of decoder beat b
     for (int b = 0; b < frame.expected_beats; b++) begin
       logic [tb_top_frame::MAX_DATA_W-1:0] word = '0;
-      for (int n = 0; n < 32; n++) begin
-        int index = b * 32 + n;
+      for (int n = 0; n < ekt_stream_widths::in_samples; n++) begin
+        int index = b * ekt_stream_widths::in_samples + n;
         int value = $urandom_range((1 << q) - 1, 0);
         if (index < frame.samples) begin
           bit coded = rec.got_data[b][n];
@@ -455,20 +457,24 @@ class tb_top_test_enc_loopback extends tb_top_enc_test;
     int flips[$];
     int first = env.enc.sb.history.size();
 
-    for (int p = 1; p <= 3; p++) begin
+    // +enc_unshortened adds profiles 4 to 6, one unshortened profile of each
+    // code, and frames take the six profiles in turn
+    int profiles = $test$plusargs("enc_unshortened") ? 6 : 3;
+
+    for (int p = 1; p <= profiles; p++) begin
       tb_top_profile prof = new(q);
-      prof.code   = p - 1;
-      prof.s_rows = 48;
-      prof.s_cols = 48;
+      prof.code   = (p - 1) % 3;
+      prof.s_rows = (p <= 3) ? 48 : 0;
+      prof.s_cols = (p <= 3) ? 48 : 0;
       program_profile(p, prof);
     end
-    commit(8'h0E);
+    commit(8'((1 << (profiles + 1)) - 2));
     set_traffic(10, 3, 80, 0, 1);
     set_enc_traffic(10, 3, 80, 0, 1);
     env.enc.sb.capture_decoder = 1;
 
     for (int i = 0; i < frames; i++) begin
-      tb_top_enc_frame frame = make_enc_frame(1 + i % 3);
+      tb_top_enc_frame frame = make_enc_frame(1 + i % profiles);
       sent.push_back(frame);
       enc_send(frame);
     end
@@ -495,26 +501,31 @@ class tb_top_test_enc_loopback extends tb_top_enc_test;
                   flips[i],
                   got.user
                   ));
-      if (got.data.size() != (bits + 31) / 32)
+      if (got.data.size() != ekt_stream_widths::out_beats(bits)) begin
         fail_case($sformatf(
                   "loopback frame %0d: %0d beats decoded for %0d information bits",
                   i,
                   got.data.size(),
                   bits
                   ));
+        continue;
+      end
       for (int n = 0; n < bits; n++) begin
-        if (got.data[n/32][n%32] !== sent[i].info_bit(n))
+        bit decoded = got.data[n/ekt_stream_widths::out_w][n%ekt_stream_widths::out_w];
+        if (decoded !== sent[i].info_bit(n)) begin
           fail_case($sformatf(
                     "loopback frame %0d (%s, %0d flips): information bit %0d is %0d, sent %0d",
                     i,
                     sent[i].image(),
                     flips[i],
                     n,
-                    got.data[n/32][n%32],
+                    decoded,
                     sent[i].info_bit(
                         n
                     )
                     ));
+          break;
+        end
       end
       env.sb.hit($sformatf("loopback_code_%0d", sent[i].code));
       if (flips[i] != 0) env.sb.hit("loopback_flipped");
@@ -706,7 +717,7 @@ class tb_top_test_enc_cube_loopback extends tb_top_enc_test;
     frame.hard_errors = flips;
     frame.length_kind = LEN_EXACT;
     frame.samples = rows * width * 16;
-    frame.expected_beats = (frame.samples + 31) / 32;
+    frame.expected_beats = ekt_stream_widths::in_beats(frame.samples);
 
     while (flip_at.size() < flips) begin
       int x = $urandom_range(width - 1, 0);
@@ -720,10 +731,12 @@ class tb_top_test_enc_cube_loopback extends tb_top_enc_test;
       end
     end
 
+    // A coded beat is as wide as a decoder input beat, so coded bit n of
+    // beat b is sample n of decoder beat b
     for (int b = 0; b < frame.expected_beats; b++) begin
       logic [tb_top_frame::MAX_DATA_W-1:0] word = '0;
-      for (int n = 0; n < 32; n++) begin
-        int index = b * 32 + n;
+      for (int n = 0; n < ekt_stream_widths::in_samples; n++) begin
+        int index = b * ekt_stream_widths::in_samples + n;
         int value = $urandom_range((1 << q) - 1, 0);
         if (index < frame.samples) begin
           bit coded = rec.got_data[b][n];
@@ -770,7 +783,7 @@ class tb_top_test_enc_cube_loopback extends tb_top_enc_test;
       flips.push_back(count);
       send(decoder_frame(env.enc.sb.history[first+i], count));
     end
-    env.wait_drained(longint'(frames + 2) * 6 * 4096 * (8 / mpar) * (8 / mpar) + 50000, "cube loopback frames");
+    env.wait_drained(longint'(frames + 2) * 6 * 4096 * 64 / (mpar * mpar) + 50000, "cube loopback frames");
 
     if (env.enc.sb.dec_frames.size() != frames)
       fail_case($sformatf(
@@ -783,16 +796,17 @@ class tb_top_test_enc_cube_loopback extends tb_top_enc_test;
       if (got.user[`EKT_ST_FAIL_BIT] || got.user[`EKT_ST_LENERR_BIT])
         fail_case($sformatf(
                   "cube loopback frame %0d (%s, %0d flips): status 0x%08h", i, sent[i].image(), flips[i], got.user));
-      if (got.data.size() != (bits + 31) / 32) begin
+      if (got.data.size() != ekt_stream_widths::out_beats(bits)) begin
         fail_case($sformatf(
                   "cube loopback frame %0d: %0d beats decoded for %0d information bits", i, got.data.size(), bits));
         continue;
       end
       for (int n = 0; n < bits; n++) begin
-        if (got.data[n/32][n%32] !== sent[i].info_bit(n)) begin
+        bit decoded = got.data[n/ekt_stream_widths::out_w][n%ekt_stream_widths::out_w];
+        if (decoded !== sent[i].info_bit(n)) begin
           fail_case($sformatf(
                     "cube loopback frame %0d (%s, %0d flips): information bit %0d is %0d, sent %0d",
-                    i, sent[i].image(), flips[i], n, got.data[n/32][n%32], sent[i].info_bit(n)));
+                    i, sent[i].image(), flips[i], n, decoded, sent[i].info_bit(n)));
           break;
         end
       end

@@ -10,6 +10,8 @@ interface tb_top_if (
   localparam integer MAX_DATA_W = `EKT_TB_IN_DATA_W;
   localparam integer MAX_OUT_W = `EKT_TB_OUT_W;
   localparam integer MAX_SOFT_W = `EKT_TB_SOFT_W;
+  localparam integer MAX_ENC_IN_W = `EKT_TB_ENC_IN_W;
+  localparam integer MAX_ENC_OUT_W = `EKT_TB_ENC_OUT_W;
 
   logic                  rst_n;
   logic                  test_en;
@@ -47,13 +49,13 @@ interface tb_top_if (
 
   logic                  s_enc_axis_tvalid;
   logic                  s_enc_axis_tready;
-  logic [          31:0] s_enc_axis_tdata;
+  logic [MAX_ENC_IN_W-1:0] s_enc_axis_tdata;
   logic                  s_enc_axis_tlast;
   logic [           2:0] s_enc_axis_tuser;
 
   logic                  m_enc_axis_tvalid;
   logic                  m_enc_axis_tready;
-  logic [          31:0] m_enc_axis_tdata;
+  logic [MAX_ENC_OUT_W-1:0] m_enc_axis_tdata;
   logic                  m_enc_axis_tlast;
   logic                  m_enc_axis_tuser;
 endinterface
