@@ -420,7 +420,7 @@ package enc_tb_pkg;
     enc_observed observed[$];
     bit out_in_frame;
     bit held_valid;
-    logic [31:0] held_data;
+    logic [`EKT_ENC_OUT_W_M(16)-1:0] held_data;
     logic held_last;
     logic held_user;
 
