@@ -57,6 +57,18 @@ package enc_tb_pkg;
     return data;
   endfunction
 
+  // Row ends among the information bits of input beat b of a square frame,
+  // where two mean that the beat ends two rows
+  function automatic int row_ends(int code, int srow, int scol, int beat);
+    int row_bits = code_k(code) - scol;
+    int first = beat * in_w;
+    int next = first + in_w;
+    if (code == 3) return 0;
+    if (next > info_bits(code, srow, scol)) next = info_bits(code, srow, scol);
+    if (next <= first) return 0;
+    return next / row_bits - first / row_bits;
+  endfunction
+
   function automatic int max_shortening(int code);
     return (code == 3) ? 12 : 48;
   endfunction
@@ -187,6 +199,10 @@ package enc_tb_pkg;
     bit scripted_sink = 0;
     // Cube profiles drawn from the wide rate test's six shortenings
     bit cube_shapes = 0;
+    // (128,106) profiles with rows under 64 bits, and the share of beats
+    // that end two rows followed at once by a reset
+    bit split_shapes = 0;
+    int split_reset_pct = 0;
   endclass
 
   class enc_source;
@@ -273,6 +289,13 @@ package enc_tb_pkg;
       // few early frames still holds one
       if (pick < cfg.early_pct) begin
         nbeats = (early_frames % 4 == 0) ? 1 : $urandom_range(expected - 1, 1);
+        // Half the early TLASTs of a split test come on a beat that ends two rows
+        if (cfg.split_shapes && early_frames % 2 == 1) begin
+          int splits[$];
+          for (int b = 0; b < expected - 1; b++)
+            if (row_ends(vif.code[profile], vif.srow[profile], vif.scol[profile], b) >= 2) splits.push_back(b + 1);
+          if (splits.size() != 0) nbeats = splits[$urandom_range(splits.size() - 1, 0)];
+        end
         early_frames++;
       end else if (pick < cfg.early_pct + cfg.late_pct) begin
         nbeats = expected + $urandom_range(4, 1);
@@ -459,6 +482,10 @@ package enc_tb_pkg;
     int first_beat_changes;
     int first_after_reset;
     int mid_frame_resets;
+    int split_beats;
+    int split_last_beats;
+    int split_resets;
+    bit split_fired;
     int delayed_starts;
 
     function new(virtual enc_if vif, enc_settings cfg);
@@ -580,6 +607,7 @@ package enc_tb_pkg;
     function void sample(bit after_reset, bit change_named, bit lead_delayed);
       bit in_fire = vif.s_tvalid && vif.s_tready;
       bit out_fire = vif.m_tvalid && vif.m_tready;
+      split_fired = 0;
 
       if (!vif.rst_n) begin
         if (vif.s_tready !== 1'b0) fail("s_enc_axis_tready high in reset");
@@ -615,6 +643,9 @@ package enc_tb_pkg;
             first_in_cycles.push_back(vif.cycle);
           end
         end
+        split_fired = (row_ends(in_code, in_srow, in_scol, in_beats) >= 2);
+        if (split_fired) split_beats++;
+        if (split_fired && vif.s_tlast) split_last_beats++;
         for (int w = 0; w < in_words(); w++) in_data.push_back(vif.s_tdata[MODEL_WORD_W*w+:MODEL_WORD_W]);
         in_beats++;
         if (vif.s_tlast) begin

@@ -199,7 +199,11 @@ module tb_encoder #(
   function automatic void randomize_profile(int p, bit unshortened, int code = -1);
     if (code < 0) code = ($urandom_range(99, 0) < cfg.cube_pct) ? 3 : $urandom_range(2, 0);
     bus.code[p] <= 2'(code);
-    if (cfg.cube_shapes && code == 3) begin
+    if (cfg.split_shapes) begin
+      bus.code[p] <= 2'd0;
+      bus.srow[p] <= 6'(random_shortening(0));
+      bus.scol[p] <= 6'($urandom_range(48, 43));
+    end else if (cfg.cube_shapes && code == 3) begin
       bus.srow[p] <= 6'(CUBE_RATE_SROW[$urandom_range(1, 0)]);
       bus.scol[p] <= 6'(CUBE_RATE_SCOL[$urandom_range(2, 0)]);
     end else begin
@@ -421,6 +425,24 @@ module tb_encoder #(
         cfg.need_square = 0;
         cfg.need_cube = 1;
       end
+      // Rows of 58 to 63 bits, so that beats end two rows, with early TLAST
+      // and resets on such beats and random resets, under backpressure
+      "enc_split": begin
+        cfg.frames = 60;
+        cfg.gap_pct = 15;
+        cfg.max_gap = 3;
+        cfg.ready_pct = 70;
+        cfg.stall_pct = 2;
+        cfg.max_stall = 30;
+        cfg.early_pct = 15;
+        cfg.late_pct = 8;
+        cfg.change_pct = 2;
+        cfg.first_change_pct = 25;
+        cfg.split_shapes = 1;
+        cfg.split_reset_pct = 3;
+        cfg.need_square = 0;
+        cfg.reset_interval = 4000;
+      end
       "enc_cube_reset": begin
         cfg.frames = 120;
         cfg.gap_pct = 10;
@@ -517,6 +539,12 @@ module tb_encoder #(
       $display("no reset, or no beat in the first cycle after one");
       missed++;
     end
+    if (cfg.split_shapes && (scoreboard.split_beats == 0 || scoreboard.split_last_beats == 0 ||
+                             scoreboard.split_resets == 0)) begin
+      $display("%0d beats that end two rows, %0d of them last beats, %0d resets right after one",
+               scoreboard.split_beats, scoreboard.split_last_beats, scoreboard.split_resets);
+      missed++;
+    end
     if (cfg.reset_interval != 0 && scoreboard.mid_frame_resets == 0) begin
       $display("no reset with a frame in flight");
       missed++;
@@ -565,6 +593,10 @@ module tb_encoder #(
     forever begin
       @(posedge clk);
       if (reset_left > 0) reset_left--;
+      if (scoreboard.split_fired && $urandom_range(99, 0) < cfg.split_reset_pct) begin
+        next_reset = bus.cycle;
+        scoreboard.split_resets++;
+      end
       if (next_reset >= 0 && bus.cycle >= next_reset) begin
         reset_left = $urandom_range(8, 4);
         if (scoreboard.busy()) scoreboard.mid_frame_resets++;
@@ -605,6 +637,9 @@ module tb_encoder #(
     $display("queue depth %0d, %0d cycles of a last row waiting for the snapshot", QUEUE_DEPTH, snapshot_waits);
     $display("order queue depth %0d, at most %0d frames held, %0d cycles at %0d with input and output stalled",
              ORDER_DEPTH, order_most, order_bound_stalls, dut.u_order_checker.ORDER_BOUND);
+    if (cfg.split_shapes)
+      $display("%0d beats that end two rows, %0d of them last beats, %0d resets right after one",
+               scoreboard.split_beats, scoreboard.split_last_beats, scoreboard.split_resets);
     if (cfg.rate && ENC_OUT_W != MODEL_WORD_W) begin
       $display("%0d-bit input and %0d-bit output beats, worst interval between unshortened square frames %0d cycles",
                ENC_IN_W, ENC_OUT_W, scoreboard.worst_max_interval);
