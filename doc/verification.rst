@@ -1104,12 +1104,21 @@ its 32-byte beats. The model judges a length error by beats of 32 samples,
 so for a frame whose TLAST comes on beat E the scoreboard gives the model
 only the frame's N samples, which makes its judgement the same as the rule
 E = ceil(N / 128). Early and late TLAST give the right flag unchanged. There
-are 24 top-level tests at m = 16 on three builds (NENG = 1 at Q = 5 and 6,
+are 26 top-level tests at m = 16 on three builds (NENG = 1 at Q = 5 and 6,
 NENG = 4 at Q = 4), covering random profiles under backpressure, every
 code, maximum shortening, early termination on and off, EXPORT, ADAPT, 3D
 frames, length errors, resets in mid-frame with an access in the first
 cycle after them, and a younger frame held behind an older one. The
 throughput tests at m = 16 are in the performance chapter.
+
+The encoder streams of the top-level testbench follow MPAR as well. A coded
+beat of 128 bits is as wide as a decoder input beat, so the loopback tests
+turn coded bit n of a beat into sample n of the decoder's beat.
+``top_enc_loopback_m16`` sends the three square codes at s_r = s_c = 48 and
+unshortened (``+enc_unshortened``), and ``top_enc_cube_loopback_m16`` sends
+cubes at (s_y, s_x) of (0, 0), (12, 12) and (5, 1), both with a few flipped
+bits, and every frame must decode back to the encoder's input. Both run on
+the NENG = 1, Q = 6 build.
 
 The new assertions of the tile are ``a_hold_write_free``,
 ``a_hold_band_entry``, ``a_hold_read_written`` and ``a_hold_span_free``
@@ -1127,8 +1136,6 @@ These are not checked:
   simulation checkers.
 * The egress drain at m = 16 is in no proof. It rests on the sweeps and on
   a_drain_time, which judges only frames whose output stayed ready.
-* The encoder keeps its 32-bit streams at MPAR = 16, and no encoder test
-  runs at m = 16.
 * The power run at m = 16 is not in CI (see the performance chapter).
 
 Tests
@@ -1904,6 +1911,80 @@ gearbox position, the snapshot count and the FIFO pointers) are outside the
 bound. The valid bits load in every cycle in which the pipeline advances, by
 design, and a control register loaded in more cycles than it needs is not
 caught (see the known issues).
+
+Encoder at m = 16
+~~~~~~~~~~~~~~~~~
+
+At MPAR = 16 the testbench drives 64-bit input beats and takes 128-bit
+output beats. The model still packs both streams in 32-bit words, so an
+input beat gives it two words and an output beat is compared as four, with
+the words past the model's last one expected to be zero. The length error is
+judged from the build's own beats, E_i = ceil(N_i / 64). The scoreboard also
+checks on its own that every row and column of a coded square frame is a
+codeword of the extended code (zero remainder by the generator of
+BCH(127,k) over GF(2^7) on x^7 + x + 1 over the first 127 positions, and
+even parity over all 128), as it does for the lines of a cube. This check
+runs at every MPAR. All m = 16 tests share one build (``tb_encoder
+MPAR=16``), whose row queue takes the RTL's default of 16 rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 56 22
+
+   * - test
+     - what it does
+     - cover points it must hit
+   * - enc_rate_m16
+     - Runs of back-to-back frames of one profile with the output always
+       ready: 8 unshortened frames of each square code, 4 cube frames at each
+       s_x of 0, 1 and 12 and s_y of 0 and 12, and 2 frames at each square
+       shortening with s_r or s_c at 0 or 48 (191 a code). Every interval
+       inside a run of unshortened square frames must be at most E_i + 4
+       cycles (180, 204 and 229), and every interval inside a cube run at
+       most ceil(N_c / 32) + 4. The other intervals are printed.
+     - every run measured
+   * - enc_cube_shapes_m16
+     - 48 cube frames at the six shortenings above, with input gaps, the
+       output ready 60% of the time, stalls of up to 40 cycles, early and
+       late TLAST and profile changes, one of them at a first beat.
+     - all six shortenings, early, single-beat and late TLAST
+   * - enc_split_m16
+     - 60 frames of the (128,106) code at s_c = 43 to 48, whose rows of 58 to
+       63 bits make some beats end two rows. Half the early TLASTs come on
+       such a beat, 3% of such beats are followed at once by a reset, and
+       further resets come every 1,000 to 8,000 cycles, under backpressure.
+     - a beat that ends two rows, TLAST on one, a reset right after one,
+       a reset in mid-frame and a beat in the first cycle after it
+   * - enc_rand_m16
+     - enc_rand with 80 frames.
+     - as enc_rand
+   * - enc_cube_reset_m16
+     - enc_cube_reset with 60 frames, square and cube.
+     - reset in mid-frame, beat in the first cycle after reset
+   * - enc_mixed_m16, enc_mixed_rate_m16
+     - enc_mixed and enc_mixed_rate with 60 frames each. In
+       enc_mixed_rate_m16 the limits of enc_rate_m16 apply to consecutive
+       frames of one profile.
+     - as enc_mixed and enc_mixed_rate
+
+``enc_rate_m16`` at seed 1 (``make test TEST=enc_rate_m16 SEED=1``) gave
+these intervals, the same at every interval of a run.
+
+==========================  ============  =============  ==========  =====
+frames                      input beats   output beats   interval    limit
+==========================  ============  =============  ==========  =====
+(128,106), no shortening    176           128            176         180
+(128,113), no shortening    200           128            200         204
+(128,120), no shortening    225           128            225         229
+3D, no shortening           117           128            512         516
+3D, s_x = 1                 112           124            496         500
+3D, s_x = s_y = 12          34            50             200         204
+==========================  ============  =============  ==========  =====
+
+The same test built with a 4-row queue (``QUEUE_DEPTH=4``, run once by hand
+and not listed) gave 192 cycles between unshortened (128,106) frames and
+failed, so the rate check catches the queue depth that the design chapter
+rules out.
 
 Engine tests
 ------------
