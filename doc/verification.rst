@@ -1937,11 +1937,12 @@ MPAR=16``), whose row queue takes the RTL's default of 16 rows.
    * - enc_rate_m16
      - Runs of back-to-back frames of one profile with the output always
        ready: 8 unshortened frames of each square code, 4 cube frames at each
-       s_x of 0, 1 and 12 and s_y of 0 and 12, and 2 frames at each square
-       shortening with s_r or s_c at 0 or 48 (191 a code). Every interval
-       inside a run of unshortened square frames must be at most E_i + 4
-       cycles (180, 204 and 229), and every interval inside a cube run at
-       most ceil(N_c / 32) + 4. The other intervals are printed.
+       s_x of 0, 1 and 12 and s_y of 0 and 12, and 2 frames at every other
+       square shortening (14,448 frames in all). Every interval inside a run
+       of unshortened square frames must be at most E_i + 4 cycles (180, 204
+       and 229), and every interval inside a cube run at most
+       ceil(N_c / 32) + 4. The shortened square intervals have no limit and
+       are printed, one line per code and s_r.
      - every run measured
    * - enc_cube_shapes_m16
      - 48 cube frames at the six shortenings above, with input gaps, the

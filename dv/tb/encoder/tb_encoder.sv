@@ -75,14 +75,12 @@ module tb_encoder #(
   localparam int CUBE_RATE_SCOL[3] = '{0, 1, 12};
   localparam int CUBE_RATE_SROW[2] = '{0, 12};
 
-  // Wide rate test: runs of back-to-back frames of one profile. The square
-  // sweep takes the edges of the shortening grid, where s_c sets the beats
-  // that end two rows and s_r the coded rows a frame.
+  // Wide rate test: runs of back-to-back frames of one profile, and two
+  // frames at every square shortening
   localparam int WIDE_LARGEST_RUN = 8;
   localparam int WIDE_CUBE_RUN = 4;
   localparam int WIDE_SWEEP_RUN = 2;
   localparam int WIDE_SLACK = 4;
-  localparam int WIDE_SWEEP_EDGES[2] = '{0, 48};
 
   // Frames of enc_order_bound: code, s_r, s_c, and the cycles the output is
   // held before the frame's first beat and before its last beat
@@ -153,6 +151,7 @@ module tb_encoder #(
   function automatic int wide_rate_report();
     int failed = 0;
     int start = 0;
+    int worst_by[string];
     while (start < scoreboard.exits.size()) begin
       enc_exit head = scoreboard.exits[start];
       int stop = start;
@@ -176,24 +175,36 @@ module tb_encoder #(
         counted++;
       end
 
-      if (counted != 0) begin
+      if (counted != 0 && head.code != 3 && (head.srow != 0 || head.scol != 0)) begin
+        worst_by[$sformatf("%0d/%0d/%0d", head.code, head.srow, head.scol)] = int'(worst);
+        wide_sweep_runs++;
+      end else if (counted != 0) begin
         string shape = (head.code == 3) ? $sformatf("code 3, s_y %2d, s_x %2d", head.srow, head.scol) :
                                           $sformatf("code %0d, s_r %2d, s_c %2d", head.code, head.srow, head.scol);
         $display("%s: %0d input and %0d output beats, %0d intervals, mean %0.1f, worst %0d cycles%s", shape,
                  info_beats(head.code, head.srow, head.scol), coded_beats(head.code, head.srow, head.scol), counted,
                  real'(sum) / real'(counted), worst, (limit != 0) ? $sformatf(" (limit %0d)", limit) : "");
         if (head.code == 3) wide_cube_runs++;
-        else if (head.srow == 0 && head.scol == 0 && counted + 1 >= WIDE_LARGEST_RUN) wide_largest_runs |= 1 << head.code;
-        else wide_sweep_runs++;
+        else if (counted + 1 >= WIDE_LARGEST_RUN) wide_largest_runs |= 1 << head.code;
       end
       start = stop + 1;
     end
-    return failed;
-  endfunction
 
-  // Square shortenings of the wide sweep, each once: s_r or s_c at 0 or 48
-  function automatic bit wide_sweep_shape(int srow, int scol);
-    return (srow == 0 || srow == 48 || scol == 0 || scol == 48) && !(srow == 0 && scol == 0);
+    // Shortened square frames, one line per code and s_r with the worst
+    // interval at each s_c
+    for (int code = 0; code < 3; code++) begin
+      for (int srow = 0; srow <= 48; srow++) begin
+        string line = $sformatf("code %0d, s_r %2d, s_c 0 to 48:", code, srow);
+        bit any = 0;
+        for (int scol = 0; scol <= 48; scol++) begin
+          string key = $sformatf("%0d/%0d/%0d", code, srow, scol);
+          line = {line, worst_by.exists(key) ? $sformatf(" %0d", worst_by[key]) : " -"};
+          any |= worst_by.exists(key);
+        end
+        if (any) $display("%s", line);
+      end
+    end
+    return failed;
   endfunction
 
   function automatic void randomize_profile(int p, bit unshortened, int code = -1);
@@ -398,7 +409,7 @@ module tb_encoder #(
         for (int code = 0; code < 3; code++) begin
           for (int srow = 0; srow <= 48; srow++) begin
             for (int scol = 0; scol <= 48; scol++) begin
-              if (!wide_sweep_shape(srow, scol)) continue;
+              if (srow == 0 && scol == 0) continue;
               for (int n = 0; n < WIDE_SWEEP_RUN; n++) begin
                 source.add_plan(cfg.frames % 2, code, srow, scol, 0);
                 cfg.frames++;
@@ -490,7 +501,7 @@ module tb_encoder #(
       missed++;
     end
     if (test_name == "enc_rate_m16" && (wide_largest_runs != 7 || wide_cube_runs != $size(CUBE_RATE_SCOL) * $size(CUBE_RATE_SROW) ||
-                                       wide_sweep_runs != 3 * (4 * 49 - 5))) begin
+                                       wide_sweep_runs != 3 * (49 * 49 - 1))) begin
       $display("interval figures for codes %b unshortened, %0d cube and %0d square shortenings", wide_largest_runs,
                wide_cube_runs, wide_sweep_runs);
       missed++;
