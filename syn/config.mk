@@ -25,20 +25,22 @@ export SDC_FILE = $(EKT_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
-# make synth builds the full size as the lane, the engine and the top, each
-# with the level below it as a black box, and keeps the units that make pnr
-# lays out so that their ports can be timed. A part with a black box is
-# flattened around the kept units, because the flow cannot weigh a black box
-# when it decides which modules to keep. Other builds keep every module above
-# the platform's keep size, which keeps each abc run small.
+# make synth builds the full size in parts (the top, the engine, the lane and
+# the other large units), each with the parts below it as black boxes, and
+# keeps the units that make pnr lays out so that their ports can be timed.
+# Every part but the lane is flattened around its kept units (EKT_FLAT=1),
+# because the flow cannot weigh a black box when it decides which modules to
+# keep. Other builds keep every module above the platform's keep size, which
+# keeps each abc run small.
 #
 # Yosys names a unit by its instance path after a '$', which no layer of make
 # and shell passes intact, so EKT_KEEP carries '@' in its place.
 EKT_BLACKBOXES ?=
 EKT_KEEP ?=
+EKT_FLAT ?= $(if $(EKT_BLACKBOXES),1,0)
 export SYNTH_BLACKBOXES = $(EKT_BLACKBOXES)
 export SYNTH_KEEP_MODULES = $(subst @,$$,$(EKT_KEEP))
-export SYNTH_HIERARCHICAL = $(if $(EKT_BLACKBOXES),0,1)
+export SYNTH_HIERARCHICAL = $(if $(filter 1,$(EKT_FLAT)),0,1)
 
 # Frame store slots and band delays are tiled from the 1R1W register file
 # macros, the 64-word one for 64-word arrays (a slot at MPAR = 16)

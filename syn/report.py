@@ -1,11 +1,11 @@
 #!/usr/bin/env python3
 """Print the synthesis figures of one ekt_top build and fail on a missing or unparsed section."""
 
+import os
 import re
 import sys
 
 SECTIONS = ("cells", "area", "setup", "hold", "worst paths", "endpoints", "port times", "end")
-STEPS = ("lane synthesis", "engine synthesis", "top synthesis", "linked timing")
 
 # Units named in the endpoint report, by instance name
 UNITS = ("ingress", "band_buffer", "gearbox", "order_fifo", "egress", "out_fifo", "csr", "encoder",
@@ -35,9 +35,15 @@ def require(pattern, lines, what):
 
 
 def main():
-    sta_log, time_logs = sys.argv[1], sys.argv[2:]
-    if len(time_logs) != 7:
-        sys.exit(f"report: expected two Yosys logs of each part and the timing's time log, got {len(time_logs)} logs")
+    if len(sys.argv) < 4 or not all("=" in arg for arg in sys.argv[3:]):
+        sys.exit("usage: report.py STA_LOG STA_TIME PART=LOG_DIR ...")
+    sta_log, sta_time = sys.argv[1], sys.argv[2]
+    steps = [(f"{name} part", [f"{logs}/1_1_yosys_canonicalize.log", f"{logs}/1_2_yosys.log"])
+             for name, logs in (arg.split("=", 1) for arg in sys.argv[3:])]
+    steps.append(("linked timing", [sta_time]))
+    absent = [log for _, logs in steps for log in logs if not os.path.isfile(log)]
+    if absent:
+        sys.exit(f"report: log(s) missing: {', '.join(absent)}")
     with open(sta_log) as handle:
         sections = split_sections(handle.read())
     missing = [name for name in SECTIONS if name not in sections]
@@ -111,7 +117,7 @@ def main():
     # synthesis steps of each part, which an up-to-date rerun keeps, and GNU
     # time for the linked timing
     usage = []
-    for step, logs in zip(STEPS, (time_logs[0:2], time_logs[2:4], time_logs[4:6], time_logs[6:7])):
+    for step, logs in steps:
         seconds, peak = 0.0, 0
         for log in logs:
             with open(log) as handle:
@@ -139,7 +145,7 @@ def main():
     print(f"worst hold      {hold:.0f} ps (before clock tree synthesis)")
     print(f"linked          {linked['engines'][0]} engines, {linked['lanes'][0]} lanes")
     for step, wall, peak in usage:
-        print(f"{step:18s}{wall} wall, {peak} MB peak")
+        print(f"{step:26s}{wall} wall, {peak} MB peak")
     print("ten worst setup paths (slack ps, start, end)")
     for start, end, slack in paths:
         print(f"  {slack:6d}  {start} -> {end}")
