@@ -267,11 +267,15 @@ module ekt_band_buffer #(
 
   // In a 3D half, word J holds band J div (32/m) of the four, at x tile
   // J mod (32/m).
+  //
+  // The half is chosen by a two-way mux of fixed slices. Indexed by half_reg,
+  // the part-select over all rows became a shifter as wide as the buffer,
+  // which took Yosys past 17 GB at MPAR = 16.
   always @(*) begin : tile_read
     integer r;
     integer c;
     for (r = 0; r < MPAR; r = r + 1) begin
-      source_row = rows[(half_reg*MPAR+r)*ROW_BITS+:ROW_BITS];
+      source_row = half_reg ? rows[(MPAR+r)*ROW_BITS+:ROW_BITS] : rows[r*ROW_BITS+:ROW_BITS];
       tile_next[r*MPAR*Q+:MPAR*Q] = source_row[word_reg*MPAR*Q+:MPAR*Q];
       cube_row = {band_reg, word_reg[TILE_W-1:TILE_W-2], r[LOG2M-1:0]};
       row_short_next[r] = frame_cube ? ({1'b0, cube_row[4:0]} < frame_srow) :

@@ -196,19 +196,46 @@ module ekt_emit_feed (
   end
 
   // Lane j takes line src[j] through an MPAR-to-1 mux
-  always @(posedge clk) begin : emit_capture
-    integer lane_index;
-    integer sample;
-    reg [LANE_W-1:0] line;
+  //
+  // The mux selects from R' and D regrouped by slot. Indexing the whole word
+  // made Yosys build a shifter as wide as the word for every sample, which
+  // ran out of memory at MPAR = 16.
+  wire [RP_WORD_W-1:0] slot_rp;
+  wire [  SAMPLES-1:0] slot_dold;
+  wire [RP_WORD_W-1:0] rp_next;
+  wire [  SAMPLES-1:0] dold_next;
+
+  genvar source;
+  genvar lane;
+  genvar slot;
+  generate
+    for (source = 0; source < MPAR; source = source + 1) begin : g_regroup
+      for (slot = 0; slot < MPAR; slot = slot + 1) begin : g_slot
+        assign slot_rp[(slot*MPAR+source)*RP_W+:RP_W] = line_rp[(source*MPAR+slot)*RP_W+:RP_W];
+        assign slot_dold[slot*MPAR+source] = line_dold[source*MPAR+slot];
+      end
+    end
+
+    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_lane_mux
+      wire [LANE_W-1:0] line;
+      assign line = in_src[lane*LANE_W+:LANE_W];
+
+      for (slot = 0; slot < MPAR; slot = slot + 1) begin : g_slot
+        wire [MPAR*RP_W-1:0] slot_lines_rp;
+        wire [     MPAR-1:0] slot_lines_dold;
+        assign slot_lines_rp = slot_rp[slot*MPAR*RP_W+:MPAR*RP_W];
+        assign slot_lines_dold = slot_dold[slot*MPAR+:MPAR];
+        assign rp_next[(lane*MPAR+slot)*RP_W+:RP_W] = slot_lines_rp[line*RP_W+:RP_W];
+        assign dold_next[lane*MPAR+slot] = slot_lines_dold[line];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
     if (in_valid) begin
       mask_reg <= line_mask;
-      for (lane_index = 0; lane_index < MPAR; lane_index = lane_index + 1) begin
-        line = in_src[lane_index*LANE_W+:LANE_W];
-        for (sample = 0; sample < MPAR; sample = sample + 1) begin
-          rp_reg[(lane_index*MPAR+sample)*RP_W+:RP_W] <= line_rp[(line*MPAR+sample)*RP_W+:RP_W];
-          dold_reg[lane_index*MPAR+sample] <= line_dold[line*MPAR+sample];
-        end
-      end
+      rp_reg   <= rp_next;
+      dold_reg <= dold_next;
       hold_reg <= hold_word;
     end
   end

@@ -219,17 +219,22 @@ module ekt_write_back (
   assign merge_tile_row = merge_index_reg[BAND_W-1-:LANE_W];
   assign merge_slot     = merge_word[LANE_W-1:0];
 
+  // The Z sample of a line is picked from its own slot of every tile row.
+  // Indexing the whole held word instead made Yosys build a shifter as wide
+  // as the word for every sample, which ran out of memory at MPAR = 16.
   generate
     for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_line
-      localparam integer LANE = lane;
-      wire [LANE_W+LANE_W-1:0] z_sample;
+      wire [MPAR*HELD_W-1:0] z_column;
+      wire [      HELD_W-1:0] z_held;
 
-      assign z_sample = {merge_tile_row, LANE[LANE_W-1:0]};
+      for (k = 0; k < MPAR; k = k + 1) begin : g_z_column
+        assign z_column[k*HELD_W+:HELD_W] = merge_hold[(k*MPAR+lane)*HELD_W+:HELD_W];
+      end
+      assign z_held = z_column[merge_tile_row*HELD_W+:HELD_W];
 
       for (k = 0; k < MPAR; k = k + 1) begin : g_sample
         localparam integer S = lane * MPAR + k;
-        assign merge_line[S*HELD_W+:HELD_W] = merge_z ? merge_hold[z_sample*HELD_W+:HELD_W]
-            : merge_hold[S*HELD_W+:HELD_W];
+        assign merge_line[S*HELD_W+:HELD_W] = merge_z ? z_held : merge_hold[S*HELD_W+:HELD_W];
       end
     end
   endgenerate
@@ -275,13 +280,20 @@ module ekt_write_back (
   );
 
   // Merge in line view. Line i comes back from lane dst[i] through an
-  // MPAR-to-1 mux.
+  // MPAR-to-1 mux, which selects from the lane outputs regrouped by slot.
   wire [SAMPLES*V_W-1:0] line_v;
   wire [    SAMPLES-1:0] line_d;
   wire [       MPAR-1:0] lane_codeword;
   wire [       MPAR-1:0] lane_changed;
+  wire [SAMPLES*V_W-1:0] slot_v;
 
   generate
+    for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_slot_lane
+      for (k = 0; k < MPAR; k = k + 1) begin : g_slot
+        assign slot_v[(k*MPAR+lane)*V_W+:V_W] = lane_out_v[(lane*MPAR+k)*V_W+:V_W];
+      end
+    end
+
     for (lane = 0; lane < MPAR; lane = lane + 1) begin : g_merge_lane
       wire [LANE_W-1:0] from;
       assign from = merge_dst_reg[lane*LANE_W+:LANE_W];
@@ -290,8 +302,10 @@ module ekt_write_back (
 
       for (k = 0; k < MPAR; k = k + 1) begin : g_merge_sample
         localparam integer S = lane * MPAR + k;
+        wire [MPAR*V_W-1:0] slot_lanes;
+        assign slot_lanes = slot_v[k*MPAR*V_W+:MPAR*V_W];
         assign line_v[S*V_W+:V_W] = merge_skip_reg[lane] ? skip_v[S*V_W+:V_W]
-            : lane_out_v[(from*MPAR+k)*V_W+:V_W];
+            : slot_lanes[from*V_W+:V_W];
         assign line_d[S] = merge_skip_reg[lane] ? skip_d[S] : lane_out_d[from*MPAR+k];
       end
     end
@@ -313,14 +327,16 @@ module ekt_write_back (
         wire [SAMPLE_W-1:0] row_sample;
         wire [SAMPLE_W-1:0] column_sample;
         wire [SAMPLE_W-1:0] z_sample;
-        wire [LANE_W+LANE_W-1:0] z_line;
+        wire [MPAR*V_W-1:0] z_line_v;
+        wire [MPAR-1:0] z_line_d;
 
         assign held = merge_hold[S*HELD_W+:SAMPLE_W];
-        assign z_line = {COLUMN[LANE_W-1:0], merge_slot};
+        assign z_line_v = line_v[COLUMN*MPAR*V_W+:MPAR*V_W];
+        assign z_line_d = line_d[COLUMN*MPAR+:MPAR];
         assign row_sample = {line_d[S], line_v[S*V_W+:V_W], held[SMP_R_LSB+:R_W]};
         assign column_sample = {line_d[T], line_v[T*V_W+:V_W], merge_hold[T*HELD_W+SMP_R_LSB+:R_W]};
         assign z_sample = (merge_tile_row == TILE_ROW[LANE_W-1:0]) ? {
-          line_d[z_line], line_v[z_line*V_W+:V_W],
+          z_line_d[merge_slot], z_line_v[merge_slot*V_W+:V_W],
           held[SMP_R_LSB+:R_W]
         } : held;
         assign merge_data[S*SAMPLE_W+:SAMPLE_W] = merge_z ? z_sample
