@@ -307,16 +307,17 @@ carries it today.
        an idle engine closed within 16 cycles. The C model has no lane
        schedule for m = 16, so the run prints no prediction there, and the
        MPAR = 16 power run is not part of CI.
-   * - full-size synthesis at MPAR = 16 does not fit the machine
-     - ``make synth NENG=4 MPAR=16`` was run once. The lane part finished,
-       but Yosys synthesizing the engine part at MPAR = 16 was killed by the
-       machine's 24 GB limit (22.2 GB resident, in the technology mapping),
-       so no worst slack, cell count or area at MPAR = 16 exists. The
-       pre-placement unit estimates of ``make timing`` pass at MPAR = 16 for
-       receive (+769 ps), algebraic (+619 ps), emit (+1,000 ps), select
-       (+896 ps) and the whole lane (+405 ps). The engine's 16-to-1 lane
-       muxes, the statistics tree over 16 lanes and the wide gearbox and
-       extractors have no timing figure.
+   * - linked timing of the full size at MPAR = 16 does not fit the machine
+     - ``make synth NENG=4 MPAR=16`` synthesizes every part (9.2 million
+       cells in all, at most 1.6 GB in Yosys), but OpenSTA passed 16.8 GB
+       within 84 s of linking them and was stopped. At the 3.6 to 3.9 kB a
+       cell of the smaller runs it would need 32 to 34 GB, so no setup
+       slack at NENG = 4, MPAR = 16 exists and the target is not checked.
+       At NENG = 1, MPAR = 16 the linked timing runs (9.5 GB) and misses
+       by -281 ps on three ``read_pending`` registers of the frame store,
+       behind one gate that drives the read enable of a slot's 48 macros
+       from egress's engine register. That RTL fix is not made. The
+       MPAR = 8 full-size run was not repeated with the present parts.
    * - encoder at MPAR = 16 not built
      - At MPAR = 16 the encoder keeps its 32-bit streams and its m = 8
        structure, so it runs at about a quarter of the decoder's rate. The

@@ -346,24 +346,47 @@ registers) is built from flops. The ingress band buffer is kept as one
 register per row, because a tile word reads a slice of every row of a half
 in the same cycle, which no macro can serve.
 
-The design is synthesized in three parts, each once: ``ekt_lane``, then
-``ekt_engine`` with the lane as a black box, then ``ekt_top`` with the engine
-as a black box. The three runs are independent and run side by side. The
-script joins the three netlists into one, and OpenSTA links it, so that the
-timed design holds NENG engines of MPAR lanes each, with every net at its
-real load. Synthesizing the whole top in one run gives every one of the 32
-lanes its own module, and at the full size such a run did not finish on a 24
-GB machine. The lane part keeps the flow's usual hierarchy, while the engine
-and top parts are flattened around the units that ``make pnr`` lays out,
-because the flow cannot weigh a black box when it chooses the modules to
-keep. Those units stay modules of their own in every part, so their ports
-can be timed. Logic is not optimized across the boundary of a kept unit,
-which can only make the figures worse.
+The design is synthesized in parts, each once. The top is one part. Every
+large unit below it is another: the engine, the frame store, ingress and
+egress, and below the engine the lane, the sequencer, the R' stage, lane
+steering, iteration control, the receive and emit feeds, write-back and the
+adaptive coefficient unit. Each part is synthesized with the parts below it
+as black boxes, and the parameters of each black box are read back from the
+netlist of the part above, where every instance must show the same values.
+The parts run one after another, so the peak memory is that of the largest
+part. With ``SYNTH_FREE_GB`` set, each part first waits until that many GB
+of the machine are available, because another job can take the memory that
+a large part needs. The script joins the netlists into one, and OpenSTA
+links it, so that the timed design holds NENG engines of MPAR lanes each,
+with every net at its real load. Synthesizing the whole top in one run gives
+every one of the 32 lanes its own module, and at the full size such a run
+did not finish on a 24 GB machine.
+
+The lane part keeps the flow's usual hierarchy. The other parts are
+flattened around the units that ``make pnr`` lays out (the register block,
+the encoder with its column, cube and output units, and the word checks of
+iteration control), because the flow cannot weigh a black box when it
+chooses the modules to keep. Those units stay modules of their own, so
+their ports can be timed. Logic is not optimized across the boundary of a
+part or a kept unit, which can only make the figures worse. The flow does
+not notice a change of a part's parameters, black boxes or kept units, so
+the script builds a part again whenever these differ from its last build.
+A part's build folder is named by its parameters, so builds that differ
+only in NENG share the engine and every part below it.
+
+Until the MPAR = 16 run below, ``make synth`` had three parts (the lane,
+the engine with the lane as a black box, and the top with the engine as a
+black box), run side by side. At NENG = 1, MPAR = 2 the two flows agree to
+within 0.1%: 338,296 cells, 71,051 um^2 and +299 ps with three parts, and
+338,501 cells, 71,093 um^2 and +299 ps with the present parts. The cube of
+the encoder is now kept as a module, which moves its worst input path from
++521 ps to +327 ps.
 
 The script fails when a part does not synthesize, when the linked design
 does not hold NENG engines and NENG x MPAR lanes, when a cell is left
-unlinked, when a report section is missing or cannot be parsed, when a unit
-has no timed endpoint, and when the setup slack is negative. It prints the
+unlinked, when a report section or the log of a part is missing or cannot
+be parsed, when a unit has no timed endpoint, and when the setup slack is
+negative. It prints the
 cell count, macro count, area, worst setup slack, the ten worst paths, the
 worst setup slack of every unit (from a report of every endpoint), the most
 of the cycle that the logic around each kept unit takes at its inputs and
@@ -414,8 +437,8 @@ was measured with the adaptive coefficient, with no layout or other
 synthesis on the machine, and took 17 minutes. The fourth was measured with
 the three-dimensional code in the decoder and the encoder, with no layout or
 other synthesis on the machine (unit test builds and a small proof shared
-it), and took 17 minutes. The part times are Yosys's own, and the three
-parts ran side by side.
+it), and took 17 minutes. The part times are Yosys's own. All four
+columns were measured with the three-part flow.
 
 The three-dimensional code adds 277,129 cells, 23,079 registers and
 32,540 um^2. The worst path is still PENABLE to PSLVERR (+282 ps). The
@@ -477,6 +500,85 @@ Slacks are in ps, from the run with the adaptive coefficient. A unit's figure is
 innermost instance on the path, so a path is counted in the unit that it
 ends in. The fan-out of the profile and engine-mask registers is therefore
 counted in the units that read them.
+
+Synthesis at MPAR = 16
+----------------------
+
+``make synth NENG=4 MPAR=16 SYNTH_CORES=4 SYNTH_FREE_GB=12`` synthesizes
+every part at the full size of the sixteen-by-sixteen tile. The parts ran
+one after another on the 8-core machine while other test runs shared it,
+and the whole target took 34 minutes, the stopped linked timing included.
+
+=========================  =========  =======  ===========  ===============  ======
+part                       instances  cells    area (um^2)  Yosys wall time  peak
+=========================  =========  =======  ===========  ===============  ======
+top                        1          115,926  15,836       3 min 15 s       0.9 GB
+ingress                    1          252,480  32,365       6 min 46 s       0.9 GB
+egress                     1          346,912  42,343       7 min 23 s       1.6 GB
+engine                     4          26,969   3,457        0 min 21 s       0.2 GB
+frame store                4          97,644   44,126       0 min 53 s       0.4 GB
+lane                       64         98,618   11,688       2 min 38 s       0.3 GB
+sequencer                  4          1,663    197          0 min 07 s       0.2 GB
+R' stage                   4          53,474   7,115        1 min 11 s       0.4 GB
+lane steering              4          746      74           0 min 06 s       0.2 GB
+iteration control          4          44,454   5,796        2 min 11 s       0.2 GB
+receive feed               4          69,542   13,754       1 min 00 s       0.3 GB
+emit feed                  4          161,167  33,172       3 min 32 s       0.6 GB
+write-back                 4          88,036   9,325        1 min 55 s       0.3 GB
+adaptive coefficient unit  4          7,341    998          0 min 20 s       0.2 GB
+=========================  =========  =======  ===========  ===============  ======
+
+Cells and area are those of one instance, macros included, from the flow's
+synthesis report of each part. Counted once per instance, the design holds
+9,231,014 cells and 1,310,643 um^2, three and a half times the cells and
+three times the area at MPAR = 8. The 64 lanes are 6.3 million of those
+cells.
+
+The linked timing at this size does not fit the machine. OpenSTA grew at
+about 2.5 GB every 10 s while it linked the 9.2 million cells, and it was
+stopped at 16.8 GB after 84 s, before any report, because the run was
+allowed 16 GB. The earlier runs needed 3.6 to 3.9 kB a cell (9.2 GB for
+2.66 million cells at MPAR = 8), so the whole would need 32 to 34 GB. So no
+setup slack at NENG = 4, MPAR = 16 exists, and the known issues list it.
+To time the tile at all, we ran ``make synth NENG=1 MPAR=16 SYNTH_CORES=4
+SYNTH_FREE_GB=12``, which shares the engine and every part below it with
+the NENG = 4 run. Its linked design holds 2,823,661 cells, 274,353
+registers and 216 macros in 393,724 um^2, and OpenSTA took 4 min 10 s and
+9.5 GB. The worst setup slack is -281 ps and the total -823 ps, so the
+target is missed. Three endpoints fail, and they share one path. It starts
+at egress's engine register (``u_egress/eng_reg[0]``), passes a NOR2, five
+buffers and an AND2 in egress, and enters the frame store, where one
+AO21x1 gate drives the read enable of a slot to its 48 fakeregfile_64x64
+macros and to the slot's ``read_pending`` register. That net carries
+240 fF with a 3.4 ns slew, and the gate alone takes 1,558 ps. The
+endpoints are the ``read_pending`` registers of slots 0 to 2 (-281, -272
+and -270 ps), and the macro read-enable pins behind the same net keep
++87 ps. Synthesis buffers no net, so most of the delay is the load on one
+small gate, but the fix belongs in the RTL (a registered read enable
+copied per group of macros, for example) and is not made yet. Every other
+endpoint keeps at least +290 ps (PENABLE to PSLVERR). The worst of the
+encoder's cube is +342 ps, of the lane clock gates +658 ps, of ingress
++769 ps, of algebraic +913 ps, and every other unit of the engine and lane
+has more than +1,000 ps.
+
+Three units first took Yosys far past the allowance at MPAR = 16, each
+because a part-select with a variable index over a whole word became a
+shifter as wide as the word for every output slice. The RTL now selects
+from a narrow group of fixed slices instead, with the same result in every
+cycle.
+
+===================================  ===============================  ======
+unit and select                      before                           after
+===================================  ===============================  ======
+band buffer, half of a tile read     ingress part stopped at 17.0 GB  0.9 GB
+write-back, lane and Z sample muxes  10.3 GB, out of memory           0.4 GB
+emit feed, lane muxes                10.6 GB, out of memory           0.5 GB
+===================================  ===============================  ======
+
+The band buffer figure is from the flow. The other two are from Yosys runs
+of the flow's first steps (slang read, coarse synthesis, technology
+mapping) on the unit alone under a 12 GB limit, the same runs that gave the
+figures after the change.
 
 Gate-level test
 ---------------
@@ -541,7 +643,7 @@ runs shared it. Before the three-dimensional code ``make gates`` ran
 1 minutes on a shared machine, and with the soft output stream the whole
 target took 13 minutes and 5.8 GB on a machine that nothing else used but
 editing. The netlist is the linked netlist of ``make
-synth`` (lane, engine and top joined).
+synth`` (its parts joined).
 
 Layout
 ------

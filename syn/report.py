@@ -7,9 +7,10 @@ import sys
 
 SECTIONS = ("cells", "area", "setup", "hold", "worst paths", "endpoints", "port times", "end")
 
-# Units named in the endpoint report, by instance name
-UNITS = ("ingress", "band_buffer", "gearbox", "order_fifo", "egress", "out_fifo", "csr", "encoder",
-         "frame_store", "sequencer", "iteration_control", "receive_feed", "emit_feed",
+# Units named in the endpoint report, by instance name, with the name that
+# replaces it at MPAR = 16
+UNITS = ("ingress", "band_buffer", "gearbox/wide_gearbox", "order_fifo", "egress", "out_fifo", "csr",
+         "encoder", "frame_store", "sequencer", "iteration_control", "receive_feed", "emit_feed",
          "rprime_stage", "write_back", "receive", "algebraic", "select", "emit")
 
 
@@ -96,7 +97,7 @@ def main():
                 sys.exit(f"report: endpoint outside a path group: {line}")
         elif line.strip() and not re.match(r"^(Required Actual|Endpoint\s+Delay Delay Slack|-+)$", line.strip()):
             sys.exit(f"report: unparsed endpoint line: {line}")
-    missing = [unit for unit in UNITS if unit not in worst]
+    missing = [unit for unit in UNITS if not any(name in worst for name in unit.split("/"))]
     if missing:
         sys.exit(f"report: no timed endpoint in {', '.join(missing)}")
 

@@ -35,16 +35,19 @@ for ((lane = 0; lane < mpar; lane++)); do
 done
 
 flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="${SYNTH_CORES:-4}")
-netlist_of() { echo "$work/results/asap7/$1/${variant}_${1#ekt_}/1_2_yosys.v"; }
+declare -A part_variant
+netlist_of() { echo "$work/results/asap7/$1/${part_variant[$1]}/1_2_yosys.v"; }
 parts=()
 
 # The parts run one after another. Another job on the machine can take the
 # memory a large part needs, so with SYNTH_FREE_GB set each part waits until
-# that many GB are available.
+# that many GB are available. A part is named by its parameters, so builds
+# that differ only in NENG share the engine and the parts below it.
 part() {
   local unit=$1 params=$2 blackbox=$3 keep=$4 flat=$5
   local name=${unit#ekt_}
-  local results=$work/results/asap7/$unit/${variant}_$name
+  part_variant[$unit]=$(echo "$params" | awk '{ for (i = 1; i < NF; i += 2) printf "%s%s%s", (i > 1 ? "_" : ""), tolower($i), $(i + 1) }')
+  local results=$work/results/asap7/$unit/${part_variant[$unit]}
   local settings="$params / $blackbox / $keep / $flat"
   mkdir -p "$out/$name"
 
@@ -58,13 +61,13 @@ part() {
     sleep 60
   done
   /usr/bin/time -v -o "$out/$name/time.log" \
-    "${flow[@]}" UNIT="$unit" UNIT_PARAMS="$params" FLOW_VARIANT="${variant}_$name" EKT_BLACKBOXES="$blackbox" \
+    "${flow[@]}" UNIT="$unit" UNIT_PARAMS="$params" FLOW_VARIANT="${part_variant[$unit]}" EKT_BLACKBOXES="$blackbox" \
     EKT_KEEP="$keep" EKT_FLAT="$flat" "$(netlist_of "$unit")" >"$out/$name/flow.log" 2>&1 || {
     echo "synthesis of the $name part failed, see $out/$name/flow.log" >&2
     return 1
   }
   echo "$settings" >"$results/part_settings"
-  parts+=("$name=$work/logs/asap7/$unit/${variant}_$name")
+  parts+=("$name=$work/logs/asap7/$unit/${part_variant[$unit]}")
 }
 
 # Parameters of a black box, as the part above wrote them on every instance
