@@ -254,7 +254,11 @@ two entries selected by band parity at m = 16:
   counter,
 * iteration control's word-check results waiting for the skip decision.
 
-Two entries are exactly enough. In receive the next band of the same parity
+Since the late replay (above), receive ends every band before the next one
+writes its list, so only one of receive's two entries is ever held, and the
+lane checker's ``a_hold_one_band`` checks this in every test. The second
+entry is still built (see the known issues). Two entries are exactly enough
+for the schedule without the late replay. In receive the next band of the same parity
 first writes an entry in the cycle in which the older band starts, and that
 start still reads the old contents. In iteration control band k+1's result
 arrives in band k's release cycle. The band ring has 16 records, of which

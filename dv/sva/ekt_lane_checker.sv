@@ -262,8 +262,11 @@ module ekt_lane_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       LANE_HOLD == 1 |-> !hold_write_entry && !hold_read_entry && !span_active[1]);
 
-  c_hold_both :
-  cover property (@(posedge clk) disable iff (!rst_n) entry_held == 2'b11);
+  // With the late replay every band leaves the hold before the next one
+  // writes it, so the second entry of m = 16 is never taken
+  a_hold_one_band :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_held != 2'b11)
+  else $error("lane: both hold entries held at once");
 
   // Gates close once the lane holds no band
   a_gates_idle :
