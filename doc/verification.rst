@@ -3060,6 +3060,12 @@ in READ_W bits, the text of row 47's line changed and the row no longer
 applied, so it left the table. Its fault is back unchanged as row 87 on
 the new line, with the same eqy script, and eqy proves it equivalent.
 
+Row 65 swapped a sign in the sample index of the emit feed's lane mux. When
+that mux was rewritten to select from R' regrouped by slot, because
+indexing the whole word took Yosys out of memory at MPAR = 16, the row's
+line went and the row left the table. Its fault is back as row 93, the same
+sign swap in the sample index of the regrouping, with the same test.
+
 Rows 48 to 53 were drawn with ``scripts/mutants.py draw --count 6 --since
 fbc768c``, which draws only on the RTL lines that the soft output stream
 added or changed, and committed before any of them ran. Three are in
