@@ -136,19 +136,22 @@ carries it today.
        competitor from the same wires as the design, so it checks the sign
        and width of F, not the choice. The convergence checker sees only the
        engine's reads and writes.
-   * - CI over an hour on two cores
+   * - CI far over 100 minutes on two cores
      - A clean-clone run of ``.ci/run`` with an empty HOME, pinned to two
-       cores with ``taskset -c 0,1`` on a machine that nothing else used but
-       editing, passed in 88.3 minutes at 249 tests and 60 mutant rows, where
-       the aim is well inside an hour. The test stage took 52 minutes and the
-       mutant stage 28, and both scale with the cores, because most of their
-       time is gcc on the models. The sixteen-by-sixteen tile then added 93
-       tests, 15 distinct builds (4 of them large MPAR = 16 models) and 8
-       mutant rows. The two-core time has not been measured at the current
-       code. On eight cores the test stage alone now takes about 25 minutes
-       against 15 before (see the verification chapter), so the two-core run
-       is expected to be well over 100 minutes and may come near the
-       120-minute limit of a landing.
+       cores with ``taskset -c 0,1`` while helper builds of two jobs or less
+       used the other cores, was made with the sixteen-by-sixteen decoder's
+       tests but before the encoder's MPAR = 16 tests. Its test stage alone
+       took 5,311 s (88.5 minutes), against 52 minutes before the tile, and
+       the run had passed every stage up to the mutants when it was stopped
+       after 23 of the 68 mutant rows, 127 minutes after it started. So a
+       two-core run takes well over the 120-minute limit of a landing and
+       the aim of 100 minutes, while the eight-core run stays near 50
+       minutes (see the verification chapter). The test stage is about
+       10,600 CPU-seconds, two thirds of it gcc on 58 coverage builds (the
+       NENG = 4, MPAR = 16 top-level and throughput models take 680 s each
+       on one core, the five register block builds about 200 s each), and
+       the mutant stage about 140 CPU-minutes. No test has been made cheaper
+       yet.
    * - small testbench and model weaknesses
      - The power run checks skip counts as totals over each run, so a skip
        booked to the wrong pass or frame that keeps the totals is not
@@ -339,6 +342,14 @@ carries it today.
        input beats). No target covers shortened frames, and the unshortened
        intervals are not affected (see the encoder section of the design
        chapter).
+   * - receive's second hold entry unused at MPAR = 16
+     - The late replay of short bands at m = 16 makes receive end every band
+       before the next one writes its list, so only one of its two hold
+       entries (review finding E3) is ever held. The lane checker's
+       ``a_hold_one_band`` asserts this in every test, in place of the cover
+       of both entries, which no test could hit any more. The second entry
+       of the list, band fields, bank and span is still built and could be
+       removed.
    * - MPAR = 16 outside the proofs and the layouts
      - The proofs keep their sizes. The exit_bound proof allows one decision
        in flight, which holds only at m = 8 and below, so the exit bound at
