@@ -7,7 +7,9 @@
 // macro, one in our output register), and smaller ones stay in flops. A
 // 64-word array, such as a frame store slot at MPAR = 16, fills the
 // fakeregfile_64x64 exactly. Every other depth keeps fakeregfile_128x64, so
-// the 32-word receive delay of MPAR = 8 stays as it was laid out.
+// the 32-word receive delay of MPAR = 8 stays as it was laid out. A row of
+// more than eight 64-word macros is read on a clock gated by rd_en, and its
+// read enables are tied high.
 module ekt_ram_1r1w (
     clk,
     rst_n,
@@ -31,6 +33,8 @@ module ekt_ram_1r1w (
   localparam integer MACRO_WIDTH = 64;
   localparam integer MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam USE_MACROS = (DEPTH * WIDTH > FLOP_LIMIT);
+  localparam integer ENABLE_FANOUT = 8;
+  localparam GATED_READ = SHORT_MACRO && (WIDTH > ENABLE_FANOUT * MACRO_WIDTH);
 `else
   localparam USE_MACROS = 1'b0;
 `endif
@@ -99,16 +103,33 @@ module ekt_ram_1r1w (
         end
       end
 
+      // One gate cannot drive the read enables of 48 macros within the
+      // cycle, so rd_en gates their read clock instead, which clock tree
+      // synthesis buffers. Scan leaves this gate alone because the macros
+      // are not in a scan chain.
+      wire read_clk;
+
+      if (GATED_READ) begin : g_read_gate
+        ekt_clock_gate u_read_gate (
+            .clk      (clk),
+            .enable   (rd_en),
+            .test_en  (1'b0),
+            .clk_gated(read_clk)
+        );
+      end else begin : g_read_clock
+        assign read_clk = clk;
+      end
+
       genvar row;
       genvar col;
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
         for (col = 0; col < COLS; col = col + 1) begin : g_col
           if (SHORT_MACRO) begin : g_short
             fakeregfile_64x64 u_macro (
-                .rclk     (clk),
+                .rclk     (read_clk),
                 .wclk     (clk),
                 .rdata_out(read_rows[row*PAD_W+col*MACRO_WIDTH+:MACRO_WIDTH]),
-                .ren_in   (rd_en && (read_row == row)),
+                .ren_in   (GATED_READ || (rd_en && (read_row == row))),
                 .raddr_in (read_line),
                 .wen_in   (wr_en && (write_row == row)),
                 .waddr_in (write_line),
@@ -117,7 +138,7 @@ module ekt_ram_1r1w (
             );
           end else begin : g_tall
             fakeregfile_128x64 u_macro (
-                .rclk     (clk),
+                .rclk     (read_clk),
                 .wclk     (clk),
                 .rdata_out(read_rows[row*PAD_W+col*MACRO_WIDTH+:MACRO_WIDTH]),
                 .ren_in   (rd_en && (read_row == row)),
