@@ -835,6 +835,18 @@ ungated clock. While ``rst_n`` is low every enable is forced on, so every
 gated flop sees clock edges during reset and its synchronous reset takes
 effect. Reset must therefore be held for at least four cycles.
 
+Synthesized builds have one more gate in every RAM that is a single row of
+more than eight fakeregfile_64x64 macros, which at m = 16 means each frame
+store slot and band-delay FIFO (48 macros each). The RAM's read enable opens
+the gate, the gated clock drives the read clock of all 48 macros, and their
+own read enables are tied high. We do this because one cell cannot drive 48
+read enable pins within the cycle, while a gated clock is a clock net that
+clock tree synthesis buffers. It also keeps the macros' read clock still in every
+cycle without a read. The test enable of this gate is tied low, because the
+macros are in no scan chain and forcing it open would not change the read
+data. The 64-word receive delay at m = 4 (two macros) and every
+fakeregfile_128x64 array keep their read enables on the ungated clock.
+
 A lane counts as clock-enabled in a cycle when any of its three gates is
 open. When an engine holds no frame its lanes hold no band, so every gate
 closes within 16 cycles. ``make power`` found every gate closed in the first
@@ -1733,8 +1745,11 @@ RAM wrapper
   ``rd_addr``, ``rd_data``). Read data appears ``EKT_RAM_RD_LAT`` = 2 cycles
   after the read request and holds until the next read. A read of an address
   written in the same cycle returns undefined data, and the design never
-  does it. For synthesis, arrays over 4,096 bits are built from ASAP7
-  ``fakeregfile_128x64`` macros and smaller ones from flops.
+  does it. For synthesis (``EKT_ASAP7_MACROS``), arrays over 4,096 bits are
+  built from ASAP7 macros and smaller ones from flops. A 64-word array uses
+  ``fakeregfile_64x64`` and every other depth ``fakeregfile_128x64``. A row
+  of more than eight 64-word macros is read on a clock gated by ``rd_en``
+  (see Clock gating), which changes neither the latency nor the hold rule.
 
 Frame store
   ``ekt_frame_store`` (one per engine) has an ingress side (claim a FREE slot

@@ -29,7 +29,7 @@ port                dir   width          meaning
 ==================  ====  =============  =====================================================
 clk                 in    1              the only clock
 rst_n               in    1              synchronous reset, active low
-test_en             in    1              forces every clock gate open (scan and test)
+test_en             in    1              forces the lane clock gates open (scan and test)
 s_axis_tvalid       in    1              decoder input stream
 s_axis_tready       out   1
 s_axis_tdata        in    S x Q          S samples, sample n in bits [nQ+Q-1 : nQ]

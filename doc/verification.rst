@@ -2901,6 +2901,36 @@ band, with resets in any phase. ``rprime_4state`` (MPAR = 2) and
 model of its fetch, transpose, shortening and saturation. Icarus writes no
 coverage data, so ``make coverage`` leaves these tests out and says so.
 
+The RAM wrapper has a small testbench of its own in ``dv/tb/ram``, because
+its macro branch is compiled only with ``EKT_ASAP7_MACROS`` and most of its
+tilings appear in no simulated top-level build. It holds five RAMs, one for
+each tiling that a synthesized build uses:
+
+==============  ==============================================  ===============
+depth x width   macros                                          used for
+==============  ==============================================  ===============
+64 x 3,072      one row of 48 fakeregfile_64x64, gated read     slot at m = 16
+64 x 96         two fakeregfile_64x64                           receive delay
+                                                                at m = 4
+256 x 768       two rows of 12 fakeregfile_128x64               slot at m = 8
+32 x 1,536      one row of 24 fakeregfile_128x64, quarter used  receive delay
+                                                                at m = 16
+4,096 x 48      32 rows of one fakeregfile_128x64, padded       slot at m = 2
+==============  ==============================================  ===============
+
+Each RAM is filled once and then gets random writes and reads for about
+12,000 cycles, in runs of 256 cycles at 100, 50 and 10% reads, with no read
+of the address written in the same cycle. Inputs change at the clock edge,
+as they would from a register, which is the order that a gated read clock
+can get wrong in simulation. Read data is checked against a reference array
+in every cycle after the first read, two cycles after its request and held
+until the next one. For the 48-macro row, the reads that the first and last
+macro take (read clock edges with the read enable high) must equal the
+reads requested, so a read clock left running fails the test even though
+the data stays right. ``ram_macros_4state`` runs it in Icarus and
+``ram_macros`` in Verilator, both with the macro models of ``dv/models``,
+and together they take about 25 seconds to build and run with one job.
+
 A test that fails and is listed in the known issues stays in its list with
 the word ``known_failure`` at the end of its line. The runner builds and runs
 it as usual, reports it as ``KNOWN FAILURE`` with its seed and log, lists it
@@ -2971,9 +3001,10 @@ We count as follows:
   and MPAR=8 with the define set (``+define+EKT_ASAP7_MACROS`` in the test
   list) and our model of the macro in ``dv/models``. Each frame store slot
   is then two rows of twelve ``fakeregfile_128x64`` macros and each band
-  delay one row, and the branch's lines count like any other. Other sizes
-  simulate the flop branch only. ``make lint`` also lints the default size
-  with the define.
+  delay one row, and the branch's lines count like any other. ``ram_macros``
+  compiles the other tilings, the gated read clock included. Other top-level
+  sizes simulate the flop branch only. ``make lint`` also lints the default
+  size and NENG = 4, MPAR = 16 with the define.
 
 The target is 90% of lines and 90% of branches, every scoreboard cover point
 of the table above hit in some top-level test, every cover property of the
