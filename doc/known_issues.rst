@@ -182,15 +182,15 @@ carries it today.
        simulated on it. The Verilator run uses cells rebuilt from their
        Liberty functions, and only the Icarus run uses the ASAP7 cell models.
        The reset test holds every input at a known idle value.
-   * - RAM macro branch simulated at one size
+   * - RAM macro branch in one top-level build
      - ``top_rand_profiles_macros`` builds the ``EKT_ASAP7_MACROS`` branch of
        the RAM wrapper at NENG = 1 and MPAR = 8 only, with our own model of
        ``fakeregfile_128x64`` in place of the macro, and ``make lint`` lints
-       it at the default size and at NENG = 4, MPAR = 16. Other tilings (at
-       MPAR = 2 a slot is 32 macros of one column, with padded words) are
-       simulated only by the netlist run of ``make gates``. The 64-word
-       tiling from ``fakeregfile_64x64`` of MPAR = 16 was simulated once,
-       outside the test lists, and no CI test runs it. The mutant draw of
+       it at the default size and at NENG = 4, MPAR = 16. The other tilings,
+       the gated 48-macro row of MPAR = 16 among them, are simulated by the
+       wrapper's own tests (``ram_macros`` and ``ram_macros_4state``), and
+       at MPAR = 2 also by the netlist run of ``make gates``. No top-level
+       test at MPAR = 16 builds the branch in CI. The mutant draw of
        ``scripts/mutants.py`` still leaves the branch's lines out.
    * - top_rand_resets delivers few frames at some seeds
      - Profile 7 keeps eight iterations with early termination off, so at
@@ -328,10 +328,13 @@ carries it today.
        within 84 s of linking them and was stopped. At the 3.6 to 3.9 kB a
        cell of the smaller runs it would need 32 to 34 GB, so no setup
        slack at NENG = 4, MPAR = 16 exists and the target is not checked.
-       At NENG = 1, MPAR = 16 the linked timing runs (9.5 GB) and misses
+       At NENG = 1, MPAR = 16 the linked timing runs (9.5 GB) and missed
        by -281 ps on three ``read_pending`` registers of the frame store,
-       behind one gate that drives the read enable of a slot's 48 macros
-       from egress's engine register. That RTL fix is not made. The
+       behind one gate that drove the read enable of a slot's 48 macros
+       from egress's engine register. The RTL now gates the read clock of
+       those macros with the read enable instead, but ``make synth NENG=1
+       MPAR=16`` has not been run again, so the fix is not yet shown to meet
+       setup. The
        MPAR = 8 full-size run was not repeated with the present parts. The
        encoder at MPAR = 16 has a pre-placement estimate only (+967 ps,
        ``make timing UNIT=ekt_encoder PARAMS=MPAR=16``).

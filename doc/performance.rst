@@ -579,12 +579,23 @@ macros and to the slot's ``read_pending`` register. That net carries
 endpoints are the ``read_pending`` registers of slots 0 to 2 (-281, -272
 and -270 ps), and the macro read-enable pins behind the same net keep
 +87 ps. Synthesis buffers no net, so most of the delay is the load on one
-small gate, but the fix belongs in the RTL (a registered read enable
-copied per group of macros, for example) and is not made yet. Every other
+small gate. Every other
 endpoint keeps at least +290 ps (PENABLE to PSLVERR). The worst of the
 encoder's cube is +342 ps, of the lane clock gates +658 ps, of ingress
 +769 ps, of algebraic +913 ps, and every other unit of the engine and lane
 has more than +1,000 ps.
+
+The fix is in the RTL. A RAM that is one row of more than eight
+fakeregfile_64x64 macros now reads them on a clock gated by its read
+enable, and their read enable pins are tied high (see Clock gating in the
+design chapter). The read enable of a slot then drives one clock gate and
+the ``read_pending`` register, while the 48 read clock pins hang on a clock
+net that clock tree synthesis buffers. The read latency and the hold rule
+do not change, and ``ram_macros`` and ``ram_macros_4state`` check both on
+our macro models. ``make synth NENG=1 MPAR=16`` has not been run since this
+change, nor since the later changes to egress, emit, the receive feed, the
+sequencer and the encoder, so the figures above are those of the first
+attempt, and whether the setup target is met at MPAR = 16 is not known.
 
 Three units first took Yosys far past the allowance at MPAR = 16, each
 because a part-select with a variable index over a whole word became a
