@@ -188,7 +188,7 @@ carries it today.
        ``fakeregfile_128x64`` in place of the macro, and ``make lint`` lints
        it at the default size and at NENG = 4, MPAR = 16. The other tilings,
        the gated 48-macro row of MPAR = 16 among them, are simulated by the
-       wrapper's own tests (``ram_macros`` and ``ram_macros_4state``), and
+       wrapper's own test (``ram_macros_4state``, in Icarus only), and
        at MPAR = 2 also by the netlist run of ``make gates``. No top-level
        test at MPAR = 16 builds the branch in CI. The mutant draw of
        ``scripts/mutants.py`` still leaves the branch's lines out.

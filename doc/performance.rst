@@ -591,7 +591,7 @@ enable, and their read enable pins are tied high (see Clock gating in the
 design chapter). The read enable of a slot then drives one clock gate and
 the ``read_pending`` register, while the 48 read clock pins hang on a clock
 net that clock tree synthesis buffers. The read latency and the hold rule
-do not change, and ``ram_macros`` and ``ram_macros_4state`` check both on
+do not change, and ``ram_macros_4state`` checks both on
 our macro models. ``make synth NENG=1 MPAR=16`` has not been run since this
 change, nor since the later changes to egress, emit, the receive feed, the
 sequencer and the encoder, so the figures above are those of the first

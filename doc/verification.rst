@@ -2927,9 +2927,10 @@ in every cycle after the first read, two cycles after its request and held
 until the next one. For the 48-macro row, the reads that the first and last
 macro take (read clock edges with the read enable high) must equal the
 reads requested, so a read clock left running fails the test even though
-the data stays right. ``ram_macros_4state`` runs it in Icarus and
-``ram_macros`` in Verilator, both with the macro models of ``dv/models``,
-and together they take about 25 seconds to build and run with one job.
+the data stays right. ``ram_macros_4state`` runs it in Icarus with the
+macro models of ``dv/models``. A Verilator run of the same testbench passed
+too, but it is not in the list, because the runner keys a build by its top
+and defines only, so the two would share one build folder.
 
 A test that fails and is listed in the known issues stays in its list with
 the word ``known_failure`` at the end of its line. The runner builds and runs
@@ -3001,7 +3002,7 @@ We count as follows:
   and MPAR=8 with the define set (``+define+EKT_ASAP7_MACROS`` in the test
   list) and our model of the macro in ``dv/models``. Each frame store slot
   is then two rows of twelve ``fakeregfile_128x64`` macros and each band
-  delay one row, and the branch's lines count like any other. ``ram_macros``
+  delay one row, and the branch's lines count like any other. ``ram_macros_4state``
   compiles the other tilings, the gated read clock included. Other top-level
   sizes simulate the flop branch only. ``make lint`` also lints the default
   size and NENG = 4, MPAR = 16 with the define.

@@ -70,9 +70,8 @@ def model_sources():
 def build_key(test):
     params = "-".join(f"{k}{v}" for k, v in sorted(test["params"].items()))
     defines = "-".join(sorted(test.get("defines", [])))
-    simulator = "-iverilog" if test.get("simulator") == ICARUS else ""
     return (f"{test['area']}-{test['top']}" + (f"-{params}" if params else "")
-            + (f"-{defines}" if defines else "") + simulator)
+            + (f"-{defines}" if defines else ""))
 
 
 # The model's run-once code holds every coverage point's registration and
