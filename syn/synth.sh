@@ -25,7 +25,13 @@ top_boxes="ekt_engine ekt_frame_store ekt_ingress ekt_egress"
 engine_boxes="ekt_lane ekt_sequencer ekt_rprime_stage ekt_lane_steer ekt_iteration_control"
 engine_boxes+=" ekt_receive_feed ekt_emit_feed ekt_write_back ekt_alpha_adapt"
 keep_top="ekt_csr@ekt_top.u_csr ekt_encoder@ekt_top.u_encoder ekt_enc_columns@ekt_top.u_encoder.u_columns"
-keep_top+=" ekt_enc_cube@ekt_top.u_encoder.u_cube ekt_enc_output@ekt_top.u_encoder.u_output"
+keep_top+=" ekt_enc_cube@ekt_top.u_encoder.u_cube"
+# The encoder's output gearbox is the 128-bit bit buffer at MPAR = 16
+if [ "$mpar" -eq 16 ]; then
+  keep_top+=" ekt_enc_output_wide@ekt_top.u_encoder.g_output.u_output"
+else
+  keep_top+=" ekt_enc_output@ekt_top.u_encoder.g_output.u_output"
+fi
 declare -A keep=(
   [ekt_lane]="ekt_receive@ekt_lane.u_receive ekt_algebraic@ekt_lane.u_algebraic"
 )
