@@ -3526,34 +3526,38 @@ CI time
 -------
 
 These are the stage times that ``.ci/run`` printed in clean clones of main
-with an empty HOME. The two-core run, made before the last changes of the
-encoder and top checkers and four testbenches, was pinned with ``taskset -c
-0,1`` on a machine that nothing else used but editing, and took 88 minutes
-18 seconds. The eight-core run at the current code, on the same
-machine with nothing else but editing, took 33 minutes 40 seconds. An
-earlier eight-core run with the three-dimensional code ran
-with ``JOBS=4`` while two unit layouts shared the machine, and took 55
-minutes 30 seconds. The release's two-core run, pinned with ``taskset -c
-6,7`` while other test runs of two jobs used the other cores, took 65
-minutes 2 seconds. The eight-core run with the adaptive coefficient shared
-the machine with one layout and ``make gates`` for its first 18 minutes and
-took 22 minutes 42 seconds.
+with an empty HOME. The eight-core run with the sixteen-by-sixteen tile and
+the encoder at MPAR = 16 (352 tests, 72 mutant rows) had the machine to
+itself but for editing and two single-job unit test runs, and passed in 52
+minutes 9 seconds with 15,001 s of user and 1,217 s of system time, so two
+cores cannot run it in less than 135 minutes. Its table changed from row 65
+to row 93 (see the mutant section) after the coverage stage, and nothing
+else that it runs differs. The two-core run, pinned with ``taskset -c 0,1``
+while helper builds of at most two jobs used the other cores, ran before
+the encoder's MPAR = 16 tests and the last tile changes, and was stopped in
+the mutant stage after 23 of its 68 rows, 127 minutes after it started. The
+3D code's runs had the machine to themselves but for editing.
 
-=================================  ===================  ===================  ===================  ===================  ===================
-stage                              two cores, release   eight cores,         eight cores, 3D      two cores, 3D        eight cores, 3D
-                                   (118 tests, 36       adaptive (177        code, four jobs      code (249 tests,     code (249 tests,
-                                   rows)                tests, 47 rows)      (249 tests, 60       60 rows)             60 rows)
-                                                                             rows)
-=================================  ===================  ===================  ===================  ===================  ===================
-``make lint`` (seven builds)       78 s                 57 s                 88 s                 88 s                 80 s
-``make elab`` (default size only)  177 s                74 s                 90 s                 92 s                 91 s
-``make galois``                    78 s                 36 s                 55 s                 44 s                 51 s
-``make test SEED=11`` (coverage)   2322 s               620 s                1801 s               3112 s               923 s
-``make power SEED=3``              62 s                 34 s                 91 s                 101 s                74 s
-``make coverage``                  9 s                  12 s                 20 s                 15 s                 14 s
-``make formal``                    89 s                 76 s                 208 s                175 s                201 s
-``make mutants``                   1071 s               452 s                978 s                1669 s               585 s
-=================================  ===================  ===================  ===================  ===================  ===================
+=================================  ===================  ===================  ===================  ===================
+stage                              two cores, 3D        eight cores, 3D      two cores, tile      eight cores, tile
+                                   code (249 tests,     code (249 tests,     decoder (342         and encoder (352
+                                   60 rows)             60 rows)             tests, 68 rows)      tests, 72 rows)
+=================================  ===================  ===================  ===================  ===================
+``make lint``                      88 s                 80 s                 189 s                236 s
+``make elab``                      92 s                 91 s                 93 s                 84 s
+``make galois``                    44 s                 51 s                 48 s                 50 s
+``make test SEED=11`` (coverage)   3112 s               923 s                5311 s               1396 s
+``make power SEED=3``              101 s                74 s                 105 s                80 s
+``make coverage``                  15 s                 14 s                 19 s                 21 s
+``make formal``                    175 s                201 s                203 s                202 s
+``make mutants``                   1669 s               585 s                stopped after        1058 s
+                                                                             about 1,650 s
+=================================  ===================  ===================  ===================  ===================
+
+The two-core test stage is about 10,600 CPU-seconds: 7,263 s of builds (58
+coverage builds, the NENG = 4, MPAR = 16 top-level and throughput models
+about 680 s each and the five register block builds about 200 s each) and
+3,349 s of runs.
 
 Most of the test time is gcc on the coverage-instrumented models, and the
 runner keeps every core busy. A simulated mutant row compiles only the
