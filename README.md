@@ -29,6 +29,10 @@ Verilog-2005 for one 450 MHz clock on ASAP7.
  32 bits        registers and snapshot, output gearbox             32 bits
 ```
 
+The stream widths above are those of MPAR 2 to 8. At MPAR = 16 the input
+carries 128 samples a beat, `m_axis` 64 bits, `m_soft_axis` 64 bytes, and
+the encoder takes 64 bits and sends 128 bits a beat.
+
 ## Features
 
 - Three parameters: NENG (1 to 4 engines), MPAR (tile size and lanes per
@@ -97,7 +101,7 @@ the ports and registers. The register header for software is
 | `make power SEED=3 MPAR=16` | the same at MPAR = 8 and then at MPAR = 16, side by side (outside CI) |
 | `make formal` | SymbiYosys proofs of slot ownership, frame order, the exit bound, the egress drain time, the GF(2^7) inverse and the divider of the adaptive coefficient |
 | `make timing UNIT=ekt_lane` | synthesis and timing estimate of one unit at the ASAP7 slow corner |
-| `make synth` | OpenROAD flow synthesis of the lane, the engine and the top, linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given, about 17 minutes) |
+| `make synth` | OpenROAD flow synthesis of the design in parts (the top, ingress, egress, the engine, the frame store, the lane and the engine's other large units), linked and timed by OpenSTA at the slow corner (full size unless NENG, MPAR or LLR_WIDTH are given). At NENG = 4, MPAR = 16 the parts take 34 minutes and the linked timing does not fit a 24 GB machine |
 | `make gates JOBS=2` | NENG=1 MPAR=2 netlist: `top_smoke` and the 3D test `top_3d_pslverr` in Verilator, reset from X in Icarus (about 21 minutes and 7.1 GB) |
 | `make pnr` | OpenROAD layout of every unit in the list of `syn/pnr.sh`, one after the other, checked at WC and BC |
 | `make pnr UNIT=ekt_write_back PARAMS=MPAR=8` | layout of one unit at the given size (9 minutes to about two hours for 200 to 64,000 cells on two to eight cores) |
@@ -106,9 +110,13 @@ CI runs `.ci/run`, which installs ccache, z3, Icarus Verilog and the Python pack
 runs lint, elab, galois, `make test SEED=11 PRUNE=1`, `make power SEED=3`, coverage,
 formal and the mutants, and prints the time of each stage. In a clean clone
 of main with an empty HOME, on an 8-core machine that nothing else used but
-editing, it passed in 33.7 minutes at the current code (249 tests, 60
-mutant rows). Pinned to two cores with `taskset -c 0,1` on the same idle
-machine, it passed in 88.3 minutes, which is not within the hour (see the
+editing, it passed in 52.2 minutes (352 tests, 72 mutant rows) at the
+current code but for the RAM wrapper's gated read clock of MPAR = 16 and
+its Icarus test `ram_macros_4state`, which came after it and were run with
+`make lint`, `top_rand_profiles_macros` and the four-state tests only. Its
+16,218 CPU-seconds put a two-core run at 135 minutes or more, and a run
+pinned to two cores with `taskset -c 0,1`, made before the encoder's
+MPAR = 16 tests, was stopped in the mutant stage at 127 minutes (see the
 known issues). The stage times are in the verification chapter.
 `make synth`, `make gates` and `make pnr` run outside CI.
 
@@ -124,7 +132,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | the same, every frame exported on `m_soft_axis`, (128,106), (128,113) and (128,120) | mean 513.0, 513.0 and 513.0, worst 741, 657 and 549 | 560 or fewer (mean) | `make test TEST=perf_throughput_soft SEED=1` (and `_soft_code1`, `_soft_code2`) |
 | the same, every frame adaptive, (128,106) | mean 513.0 cycles, worst 741 | 560 or fewer (mean) | `make test TEST=perf_throughput_adapt SEED=1` |
 | frame interval at MPAR = 16, NENG = 4, four iterations, early termination off, (128,106), (128,113) and (128,120), hard and exported | mean 190.0, 214.0 and 239.0 cycles, worst 190, 214 and 239, the same for exported frames | 202, 229 and 259 or fewer (mean) | `make test TEST=perf_throughput_m16 SEED=11` (and `_code1`, `_code2`, `_soft`, `_soft_code1`, `_soft_code2`) |
-| frame interval of unshortened 3D frames at MPAR = 16, NENG = 4, L = 4 | mean 1,664.0 cycles, worst 7,296 | none | `make test TEST=perf_throughput_m16_3d SEED=11` |
+| frame interval of unshortened 3D frames at MPAR = 16, NENG = 4, L = 4 | mean 1,668.0 cycles, worst 7,320 | none | `make test TEST=perf_throughput_m16_3d SEED=11` |
 | frame interval of unshortened 3D frames, NENG=4, MPAR=8, L = 4 (12 passes), early termination off | mean 4,096.0 cycles, worst 27,133 (the eight contexts run in step, so frames leave in bursts) | 4,300 or fewer (mean) | `make test TEST=perf_throughput_3d SEED=1` |
 | Eb/N0 for BER 1e-5 after four iterations | float 3.41 dB, fixed 3.49 dB, distance 0.09 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000` |
 | the same in adaptive mode with the published alpha schedule, (128,106) | float 3.27 dB, fixed 3.31 dB, distance 0.03 dB | within 0.3 dB | `make ber SWEEP=1 FRAMES=3000 ADAPT=1 SCHEDULE=published BER_ARGS="--start 3.1 --stop 3.8 --step 0.05"` |
@@ -137,17 +145,18 @@ cycles, because wall-clock timings on the development machines are noisy.
 | lane clock-enable duty at 3.90 dB, 64 frames, one engine | 37.5%, 37.6% and 37.7% at seeds 1, 2 and 3 | 40% or less (met) | `make power SEED=1` (and 2, 3) |
 | lane clock-enable duty of the same frames with ADAPT set on the power profile | 47.3% at seed 3 | none | `make power SEED=3` |
 | lane clock-enable duty of 8 unshortened 3D frames at 2.88 dB, one engine, L = 4 (12 passes) | 45.8%, 45.7% and 44.8% at seeds 1, 2 and 3 | none | `make power SEED=1` (and 2, 3) |
+| lane clock-enable duty at MPAR = 16, the same 64 frames, one engine | 41.7% at seed 3 (37.7% at MPAR = 8 on the same frames), after two attempts that brought it down from 44.3% | 40% or less (missed) | `make power SEED=3 MPAR=16` |
 | gate enables after an engine holds no frame | all low within 16 cycles in every check | 16 cycles | `make power SEED=1` (and 2, 3) |
 | C model against galois, square codes, the GF(2^5) and GF(2^4) lines and the cube encoder | 59,939 passed, 0 failed | all pass | `make galois` |
-| unit and top-level tests | 353 passed, 0 failed (before the MPAR = 16 tests were moved onto fewer builds; the 25 moved tests then passed again) | all pass | `make test SEED=11` |
-| line and branch coverage of `rtl/` | lines 97.9% (3,558 of 3,635), branches 98.5% (2,072 of 2,103) | 90% each | `make coverage` |
-| test plan cover points and checker cover properties | 163 of 163 and 75 of 75 hit | all hit | `make coverage` |
+| unit and top-level tests | 352 passed, 0 failed, in a clean-clone CI run; `ram_macros_4state`, added after it, passed on its own | all pass | `make test SEED=11 PRUNE=1` |
+| line and branch coverage of `rtl/` | lines 98.1% (4,079 of 4,156), branches 98.6% (2,373 of 2,406) | 90% each | `make coverage` |
+| test plan cover points and checker cover properties | 163 of 163 and 70 of 70 hit | all hit | `make coverage` |
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 7 of 7 PASS: slot_owner, frame_order and egress_drain (both over both output streams and with 3D frames, egress_drain at MPAR = 2 and 4), exit_bound (with 3D passes and mixed engines), gf_inv, and coef_divide (the adaptive coefficient's divider at reduced widths) | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +282 ps with the three-dimensional code, 2,661,423 cells, 432,914 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
 | layout at WC and BC, unit by unit | 19 layouts in the list, the encoder as its column, cube and output units; 18 pass at the current RTL, `ekt_lane_steer` and `ekt_alpha_adapt` unchanged since their layouts (worst WC setup +0.0 ps in the lane, worst BC hold +5.0 ps in the emit feed). `ekt_frame_store` misses WC setup by 0.9 ps at one input path in its one layout at the current RTL, and passed at the RTL before the adaptive coefficient | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` and `top_3d_pslverr` (a 3D frame and a square frame) passed, 12 control outputs known after reset from X (3,696 checks), with the three-dimensional code | pass | `make gates JOBS=2` |
-| planted faults (72 rows of `dv/mutants/mutants.tsv`, 12 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's, 17 on the three-dimensional code's and 12 on the sixteen-by-sixteen tile's, 4 of these on the encoder's) | 68 rows in CI, and rows 88 to 91 join once the encoder's MPAR = 16 tests are in CI. Before the tile: 50 killed by their test, 8 proved equivalent (6 by eqy, rows 61 and 67 by SymbiYosys miters from reset), 2 waived with reasons. The tile's first 8 rows, run on their own: 8 killed. Rows 88 to 91, run on their own with the MPAR = 16 encoder tests (`python3 scripts/mutants.py run --all --ids 88,89,90,91`): 4 killed. The whole table has not been run at the current code | every row killed or proved, at most two waived | `make mutants` |
+| planted faults (72 rows of `dv/mutants/mutants.tsv`, 12 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's, 17 on the three-dimensional code's and 12 on the sixteen-by-sixteen tile's, 4 of these on the encoder's) | all 72 rows in CI: 62 killed by their test, 8 proved equivalent (6 by eqy, rows 61 and 67 by SymbiYosys miters from reset), 2 waived with reasons, 0 neither | every row killed or proved, at most two waived | `make mutants` |
 
 The 0.09 dB distance was measured with 3,000 frames a point, which places each
 crossing to about 0.05 dB. The performance figures and their method are in
@@ -190,9 +199,9 @@ Main has since gained the soft-value export, the adaptive feedback
 coefficient and the three-dimensional product code, in the decoder and the
 encoder. All three are in the RTL, the models, the proofs and the
 top-level tests, and the frame interval is measured with them. The decoder
-also builds at MPAR = 16 and meets the 25 Gb/s interval there, while the
-encoder, the layouts and the full-size synthesis at that size are not done.
-Main has no release number yet.
+and the encoder also build at MPAR = 16 and meet their 25 Gb/s intervals
+there, while the layouts at that size are not done and the full-size
+linked timing does not fit the machine. Main has no release number yet.
 
 What did not pass or was not run:
 
@@ -206,12 +215,13 @@ What did not pass or was not run:
 - The frame interval target is met on the mean for every code, hard and
   exported, with every frame adaptive and for 3D frames. Single intervals
   reach 741 cycles for the square codes and 27,133 for 3D frames.
-- `.ci/run` pinned to two cores took 88.3 minutes on an idle machine with
-  249 tests and 60 mutant rows, far over the hour it should stay well
-  inside.
-- At MPAR = 16 the lane clock-enable duty is over its 40% target, the
-  full-size synthesis ran out of the machine's memory in the engine part,
-  and no unit is laid out. The
-  two-core CI time has not been measured with the MPAR = 16 tests.
+- `.ci/run` pinned to two cores is far over its 100 minutes and over the
+  120-minute limit of a landing: with the decoder's MPAR = 16 tests the test
+  stage alone took 88.5 minutes, and the run was stopped in the mutant
+  stage at 127 minutes.
+- At MPAR = 16 the lane clock-enable duty is 41.7% against its 40% target
+  after two attempts, OpenSTA cannot link the full size (NENG = 4) in the
+  machine's memory, NENG = 1 misses setup (see the results above), and no
+  unit is laid out.
 - The proofs run at small sizes, and the netlist test at one size and one
   seed. Other limits of the checks are in the known issues.
