@@ -136,17 +136,19 @@ carries it today.
        competitor from the same wires as the design, so it checks the sign
        and width of F, not the choice. The convergence checker sees only the
        engine's reads and writes.
-   * - CI far over 100 minutes on two cores
+   * - CI over its time on two and on eight cores
      - A clean-clone run of ``.ci/run`` with an empty HOME, pinned to two
-       cores with ``taskset -c 0,1`` while helper builds of two jobs or less
+       cores with ``taskset -c 0,1`` while other builds of two jobs or less
        used the other cores, was made with the sixteen-by-sixteen decoder's
        tests but before the encoder's MPAR = 16 tests. Its test stage alone
        took 5,311 s (88.5 minutes), against 52 minutes before the tile, and
        the run had passed every stage up to the mutants when it was stopped
        after 23 of the 68 mutant rows, 127 minutes after it started. So a
        two-core run takes well over the 120-minute limit of a landing and
-       the aim of 100 minutes, while the eight-core run stays near 50
-       minutes (see the verification chapter). The test stage is about
+       the aim of 100 minutes. The eight-core run at the current code took
+       52 minutes, over the half hour it should stay near, and its 16,218
+       CPU-seconds alone put a two-core run at 135 minutes or more (see the
+       verification chapter). The test stage is about
        10,600 CPU-seconds, two thirds of it gcc on 58 coverage builds (the
        NENG = 4, MPAR = 16 top-level and throughput models take 680 s each
        on one core, the five register block builds about 200 s each), and

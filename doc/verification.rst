@@ -3533,7 +3533,7 @@ minutes 9 seconds with 15,001 s of user and 1,217 s of system time, so two
 cores cannot run it in less than 135 minutes. Its table changed from row 65
 to row 93 (see the mutant section) after the coverage stage, and nothing
 else that it runs differs. The two-core run, pinned with ``taskset -c 0,1``
-while helper builds of at most two jobs used the other cores, ran before
+while other builds of at most two jobs used the other cores, ran before
 the encoder's MPAR = 16 tests and the last tile changes, and was stopped in
 the mutant stage after 23 of its 68 rows, 127 minutes after it started. The
 3D code's runs had the machine to themselves but for editing.
