@@ -330,16 +330,14 @@ carries it today.
        within 84 s of linking them and was stopped. At the 3.6 to 3.9 kB a
        cell of the smaller runs it would need 32 to 34 GB, so no setup
        slack at NENG = 4, MPAR = 16 exists and the target is not checked.
-       At NENG = 1, MPAR = 16 the linked timing runs (9.5 GB) and missed
-       by -281 ps on three ``read_pending`` registers of the frame store,
-       behind one gate that drove the read enable of a slot's 48 macros
-       from egress's engine register. The RTL now gates the read clock of
-       those macros with the read enable instead, but ``make synth NENG=1
-       MPAR=16`` has not been run again, so the fix is not yet shown to meet
-       setup. The
-       MPAR = 8 full-size run was not repeated with the present parts. The
-       encoder at MPAR = 16 has a pre-placement estimate only (+967 ps,
-       ``make timing UNIT=ekt_encoder PARAMS=MPAR=16``).
+       At NENG = 1, MPAR = 16, which shares the engine and every part below
+       it with NENG = 4, the linked timing runs (9.7 GB). Its first run
+       missed by -281 ps behind one gate that drove the read enable of a
+       slot's 48 macros. With the read clock of those macros gated by the
+       read enable, ``make synth NENG=1 MPAR=16`` meets setup by +192 ps,
+       the encoder at MPAR = 16 included (see the performance chapter). The
+       worst path is now the write enable of the same 48 macros. The
+       MPAR = 8 full-size run was not repeated with the present parts.
    * - shortened encoder frames at MPAR = 16 slower than their input
      - The encoder's row path and output gearbox take one row a cycle, so a
        shortened square frame needs about max(E_i + split beats, 128 - s_r)

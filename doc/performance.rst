@@ -592,10 +592,26 @@ design chapter). The read enable of a slot then drives one clock gate and
 the ``read_pending`` register, while the 48 read clock pins hang on a clock
 net that clock tree synthesis buffers. The read latency and the hold rule
 do not change, and ``ram_macros_4state`` checks both on
-our macro models. ``make synth NENG=1 MPAR=16`` has not been run since this
-change, nor since the later changes to egress, emit, the receive feed, the
-sequencer and the encoder, so the figures above are those of the first
-attempt, and whether the setup target is met at MPAR = 16 is not known.
+our macro models.
+
+With this change and the encoder at MPAR = 16, ``make synth NENG=1 MPAR=16
+SYNTH_CORES=6`` meets setup at the slow corner. The machine ran nothing else
+but editing, and the whole target took 35 minutes.
+
+======================  ===================================================
+figure                  ``make synth NENG=1 MPAR=16``
+======================  ===================================================
+worst setup slack       +192 ps, total negative slack 0
+worst hold              -13 ps, before clock tree synthesis
+cells                   2,820,191 (266,800 registers, 216 macros)
+area                    391,869 um^2
+linked timing           4 min 04 s, 9.7 GB
+======================  ===================================================
+
+The ten worst paths all run from the band buffer's ``wr_valid`` register in
+ingress to the write enable pins of slot 0's 48 macros (+192 ps), which one
+gate drives as the read enable was driven before. The output ports keep
++289 ps, the encoder's cube +376 ps and the rest of the encoder +520 ps.
 
 Three units first took Yosys far past the allowance at MPAR = 16, each
 because a part-select with a variable index over a whole word became a

@@ -154,6 +154,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | encoder frame interval at the top level, largest frames | mean and worst 512 cycles | none (the interface chapter allows 516) | `make test TEST=top_enc_throughput SEED=1` |
 | formal proofs (k-induction, unbounded) | 7 of 7 PASS: slot_owner, frame_order and egress_drain (both over both output streams and with 3D frames, egress_drain at MPAR = 2 and 4), exit_bound (with 3D passes and mixed engines), gf_inv, and coef_divide (the adaptive coefficient's divider at reduced widths) | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +282 ps with the three-dimensional code, 2,661,423 cells, 432,914 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
+| worst setup slack at 2,222 ps, slow corner, MPAR = 16 | +192 ps at NENG = 1 (2,820,191 cells, 391,869 um^2 with 216 macros, the encoder at MPAR = 16 included). At NENG = 4 every part synthesizes (about 9.2 million cells), but the linked timing does not fit a 24 GB machine, so the full size is not timed | 0 or more | `make synth NENG=1 MPAR=16` (and `NENG=4`) |
 | layout at WC and BC, unit by unit | 19 layouts in the list, the encoder as its column, cube and output units; 18 pass at the current RTL, `ekt_lane_steer` and `ekt_alpha_adapt` unchanged since their layouts (worst WC setup +0.0 ps in the lane, worst BC hold +5.0 ps in the emit feed). `ekt_frame_store` misses WC setup by 0.9 ps at one input path in its one layout at the current RTL, and passed at the RTL before the adaptive coefficient | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` and `top_3d_pslverr` (a 3D frame and a square frame) passed, 12 control outputs known after reset from X (3,696 checks), with the three-dimensional code | pass | `make gates JOBS=2` |
 | planted faults (72 rows of `dv/mutants/mutants.tsv`, 12 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's, 17 on the three-dimensional code's and 12 on the sixteen-by-sixteen tile's, 4 of these on the encoder's) | all 72 rows in CI: 62 killed by their test, 8 proved equivalent (6 by eqy, rows 61 and 67 by SymbiYosys miters from reset), 2 waived with reasons, 0 neither | every row killed or proved, at most two waived | `make mutants` |
@@ -221,7 +222,7 @@ What did not pass or was not run:
   stage at 127 minutes.
 - At MPAR = 16 the lane clock-enable duty is 41.7% against its 40% target
   after two attempts, OpenSTA cannot link the full size (NENG = 4) in the
-  machine's memory, NENG = 1 misses setup (see the results above), and no
+  machine's memory, so only NENG = 1 is timed (it meets setup), and no
   unit is laid out.
 - The proofs run at small sizes, and the netlist test at one size and one
   seed. Other limits of the checks are in the known issues.
