@@ -567,10 +567,10 @@ allowed 16 GB. The earlier runs needed 3.6 to 3.9 kB a cell (9.2 GB for
 setup slack at NENG = 4, MPAR = 16 exists, and the known issues list it.
 To time the tile at all, we ran ``make synth NENG=1 MPAR=16 SYNTH_CORES=4
 SYNTH_FREE_GB=12``, which shares the engine and every part below it with
-the NENG = 4 run. Its linked design holds 2,823,661 cells, 274,353
-registers and 216 macros in 393,724 um^2, and OpenSTA took 4 min 10 s and
-9.5 GB. The worst setup slack is -281 ps and the total -823 ps, so the
-target is missed. Three endpoints fail, and they share one path. It starts
+the NENG = 4 run. Its first run, before the fix below and before the
+encoder at MPAR = 16, held 2,823,661 cells, 274,353 registers and 216
+macros in 393,724 um^2, and OpenSTA took 4 min 10 s and 9.5 GB. Its worst
+setup slack was -281 ps and the total -823 ps, so it missed the target. Three endpoints fail, and they share one path. It starts
 at egress's engine register (``u_egress/eng_reg[0]``), passes a NOR2, five
 buffers and an AND2 in egress, and enters the frame store, where one
 AO21x1 gate drives the read enable of a slot to its 48 fakeregfile_64x64
