@@ -440,15 +440,14 @@ Ingress
 -------
 
 Ingress takes 32 samples a beat. The first beat of a frame (the first beat
-after reset or after a TLAST) names its profile on TUSER. The engine and slot
-for the next frame are chosen every cycle from the slot states of the cycle
-before: an enabled engine with a FREE slot holding the fewest frames (slots
-not FREE), with ties broken round robin from the engine after the last one
-chosen, and its lowest FREE slot. With no such engine TREADY is low at a
-first beat. The first beat snapshots the profile's active copy, and in the
-next cycle ingress claims the slot, writes the descriptor and pushes the
-engine and slot into the order FIFO. The order FIFO has one entry per slot
-of the block, so it cannot overflow.
+after reset or after a TLAST) names its profile on TUSER. Every cycle
+ingress chooses the engine for the next frame by the rule under "Input
+stream" in the interface chapter, counting an engine's frames as its slots
+that are not FREE, and takes that engine's lowest FREE slot. When no engine
+qualifies, TREADY is low at a first beat. The first beat snapshots the
+profile's active copy, and in the next cycle ingress claims the slot, writes
+the descriptor and pushes the engine and slot into the order FIFO. The
+order FIFO has one entry per slot of the block, so it cannot overflow.
 
 A gearbox places the samples of each row, packed row-major across beats,
 into a double-buffered band buffer of m rows by 128 samples. A full band is

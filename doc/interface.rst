@@ -29,7 +29,9 @@ port                dir   width          meaning
 ==================  ====  =============  =====================================================
 clk                 in    1              the only clock
 rst_n               in    1              synchronous reset, active low
-test_en             in    1              forces the lane clock gates open (scan and test)
+test_en             in    1              forces the lane clock gates open (scan and test).
+                                         Results are the same whether it is high or low.
+                                         It must change only while ``rst_n`` is low.
 s_axis_tvalid       in    1              decoder input stream
 s_axis_tready       out   1
 s_axis_tdata        in    S x Q          S samples, sample n in bits [nQ+Q-1 : nQ]
@@ -109,6 +111,11 @@ status. A frame of exactly E beats with TLAST on beat E has LENERR clear.
 TREADY is low while ``rst_n`` is low, and low at a first beat whenever no
 enabled engine has a free slot. Apart from these cases it can be low on any
 beat.
+
+A first beat goes to the enabled engine with a free slot that holds the
+fewest frames, counted from the slot states of the cycle before. Ties go
+round robin from the engine after the one that took the previous first beat
+(engine 0 after reset).
 
 Output stream
 -------------
@@ -255,9 +262,12 @@ Every counter and histogram bin is 32 bits, resets to 0 and stops at
 2^32 - 1. HIST[0] stays zero, because a frame runs at least two
 half-iterations and a 3D frame at least three passes. SKIP_ROWS, SKIP_COLS
 and SKIP_Z count the skipped words of every engine and every half-iteration
-or pass, and skips of several engines in one cycle all count. The skipped
-X-lines of a 3D frame count in SKIP_ROWS, its Y-lines in SKIP_COLS and its
-Z-lines in SKIP_Z, which square frames leave unchanged.
+or pass, and skips of several engines in one cycle all count. Skips are
+counted as the words are decoded, so every skip of a frame is in the counters
+from the cycle after the frame's TLAST beat is accepted on ``m_axis`` or
+``m_soft_axis``. The skipped X-lines of a 3D frame count in SKIP_ROWS, its
+Y-lines in SKIP_COLS and its Z-lines in SKIP_Z, which square frames leave
+unchanged.
 
 The STATUS bits show the state in the access cycle:
 
@@ -267,7 +277,8 @@ The STATUS bits show the state in the access cycle:
   up to and including the cycle in which the frame's TLAST beat is accepted.
 * Bit 9 is set while egress holds a frame or has output beats waiting on
   either stream, so it is set in every cycle in which ``m_axis_tvalid`` or
-  ``m_soft_axis_tvalid`` is high.
+  ``m_soft_axis_tvalid`` is high. With no frame left in flight, bit 9 is
+  clear from the cycle after the last TLAST beat is accepted.
 
 A TLAST beat accepted on either output stream sets FRAME in IRQ_STATUS, and
 also FAIL or LENERR when the frame's status has them set. FAILURES,
@@ -484,10 +495,11 @@ Meeting requests
      - the engine finishes and delivers them, and gets no new frame while
        disabled
    * - an ENGINE_EN write that completes in cycle t, and first beats
-     - a first beat accepted in cycle t or t+1 can go to the engine chosen
-       under the old mask, but from cycle t+1 on none goes to an engine the
-       new mask disables. With ENGINE_EN = 0, TREADY stays low at a first
-       beat until an engine is enabled.
+     - a first beat accepted in cycle t can go to an engine that the new
+       mask disables. One accepted in cycle t+1 can go to the engine chosen
+       under the old mask only where the new mask enables it. With
+       ENGINE_EN = 0, TREADY stays low at a first beat until an engine is
+       enabled.
 
 Reset
 -----

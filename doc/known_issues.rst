@@ -224,8 +224,9 @@ carries it today.
        while frames wait to leave unless a later read shows the next one
        still decoding. A frame sent to an engine that already decodes one is
        never placed, so the choice among engines that all hold frames is not
-       checked. The check of the round robin rests on reading "the last one
-       chosen" as the engine that took the previous first beat.
+       checked. The first frame after a reset is checked against the
+       fewest-frames rule only, so a round robin that does not start at
+       engine 0 is not caught.
    * - ENGINE_EN one cycle after a narrowing write
      - A first beat offered in the cycle after an ENGINE_EN write that
        narrows the mask is accepted a cycle later, which the interface
@@ -366,3 +367,7 @@ carries it today.
        of a frame whose TLAST comes on beat E, so that the model's rule
        matches E = ceil(N / 128). The model itself does not know the beat
        size.
+   * - soft combining of retransmitted frames not built
+     - The requirements list it as later work, and it has not been planned
+       or started. No port, register or storage exists for the earlier soft
+       values of a retransmitted frame.

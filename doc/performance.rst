@@ -15,11 +15,13 @@ Throughput
 ----------
 
 The seven square-code throughput tests run at NENG = 4 and MPAR = 8 and
-differ only in the code, the output stream and ADAPT. Profile 0 is programmed over APB to the
-test's code with no shortening, LIMIT 3 (four iterations), early termination
-off and EXPORT clear or set, and committed. The source then sends
-maximum-size frames of random samples back to back, 512 beats each, with
-TVALID high on every cycle, while TREADY stays high on both output streams.
+differ only in the code, the output stream and ADAPT. No frame interval is
+stated or measured for NENG below 4, at MPAR = 8 or at MPAR = 16. Profile 0
+is programmed over APB to the test's code with no shortening, LIMIT 3 (four
+iterations), early termination off and EXPORT clear or set, and committed.
+The source then sends maximum-size frames of random samples back to back,
+512 beats each, with TVALID high on every cycle, while TREADY stays high on
+both output streams.
 We take the cycle of every TLAST beat accepted on either stream. The first
 32 frames are a warm-up, and the figure is the mean interval over the next 64
 TLAST beats, with the worst single interval beside it. Twelve more frames

@@ -230,11 +230,10 @@ For example, at NENG = 4 with the previous frame on engine 1, engines 1 and
 2 each holding a frame and engines 0 and 3 idle, the next frame must go to
 engine 3, not engine 0.
 
-We read "the last one chosen" in the design chapter as the engine that took
-the previous first beat, not as a choice that moves every cycle while no
-frame arrives. The round robin's start after a reset is not specified, so
-the first frame after a reset is checked against the fewest-frames rule
-only. An engine that already decodes a frame shows no change when it takes
+The round robin counts from the engine that took the previous first beat,
+as the interface chapter states. The first frame after a reset is checked
+against the fewest-frames rule only, not against the round robin's start
+at engine 0. An engine that already decodes a frame shows no change when it takes
 another, so frames sent to busy engines are never placed, and the choice
 among engines that all hold frames is not checked. No read can require an
 engine bit to be set, because the interface chapter bounds neither when a
