@@ -191,8 +191,9 @@ module ekt_ingress #(
   generate
     if (MPAR == 16) begin : g_length_wide
       // The frame's length is multiplied out once, a cycle after its first
-      // beat. Beat E is at least the 50th, so the compare never sees the
-      // product before it is written.
+      // beat, and its second beat can arrive in that cycle. The compare is
+      // held off then, because the product is not written yet and the
+      // register may still hold its power-up value.
       reg [7:0] beats_reg;
       reg length_load_reg;
       reg [7:0] rowlen_reg;
@@ -235,7 +236,7 @@ module ekt_ingress #(
 
       // last_index_reg holds N - 1, so beat E is beat (N - 1) / 128 counted
       // from zero, and it holds (N - 1) mod 128 + 1 samples of the frame.
-      assign beat_is_last = (beats_reg == {1'b0, last_index_reg[13:7]});
+      assign beat_is_last = !length_load_reg && (beats_reg == {1'b0, last_index_reg[13:7]});
       assign last_samples = {1'b0, last_index_reg[6:0]} + 1'b1;
     end else begin : g_length
       reg in_cube_reg;

@@ -88,6 +88,7 @@ module tb_ingress #(
   bit expect_full_rate;
   int stalls = 0;
   int paced_left = 0;
+  int power_up_last_index = -1;
   int errors = 0;
   bit verbose;
 
@@ -100,6 +101,7 @@ module tb_ingress #(
   int frames_ready = 0;
   int frames_claimed = 0;
   int lenerr_seen = 0;
+  int lenerr_sent = 0;
   longint cycle = 0;
 
   always_comb begin
@@ -260,6 +262,7 @@ module tb_ingress #(
     end
     expected = (samples + IN_SAMPLES - 1) / IN_SAMPLES;
     mode = ($urandom_range(99, 0) < lenerr_pct) ? $urandom_range(2, 1) : 0;
+    if (mode != 0) lenerr_sent++;
     sent = (mode == 1) ?
         $urandom_range(expected - 1, 1) : (mode == 2) ? expected + $urandom_range(4, 1) : expected;
     prof = $urandom_range(7, 0);
@@ -297,13 +300,19 @@ module tb_ingress #(
     s_axis_tvalid = 1'b0;
     rst_n = 1'b0;
     for (int c = 0; c < length; c++) @(negedge clk);
+    reset_done = 1'b1;
+    leave_reset_with_frame();
+  endtask
+
+  // Releases reset with the first beat of an unshortened frame on TUSER 0
+  // already offered, and sends the rest of that frame back to back
+  task automatic leave_reset_with_frame();
     random_data();
     s_axis_tvalid = 1'b1;
     s_axis_tlast = 1'b0;
     s_axis_tuser = 3'd0;
     profiles[0+:PROFILE_W] = make_profile(2'd0, 0, 0);
     rst_n = 1'b1;
-    reset_done = 1'b1;
     @(cb);
     if (!cb.s_axis_tready) begin
       $error("tb: first beat not taken in the first cycle after reset");
@@ -330,8 +339,33 @@ module tb_ingress #(
     end
   end
 
+  // Power-up value of the frame length register at m = 16, which has no
+  // reset. It is written again on every falling edge in reset, and must
+  // still be there in the cycle when the first frame's second beat arrives.
+  if (MPAR == 16) begin : g_power_up
+    initial begin
+      int value;
+      if ($value$plusargs("power_up_last_index=%d", value)) begin
+        dut.g_length_wide.last_index_reg = 14'(value);
+        forever begin
+          @(negedge clk);
+          if (!rst_n) begin
+            dut.g_length_wide.last_index_reg = 14'(value);
+          end else if (dut.g_length_wide.length_load_reg) begin
+            if (dut.g_length_wide.last_index_reg != 14'(value)) begin
+              $error("tb: power-up length value lost before the first frame's second beat");
+              errors++;
+            end
+            break;
+          end
+        end
+      end
+    end
+  end
+
   initial begin
     int wait_cycles;
+    int first_frame;
     void'($value$plusargs("frames=%d", frames));
     void'($value$plusargs("cube_pct=%d", cube_pct));
     void'($value$plusargs("lenerr_pct=%d", lenerr_pct));
@@ -339,6 +373,7 @@ module tb_ingress #(
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("hold_max=%d", hold_max));
     void'($value$plusargs("shorten_pct=%d", shorten_pct));
+    void'($value$plusargs("power_up_last_index=%d", power_up_last_index));
     expect_full_rate = $test$plusargs("expect_full_rate");
     reset_done = 1'b0;
     verbose = $test$plusargs("verbose");
@@ -351,9 +386,15 @@ module tb_ingress #(
     s_axis_tuser = '0;
     idle_stream();
     repeat (4) @(negedge clk);
-    rst_n = 1'b1;
     first_cycle = cycle;
-    for (int f = 0; f < frames; f++) send_frame(f);
+    first_frame = 0;
+    if (power_up_last_index >= 0) begin
+      leave_reset_with_frame();
+      first_frame = 1;
+    end else begin
+      rst_n = 1'b1;
+    end
+    for (int f = first_frame; f < frames; f++) send_frame(f);
     busy_cycles = cycle - first_cycle;
     idle_stream();
     wait_cycles = 0;
@@ -369,6 +410,10 @@ module tb_ingress #(
     $display(
         "tb: %0d frames made ready (%0d with a length error), %0d beats in %0d cycles, %0d cycles with TVALID and no TREADY",
         frames_ready, lenerr_seen, beats_in, busy_cycles, stalls);
+    if (power_up_last_index >= 0 && lenerr_seen != lenerr_sent) begin
+      $error("tb: %0d frames sent with a length error, %0d reported", lenerr_sent, lenerr_seen);
+      errors++;
+    end
     if (expect_full_rate && stalls != 0) begin
       $error("tb: input stalled for %0d cycles, one beat a cycle expected", stalls);
       errors++;
