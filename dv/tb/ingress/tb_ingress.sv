@@ -293,11 +293,14 @@ module tb_ingress #(
     end
   endtask
 
-  // Reset in mid-frame, with a first beat offered in the first cycle after it
+  // Reset in mid-frame, with a first beat offered in the first cycle after it.
+  // The interface asks for at least four reset cycles, and a reset ends the
+  // pause owed after a 3D beat.
   task automatic do_reset();
     int length;
-    length = $urandom_range(5, 1);
+    length = $urandom_range(8, 4);
     s_axis_tvalid = 1'b0;
+    paced_left = 0;
     rst_n = 1'b0;
     for (int c = 0; c < length; c++) @(negedge clk);
     reset_done = 1'b1;
