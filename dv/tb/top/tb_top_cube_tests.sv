@@ -919,13 +919,18 @@ class tb_top_test_cube_ingress_bound extends tb_top_cube_test;
 
   // Once every frame has left, the checker has seen each one READY. We read
   // its worst 3D time and limit by hierarchical name, because no port shows
-  // the READY event.
+  // the READY event. A netlist build has no checker, so the test fails there.
   task check_worst_ingress();
     int worst;
     int limit;
     wait_delivered_cube(frames, 1);
+`ifdef EKT_NETLIST_NENG
+    fail_case("the 3D ingress time needs the top checker, which a netlist build does not bind");
+    return;
+`else
     worst = tb_top.dut.u_top_checker.worst_cube;
     limit = tb_top.dut.u_top_checker.INGRESS_LIMIT_CUBE;
+`endif
     $display("worst 3D ingress time %0d cycles, limit %0d", worst, limit);
     if (worst == 0) fail_case("the top checker timed no 3D frame");
     if (worst > limit)
