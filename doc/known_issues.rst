@@ -94,12 +94,34 @@ carries it today.
        S_R field, it passed with +157.7 ps. A second attempt needs the machine to itself
        for 40 minutes (23.2 GB peak) and has not been made. It would take
        this input's budget from the full-size synthesis run, as the port
-       budget rule does for the sequencer. Every other listed unit passes at
-       the current RTL (see the layout section of the performance chapter).
+       budget rule does for the sequencer. The frame store's RTL at MPAR = 8
+       has not changed since that layout.
        Egress with its soft path is laid out at MPAR = 2 only, because at
        MPAR = 4 it is 82,618 cells. With the cube path the encoder is 95,866
        cells and is laid out as its column, cube and output units. The
        full-size ``make synth`` run with the 3D code passes at +282 ps.
+   * - layouts not repeated at the delivered RTL
+     - Of the units whose RTL changed since their last layout, the
+       algebraic stage, the sequencer and the iteration control were laid
+       out again at the delivered RTL and pass (see "Sign-off runs at the
+       delivered RTL" in the performance chapter). The others were not run
+       again, because the machine's time and memory did not allow it beside
+       those runs. Ingress was started and stopped in its detailed router,
+       at its second iteration, for the same reason. Their last layouts, at the RTL before the
+       sixteen-by-sixteen tile, passed with these WC setup and BC hold
+       slacks: the lane +0.0 and +17.2 ps, the emit stage +157.0 and
+       +13.4 ps, the R' stage +974.9 and +7.4 ps, the receive feed +664.9
+       and +18.0 ps, write-back +361.5 and +19.5 ps, ingress +49.1 and
+       +7.5 ps, egress +157.7 and +7.6 ps, the register block +77.2 and
+       +17.4 ps and the encoder's cube unit +178.1 and +5.2 ps. Their
+       timing at the delivered RTL rests on ``make synth`` alone, without
+       wires.
+   * - emit feed layout stops in global routing
+     - At the delivered RTL the first attempt at ``ekt_emit_feed``
+       (MPAR = 8) stopped in global routing with 159 overflowing edges,
+       after clock tree synthesis. Its last layout, at the RTL before the
+       sixteen-by-sixteen tile, passed with +519.3 ps of WC setup and
+       +5.0 ps of BC hold slack. A second attempt has not been made.
    * - select and receive stages laid out only inside the lane
      - A lane stage laid out on its own gets separate trees for ``clk`` and
        ``clk_gated``, which the flow does not balance, so paths from its few

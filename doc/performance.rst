@@ -1197,3 +1197,80 @@ change here is the S_R field of the descriptor, the same unit passed with
 +157.7 ps (row above). A second attempt, with the port budget of this input
 taken from the full-size synthesis run as for the sequencer, has not been
 made.
+
+Sign-off runs at the delivered RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The runs below were made on a copy of main. The full-size synthesis ran at
+commit e6b7f4a, the others at commit 9f5fbd7, which differs from e6b7f4a
+only in a top-level testbench file, so both hold the same RTL, flow
+configuration and SDC. They shared an 8-core machine with each other and
+with unit test runs, under a schedule that kept the sum of the expected
+peak memories near the machine's size. Each layout ran the flow's own
+targets up to global routing on two cores and ``make pnr`` from there on
+four, and its run time is the sum of the two parts.
+
+``make synth`` at the full size (NENG = 4, MPAR = 8) meets setup at the
+slow corner.
+
+======================  ==============================================
+figure                  ``make synth`` at e6b7f4a
+======================  ==============================================
+worst setup slack       +298 ps (PENABLE to PSLVERR), total negative 0
+next worst              +433 ps, encoder cube from TUSER of the first beat
+cells                   2,640,910 (301,983 registers, 360 macros)
+area                    431,680 um^2
+linked timing           7 min 41 s, 9.2 GB
+whole target            33 min, on the shared machine
+======================  ==============================================
+
+The worst setup slack of the other units is +609 ps or more (encoder order
+and input logic +609 ps, ingress +653 ps, the lane clock-gate enables
++654 ps, the register block +709 ps).
+
+``make synth NENG=1 MPAR=16`` at 9f5fbd7 meets setup at the slow corner with
++192 ps, total negative slack 0, in 2,819,732 cells (266,800 registers, 216
+macros) and 391,873 um^2. Its worst paths are those of the MPAR = 16 run
+above, from the band buffer's ``wr_valid`` register in ingress to the write
+enables of slot 0's 48 macros. The linked timing took 9.7 GB. Its wall time
+is not a figure, because it was held stopped while a layout needed the
+memory.
+
+The units of the list whose RTL differs from that of their last layout are
+the lane, the algebraic and emit stages, the sequencer, the R' stage, the
+iteration control, the receive and emit feeds, write-back, ingress, egress,
+the register block and the encoder's cube unit. Lane steering, the word
+check, the adaptive coefficient unit and the encoder's column and output
+units have not changed since their layouts. The frame store file has not
+changed either, and the RAM wrapper's changes (the 64-word macro and the
+gated read clock) select the same macros and read enables at MPAR = 8 as
+before, so its layout above stands. The shared parameters changed only in
+values that MPAR = 16 uses. These units of the list were laid out again:
+
+=========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
+unit                       cells   area  DRC   WC setup  WC hold  BC setup  BC hold  run time  memory
+=========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
+``ekt_algebraic``          8,606   995   0     +49.7     +85.8    +673.4    +19.5    47 min    6.0 GB
+``ekt_sequencer``          2,148   242   0     +464.5    +84.4    +556.0    +19.9    20 min    1.9 GB
+``ekt_iteration_control``  15,380  1788  0     +11.6     +50.3    +207.5    +15.7    87 min    5.9 GB
+=========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
+
+Each routes every net with no router DRC violation and meets setup and
+hold at WC and BC, at the first attempt. These rows replace the rows of the same
+units above.
+
+The emit feed (MPAR = 8) stopped in global routing at its first attempt, at
+this RTL, with 159 overflowing edges (usage 23.7% of the routing resources
+in all, 40.4% on M3), after clock tree synthesis had finished. Its design
+area at the floorplan is 7,918 um^2 at 40% utilization. Its lane muxes
+changed at every size since its last layout, when they were rewritten as
+selects from fixed slices. Where the congestion lies was not examined, and
+a second attempt has not been made.
+
+The lane, the emit stage, the R' stage, the receive feed, write-back,
+ingress, egress, the register block and the encoder's cube unit were not
+laid out again, because the machine's time and memory did not allow it
+beside the runs above. Ingress reached its detailed router and was stopped
+there, at its second iteration, for the same reason. Their rows above are
+of the RTL before the sixteen-by-sixteen tile, and the known issues list
+them.
