@@ -1236,6 +1236,10 @@ enables of slot 0's 48 macros. The linked timing took 9.7 GB. Its wall time
 is not a figure, because it was held stopped while a layout needed the
 memory.
 
+``make gates JOBS=2`` at 9f5fbd7 passes: ``top_smoke`` and
+``top_3d_pslverr`` on the NENG = 1, MPAR = 2 netlist of 338,178 cells, and
+the reset from X in Icarus. Its Verilator build took 7.6 GB.
+
 The units of the list whose RTL differs from that of their last layout are
 the lane, the algebraic and emit stages, the sequencer, the R' stage, the
 iteration control, the receive and emit feeds, write-back, ingress, egress,
