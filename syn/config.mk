@@ -79,6 +79,14 @@ endif
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# The emit feed's twelve band-delay macros have their 210 signal pins along
+# one 33.6 um edge, and the macro placer set pairs of them with those edges
+# facing across the 4 um that a 2 um halo leaves, where global routing
+# overflowed. A 5 um halo across the pin edges leaves 10 um there.
+ifeq ($(UNIT),ekt_emit_feed)
+export MACRO_PLACE_HALO = 5 2
+endif
+
 # The frame store is mostly its 72 register file macros, each with its 210
 # signal pins along one 33.6 um edge on M4. Placed by the flow's macro
 # placer, they packed with pins facing narrow gaps, and the global router
