@@ -439,8 +439,9 @@ iteration control when the frame stops.
 Ingress
 -------
 
-Ingress takes 32 samples a beat. The first beat of a frame (the first beat
-after reset or after a TLAST) names its profile on TUSER. Every cycle
+Ingress takes 32 samples a beat (128 at MPAR = 16). The first beat of a
+frame (the first beat after reset or after a TLAST) names its profile on
+TUSER. Every cycle
 ingress chooses the engine for the next frame by the rule under "Input
 stream" in the interface chapter, counting an engine's frames as its slots
 that are not FREE, and takes that engine's lowest FREE slot. When no engine

@@ -99,7 +99,7 @@ carries it today.
        Egress with its soft path is laid out at MPAR = 2 only, because at
        MPAR = 4 it is 82,618 cells. With the cube path the encoder is 95,866
        cells and is laid out as its column, cube and output units. The
-       full-size ``make synth`` run with the 3D code passes at +282 ps.
+       full-size ``make synth`` run passes at +298 ps.
    * - layouts not repeated at the delivered RTL
      - Of the units whose RTL changed since their last layout, the
        algebraic stage, the sequencer and the iteration control were laid

@@ -15,8 +15,9 @@ Throughput
 ----------
 
 The seven square-code throughput tests run at NENG = 4 and MPAR = 8 and
-differ only in the code, the output stream and ADAPT. No frame interval is
-stated or measured for NENG below 4, at MPAR = 8 or at MPAR = 16. Profile 0
+differ only in the code, the output stream and ADAPT. Frame intervals are
+stated and measured at NENG = 4 only, at MPAR = 8 here and at MPAR = 16
+below. Profile 0
 is programmed over APB to the test's code with no shortening, LIMIT 3 (four
 iterations), early termination off and EXPORT clear or set, and committed.
 The source then sends maximum-size frames of random samples back to back,

@@ -622,7 +622,8 @@ class tb_top_scoreboard;
   endfunction
 
   // Enabled engine with a free slot holding the fewest frames, ties broken
-  // round robin from the engine after the last one chosen; -1 if none
+  // round robin from the engine after the one that took the previous first
+  // beat; -1 if none
   function int choose_engine(int mask, int held[], int previous);
     int best = -1;
     for (int step = 1; step <= neng; step++) begin
