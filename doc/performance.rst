@@ -1199,17 +1199,17 @@ change here is the S_R field of the descriptor, the same unit passed with
 taken from the full-size synthesis run as for the sequencer, has not been
 made.
 
-Sign-off runs at the delivered RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Sign-off runs at the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below were made on a copy of main. The full-size synthesis ran at
-commit e6b7f4a, the others at commit 9f5fbd7, which differs from e6b7f4a
-only in a top-level testbench file, so both hold the same RTL, flow
-configuration and SDC. They shared an 8-core machine with each other and
-with unit test runs, under a schedule that kept the sum of the expected
-peak memories near the machine's size. Each layout ran the flow's own
-targets up to global routing on two cores and ``make pnr`` from there on
-four, and its run time is the sum of the two parts.
+The runs below were made on copies of main at commits e6b7f4a, 9f5fbd7 and
+dbefcbc, which hold the same RTL and SDC. Their flow configuration differs
+only in the emit feed's macro halo, which dbefcbc widens (see below). Each
+layout ran the flow's own targets up to global routing on two cores and
+``make pnr`` from there on four, and its run time is the sum of the two
+parts. Up to five such runs shared the 8-core machine at a time, under a
+limit on the sum of their expected peak memories, so the run times are
+longer than those of a run on a machine of its own.
 
 ``make synth`` at the full size (NENG = 4, MPAR = 8) meets setup at the
 slow corner.
@@ -1218,24 +1218,24 @@ slow corner.
 figure                  ``make synth`` at e6b7f4a
 ======================  ==============================================
 worst setup slack       +298 ps (PENABLE to PSLVERR), total negative 0
-next worst              +433 ps, encoder cube from TUSER of the first beat
+next worst              +433 ps, ``s_enc_axis_tuser[0]`` to the encoder
+                        cube's bit buffer
 cells                   2,640,910 (301,983 registers, 360 macros)
 area                    431,680 um^2
 linked timing           7 min 41 s, 9.2 GB
-whole target            33 min, on the shared machine
+whole target            33 min
 ======================  ==============================================
 
-The worst setup slack of the other units is +609 ps or more (encoder order
-and input logic +609 ps, ingress +653 ps, the lane clock-gate enables
-+654 ps, the register block +709 ps).
+The worst setup slack of the other units is +609 ps or more (the encoder
++609 ps, its order queue +641 ps, ingress +653 ps, the lane clock-gate
+enables +654 ps, the register block +709 ps).
 
 ``make synth NENG=1 MPAR=16`` at 9f5fbd7 meets setup at the slow corner with
 +192 ps, total negative slack 0, in 2,819,732 cells (266,800 registers, 216
 macros) and 391,873 um^2. Its worst paths are those of the MPAR = 16 run
 above, from the band buffer's ``wr_valid`` register in ingress to the write
-enables of slot 0's 48 macros. The linked timing took 9.7 GB. Its wall time
-is not a figure, because it was held stopped while a layout needed the
-memory.
+enables of slot 0's 48 macros. The linked timing took 9.7 GB. No wall time
+is given, because the run was paused for part of it.
 
 ``make gates JOBS=2`` at 9f5fbd7 passes: ``top_smoke`` and
 ``top_3d_pslverr`` on the NENG = 1, MPAR = 2 netlist of 338,178 cells, and
@@ -1246,36 +1246,47 @@ the lane, the algebraic and emit stages, the sequencer, the R' stage, the
 iteration control, the receive and emit feeds, write-back, ingress, egress,
 the register block and the encoder's cube unit. Lane steering, the word
 check, the adaptive coefficient unit and the encoder's column and output
-units have not changed since their layouts. The frame store file has not
-changed either, and the RAM wrapper's changes (the 64-word macro and the
-gated read clock) select the same macros and read enables at MPAR = 8 as
-before, so its layout above stands. The shared parameters changed only in
-values that MPAR = 16 uses. These units of the list were laid out again:
+units have not changed since their layouts. Neither has the frame store
+file, and the RAM wrapper's changes (the 64-word macro and the gated read
+clock) select the same macros and read enables at MPAR = 8 as before, so
+its layout above stands. The shared parameters changed only in values that
+MPAR = 16 uses. These units of the list were laid out again:
 
 =========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
 unit                       cells   area  DRC   WC setup  WC hold  BC setup  BC hold  run time  memory
 =========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
+``ekt_lane`` (MPAR = 4)    48,375  5963  0     +0.0      +82.6    +38.7     +17.2    147 min   13.7 GB
 ``ekt_algebraic``          8,606   995   0     +49.7     +85.8    +673.4    +19.5    47 min    6.0 GB
+``ekt_emit``               11,595  1366  0     +205.6    +89.4    +306.6    +18.2    37 min    4.0 GB
 ``ekt_sequencer``          2,148   242   0     +464.5    +84.4    +556.0    +19.9    20 min    1.9 GB
+``ekt_rprime_stage``       16,907  2179  0     +974.9    +52.1    +1135.3   +7.4     44 min    5.7 GB
 ``ekt_iteration_control``  15,380  1788  0     +11.6     +50.3    +207.5    +15.7    87 min    5.9 GB
+``ekt_ingress``            39,298  4934  0     +3.8      +66.5    +209.9    +7.0     136 min   11.5 GB
 =========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
 
 Each routes every net with no router DRC violation and meets setup and
-hold at WC and BC, at the first attempt. These rows replace the rows of the same
-units above.
+hold at WC and BC, at the first attempt. The iteration control ran at
+e6b7f4a, the algebraic stage and the sequencer at 9f5fbd7, and the others
+at dbefcbc, ingress up to global routing at e6b7f4a. These rows replace the
+rows of the same units above. The R' stage gives the figures of its last
+layout again, to the tenth of a picosecond, at a higher memory peak with
+four routing threads. Ingress (NENG = 4, MPAR = 2) keeps +3.8 ps of WC
+setup, against +49.1 ps before, and the lane ends at zero WC setup slack,
+where the flow's repair stops, as it did before.
 
-The emit feed (MPAR = 8) stopped in global routing at its first attempt, at
-this RTL, with 159 overflowing edges (usage 23.7% of the routing resources
-in all, 40.4% on M3), after clock tree synthesis had finished. Its design
-area at the floorplan is 7,918 um^2 at 40% utilization. Its lane muxes
-changed at every size since its last layout, when they were rewritten as
-selects from fixed slices. Where the congestion lies was not examined, and
-a second attempt has not been made.
+The first attempt at the emit feed (MPAR = 8), at e6b7f4a, stopped in
+global routing with 159 overflowing edges (23.7% of the routing resources
+used in all, 40.4% on M3). Its twelve band-delay macros carry their signal
+pins along one 33.6 um edge, and the macro placer had set pairs of them
+with those edges facing across the 4 um left by the 2 um halo, where the
+overflow lay. The second attempt, at dbefcbc, has a 5 um halo across the
+pin edges, which leaves 10 um between facing macros. Its global routing
+ends with no overflow (19.7% used, 37.0% on M3).
+Its detailed routing and timing have not been run.
 
-The lane, the emit stage, the R' stage, the receive feed, write-back,
-ingress, egress, the register block and the encoder's cube unit were not
-laid out again, because the machine's time and memory did not allow it
-beside the runs above. Ingress reached its detailed router and was stopped
-there, at its second iteration, for the same reason. Their rows above are
-of the RTL before the sixteen-by-sixteen tile, and the known issues list
-them.
+The register block, write-back, the receive feed, egress and the encoder's
+cube unit ran their flows up to global routing at 9f5fbd7 (write-back) or
+dbefcbc (the others), but not ``make pnr``, because a detailed router of
+the lane, egress or the emit feed fills the machine's memory and they
+could not all run within the time of these runs. Their rows above are of
+the RTL before the sixteen-by-sixteen tile, and the known issues list them.
