@@ -1281,8 +1281,8 @@ pins along one 33.6 um edge, and the macro placer had set pairs of them
 with those edges facing across the 4 um left by the 2 um halo, where the
 overflow lay. The second attempt, at dbefcbc, has a 5 um halo across the
 pin edges, which leaves 10 um between facing macros. Its global routing
-ends with no overflow (19.7% used, 37.0% on M3).
-Its detailed routing and timing have not been run.
+ends with no overflow (19.7% used, 37.0% on M3), but its detailed routing
+and timing have not been run.
 
 The register block, write-back, the receive feed, egress and the encoder's
 cube unit ran their flows up to global routing at 9f5fbd7 (write-back) or
