@@ -109,8 +109,8 @@ carries it today.
        and the encoder's cube unit ran the flow up to global routing, but
        their layouts were not finished, because the detailed routers of
        the larger units each need most of the machine's memory and there
-       was no time to run them one after the other. Their last layouts, at the RTL before the
-       sixteen-by-sixteen tile, passed with these WC setup and BC hold
+       was no time to run them one after the other. Their last layouts, at
+       the RTL before the sixteen-by-sixteen tile, passed with these WC setup and BC hold
        slacks: the register block +77.2 and +17.4 ps, write-back +361.5
        and +19.5 ps, the receive feed +664.9 and +18.0 ps, egress +157.7
        and +7.6 ps and the encoder's cube unit +178.1 and +5.2 ps. Their

@@ -1288,5 +1288,6 @@ The register block, write-back, the receive feed, egress and the encoder's
 cube unit ran their flows up to global routing at 9f5fbd7 (write-back) or
 dbefcbc (the others), but their layouts were not finished, because a
 detailed router of the lane, egress or the emit feed fills the machine's
-memory and they could not all run within the time of these runs. Their rows above are of
-the RTL before the sixteen-by-sixteen tile, and the known issues list them.
+memory and they could not all run within the time of these runs. Their
+rows above are of the RTL before the sixteen-by-sixteen tile, and the
+known issues list them.

@@ -118,8 +118,8 @@ ingress fix of the first frame after power-up at MPAR = 16 and its test
 `ingress_powerup_m16` also came after it, and were run with `make lint`,
 the ingress unit tests, six top-level reset tests and the nine ingress
 mutant rows only. Its 16,218 CPU-seconds put a two-core run at 135
-minutes or more, and a run pinned to two cores with `taskset -c 0,1`, made before the encoder's
-MPAR = 16 tests, was stopped in the mutant stage at 127 minutes (see the
+minutes or more, and a run pinned to two cores with `taskset -c 0,1`,
+made before the encoder's MPAR = 16 tests, was stopped in the mutant stage at 127 minutes (see the
 known issues). The stage times are in the verification chapter.
 `make synth`, `make gates` and `make pnr` run outside CI.
 
