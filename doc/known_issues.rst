@@ -304,6 +304,16 @@ carries it today.
        (the ``_d2`` tests), but the RTL was left as it was laid out and
        synthesized. The bound is argued by hand and asserted in simulation,
        and no proof covers it.
+   * - encoder cube end compare before the frame's length is written
+     - ``ekt_enc_cube`` writes a 3D frame's last beat index two cycles after
+       the frame's first beat, and in those two cycles it already compares
+       beat counts 1 and 2 with the index held before. That is the reset
+       value (all ones) or the last 3D frame's index, which is 33 or more,
+       so no legal frame ends early. The compare is right only because of
+       those values, and a smaller 3D frame would need it held off until the
+       index is written. This was found by reading the RTL for registers
+       that control logic reads before a load or reset, which found no such
+       read elsewhere, and no test aims at it.
    * - 3D duty from a short run, without a target
      - ``make power`` measures the cube's duty on 8 unshortened frames at one
        Eb/N0 and only at NENG = 1 and MPAR = 8 in CI, with ADAPT clear. The
