@@ -60,8 +60,12 @@ set_output_delay -min $out_min -clock $reference_clock {*}$reference_args [all_o
 # Smaller budgets taken from the assembled top. Each figure is the latest
 # arrival at the listed inputs, or the most of the cycle that the logic after
 # the listed outputs takes, over every instance and bit in the full-size
-# make synth run. The port gets that figure plus 10% of the cycle for wiring
-# instead of 40%. Only ports whose unit misses its layout with 40% are listed.
+# make synth run. The register block's engine_busy figure is not from that
+# run. The sequencer drives it with no logic between, so it is the arrival
+# at the sequencer's busy port with the sequencer synthesized on its own
+# (syn/unit_timing.sh ekt_sequencer MPAR=8).
+# The port gets that figure plus 10% of the cycle for wiring instead of 40%.
+# Only ports whose unit misses its layout with 40% are listed.
 #   unit  ports  direction  time used outside (ps)  reason
 set derived_budgets {
   ekt_sequencer {slot_desc slot_state} input 114
@@ -72,6 +76,8 @@ set derived_budgets {
     "straight from the engine's band context register"
   ekt_iteration_control {skip_mag} output 139
     "straight into the engine's band ring"
+  ekt_csr {engine_busy} input 170
+    "from the sequencer's context registers through one OR, to PRDATA in the same cycle"
 }
 set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "ekt_top"}]
 foreach {unit ports direction used reason} $derived_budgets {
