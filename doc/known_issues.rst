@@ -136,8 +136,9 @@ carries it today.
        ``make synth``, without wires.
    * - unit port budgets not checked in both directions
      - The port budget rule takes a smaller budget where the assembled top
-       needs less, and it is used for the sequencer's take path and the
-       iteration control's skip magnitude only. At other ports the logic of
+       needs less, and it is used for the sequencer's take path, the
+       iteration control's skip magnitude and the register block's
+       ``engine_busy`` only. At other ports the logic of
        the next unit takes more than 40% of the cycle in the top (1,285 ps after the outputs of ``ekt_receive``), so a
        unit that passes its layout has not covered those paths with wires.
        The skew between units of the assembled top is not known either.

@@ -765,7 +765,7 @@ output's driver), over every instance of the unit and every bit of the port.
 A port then gets that figure plus 10% of the cycle for wiring in place of
 40%, but only where its unit misses its layout with 40%. Each such port group
 is listed in the SDC with its figure and its reason, and every other port
-keeps 40%. The minimum delays stay at 5%. Today two units use the rule:
+keeps 40%. The minimum delays stay at 5%. Today three units use the rule:
 
 =========================  ===============================  =========  ======  ======
 unit                       ports                            direction  in top  budget
@@ -774,6 +774,7 @@ unit                       ports                            direction  in top  b
 ``ekt_sequencer``          ``eng_take``, ``eng_take_slot``  output     418 ps  640 ps
 ``ekt_iteration_control``  ``check_beta``                   input      109 ps  331 ps
 ``ekt_iteration_control``  ``skip_mag``                     output     139 ps  361 ps
+``ekt_csr``                ``engine_busy``                  input      170 ps  392 ps
 =========================  ===============================  =========  ======  ======
 
 The iteration control's skip magnitude is formed from the band's beta
@@ -781,6 +782,14 @@ through about 560 ps of logic, which the 20% left between two 40% budgets
 could not hold. Its first layout missed WC setup by 167.8 ps on exactly
 these five paths, and in the top both ends are engine registers. With the
 derived budgets its second layout passes at +39.0 ps.
+
+The register block reads ``engine_busy`` into PRDATA in the same cycle,
+through the read mux, and its layout at the current RTL missed WC setup by
+17.4 ps on that path with 40% on each side. In the top ``engine_busy`` is
+the sequencer's ``busy`` output, an OR of its context registers, with no
+logic between. Its figure was not taken from the full-size run, whose port
+report is not kept, but from ``syn/unit_timing.sh ekt_sequencer MPAR=8``,
+the sequencer synthesized on its own, where ``busy`` arrives at 170 ps.
 
 The figures come from a full-size ``make synth`` run made before the
 register block's last change, whose RTL differs from the release only in
