@@ -100,31 +100,6 @@ carries it today.
        MPAR = 4 it is 82,618 cells. With the cube path the encoder is 95,866
        cells and is laid out as its column, cube and output units. The
        full-size ``make synth`` run passes at +298 ps.
-   * - layouts not repeated at the current RTL
-     - Of the units whose RTL changed since their last layout, the lane,
-       the algebraic and emit stages, the sequencer, the R' stage, the
-       iteration control and ingress were laid out again at the current RTL
-       and pass (see "Sign-off runs at the current RTL" in the performance
-       chapter). The register block, write-back, the receive feed, egress
-       and the encoder's cube unit ran the flow up to global routing, but
-       their layouts were not finished, because the detailed routers of
-       the larger units each need most of the machine's memory and there
-       was no time to run them one after the other. Their last layouts, at
-       the RTL before the sixteen-by-sixteen tile, passed with these WC setup and BC hold
-       slacks: the register block +77.2 and +17.4 ps, write-back +361.5
-       and +19.5 ps, the receive feed +664.9 and +18.0 ps, egress +157.7
-       and +7.6 ps and the encoder's cube unit +178.1 and +5.2 ps. Their
-       timing at the current RTL rests on ``make synth`` alone, without
-       wires.
-   * - emit feed layout not finished
-     - At the current RTL the first attempt at ``ekt_emit_feed``
-       (MPAR = 8) stopped in global routing with 159 overflowing edges
-       between band-delay macros whose pin edges faced across 4 um. The
-       second attempt, with a 5 um macro halo across the pin edges, routes
-       globally with no overflow, but its detailed routing and timing have
-       not been run. Its last layout, at the RTL before the
-       sixteen-by-sixteen tile, passed with +519.3 ps of WC setup and
-       +5.0 ps of BC hold slack.
    * - select and receive stages laid out only inside the lane
      - A lane stage laid out on its own gets separate trees for ``clk`` and
        ``clk_gated``, which the flow does not balance, so paths from its few
@@ -138,10 +113,12 @@ carries it today.
      - The port budget rule takes a smaller budget where the assembled top
        needs less, and it is used for the sequencer's take path, the
        iteration control's skip magnitude and the register block's
-       ``engine_busy`` only. At other ports the logic of
-       the next unit takes more than 40% of the cycle in the top (1,285 ps after the outputs of ``ekt_receive``), so a
-       unit that passes its layout has not covered those paths with wires.
-       The skew between units of the assembled top is not known either.
+       ``engine_busy`` only. The register block's figure comes from the
+       sequencer synthesized alone, not from the assembled top. At other
+       ports the logic of the next unit takes more than 40% of the cycle in
+       the top (1,285 ps after the outputs of ``ekt_receive``), so a unit
+       that passes its layout has not covered those paths with wires. The
+       skew between units of the assembled top is not known either.
    * - parts of the design in no layout
      - The logic of ``ekt_engine`` and ``ekt_top`` themselves is in no
        layout: 6,207 cells in each engine outside its kept units (the lane

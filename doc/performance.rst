@@ -784,14 +784,14 @@ these five paths, and in the top both ends are engine registers. With the
 derived budgets its second layout passes at +39.0 ps.
 
 The register block reads ``engine_busy`` into PRDATA in the same cycle,
-through the read mux, and its layout at the current RTL missed WC setup by
-17.4 ps on that path with 40% on each side. In the top ``engine_busy`` is
+through the read mux, and its first layout at the current RTL missed WC
+setup by 17.4 ps on that path with 40% on each side. In the top ``engine_busy`` is
 the sequencer's ``busy`` output, an OR of its context registers, with no
 logic between. Its figure was not taken from the full-size run, whose port
 report is not kept, but from ``syn/unit_timing.sh ekt_sequencer MPAR=8``,
 the sequencer synthesized on its own, where ``busy`` arrives at 170 ps.
 
-The figures come from a full-size ``make synth`` run made before the
+The other figures come from a full-size ``make synth`` run made before the
 register block's last change, whose RTL differs from the release only in
 that block. Note that the rule works in one direction only. At some outputs
 the logic of the next unit takes more than 40% of the cycle in the top (for
@@ -1211,14 +1211,16 @@ made.
 Sign-off runs at the current RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The runs below were made on copies of main at commits e6b7f4a, 9f5fbd7 and
-dbefcbc, which hold the same RTL and SDC. Their flow configuration differs
-only in the emit feed's macro halo, which dbefcbc widens (see below). Each
-layout ran the flow's own targets up to global routing on two cores and
-``make pnr`` from there on four, and its run time is the sum of the two
-parts. Up to five such runs shared the 8-core machine at a time, under a
-limit on the sum of their expected peak memories, so the run times are
-longer than those of a run on a machine of its own.
+The runs below were made on copies of main at commits e6b7f4a, 9f5fbd7,
+dbefcbc and 32b365d, which hold the same RTL and SDC, and at f5abf97, whose
+SDC differs only in the register block's budget for ``engine_busy`` (see
+the port budget rule above). The flow configuration of the last three
+differs from the first two only in the emit feed's macro halo (see below).
+Each layout ran the flow's own targets up to global routing on two cores
+and ``make pnr`` from there on four to eight, and its run time is the sum
+of the two parts. Up to six such runs shared the 8-core machine at a time,
+under a limit on the sum of their expected peak memories, so the run times
+are longer than those of a run on a machine of its own.
 
 ``make synth`` at the full size (NENG = 4, MPAR = 8) meets setup at the
 slow corner.
@@ -1271,32 +1273,41 @@ unit                       cells   area  DRC   WC setup  WC hold  BC setup  BC h
 ``ekt_rprime_stage``       16,907  2179  0     +974.9    +52.1    +1135.3   +7.4     44 min    5.7 GB
 ``ekt_iteration_control``  15,380  1788  0     +11.6     +50.3    +207.5    +15.7    87 min    5.9 GB
 ``ekt_ingress``            39,298  4934  0     +3.8      +66.5    +209.9    +7.0     136 min   11.5 GB
+``ekt_receive_feed``       14,924  3042  0     +663.5    +71.8    +984.7    +17.9    33 min    5.6 GB
+``ekt_emit_feed``          44,702  8852  0     +548.0    +33.1    +821.3    +5.9     62 min    15.8 GB
+``ekt_write_back``         18,086  1962  0     +387.0    +91.7    +844.3    +18.0    37 min    8.1 GB
+``ekt_egress`` (MPAR = 2)  64,012  8265  0     +154.9    +64.6    +283.9    +7.4     81 min    19.2 GB
+``ekt_csr``                24,355  3372  0     +114.7    +89.0    +263.2    +17.6    26 min    9.0 GB
+``ekt_enc_cube``           51,483  6836  0     +191.6    +59.3    +284.6    +5.7     63 min    16.2 GB
 =========================  ======  ====  ====  ========  =======  ========  =======  ========  =======
 
 Each routes every net with no router DRC violation and meets setup and
-hold at WC and BC, at the first attempt. The iteration control ran at
-e6b7f4a, the algebraic stage and the sequencer at 9f5fbd7, and the others
-at dbefcbc, ingress up to global routing at e6b7f4a. These rows replace the
-rows of the same units above. The R' stage gives the figures of its last
-layout again, to the tenth of a picosecond, at a higher memory peak with
-four routing threads. Ingress (NENG = 4, MPAR = 2) keeps +3.8 ps of WC
-setup, against +49.1 ps before, and the lane ends at zero WC setup slack,
-where the flow's repair stops, as it did before.
+hold at WC and BC. The iteration control ran at e6b7f4a, the algebraic
+stage and the sequencer at 9f5fbd7, the lane, the emit stage, the R' stage
+and ingress at dbefcbc (ingress up to global routing at e6b7f4a), the
+receive and emit feeds, write-back, egress and the encoder's cube unit at
+32b365d, and the register block at f5abf97. All but the emit feed and the
+register block pass at their first attempt (see below). These rows replace
+the rows of the same units above. The R' stage gives the figures of its
+last layout again, to the tenth of a picosecond, at a higher memory peak
+with four routing threads. Ingress (NENG = 4, MPAR = 2) keeps +3.8 ps of
+WC setup, against +49.1 ps before, and the lane ends at zero WC setup
+slack, where the flow's repair stops, as it did before.
 
 The first attempt at the emit feed (MPAR = 8), at e6b7f4a, stopped in
 global routing with 159 overflowing edges (23.7% of the routing resources
 used in all, 40.4% on M3). Its twelve band-delay macros carry their signal
 pins along one 33.6 um edge, and the macro placer had set pairs of them
 with those edges facing across the 4 um left by the 2 um halo, where the
-overflow lay. The second attempt, at dbefcbc, has a 5 um halo across the
-pin edges, which leaves 10 um between facing macros. Its global routing
-ends with no overflow (19.7% used, 37.0% on M3), but its detailed routing
-and timing have not been run.
+overflow lay. The second attempt has a 5 um halo across the pin edges,
+which leaves 10 um between facing macros. Its global routing ends with no
+overflow (19.7% used, 37.0% on M3), and it passes.
 
-The register block, write-back, the receive feed, egress and the encoder's
-cube unit ran their flows up to global routing at 9f5fbd7 (write-back) or
-dbefcbc (the others), but their layouts were not finished, because a
-detailed router of the lane, egress or the emit feed fills the machine's
-memory and they could not all run within the time of these runs. Their
-rows above are of the RTL before the sixteen-by-sixteen tile, and the
-known issues list them.
+The register block's first attempt, at 32b365d, missed WC setup by 17.4 ps
+at one endpoint, the path from ``engine_busy[1]`` through the read mux to
+``s_apb_prdata[1]``. It had 24,363 cells, WC hold +89.5 ps, BC setup
++202.5 ps and BC hold +17.2 ps, in 35 minutes with a peak of 7.8 GB. Its
+second attempt, at f5abf97, takes the budget of ``engine_busy`` from the
+sequencer by the port budget rule and passes (row above). Its worst WC
+path is then the one from ``egress_busy`` to ``s_apb_prdata[9]``, which
+keeps 40% on each side.

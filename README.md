@@ -158,7 +158,7 @@ cycles, because wall-clock timings on the development machines are noisy.
 | formal proofs (k-induction, unbounded) | 7 of 7 PASS: slot_owner, frame_order and egress_drain (both over both output streams and with 3D frames, egress_drain at MPAR = 2 and 4), exit_bound (with 3D passes and mixed engines), gf_inv, and coef_divide (the adaptive coefficient's divider at reduced widths) | all PASS | `make formal` |
 | worst setup slack at 2,222 ps, slow corner, full size (NENG=4, MPAR=8) | +298 ps at commit e6b7f4a, 2,640,910 cells, 431,680 um^2 with 360 macros, all 4 engines and 32 lanes linked and timed in one run; the soft band buffer is 14,336 flops after synthesis (about 5,220 um^2, measured before the adaptive coefficient) | 0 or more | `make synth` |
 | worst setup slack at 2,222 ps, slow corner, MPAR = 16 | +192 ps at NENG = 1 at commit 9f5fbd7 (2,819,732 cells, 391,873 um^2 with 216 macros, the encoder at MPAR = 16 included). At NENG = 4 every part synthesizes (about 9.2 million cells), but the linked timing does not fit a 24 GB machine, so the full size is not timed | 0 or more | `make synth NENG=1 MPAR=16` (and `NENG=4`) |
-| layout at WC and BC, unit by unit | 19 layouts in the list, the encoder as its column, cube and output units. At commits e6b7f4a, 9f5fbd7 and dbefcbc (the same RTL), the lane, the algebraic and emit stages, the sequencer, the R' stage, the iteration control and ingress pass (worst WC setup +0.0 ps in the lane and +3.8 ps in ingress). `ekt_emit_feed` stopped in global routing at its first attempt, and its second, with a wider macro halo, routes globally with no overflow but has not been routed in detail. Lane steering, the word check, the adaptive coefficient unit and the encoder's column and output units pass and are unchanged since their layouts. `ekt_frame_store`, unchanged at MPAR = 8 since its one layout, misses WC setup by 0.9 ps at one input path. The register block, write-back, the receive feed, egress and the encoder's cube unit passed at the RTL before the sixteen-by-sixteen tile and have not been laid out again (see the known issues) | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
+| layout at WC and BC, unit by unit | 19 layouts in the list, the encoder as its column, cube and output units. At commits e6b7f4a, 9f5fbd7, dbefcbc, 32b365d and f5abf97 (the same RTL), the units whose RTL changed since their last layout pass: the lane, the algebraic and emit stages, the sequencer, the R' stage, the iteration control, ingress, the receive and emit feeds, write-back, egress, the register block (at its second attempt, with the port budget rule on `engine_busy`) and the encoder's cube unit (worst WC setup +0.0 ps in the lane and +3.8 ps in ingress). Lane steering, the word check, the adaptive coefficient unit and the encoder's column and output units pass and are unchanged since their layouts. `ekt_frame_store`, unchanged at MPAR = 8 since its one layout, misses WC setup by 0.9 ps at one input path | every unit routed, no DRC violation, no negative slack | `make pnr UNIT=ekt_lane PARAMS=MPAR=4` (and the other units of `syn/pnr.sh`) |
 | netlist simulation, NENG=1, MPAR=2 | `top_smoke` and `top_3d_pslverr` (a 3D frame and a square frame) passed, 12 control outputs known after reset from X (3,696 checks), at commit 9f5fbd7 | pass | `make gates JOBS=2` |
 | planted faults (72 rows of `dv/mutants/mutants.tsv`, 12 of them on the encoder, 7 on the soft output stream's lines, 7 on the adaptive coefficient's, 17 on the three-dimensional code's and 12 on the sixteen-by-sixteen tile's, 4 of these on the encoder's) | all 72 rows in CI: 62 killed by their test, 8 proved equivalent (6 by eqy, rows 61 and 67 by SymbiYosys miters from reset), 2 waived with reasons, 0 neither | every row killed or proved, at most two waived | `make mutants` |
 
@@ -184,7 +184,8 @@ the register block at NENG=4, and the encoder's column, cube and output
 units. A unit's ports keep 40%
 of the cycle outside (10% for the lane steering, which has no register). A
 unit that misses its layout with 40% gets smaller budgets at the ports where
-the full-size `make synth` run shows that the logic around them needs less.
+the full-size `make synth` run (for the register block's `engine_busy`, the
+sequencer synthesized alone) shows that the logic around them needs less.
 The list, the sizes, the port budget rule, the results and the parts in no
 layout are in the layout section of the performance chapter.
 
@@ -209,10 +210,6 @@ linked timing does not fit the machine. Main has no release number yet.
 
 What did not pass or was not run:
 
-- Five units of the layout list have not been laid out again at the
-  current RTL, and the emit feed's second layout at it has not been routed
-  in detail after its first stopped in global routing. The seven other
-  units whose RTL changed pass at it.
 - The layout of `ekt_frame_store` at the current RTL misses WC setup by
   0.9 ps on the path from the input `ing_wr_en` to a macro's write data, at
   its first attempt. It needs a 24 GB machine to itself (23.2 GB peak), and a
