@@ -785,11 +785,12 @@ derived budgets its second layout passes at +39.0 ps.
 
 The register block reads ``engine_busy`` into PRDATA in the same cycle,
 through the read mux, and its first layout at the current RTL missed WC
-setup by 17.4 ps on that path with 40% on each side. In the top ``engine_busy`` is
-the sequencer's ``busy`` output, an OR of its context registers, with no
-logic between. Its figure was not taken from the full-size run, whose port
-report is not kept, but from ``syn/unit_timing.sh ekt_sequencer MPAR=8``,
-the sequencer synthesized on its own, where ``busy`` arrives at 170 ps.
+setup by 17.4 ps on that path with 40% on each side. In the top
+``engine_busy`` is the sequencer's ``busy`` output, an OR of its context
+and done flags, with no logic between. Its figure in the table is not from
+the assembled top. The full-size run's port report was not kept, so the
+figure comes from ``syn/unit_timing.sh ekt_sequencer MPAR=8``, the
+sequencer synthesized on its own, where ``busy`` arrives at 170 ps.
 
 The other figures come from a full-size ``make synth`` run made before the
 register block's last change, whose RTL differs from the release only in
@@ -1300,8 +1301,9 @@ used in all, 40.4% on M3). Its twelve band-delay macros carry their signal
 pins along one 33.6 um edge, and the macro placer had set pairs of them
 with those edges facing across the 4 um left by the 2 um halo, where the
 overflow lay. The second attempt has a 5 um halo across the pin edges,
-which leaves 10 um between facing macros. Its global routing ends with no
-overflow (19.7% used, 37.0% on M3), and it passes.
+which leaves 10 um between facing macros. It ran to global routing at
+dbefcbc and then in full at 32b365d. Both global routes end with no
+overflow (19.7% used, 37.0% on M3), and the layout passes.
 
 The register block's first attempt, at 32b365d, missed WC setup by 17.4 ps
 at one endpoint, the path from ``engine_busy[1]`` through the read mux to

@@ -77,7 +77,7 @@ set derived_budgets {
   ekt_iteration_control {skip_mag} output 139
     "straight into the engine's band ring"
   ekt_csr {engine_busy} input 170
-    "from the sequencer's context registers through one OR, to PRDATA in the same cycle"
+    "one OR of the sequencer's context and done flags, into PRDATA"
 }
 set design [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : "ekt_top"}]
 foreach {unit ports direction used reason} $derived_budgets {
